@@ -1,0 +1,48 @@
+# Ilfracombe-PKA build entry points
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+export BUILD VERILATOR
+
+# Each shipped build is rtl/<top>.f with <top> as its top module
+BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
+
+TESTS :=
+include $(sort $(wildcard dv/*/unit.mk))
+
+.PHONY: all lint elab test mutants model synth pnr clean $(TESTS)
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/waivers.vlt -f rtl/$*.f --top-module $*
+	$(SLANG) -q -f rtl/$*.f --top $*
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p '$(call ELAB_SCRIPT,$*)'
+
+# Structural check. The clock-gate wrapper holds the only intended latch.
+ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/$(1).f --top $(1); \
+  hierarchy -check -top $(1); proc; opt_clean; \
+  select -assert-none */t:$$dlatch */t:$$adlatch %u */t:$$dlatchsr %u */a:src=*ipk_clock_gate.sv* %d; \
+  check -assert -noinit
+
+test:
+	@rm -rf $(BUILD)/results
+	@mkdir -p $(BUILD)/results
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(TESTS)
+	@scripts/summarize $(BUILD)/results dv/known_issues.txt $(TESTS)
+
+mutants:
+	scripts/mutants run
+
+clean:
+	rm -rf $(BUILD)

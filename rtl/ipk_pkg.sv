@@ -1,0 +1,271 @@
+// Ilfracombe-PKA shared definitions
+package ipk_pkg;
+
+  // Configuration
+  typedef struct packed {
+    int unsigned num_cores;
+    int unsigned num_rings;
+    int unsigned num_contexts;
+    int unsigned num_key_slots;
+    int unsigned max_words;
+    int unsigned rf_entries;
+    int unsigned staging_words;
+    int unsigned ucode_depth;
+    int unsigned axi_addr_width;
+    int unsigned axi_id_width;
+    int unsigned reg_addr_width;
+  } ipk_cfg_t;
+
+  localparam ipk_cfg_t IpkCfg = '{
+      num_cores: 4,
+      num_rings: 16,
+      num_contexts: 16,
+      num_key_slots: 32,
+      max_words: 9,
+      rf_entries: 32,
+      staging_words: 256,
+      ucode_depth: 1024,
+      axi_addr_width: 40,
+      axi_id_width: 4,
+      reg_addr_width: 16
+  };
+
+  // Widths
+  localparam int unsigned WordBits = 64;
+  localparam int unsigned ChunkBits = 256;
+  localparam int unsigned ChunkWords = ChunkBits / WordBits;
+  localparam int unsigned MaxWords = IpkCfg.max_words;
+  localparam int unsigned MaxChunks = (MaxWords + ChunkWords - 1) / ChunkWords;
+  localparam int unsigned ElemBits = MaxWords * WordBits;
+  localparam int unsigned WordCountBits = 4;
+  localparam int unsigned ChunkIndexBits = 2;
+  localparam int unsigned DegreeBits = 10;
+  localparam int unsigned RfAddrBits = $clog2(IpkCfg.rf_entries);
+  localparam int unsigned CoreIdBits = $clog2(IpkCfg.num_cores);
+  localparam int unsigned RingIdBits = $clog2(IpkCfg.num_rings);
+  localparam int unsigned ContextIdBits = $clog2(IpkCfg.num_contexts);
+  localparam int unsigned KeySlotBits = $clog2(IpkCfg.num_key_slots);
+  localparam int unsigned StagingAddrBits = $clog2(IpkCfg.staging_words);
+  localparam int unsigned UcodeAddrBits = $clog2(IpkCfg.ucode_depth);
+  localparam int unsigned AxiAddrBits = IpkCfg.axi_addr_width;
+  localparam int unsigned AxiIdBits = IpkCfg.axi_id_width;
+  localparam int unsigned AxiDataBits = 64;
+  localparam int unsigned RegAddrBits = IpkCfg.reg_addr_width;
+  localparam int unsigned RegDataBits = 32;
+
+  typedef logic [WordBits-1:0] word_t;
+  typedef logic [ChunkBits-1:0] chunk_t;
+  typedef logic [ElemBits-1:0] elem_t;
+  typedef logic [WordCountBits-1:0] word_count_t;
+  typedef logic [ChunkIndexBits-1:0] chunk_index_t;
+  typedef logic [DegreeBits-1:0] degree_t;
+  typedef logic [RfAddrBits-1:0] rf_addr_t;
+  typedef logic [ContextIdBits-1:0] context_id_t;
+  typedef logic [RingIdBits-1:0] ring_id_t;
+  typedef logic [KeySlotBits-1:0] key_slot_t;
+  typedef logic [AxiAddrBits-1:0] axi_addr_t;
+  typedef logic [AxiIdBits-1:0] axi_id_t;
+
+  // Job operations, as coded in the descriptor
+  typedef enum logic [7:0] {
+    OpNop         = 8'h00,
+    OpEcdsaSign   = 8'h01,
+    OpEcdsaVerify = 8'h02,
+    OpEcdh        = 8'h03,
+    OpKeyGen      = 8'h04,
+    OpKeyLoad     = 8'h05,
+    OpPointMul    = 8'h06
+  } job_op_e;
+
+  // Completion status
+  typedef enum logic [7:0] {
+    StatusOk            = 8'h00,
+    StatusSigInvalid    = 8'h01,
+    StatusBadDescriptor = 8'h02,
+    StatusCurveInvalid  = 8'h03,
+    StatusBounds        = 8'h04,
+    StatusBusError      = 8'h05,
+    StatusKeyPolicy     = 8'h06,
+    StatusPointInvalid  = 8'h07,
+    StatusScalarInvalid = 8'h08,
+    StatusEntropyFail   = 8'h09,
+    StatusFault         = 8'h0a,
+    StatusAborted       = 8'h0b
+  } status_e;
+
+  // Curve selection, as coded in the descriptor
+  typedef enum logic [7:0] {
+    CurveLoaded = 8'h00,
+    CurveP256   = 8'h01,
+    CurveP224   = 8'h02,
+    CurveB233   = 8'h03,
+    CurveB283   = 8'h04
+  } curve_id_e;
+
+  // Field arithmetic mode of a core, chosen at curve set-up.
+  // BinaryFast reduces from the top and uses the one-cycle squarer.
+  // BinaryMont is carry-less Montgomery with R = x^(64n), for
+  // polynomials that the fast path cannot fold.
+  typedef enum logic [1:0] {
+    FieldPrime      = 2'd0,
+    FieldBinaryFast = 2'd1,
+    FieldBinaryMont = 2'd2
+  } field_mode_e;
+
+  // Modulus named by a field operation
+  typedef enum logic {
+    ModField = 1'b0,
+    ModOrder = 1'b1
+  } mod_sel_e;
+
+  // Core curve set-up bus, written by ipk_proto, read by mul, alu and chk
+  typedef enum logic [3:0] {
+    CfgMode  = 4'd0,
+    CfgModP  = 4'd1,
+    CfgModN  = 4'd2,
+    CfgSeed  = 4'd3,
+    CfgStart = 4'd4
+  } cfg_sel_e;
+
+  typedef struct packed {
+    field_mode_e field_mode;
+    word_count_t words_p;
+    word_count_t words_n;
+    degree_t     m;
+    degree_t     k1;
+    degree_t     k2;
+    degree_t     k3;
+    logic        pentanomial;
+  } curve_mode_t;
+
+  typedef struct packed {
+    cfg_sel_e    sel;
+    word_count_t index;
+    word_t       data;
+  } cfg_wr_t;
+
+  // Register file ports
+  typedef struct packed {
+    rf_addr_t     addr;
+    chunk_index_t chunk;
+  } rf_rd_req_t;
+
+  typedef struct packed {
+    rf_addr_t                addr;
+    chunk_index_t            chunk;
+    logic [ChunkWords-1:0]   word_enable;
+    chunk_t                  data;
+  } rf_wr_t;
+
+  // Multiplier operand chunks, one per cycle, chunk 0 first
+  typedef struct packed {
+    mod_sel_e     mod_sel;
+    logic         plain;
+    rf_addr_t     dst;
+    chunk_index_t chunk;
+    logic         last;
+    chunk_t       a;
+    chunk_t       b;
+  } mul_req_t;
+
+  typedef struct packed {
+    rf_addr_t     dst;
+    chunk_index_t chunk;
+    logic         last;
+    chunk_t       data;
+    word_t        carry_word;
+  } mul_rsp_t;
+
+  // ALU
+  typedef enum logic [3:0] {
+    AluAdd    = 4'd0,
+    AluSub    = 4'd1,
+    AluDouble = 4'd2,
+    AluXor    = 4'd3,
+    AluSquare = 4'd4,
+    AluMove   = 4'd5,
+    AluSelect = 4'd6,
+    AluSwap   = 4'd7,
+    AluCmp    = 4'd8
+  } alu_op_e;
+
+  typedef struct packed {
+    alu_op_e      op;
+    mod_sel_e     mod_sel;
+    rf_addr_t     dst;
+    rf_addr_t     dst2;
+    chunk_index_t chunk;
+    logic         last;
+    logic         share0;
+    logic         share1;
+    chunk_t       a;
+    chunk_t       b;
+  } alu_req_t;
+
+  typedef struct packed {
+    rf_addr_t     dst;
+    chunk_index_t chunk;
+    logic         last;
+    chunk_t       data;
+  } alu_rsp_t;
+
+  typedef struct packed {
+    logic equal;
+    logic less;
+    logic a_zero;
+  } alu_flags_t;
+
+  // Bus manager, between ipk_sched and ipk_dma
+  typedef struct packed {
+    axi_addr_t   addr;
+    logic [7:0]  words;
+    context_id_t context_id;
+    logic [3:0]  tag;
+  } dma_cmd_t;
+
+  typedef struct packed {
+    word_t      data;
+    logic [3:0] tag;
+    logic       last;
+    logic       error;
+  } dma_rd_data_t;
+
+  typedef struct packed {
+    word_t data;
+    logic  last;
+  } dma_wr_data_t;
+
+  typedef struct packed {
+    logic [3:0] tag;
+    logic       error;
+  } dma_wr_rsp_t;
+
+  // Key slots
+  typedef enum logic [1:0] {
+    KeyRead  = 2'd0,
+    KeyWrite = 2'd1,
+    KeyCommit = 2'd2,
+    KeyWipe  = 2'd3
+  } key_op_e;
+
+  typedef struct packed {
+    key_op_e     op;
+    key_slot_t   slot;
+    word_count_t word;
+    context_id_t context_id;
+    curve_id_e   curve;
+    word_t       data;
+  } key_req_t;
+
+  typedef struct packed {
+    word_t data;
+    logic  denied;
+    logic  stale;
+  } key_rsp_t;
+
+  // Entropy service to one core
+  typedef struct packed {
+    word_t data;
+  } rng_rsp_t;
+
+endpackage
