@@ -1,0 +1,37 @@
+// Check counting shared by the model self-test and the top-level tests
+#pragma once
+
+#include <cstdio>
+#include <string>
+
+namespace ipk {
+
+class Checker {
+ public:
+  bool check(bool condition, const std::string& what) {
+    if (condition) {
+      ++passed_;
+    } else {
+      ++failed_;
+      std::printf("FAIL %s\n", what.c_str());
+    }
+    return condition;
+  }
+
+  void note(const std::string& text) const { std::printf("     %s\n", text.c_str()); }
+
+  int passed() const { return passed_; }
+  int failed() const { return failed_; }
+
+  // Last line of every test log, read by the summary
+  int finish() const {
+    std::printf("%d passed, %d failed\n", passed_, failed_);
+    return failed_ == 0 && passed_ > 0 ? 0 : 1;
+  }
+
+ private:
+  int passed_ = 0;
+  int failed_ = 0;
+};
+
+}  // namespace ipk

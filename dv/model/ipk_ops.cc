@@ -1,0 +1,155 @@
+#include "ipk_ops.h"
+
+#include <openssl/ecdsa.h>
+#include <openssl/err.h>
+
+#include <stdexcept>
+
+namespace ipk {
+
+const char* status_name(Status status) {
+  switch (status) {
+    case Status::kOk: return "OK";
+    case Status::kSigInvalid: return "SIG_INVALID";
+    case Status::kBadDescriptor: return "BAD_DESCRIPTOR";
+    case Status::kCurveInvalid: return "CURVE_INVALID";
+    case Status::kBounds: return "BOUNDS";
+    case Status::kBusError: return "BUS_ERROR";
+    case Status::kKeyPolicy: return "KEY_POLICY";
+    case Status::kPointInvalid: return "POINT_INVALID";
+    case Status::kScalarInvalid: return "SCALAR_INVALID";
+    case Status::kEntropyFail: return "ENTROPY_FAIL";
+    case Status::kFault: return "FAULT";
+    case Status::kAborted: return "ABORTED";
+  }
+  return "UNKNOWN";
+}
+
+Bn truncate_digest(const Curve& curve, const Bn& digest, int digest_bits) {
+  if (digest_bits > curve.order_bits()) return bn_rshift(digest, digest_bits - curve.order_bits());
+  return digest;
+}
+
+Status check_input_point(const Curve& curve, const Affine& point, bool reject_zero_x) {
+  if (point.infinity) return Status::kPointInvalid;
+  if (spec::kZeroPointIsInfinity && point.x.is_zero() && point.y.is_zero()) return Status::kPointInvalid;
+  if (!curve.coordinate_in_range(point.x) || !curve.coordinate_in_range(point.y)) return Status::kPointInvalid;
+  if (!curve.on_curve(point)) return Status::kPointInvalid;
+  if (reject_zero_x && curve.binary() && point.x.is_zero()) return Status::kPointInvalid;
+  return Status::kOk;
+}
+
+static bool scalar_in_range(const Curve& curve, const Bn& value) {
+  return !value.is_zero() && !BN_is_negative(value.get()) && value < curve.order();
+}
+
+Outcome predict_verify(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q) {
+  Outcome outcome;
+  bool range_ok = scalar_in_range(curve, r) && scalar_in_range(curve, s);
+  Status point_status = check_input_point(curve, q, false);
+
+  if (spec::kVerifyRangeBeforePoint && !range_ok) {
+    outcome.status = spec::kVerifyRangeStatus;
+    return outcome;
+  }
+  if (point_status != Status::kOk) {
+    outcome.status = point_status;
+    return outcome;
+  }
+  if (!range_ok) {
+    outcome.status = spec::kVerifyRangeStatus;
+    return outcome;
+  }
+
+  // u1 G + u2 Q with a sum at infinity failing before the compare
+  const Bn& n = curve.order();
+  Bn e = truncate_digest(curve, digest, digest_bits);
+  Bn w = bn_mod_inverse(s, n);
+  Bn u1 = bn_mod_mul(e, w, n);
+  Bn u2 = bn_mod_mul(r, w, n);
+  Affine sum = curve.joint(u1, u2, q);
+  if (sum.infinity) {
+    outcome.status = Status::kSigInvalid;
+    return outcome;
+  }
+  outcome.status = bn_mod(sum.x, n) == r ? Status::kOk : Status::kSigInvalid;
+  return outcome;
+}
+
+static Outcome predict_multiply(const Curve& curve, const Bn& scalar, const Affine& point, bool x_only) {
+  Outcome outcome;
+  Status point_status = check_input_point(curve, point, spec::kRejectBinaryZeroX);
+  bool scalar_ok = scalar_in_range(curve, scalar);
+
+  if (spec::kPointBeforeScalar && point_status != Status::kOk) {
+    outcome.status = point_status;
+    return outcome;
+  }
+  if (!scalar_ok) {
+    outcome.status = Status::kScalarInvalid;
+    return outcome;
+  }
+  if (point_status != Status::kOk) {
+    outcome.status = point_status;
+    return outcome;
+  }
+
+  Affine product = curve.mul(scalar, point);
+  if (product.infinity) {
+    outcome.status = spec::kResultAtInfinityStatus;
+    return outcome;
+  }
+  outcome.result.push_back(product.x);
+  if (!x_only) outcome.result.push_back(product.y);
+  return outcome;
+}
+
+Outcome predict_point_mul(const Curve& curve, const Bn& scalar, const Affine& point) {
+  return predict_multiply(curve, scalar, point, false);
+}
+
+Outcome predict_ecdh(const Curve& curve, const Bn& private_key, const Affine& peer) {
+  return predict_multiply(curve, private_key, peer, true);
+}
+
+bool signature_valid(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q) {
+  return openssl_verify(curve, digest, digest_bits, r, s, q) == 1;
+}
+
+bool public_key_valid(const Curve& curve, const Affine& q) {
+  if (check_input_point(curve, q, false) != Status::kOk) return false;
+  PointPtr point = curve.to_point(q);
+  PointPtr check(EC_POINT_new(curve.group()));
+  BnCtx ctx;
+  EC_POINT_mul(curve.group(), check.get(), nullptr, point.get(), curve.order().get(), ctx.get());
+  return EC_POINT_is_at_infinity(curve.group(), check.get());
+}
+
+int openssl_verify(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q) {
+  if (digest_bits % 8 != 0) throw std::runtime_error("OpenSSL takes whole digest bytes");
+  std::vector<unsigned char> bytes(digest_bits / 8);
+  if (BN_bn2binpad(digest.get(), bytes.data(), static_cast<int>(bytes.size())) < 0) {
+    throw std::runtime_error("digest wider than its length");
+  }
+
+  EC_KEY* key = EC_KEY_new();
+  EC_KEY_set_group(key, curve.group());
+  EC_POINT* point = EC_POINT_new(curve.group());
+  BnCtx ctx;
+  int verdict = -1;
+  bool key_set = !q.infinity &&
+                 EC_POINT_set_affine_coordinates(curve.group(), point, q.x.get(), q.y.get(), ctx.get()) &&
+                 EC_KEY_set_public_key(key, point);
+  if (key_set) {
+    ECDSA_SIG* signature = ECDSA_SIG_new();
+    ECDSA_SIG_set0(signature, BN_dup(r.get()), BN_dup(s.get()));
+    verdict = ECDSA_do_verify(bytes.data(), static_cast<int>(bytes.size()), signature, key);
+    ECDSA_SIG_free(signature);
+  }
+  ERR_clear_error();
+  EC_POINT_free(point);
+  EC_KEY_free(key);
+  return verdict;
+}
+
+}  // namespace ipk

@@ -1,0 +1,27 @@
+# Transaction-level reference model, built once and linked by the top-level tests
+MODEL_DIR := $(BUILD)/model
+MODEL_CXX ?= g++
+MODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Wno-deprecated-declarations -Idv/model
+MODEL_SOURCES := dv/model/ipk_curve.cc dv/model/ipk_ops.cc
+MODEL_HEADERS := $(wildcard dv/model/*.h)
+MODEL_OBJECTS := $(patsubst dv/model/%.cc,$(MODEL_DIR)/%.o,$(MODEL_SOURCES))
+MODEL_LIB := $(MODEL_DIR)/libipk_model.a
+
+TESTS += test-model
+
+$(MODEL_DIR)/%.o: dv/model/%.cc $(MODEL_HEADERS)
+	@mkdir -p $(MODEL_DIR)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -c $< -o $@
+
+$(MODEL_LIB): $(MODEL_OBJECTS)
+	rm -f $@
+	ar rcs $@ $^
+
+$(MODEL_DIR)/model_test: dv/model/model_test.cc dv/model/job_test.cc $(MODEL_LIB) $(MODEL_HEADERS)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) dv/model/model_test.cc dv/model/job_test.cc $(MODEL_LIB) -lcrypto -o $@
+
+test-model: $(MODEL_DIR)/model_test
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	$(MODEL_DIR)/model_test > $(BUILD)/results/$@.log 2>&1 && touch $(BUILD)/results/$@.pass; \
+	  tail -1 $(BUILD)/results/$@.log; test -f $(BUILD)/results/$@.pass
