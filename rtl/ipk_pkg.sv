@@ -268,4 +268,98 @@ package ipk_pkg;
     word_t data;
   } rng_rsp_t;
 
+  // Sequencer
+  localparam int unsigned LoopBits = 10;
+  localparam int unsigned RoutineBits = 6;
+  localparam int unsigned CallFlagBits = 4;
+  localparam int unsigned WindowBits = 4;
+
+  typedef logic [LoopBits-1:0] loop_count_t;
+
+  // Routine numbers, resolved to entry addresses by the microcode ROM
+  typedef enum logic [RoutineBits-1:0] {
+    RtToMontP      = 6'd0,
+    RtFromMontP    = 6'd1,
+    RtToMontN      = 6'd2,
+    RtFromMontN    = 6'd3,
+    RtMulP         = 6'd4,
+    RtMulN         = 6'd5,
+    RtMove         = 6'd6,
+    RtPointAdd     = 6'd7,
+    RtPointDbl     = 6'd8,
+    RtInvP         = 6'd9,
+    RtInvN         = 6'd10,
+    RtVerifyScalars = 6'd11,
+    RtJointMul     = 6'd12,
+    RtOnCurveP     = 6'd13,
+    RtCompareX     = 6'd14,
+    RtLadderPrime  = 6'd15,
+    RtLadderBinary = 6'd16,
+    RtYRecovery    = 6'd17,
+    RtOnCurveB     = 6'd18,
+    RtSelfTest     = 6'd63
+  } seq_routine_e;
+
+  typedef struct packed {
+    seq_routine_e              routine;
+    logic                      secret;
+    loop_count_t               bound;
+    logic [CallFlagBits-1:0]   flags;
+  } seq_call_t;
+
+  // Scalar register access, answered one cycle after the request
+  typedef enum logic [2:0] {
+    ScalarBit      = 3'd0,
+    ScalarLadder   = 3'd1,
+    PublicPair     = 3'd2,
+    ExponentP      = 3'd3,
+    ExponentN      = 3'd4
+  } scalar_mode_e;
+
+  typedef struct packed {
+    scalar_mode_e mode;
+    loop_count_t  index;
+  } scalar_req_t;
+
+  typedef struct packed {
+    logic                  share0;
+    logic                  share1;
+    logic [WindowBits-1:0] public_bits;
+  } scalar_rsp_t;
+
+  // Curve ROM items, one element each, word 0 least significant
+  typedef enum logic [4:0] {
+    CurveItemP        = 5'd0,
+    CurveItemN        = 5'd1,
+    CurveItemA        = 5'd2,
+    CurveItemB        = 5'd3,
+    CurveItemGx       = 5'd4,
+    CurveItemGy       = 5'd5,
+    CurveItemCofactor = 5'd6,
+    CurveItemOneP     = 5'd7,
+    CurveItemR2P      = 5'd8,
+    CurveItemR2N      = 5'd9,
+    CurveItemAMont    = 5'd10,
+    CurveItemBMont    = 5'd11,
+    CurveItemB3Mont   = 5'd12,
+    CurveItemGxMont   = 5'd13,
+    CurveItemGyMont   = 5'd14,
+    CurveItemPInv     = 5'd15,
+    CurveItemNInv     = 5'd16,
+    CurveItemOneN     = 5'd17
+  } curve_item_e;
+
+  // Host register access, between the AXI4-Lite front end and the register block
+  typedef struct packed {
+    logic                   write;
+    logic [RegAddrBits-1:0] addr;
+    logic [RegDataBits-1:0] data;
+    logic [RegDataBits/8-1:0] strb;
+  } host_reg_req_t;
+
+  typedef struct packed {
+    logic [RegDataBits-1:0] data;
+    logic                   error;
+  } host_reg_rsp_t;
+
 endpackage
