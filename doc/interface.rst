@@ -1,0 +1,844 @@
+Ilfracombe-PKA interface
+========================
+
+Ilfracombe-PKA runs elliptic-curve jobs that software places in memory.
+Software writes 64-byte descriptors into one of sixteen rings, writes the
+ring's tail register, and later finds one 16-byte completion record per
+descriptor in the ring's completion queue. The engine reads operands and writes
+results over its AXI4 manager port, and software sees nothing else of a job.
+The block has four identical cores, so jobs from one ring can run side by side
+and finish out of order.
+
+Every job names one of six operations and one curve. The curve is one of the
+four curves in the curve ROM or a curve table that the job reads from memory.
+Private keys can stay inside the block in 32 write-only key slots. Each ring
+belongs to one of sixteen contexts, and each context has one address window
+that bounds every access its jobs make.
+
+Everything in this document is what the ports and registers show. Where two
+requests can meet on one address or resource, the outcome is given, or the
+text says that the order is free.
+
+Ports
+-----
+
+The block has one clock and one reset. ``clk_i`` runs at 80 MHz. ``rst_ni`` is
+asserted asynchronously and released inside the block through a two-stage
+synchronizer.
+
+.. csv-table:: Ports of ipk_top
+   :header: "Port", "Dir", "Width", "Description"
+   :widths: 22, 6, 6, 60
+
+   "clk_i", "in", "1", "Clock"
+   "rst_ni", "in", "1", "Reset, active low, asynchronous assert"
+   "s_axil_awvalid", "in", "1", "Register write address valid"
+   "s_axil_awready", "out", "1", "Register write address ready"
+   "s_axil_awaddr", "in", "16", "Register write byte address"
+   "s_axil_awprot", "in", "3", "Ignored"
+   "s_axil_wvalid", "in", "1", "Register write data valid"
+   "s_axil_wready", "out", "1", "Register write data ready"
+   "s_axil_wdata", "in", "32", "Register write data"
+   "s_axil_wstrb", "in", "4", "Register write strobes"
+   "s_axil_bvalid", "out", "1", "Register write response valid"
+   "s_axil_bready", "in", "1", "Register write response ready"
+   "s_axil_bresp", "out", "2", "Always OKAY"
+   "s_axil_arvalid", "in", "1", "Register read address valid"
+   "s_axil_arready", "out", "1", "Register read address ready"
+   "s_axil_araddr", "in", "16", "Register read byte address"
+   "s_axil_arprot", "in", "3", "Ignored"
+   "s_axil_rvalid", "out", "1", "Register read data valid"
+   "s_axil_rready", "in", "1", "Register read data ready"
+   "s_axil_rdata", "out", "32", "Register read data"
+   "s_axil_rresp", "out", "2", "Always OKAY"
+   "m_axi_awvalid", "out", "1", "Memory write address valid"
+   "m_axi_awready", "in", "1", "Memory write address ready"
+   "m_axi_awid", "out", "4", "Write transaction ID"
+   "m_axi_awaddr", "out", "40", "Write byte address, 8-byte aligned"
+   "m_axi_awlen", "out", "8", "Beats minus one, at most 15"
+   "m_axi_awsize", "out", "3", "Always 3 (8 bytes)"
+   "m_axi_awburst", "out", "2", "Always INCR (2'b01)"
+   "m_axi_awcache", "out", "4", "Always 4'b0010"
+   "m_axi_awprot", "out", "3", "Always 3'b000"
+   "m_axi_wvalid", "out", "1", "Write data valid"
+   "m_axi_wready", "in", "1", "Write data ready"
+   "m_axi_wdata", "out", "64", "Write data"
+   "m_axi_wstrb", "out", "8", "Always 8'hff"
+   "m_axi_wlast", "out", "1", "Last beat of the burst"
+   "m_axi_bvalid", "in", "1", "Write response valid"
+   "m_axi_bready", "out", "1", "Write response ready"
+   "m_axi_bid", "in", "4", "Write response ID"
+   "m_axi_bresp", "in", "2", "Write response"
+   "m_axi_arvalid", "out", "1", "Read address valid"
+   "m_axi_arready", "in", "1", "Read address ready"
+   "m_axi_arid", "out", "4", "Read transaction ID"
+   "m_axi_araddr", "out", "40", "Read byte address, 8-byte aligned"
+   "m_axi_arlen", "out", "8", "Beats minus one, at most 15"
+   "m_axi_arsize", "out", "3", "Always 3 (8 bytes)"
+   "m_axi_arburst", "out", "2", "Always INCR (2'b01)"
+   "m_axi_arcache", "out", "4", "Always 4'b0010"
+   "m_axi_arprot", "out", "3", "Always 3'b000"
+   "m_axi_rvalid", "in", "1", "Read data valid"
+   "m_axi_rready", "out", "1", "Read data ready"
+   "m_axi_rid", "in", "4", "Read data ID"
+   "m_axi_rdata", "in", "64", "Read data"
+   "m_axi_rresp", "in", "2", "Read response"
+   "m_axi_rlast", "in", "1", "Last beat of the burst"
+   "ent_valid_i", "in", "1", "Entropy word valid"
+   "ent_ready_o", "out", "1", "Entropy word ready"
+   "ent_data_i", "in", "32", "Entropy word"
+   "ent_health_fail_i", "in", "1", "Health test failure of the entropy source, level"
+   "irq_o", "out", "1", "Interrupt, level, high while any enabled ring interrupt status bit is set"
+
+All inputs are synchronous to ``clk_i``. No port accepts a transfer while the
+logic behind it is in reset: ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, every
+``m_axi_*valid``, ``m_axi_bready``, ``m_axi_rready``, ``ent_ready_o`` and
+``irq_o`` are low from the assertion of ``rst_ni`` until the synchronizer
+releases the block.
+
+Register port
+~~~~~~~~~~~~~
+
+The register port is an AXI4-Lite subordinate with 32-bit data. Bits [1:0] of
+the address are ignored, so every access reads or writes one whole register.
+The port handles one write and one read at a time. A write is performed once
+both its address and its data have been accepted, and it takes effect before
+its response is sent.
+
+The port never answers SLVERR or DECERR. We chose this so that a driver fault
+can never take down the bus, and so that every access has one outcome to
+verify:
+
+* A read of an unmapped address returns 0.
+* A write to an unmapped address or to a read-only register is ignored.
+* A write whose ``s_axil_wstrb`` is not 4'b1111 is ignored as a whole. No
+  field changes and no command is issued.
+
+Memory port
+~~~~~~~~~~~
+
+The memory port is an AXI4 manager with 64-bit data and a 40-bit address.
+Every burst is INCR with size 3, carries at most 16 beats and never crosses a
+4 KiB boundary. Writes always have full strobes, so the engine never writes a
+part of a word. At most eight read bursts are outstanding. Responses with
+different IDs may return in any order that AXI4 allows. OKAY and EXOKAY count as
+success, SLVERR and DECERR as a bus error.
+
+A burst that has started is always completed. The engine never drops
+``m_axi_wvalid`` before the last beat, and it accepts every read beat and
+write response it is owed, even after the job has failed or been aborted.
+
+Entropy port
+~~~~~~~~~~~~
+
+A word is transferred on every cycle in which ``ent_valid_i`` and
+``ent_ready_o`` are both high. ``ent_ready_o`` is high while the entropy buffer
+has room. ``ent_health_fail_i`` is a level. While it is high the engine keeps
+accepting words and discards them. The effect on jobs is given under
+`Entropy failure`_.
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is a registered copy of the OR of ``IRQ_STATUS & IRQ_ENABLE``, so it
+follows those registers by one cycle.
+
+Memory formats
+--------------
+
+Every integer and field element is stored in memory as 64-bit little-endian
+words, least significant word first. A field element takes exactly wp words
+and an integer modulo n takes exactly wn words, where wp and wn are the word
+counts of the job's curve (see `Curves`_). A binary-field element is the
+polynomial whose coefficient of x^i is bit i of the word sequence. All unused
+high bits of an element must be zero, because range checks see them.
+
+All descriptor, operand, result and curve table addresses are 8-byte aligned.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 64 bytes, eight 64-bit words, at ``RING_BASE + 64 * index``.
+
+.. csv-table:: Descriptor
+   :header: "Byte", "Bits", "Field", "Meaning"
+   :widths: 8, 8, 18, 60
+
+   "0", "7:0", "OPCODE", "Operation (`Operations`_)"
+   "1", "7:0", "CURVE", "Curve ID (`Curves`_)"
+   "2", "0", "KEY_IN_SLOT", "Sign and ECDH: the private key is in slot SLOT, not in the operand block"
+   "2", "1", "USAGE_SIGN", "Key generation and key load: the key may sign"
+   "2", "2", "USAGE_ECDH", "Key generation and key load: the key may be used for ECDH"
+   "2", "7:3", "", "Reserved, 0"
+   "3", "4:0", "SLOT", "Key slot, 0 to 31"
+   "3", "7:5", "", "Reserved, 0"
+   "4 to 5", "15:0", "DIGEST_BITS", "Sign and verify: bit length of the digest, 1 to 576"
+   "6 to 7", "", "", "Reserved, 0"
+   "8 to 11", "31:0", "TAG", "Returned unchanged in the completion record"
+   "12 to 15", "", "", "Reserved, 0"
+   "16 to 23", "39:0", "OPERAND_ADDR", "Address of the operand block, bits 63:40 are 0"
+   "24 to 31", "39:0", "RESULT_ADDR", "Address of the result block, bits 63:40 are 0"
+   "32 to 39", "39:0", "CURVE_ADDR", "Address of the curve table when CURVE is 0, bits 63:40 are 0"
+   "40 to 63", "", "", "Reserved, 0"
+
+A field that the operation does not use must be zero. This covers the reserved
+bits, the flags and SLOT where the operation has no use for them, DIGEST_BITS
+outside sign and verify, CURVE_ADDR for a ROM curve, OPERAND_ADDR for key
+generation and RESULT_ADDR for verification. A violation ends the job with
+BAD_DESCRIPTOR, as does an address with bits 2:0 not zero or a DIGEST_BITS
+outside 1 to 576 for sign and verify. TAG is never checked. A NOP has every
+field but OPCODE and TAG zero, and it ends with OK and writes only its
+completion record.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+A completion record is 16 bytes at ``RING_CQ_BASE + 16 * RING_CQ_TAIL``.
+
+.. csv-table:: Completion record
+   :header: "Byte", "Bits", "Field", "Meaning"
+   :widths: 8, 8, 16, 60
+
+   "0 to 3", "31:0", "TAG", "TAG of the descriptor, or 0 if the descriptor could not be read"
+   "4 to 5", "15:0", "INDEX", "Ring index of the descriptor"
+   "6", "7:0", "STATUS", "Final status (`Status codes`_)"
+   "7", "6:0", "", "0"
+   "7", "7", "PHASE", "1 on the first pass through the queue after a ring reset, inverted on every wrap of RING_CQ_TAIL to 0"
+   "8 to 9", "15:0", "RESULT_WORDS", "Words written to the result block, 0 unless STATUS is OK"
+   "10 to 15", "", "", "0"
+
+Software can poll PHASE in memory instead of reading ``RING_CQ_TAIL``, if it
+clears the queue to zero before it enables the ring.
+
+Operations
+~~~~~~~~~~
+
+.. csv-table:: Opcodes (ipk_pkg::job_op_e)
+   :header: "Code", "Name", "Secret", "Operand block", "Result block"
+   :widths: 6, 12, 7, 38, 30
+
+   "0x00", "NOP", "no", "none", "none"
+   "0x01", "ECDSA_SIGN", "yes", "digest, then d unless KEY_IN_SLOT", "r, s"
+   "0x02", "ECDSA_VERIFY", "no", "digest, r, s, Qx, Qy", "none"
+   "0x03", "ECDH", "yes", "Qx, Qy, then d unless KEY_IN_SLOT", "x of d Q"
+   "0x04", "KEY_GEN", "yes", "none", "Qx, Qy"
+   "0x05", "KEY_LOAD", "yes", "d", "Qx, Qy of d G"
+   "0x06", "POINT_MUL", "yes", "Px, Py, k", "x, y of k P"
+
+Every other code ends with BAD_DESCRIPTOR. A private scalar always comes last in
+its operand block. The blocks are packed with no gaps, with the word counts of
+the next table. wd is ceil(DIGEST_BITS / 64).
+
+.. csv-table:: Block layouts in words
+   :header: "Operation", "Operand block", "Result block"
+   :widths: 14, 50, 30
+
+   "ECDSA_SIGN", "digest [0, wd), d [wd, wd + wn) if from memory", "r [0, wn), s [wn, 2 wn)"
+   "ECDSA_VERIFY", "digest [0, wd), r [wd, wd + wn), s [wd + wn, wd + 2 wn), Qx [wd + 2 wn, wd + 2 wn + wp), Qy [wd + 2 wn + wp, wd + 2 wn + 2 wp)", "none"
+   "ECDH", "Qx [0, wp), Qy [wp, 2 wp), d [2 wp, 2 wp + wn) if from memory", "x [0, wp)"
+   "KEY_GEN", "none", "Qx [0, wp), Qy [wp, 2 wp)"
+   "KEY_LOAD", "d [0, wn)", "Qx [0, wp), Qy [wp, 2 wp)"
+   "POINT_MUL", "Px [0, wp), Py [wp, 2 wp), k [2 wp, 2 wp + wn)", "x [0, wp), y [wp, 2 wp)"
+
+The digest is the hash output read as one big-endian integer D of DIGEST_BITS
+bits (for SHA-256, DIGEST_BITS is 256) and stored like any other integer, in wd
+words. Bits of the top word at and above DIGEST_BITS are ignored. The engine
+takes the leftmost bitlen(n) bits as ECDSA does, e = D >> (DIGEST_BITS -
+bitlen(n)) when DIGEST_BITS is larger than bitlen(n), and e = D otherwise.
+
+A verification has no result block. Its status, OK or SIG_INVALID, is the
+answer.
+
+Points and scalars
+~~~~~~~~~~~~~~~~~~
+
+Points are given and returned in affine coordinates. No operand encodes the
+point at infinity. On a prime curve the all-zero point is never on the curve,
+because every accepted curve has b nonzero. On a binary curve a point with
+x = 0 is rejected with POINT_INVALID, because the only such point has order two.
+A returned point is never at infinity, and every returned point lies on the
+curve.
+
+An input point is accepted when each coordinate is in range (below p, or of
+degree below m) and the point satisfies the curve equation, and on a binary
+curve x is not 0. Subgroup membership is not checked, as in the partial public
+key validation of SEC 1, section 3.2.3. A point outside the order-n subgroup
+gives the same result as OpenSSL, because the scalar is blinded with a multiple
+of h n.
+
+A secret scalar (d or k) is accepted in [1, n - 1]. 0 and every value from n
+up give SCALAR_INVALID. Signature values r and s outside [1, n - 1] make a
+verification end with SIG_INVALID.
+
+Curves
+------
+
+.. csv-table:: Curve IDs (ipk_pkg::curve_id_e)
+   :header: "ID", "Name", "OpenSSL name", "wp", "wn", "h"
+   :widths: 6, 10, 14, 6, 6, 6
+
+   "0x00", "LOADED", "table in memory", "2 to 9", "2 to 9", "table"
+   "0x01", "P-256", "prime256v1", "4", "4", "1"
+   "0x02", "P-224", "secp224r1", "4", "4", "1"
+   "0x03", "B-233", "sect233r1", "4", "4", "2"
+   "0x04", "B-283", "sect283r1", "5", "5", "2"
+
+Every other ID ends with BAD_DESCRIPTOR. A job on a loaded curve reads the
+table at CURVE_ADDR every time. Nothing of one job's curve carries over to the
+next, so back-to-back jobs on one core may use different curves.
+
+Curve table
+~~~~~~~~~~~
+
+The table begins with one header word. The parameters follow packed, each in
+its own word count.
+
+.. csv-table:: Curve table header word
+   :header: "Bits", "Field", "Meaning"
+   :widths: 10, 12, 60
+
+   "3:0", "FIELD", "0 prime, 1 binary"
+   "4", "PENTA", "Binary: 1 for a pentanomial, 0 for a trinomial"
+   "7:5", "", "Reserved, 0"
+   "11:8", "WP", "Field word count wp"
+   "15:12", "WN", "Group order word count wn"
+   "27:16", "M", "Binary: degree m"
+   "39:28", "K1", "Binary pentanomial: lowest middle exponent"
+   "51:40", "K2", "Binary pentanomial: second middle exponent"
+   "63:52", "K3", "Binary: highest middle exponent"
+
+A trinomial is x^m + x^K3 + 1 with K1 and K2 zero. A pentanomial is
+x^m + x^K3 + x^K2 + x^K1 + 1. For a prime curve PENTA, M, K1, K2 and K3 are
+zero.
+
+.. csv-table:: Curve table body, in words after the header
+   :header: "Field", "Prime curve", "Binary curve"
+   :widths: 12, 30, 30
+
+   "p", "[1, 1 + wp)", "absent"
+   "a", "[1 + wp, 1 + 2 wp)", "[1, 1 + wp)"
+   "b", "[1 + 2 wp, 1 + 3 wp)", "[1 + wp, 1 + 2 wp)"
+   "Gx", "[1 + 3 wp, 1 + 4 wp)", "[1 + 2 wp, 1 + 3 wp)"
+   "Gy", "[1 + 4 wp, 1 + 5 wp)", "[1 + 3 wp, 1 + 4 wp)"
+   "n", "[1 + 5 wp, 1 + 5 wp + wn)", "[1 + 4 wp, 1 + 4 wp + wn)"
+   "h", "word 1 + 5 wp + wn", "word 1 + 4 wp + wn"
+   "Length", "2 + 5 wp + wn", "2 + 4 wp + wn"
+
+The largest table, a nine-word prime curve, is 56 words. The curve ROM holds
+the four ROM curves in this same format, so a staged ROM curve and a loaded one
+look alike to a core.
+
+A table is accepted when every rule below holds. Otherwise the job ends with
+CURVE_INVALID.
+
+* FIELD is 0 or 1 and the reserved bits are zero.
+* Prime: p is odd, bitlen(p) is 128 to 576, and wp = ceil(bitlen(p) / 64).
+  a, b, Gx and Gy are below p, and b is not 0.
+* Binary: m is 128 to 576 and wp = ceil(m / 64). A trinomial has m > K3 >= 1.
+  A pentanomial has m > K3 > K2 > K1 >= 1. a, b, Gx and Gy have degree below m,
+  and b is not 0.
+* n is odd and wn = ceil(bitlen(n) / 64), with wn from 2 to 9.
+* h is nonzero. It is one word by construction.
+
+The engine does not check that p, n or the polynomial is prime or irreducible,
+that G lies on the curve or that n is its order. A table that breaks these gives
+results without meaning, but the job still ends, no key leaves the block and the
+result check still holds.
+
+A binary polynomial with m - K3 >= 64 and 3 (m - K3) >= m - 1 uses the fast
+reduction path. Every other accepted polynomial (x^233 + x^159 + 1, for
+example) runs in carry-less Montgomery mode (FieldBinaryMont), with squarings
+done on the multiplier. The results are the same and the cycle counts are
+longer. Every binary curve of 128 to 576 bits that OpenSSL has built in takes
+the fast path.
+
+Status codes
+------------
+
+.. csv-table:: Status (ipk_pkg::status_e)
+   :header: "Code", "Name", "Cause", "Written"
+   :widths: 6, 16, 50, 18
+
+   "0x00", "OK", "Completed", "result and completion"
+   "0x01", "SIG_INVALID", "Signature rejected", "completion"
+   "0x02", "BAD_DESCRIPTOR", "Unknown opcode or curve, bad field, nonzero unused field, unaligned address", "completion"
+   "0x03", "CURVE_INVALID", "Curve table outside the acceptance rules", "completion"
+   "0x04", "BOUNDS", "A range or address outside the context window", "completion"
+   "0x05", "BUS_ERROR", "SLVERR or DECERR on a read or a result write", "completion"
+   "0x06", "KEY_POLICY", "Slot empty, foreign owner, wrong usage or curve, loaded curve, slot changed during use", "completion"
+   "0x07", "POINT_INVALID", "Input point out of range, off the curve or binary x = 0, result at infinity", "completion"
+   "0x08", "SCALAR_INVALID", "Secret scalar 0 or at least n", "completion"
+   "0x09", "ENTROPY_FAIL", "Entropy failure during a secret job", "completion"
+   "0x0a", "FAULT", "Parity, counter or result-check failure", "completion"
+   "0x0b", "ABORTED", "Ring abort", "completion"
+
+Results are written only once the status is final and OK, so a job with any
+other status writes nothing but its completion record. The one exception is a
+bus error or a failed bounds recheck in the middle of a result write, which
+leaves the result area undefined and ends with BUS_ERROR or BOUNDS. Whatever
+the status, the core clears its register file, scalar register, staging bank
+and multiplier state before it takes another job.
+
+Checks are made in the order below, and the first that fails gives the status.
+Steps 1 to 4 are made when the descriptor is checked, before the job is
+dispatched to a core.
+
+#. Descriptor fields: BAD_DESCRIPTOR.
+#. KEY_GEN or KEY_LOAD on a loaded curve, or KEY_IN_SLOT with a loaded curve:
+   KEY_POLICY.
+#. Loaded curve header: BOUNDS if the header word lies outside the window,
+   BUS_ERROR if its read fails, CURVE_INVALID if FIELD, PENTA, WP, WN or the
+   reserved bits break the rules.
+#. Ranges, in this order: curve table, operand block, result block. BOUNDS.
+#. At dispatch, after any wait for the slot: slot policy, KEY_POLICY
+   (`Key slots`_).
+#. Reads of the curve table body and the operand block: BUS_ERROR, or BOUNDS if
+   the address recheck fails.
+#. Curve table body rules: CURVE_INVALID.
+#. Operation checks, in the order of the next table.
+#. Result check: FAULT.
+
+ENTROPY_FAIL, FAULT from parity or counter checks, KEY_POLICY from a slot
+change, and ABORTED can end a job at any time before its status is final.
+Where more than one applies, the first to occur decides, and a model should
+accept any of them.
+
+.. csv-table:: Operation checks
+   :header: "Operation", "Checks, in order"
+   :widths: 14, 70
+
+   "ECDSA_SIGN", "d in range (memory key) SCALAR_INVALID"
+   "ECDSA_VERIFY", "Q range and curve POINT_INVALID, r and s in [1, n - 1] SIG_INVALID, joint sum at infinity SIG_INVALID, result on curve FAULT, compare SIG_INVALID"
+   "ECDH", "Q range and curve POINT_INVALID, d in range (memory key) SCALAR_INVALID, d Q at infinity POINT_INVALID"
+   "KEY_GEN", "none"
+   "KEY_LOAD", "d in range SCALAR_INVALID"
+   "POINT_MUL", "P range and curve POINT_INVALID, k in range SCALAR_INVALID, k P at infinity POINT_INVALID"
+
+A product at infinity in ECDH or a point multiplication arises only when the
+input point has small order, so it is reported as POINT_INVALID.
+
+Register map
+------------
+
+The map has four areas. Every address not listed is unmapped.
+
+.. csv-table:: Address areas
+   :header: "Offset", "Area"
+   :widths: 20, 50
+
+   "0x0000 to 0x00ff", "Global registers"
+   "0x0100 to 0x017f", "Key slot metadata, 4 bytes a slot"
+   "0x1000 to 0x13ff", "Rings, 0x40 bytes a ring"
+   "0x2000 to 0x20ff", "Context windows, 0x10 bytes a context"
+
+Access types: RO read-only, RW read-write, W1C write 1 to clear, WO write-only
+(reads return 0), W1S write 1 to start a command (reads return 0). Fields not
+listed read 0 and ignore writes.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. csv-table:: Global registers
+   :header: "Offset", "Name", "Bits", "Field", "Access", "Reset", "Description"
+   :widths: 8, 12, 7, 14, 7, 10, 50
+
+   "0x000", "ID", "31:0", "ID", "RO", "0x49504b41", "Block identifier, ASCII IPKA"
+   "0x004", "VERSION", "31:16", "MAJOR", "RO", "0x0001", "Interface major version"
+   "", "", "15:0", "MINOR", "RO", "0x0000", "Interface minor version"
+   "0x008", "HWCFG", "7:0", "CORES", "RO", "4", "Number of cores"
+   "", "", "15:8", "RINGS", "RO", "16", "Number of rings"
+   "", "", "23:16", "CONTEXTS", "RO", "16", "Number of contexts"
+   "", "", "31:24", "SLOTS", "RO", "32", "Number of key slots"
+   "0x010", "CTRL", "0", "ENABLE", "RW", "0", "Descriptor fetch enable for all rings"
+   "0x014", "STATUS", "0", "SWEEP", "RO", "1", "Key RAM sweep running"
+   "", "", "1", "ENT_FAIL", "RO", "input", "Entropy failure state"
+   "", "", "2", "IDLE", "RO", "1", "No job fetched, waiting, staged, running or writing"
+   "", "", "11:8", "CORE_BUSY", "RO", "0", "One bit a core, set while it runs a job"
+   "0x018", "IRQ_STATUS", "15:0", "RING", "W1C", "0", "One bit a ring"
+   "0x01c", "IRQ_ENABLE", "15:0", "RING", "RW", "0", "One bit a ring"
+   "0x020", "ERR_INFO", "7:0", "STATUS", "RO", "0", "Status of the captured error"
+   "", "", "11:8", "RING", "RO", "0", "Ring of the captured error"
+   "", "", "12", "RING_ERROR", "RO", "0", "1 if the capture is a ring entering its error state"
+   "", "", "27:16", "INDEX", "RO", "0", "Descriptor index"
+   "", "", "31", "VALID", "W1C", "0", "Capture valid, write 1 to clear and re-arm"
+   "0x024", "ERR_ADDR_LO", "31:0", "ADDR", "RO", "0", "Address bits 31:0 of the captured error"
+   "0x028", "ERR_ADDR_HI", "7:0", "ADDR", "RO", "0", "Address bits 39:32"
+   "0x030", "KEY_CMD", "1:0", "CMD", "WO", "0", "1 zeroize slot, 2 zeroize all, 0 and 3 do nothing"
+   "", "", "12:8", "SLOT", "WO", "0", "Slot for CMD 1"
+
+STATUS.ENT_FAIL resets to the value of ``ent_health_fail_i``. STATUS reads
+0x00000005 after reset when the flag is low, and SWEEP stays 1 until the reset
+sweep ends.
+
+The error capture records the first job to end with a status other than OK,
+SIG_INVALID or ABORTED, and the first ring to enter its error state, whichever
+comes first while VALID is 0. It then holds until software writes 1 to VALID,
+which clears every field. A capture in the same cycle as the clear is kept. If
+two rings capture in one cycle, the lower ring number wins. ADDR holds the
+start of the failing range for BOUNDS and the start address of the failing
+burst for BUS_ERROR, and 0 otherwise. For a ring error, STATUS is BOUNDS or
+BUS_ERROR by cause and INDEX is the descriptor whose fetch or completion record
+failed.
+
+Key slot metadata
+~~~~~~~~~~~~~~~~~
+
+``KEY_META[s]`` is at 0x100 + 4 s for slot s from 0 to 31.
+
+.. csv-table:: KEY_META[s]
+   :header: "Bits", "Field", "Access", "Reset", "Description"
+   :widths: 8, 14, 8, 8, 50
+
+   "0", "VALID", "RO", "0", "Slot holds a key"
+   "1", "PENDING", "RO", "0", "A key generation or key load for the slot is dispatched and not finished"
+   "2", "USAGE_SIGN", "RO", "0", "Key may sign"
+   "3", "USAGE_ECDH", "RO", "0", "Key may be used for ECDH"
+   "7:4", "OWNER", "RO", "0", "Owner context"
+   "15:8", "CURVE", "RO", "0", "ROM curve ID"
+   "23:16", "GEN", "RO", "0", "Generation count, modulo 256"
+
+GEN is incremented when a writer is dispatched, when it commits its key, when a
+failed writer wipes the slot, and for every slot a zeroize names. OWNER, CURVE
+and the usage bits are set when a writer is dispatched, together with PENDING.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring r has its registers at 0x1000 + 0x40 r.
+
+.. csv-table:: Ring registers
+   :header: "Offset", "Name", "Bits", "Field", "Access", "Reset", "Description"
+   :widths: 8, 14, 7, 12, 8, 8, 50
+
+   "0x00", "RING_BASE_LO", "31:6", "ADDR", "RW", "0", "Descriptor ring address bits 31:6"
+   "0x04", "RING_BASE_HI", "7:0", "ADDR", "RW", "0", "Descriptor ring address bits 39:32"
+   "0x08", "RING_CQ_BASE_LO", "31:4", "ADDR", "RW", "0", "Completion queue address bits 31:4"
+   "0x0c", "RING_CQ_BASE_HI", "7:0", "ADDR", "RW", "0", "Completion queue address bits 39:32"
+   "0x10", "RING_CFG", "3:0", "SIZE", "RW", "2", "log2 of the entry count, 2 to 12"
+   "", "", "11:8", "CONTEXT", "RW", "0", "Context ID"
+   "", "", "17:16", "PRIORITY", "RW", "0", "Strict priority, 3 highest"
+   "", "", "27:24", "WEIGHT", "RW", "1", "Round-robin weight, 1 to 15"
+   "0x14", "RING_CTRL", "0", "ENABLE", "RW", "0", "Fetch descriptors"
+   "", "", "1", "ABORT", "W1S", "0", "Abort every fetched job"
+   "", "", "2", "RESET", "W1S", "0", "Reset the ring"
+   "0x18", "RING_STATE", "0", "ACTIVE", "RO", "0", "ENABLE set and neither ERROR nor RESETTING"
+   "", "", "1", "BUSY", "RO", "0", "At least one fetched job has no completion record yet"
+   "", "", "2", "ABORTING", "RO", "0", "An abort is running"
+   "", "", "3", "RESETTING", "RO", "0", "A ring reset is running"
+   "", "", "4", "ERROR", "RO", "0", "Ring stopped on an error"
+   "", "", "11:8", "ERR_CAUSE", "RO", "0", "0 none, 1 ring or queue outside the window, 2 completion write failed"
+   "0x1c", "RING_TAIL", "11:0", "INDEX", "RW", "0", "Next index software will fill"
+   "0x20", "RING_HEAD", "11:0", "INDEX", "RO", "0", "Next index the engine will fetch"
+   "0x24", "RING_CQ_HEAD", "11:0", "INDEX", "RW", "0", "Next completion record software will consume"
+   "0x28", "RING_CQ_TAIL", "11:0", "INDEX", "RO", "0", "Next completion record the engine will write"
+
+A ring has E = 2^SIZE entries and its completion queue has E records. A write
+of SIZE below 2 stores 2 and a write above 12 stores 12. A write of WEIGHT 0
+stores 1. Writes to RING_TAIL and RING_CQ_HEAD store the value modulo E.
+
+RING_BASE_LO, RING_BASE_HI, RING_CQ_BASE_LO, RING_CQ_BASE_HI and RING_CFG can
+be changed only while ENABLE and BUSY are both 0. Writes to them at other times
+are ignored. Every write to a ring's registers is ignored while RESETTING is 1,
+and writes to RING_CTRL are ignored while ABORTING is 1.
+
+Context windows
+~~~~~~~~~~~~~~~
+
+Context c has its registers at 0x2000 + 0x10 c. The window is the byte range
+[BASE, LIMIT), so a window with LIMIT at or below BASE is empty. Both ends have
+64-byte granularity.
+
+.. csv-table:: Context registers
+   :header: "Offset", "Name", "Bits", "Field", "Access", "Reset", "Description"
+   :widths: 8, 14, 7, 8, 8, 8, 50
+
+   "0x0", "CTX_BASE_LO", "31:6", "ADDR", "RW", "0", "Window start bits 31:6"
+   "0x4", "CTX_BASE_HI", "7:0", "ADDR", "RW", "0", "Window start bits 39:32"
+   "0x8", "CTX_LIMIT_LO", "31:6", "ADDR", "RW", "0", "Window end bits 31:6, exclusive"
+   "0xc", "CTX_LIMIT_HI", "7:0", "ADDR", "RW", "0", "Window end bits 39:32"
+
+Every window is empty after reset, so no ring can run until software opens its
+context's window. A range of N words at address A is inside the window when
+BASE <= A and A + 8 N <= LIMIT, computed in 41 bits, so a range that wraps past
+2^40 is outside.
+
+Rings
+-----
+
+Software fills descriptors at RING_TAIL, advances RING_TAIL, and the engine
+fetches from RING_HEAD while RING_HEAD differs from RING_TAIL. A ring holds at
+most E - 1 descriptors. The descriptor must be in memory before the write to
+RING_TAIL is issued. The engine reads each descriptor exactly once and never
+writes the ring.
+
+A ring may fetch when all of these hold:
+
+* CTRL.ENABLE is 1 and RING_STATE.ACTIVE is 1.
+* RING_HEAD differs from RING_TAIL.
+* The completion queue has room for one more record counted against every
+  fetched job, that is (RING_HEAD + 1) mod E differs from RING_CQ_HEAD.
+* The descriptor ring [RING_BASE, RING_BASE + 64 E) and the completion queue
+  [RING_CQ_BASE, RING_CQ_BASE + 16 E) both lie in the context's window.
+* A staging bank is free in some core.
+
+If the window check fails on a ring that otherwise may fetch, the ring enters
+its error state with ERR_CAUSE 1 and nothing is fetched.
+
+Arbitration
+~~~~~~~~~~~
+
+Each fetch goes to one ring. Among the rings that may fetch, the highest
+PRIORITY wins. Within one priority level the engine keeps a pointer. The ring
+at the pointer keeps the grant for up to WEIGHT consecutive fetches while it may
+still fetch, and the pointer then moves to the next ring of that level, in
+ascending ring number with wrap, that may fetch. Over a long run in which every
+ring of one level may always fetch, ring r gets WEIGHT_r / (sum of WEIGHT) of
+that level's fetches.
+
+A ring's jobs are checked and dispatched to cores in ring order. A job that
+waits for a key slot or a sweep holds back the later jobs of its own ring only.
+
+Completion
+~~~~~~~~~~
+
+Every fetched descriptor produces exactly one completion record, except when a
+ring reset or a ring error discards it (see below). A descriptor whose fetch
+gets a bus error still produces a record, with TAG 0 and BUS_ERROR.
+
+For a job with OK and a result, the engine writes the whole result block, waits
+for every write response, then writes the completion record at RING_CQ_TAIL and
+waits for its response. It then advances RING_CQ_TAIL by one modulo E and sets
+the ring's IRQ_STATUS bit. When software sees RING_CQ_TAIL move or its
+interrupt, the record and its result are in memory. Records appear in
+completion order, which can differ from ring order because jobs run on
+different cores. INDEX and TAG identify the job.
+
+Software consumes records and then writes RING_CQ_HEAD. The engine never
+overwrites a record between RING_CQ_HEAD and RING_CQ_TAIL as long as software
+only advances RING_CQ_HEAD up to RING_CQ_TAIL. A write that moves RING_CQ_HEAD
+past RING_CQ_TAIL is obeyed as written and can let records be overwritten
+before they are read.
+
+Disable, abort and reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Clearing ENABLE stops fetching. Fetched jobs continue and produce their records
+as usual, and BUSY shows when they are done.
+
+ABORT clears ENABLE, so nothing more is fetched, and ends every fetched job of
+the ring whose status is not yet final with ABORTED. This covers jobs waiting
+in the scheduler, staged, waiting for a key slot and running on a core. A
+running core stops and clears its state. A descriptor whose fetch has been
+issued is treated as fetched. A job whose status was already final keeps it,
+so a job that is writing its result finishes that write and its completion
+with OK. Every aborted job writes its completion record with ABORTED. ABORTING
+is 1 until the last of these records is written. RING_HEAD is not changed by
+an abort. After it, RING_HEAD is the index of the first descriptor that was not
+fetched, every descriptor before it has its completion record, and the
+descriptors from RING_HEAD to RING_TAIL are untouched in memory. Software can
+set ENABLE again to continue from RING_HEAD. An ABORT with no fetched job only
+clears ENABLE.
+
+RESET discards every fetched job of the ring without a completion record.
+Waiting and staged jobs are dropped, running cores stop and clear their state,
+and a result write that has begun finishes its bursts but writes no record.
+RESETTING is 1 until no job of the ring remains. Then RING_HEAD, RING_TAIL,
+RING_CQ_HEAD and RING_CQ_TAIL become 0, ENABLE, ERROR and ERR_CAUSE are
+cleared, the ring's IRQ_STATUS bit is cleared, and the next record gets PHASE
+1. The address and configuration registers keep their values.
+
+Ring error
+~~~~~~~~~~
+
+A ring enters its error state when its ring or completion queue fails the
+window check (ERR_CAUSE 1), or when a completion record write gets a bus error
+or fails the address recheck (ERR_CAUSE 2). The ring sets ERROR, sets its
+IRQ_STATUS bit and stops fetching. RING_CQ_TAIL does not advance for the failed
+record. Every other fetched job of the ring is discarded as in a ring reset,
+with no result and no record. ENABLE keeps its value but the ring stays
+inactive until software writes RESET. ABORT has no effect in the error state.
+
+Key slots
+---------
+
+The block has 32 key slots. A slot is filled only by a KEY_GEN or KEY_LOAD job,
+its private key never leaves the block, and it is used by ECDSA_SIGN and ECDH
+jobs with KEY_IN_SLOT set. A key is bound to the ROM curve of the job that
+wrote it. There is no register or DMA path that reads a key.
+
+Writers
+~~~~~~~
+
+Every job that names a slot waits in the scheduler while a sweep runs. A
+KEY_GEN or KEY_LOAD job is a writer of its slot. It is checked at dispatch.
+If the slot is VALID or PENDING and its OWNER is another context, the job ends
+with KEY_POLICY and the slot's key and metadata stay as they were. If the slot
+is PENDING for the same context, the job waits until it is not. Otherwise the
+slot becomes PENDING with OWNER set to the ring's context, CURVE to the job's
+curve and the usage bits from the descriptor, and VALID becomes 0. A writer may
+replace a valid key of its own context.
+
+The writer's key becomes VALID only after every check of the job has passed and
+the key is written. The writer then ends with OK and writes Q. A writer that
+fails for any reason leaves the slot empty (VALID and PENDING 0) and
+increments GEN, even if the slot held a key before.
+
+Readers
+~~~~~~~
+
+A reader (ECDSA_SIGN or ECDH with KEY_IN_SLOT) waits in the scheduler while its
+slot is PENDING, whatever the owner. At dispatch the slot must be VALID, its OWNER must be the ring's
+context, its CURVE must equal the descriptor's CURVE and its usage must permit
+the operation. Otherwise the job ends with KEY_POLICY. The job records GEN at
+dispatch. The core reads the key at job start and compares GEN at the end of
+the read, and any change in between ends the job with KEY_POLICY. A reader
+therefore uses the key that was valid when it was dispatched, or it fails. Two
+readers of one slot do not interact.
+
+Zeroize
+~~~~~~~
+
+KEY_CMD with CMD 1 clears one slot, and CMD 2 clears all 32. In the cycle after
+the write is accepted the named slots' metadata is cleared (VALID, PENDING,
+OWNER, CURVE and usage 0, GEN incremented) and a sweep of the key RAM begins.
+STATUS.SWEEP is 1 until the sweep ends. A zeroize written during a sweep clears
+its slots' metadata at once and adds them to the sweep in progress, so no
+command is lost. No slot is granted or written during a sweep.
+
+Every job that holds a copy of a cleared slot ends with KEY_POLICY. This covers
+readers dispatched before the zeroize, whether staged or running, and the
+writer of a cleared PENDING slot. A job whose status was already final keeps
+it, so a signature that is being written completes with OK and a writer whose
+key had been committed still writes Q. Jobs not yet dispatched find the slot
+empty and end with KEY_POLICY.
+
+Entropy
+-------
+
+The engine draws all random values from the entropy port through a buffer.
+Secret jobs wait for entropy before their scalar phase when the buffer is empty.
+Verification and NOP need no entropy.
+
+Entropy failure
+~~~~~~~~~~~~~~~
+
+The entropy failure state (STATUS.ENT_FAIL) is set while
+``ent_health_fail_i`` is high. The buffer is discarded when the flag rises.
+The state clears once the flag is low and the buffer has been refilled with
+words accepted after the flag fell. A secret job (ECDSA_SIGN, ECDH, KEY_GEN,
+KEY_LOAD, POINT_MUL) ends with ENTROPY_FAIL if the state is set at any time
+from its start on a core until its status is final. Verification continues
+throughout.
+
+Randomization
+-------------
+
+Each secret job gets fresh random values, all drawn before its scalar phase
+starts:
+
+* A blinding factor r of rw = ceil(wn / 2) + 1 words. The ladder runs on
+  k + r h n for bitlen(h n) + 64 rw slots, whatever the value of k.
+* A nonzero field element lambda for random projective coordinates. The ladder
+  starts from (lambda x : lambda y : lambda) on prime curves and from
+  (lambda x : lambda) on binary curves.
+* A seed for the pseudo-random operands that keep the multiplier busy where
+  the schedule has no real product.
+
+A 64-bit r is not enough. On B-233, P-224 and B-283 the value h n is close to a
+power of two, so r h n has long runs of equal bits and leaves 48 to 76 top bits
+of a fixed key unblinded. With rw words, at least half the group order plus 64
+bits is blinded. The ladder lengths for the ROM curves are:
+
+.. csv-table:: Ladder slots for the ROM curves
+   :header: "Curve", "bitlen(h n)", "rw", "Slots"
+   :widths: 10, 10, 6, 8
+
+   "P-256", "256", "3", "448"
+   "P-224", "224", "3", "416"
+   "B-233", "234", "3", "426"
+   "B-283", "283", "4", "539"
+
+The signing nonce k and a key generation's d are drawn by rejection sampling.
+A candidate is wn words of entropy with the bits at and above bitlen(n)
+cleared, and it is accepted when it lies in [1, n - 1]. Signing also draws a
+nonzero mask beta in [1, n - 1] the same way and computes
+
+    s = (beta k)^-1 (beta e + r (beta d)) mod n
+
+so that the public r never multiplies an unmasked d. A signature whose r or s
+is zero is redrawn with a new nonce.
+
+During a secret job the cycle count of the core and every control, address,
+write-enable and select signal depend only on the operation and the curve,
+never on the scalar, the point or the random values. The number of rejected
+candidates depends only on the entropy, and every draw is made before the
+scalar phase, so it is not a function of the key either.
+
+Reset
+-----
+
+Reset is the only reset of the block, and it has one clock domain. While
+``rst_ni`` is low and until the synchronizer releases the block on the second
+rising clock edge after ``rst_ni`` rises, no port accepts or starts a transfer (see `Ports`_).
+
+Reset has this effect:
+
+* Every register takes the reset value in the tables above.
+* Every ring is disabled with all four pointers 0 and no error. IRQ_STATUS and
+  IRQ_ENABLE are 0, so ``irq_o`` is low.
+* Every job in flight is dropped with no result and no completion record. A
+  memory burst in flight at reset is abandoned, and the interconnect must be
+  reset together with the block.
+* The key slot metadata is cleared and a sweep of the key RAM starts
+  (STATUS.SWEEP 1).
+* The entropy buffer is emptied. Each core's state is cleared.
+
+In the first cycle after release, the register port accepts accesses, reads
+return the reset values and writes take effect. Key commands are accepted and
+merge into the running sweep. Descriptor fetch needs CTRL.ENABLE, a ring and a
+window to be set first, and jobs naming a key slot wait in the scheduler until
+the sweep has ended.
+
+Concurrency
+-----------
+
+This section collects every case where requests meet on one resource.
+
+.. csv-table:: Outcomes where requests meet
+   :header: "Case", "Outcome"
+   :widths: 28, 70
+
+   "Two rings compete for one core", "Each free staging bank goes to the next fetch decided by `Arbitration`_. A running job is never preempted."
+   "Jobs of one ring", "Dispatched in ring order. Completion order is free. Records appear in completion order and carry INDEX and TAG."
+   "Abort against a running job", "ABORTED with nothing written if the abort comes before the job's status is final, otherwise the job's own status and result. Which one a job near the boundary gets is free."
+   "Abort against a result write", "The write and its completion finish with OK."
+   "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation finishes. It then signs with the new key, or ends KEY_POLICY if the key generation failed."
+   "Writer and reader of one slot in different rings", "Dispatch order decides. A reader dispatched first uses the old key, or ends KEY_POLICY if the writer is dispatched before the reader's read ends. A reader dispatched later waits for the writer."
+   "Zeroize against slot use", "Metadata is cleared the cycle after the command. Every dispatched job holding the slot whose status is not final ends KEY_POLICY, and no job is dispatched on it until the sweep ends."
+   "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
+   "Doorbell write against a fetch", "Each descriptor between RING_HEAD and the final RING_TAIL is fetched exactly once. Which fetch sees the new RING_TAIL first is free."
+   "Ring reset against jobs in flight", "Jobs are discarded without a record, a result write already begun completes its bursts, then the pointers clear."
+   "Two AXI-Lite writes to one register", "Performed in the order the port accepts them, so the later one wins."
+   "AXI-Lite read and write to one register", "A read accepted after the write's response returns the new value. If the two are in progress together, either value may be returned."
+   "IRQ_STATUS clear against a new completion", "Setting wins, so the bit stays 1. Software should clear the bit, then read RING_CQ_TAIL."
+   "ERR_INFO clear against a new error", "The new capture is kept."
+   "Entropy failure against a finishing job", "A job whose status is final before the failure state is set keeps it."
+   "Context window change against jobs of that context", "Addresses are rechecked before every burst. A failed recheck on a read ends the job BOUNDS, on a result write ends it BOUNDS with the result area undefined, on a completion write puts the ring into its error state."
+   "Overlapping result blocks of different jobs", "The order of writes is free and the overlap is undefined."
+   "Result block overlapping the job's own operands", "Allowed. Every operand is read before any result word is written."
+   "Descriptor changed after its doorbell", "Either version may be used."
+
+Timing
+------
+
+The core time of a secret job, from its start on a core until the core reports
+its status, depends only on the operation and the curve. It does not depend on
+the scalar, the point, the key or the random values. Time spent in the
+scheduler, in the DMA and waiting for the entropy buffer is outside this rule.
+
+The throughput target is a P-256 verification within 80,000 cycles per core,
+DMA included, with two contexts queuing, which gives 4,000 verifications per
+second from four cores at 80 MHz. A B-233 ladder slot takes 48 cycles with the
+multiplier busy in each. Both figures are targets. The test plan names the test
+that measures each.
