@@ -362,4 +362,67 @@ package ipk_pkg;
     logic                   error;
   } host_reg_rsp_t;
 
+  // Staging RAM and dispatch, between ipk_sched and each core
+  localparam int unsigned StageBankWords = IpkCfg.staging_words / 2;
+  localparam int unsigned StageAddrBits = $clog2(StageBankWords);
+  localparam int unsigned ResultWordBits = 5;
+
+  typedef logic [StageAddrBits-1:0] stage_addr_t;
+  typedef logic [ResultWordBits-1:0] result_words_t;
+
+  // Fixed bank layout, word addresses inside one bank
+  localparam stage_addr_t StageJobAddr = 0;
+  localparam stage_addr_t StageSizeAddr = 1;
+  localparam stage_addr_t StageCurveAddr = 4;
+  localparam stage_addr_t StageOperandAddr = 60;
+  localparam stage_addr_t StageResultAddr = 105;
+  localparam int unsigned StageCurveWords = 56;
+  localparam int unsigned StageOperandWords = 45;
+  localparam int unsigned StageResultWords = 18;
+
+  typedef struct packed {
+    logic [15:0] digest_bits;
+    logic [11:0] spare_hi;
+    context_id_t context_id;
+    logic [2:0]  spare_lo;
+    key_slot_t   slot;
+    logic [7:0]  flags;
+    curve_id_e   curve;
+    job_op_e     op;
+  } stage_job_word_t;
+
+  typedef struct packed {
+    logic [43:0] spare;
+    word_count_t digest_words;
+    word_count_t words_n;
+    word_count_t words_p;
+    logic [7:0]  key_generation;
+  } stage_size_word_t;
+
+  typedef struct packed {
+    logic        bank;
+    stage_addr_t addr;
+    word_t       data;
+  } stage_wr_t;
+
+  typedef struct packed {
+    logic        bank;
+    stage_addr_t addr;
+  } stage_rd_req_t;
+
+  typedef struct packed {word_t data;} stage_rd_data_t;
+
+  typedef struct packed {logic bank;} dispatch_cmd_t;
+
+  typedef struct packed {
+    logic    bank;
+    status_e status;
+  } dispatch_kill_t;
+
+  typedef struct packed {
+    logic          bank;
+    status_e       status;
+    result_words_t result_words;
+  } core_done_t;
+
 endpackage
