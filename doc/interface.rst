@@ -187,7 +187,8 @@ bits, the flags and SLOT where the operation has no use for them, DIGEST_BITS
 outside sign and verify, CURVE_ADDR for a ROM curve, OPERAND_ADDR for key
 generation and RESULT_ADDR for verification. A violation ends the job with
 BAD_DESCRIPTOR, as does an address with bits 2:0 not zero or a DIGEST_BITS
-outside 1 to 576 for sign and verify. TAG is never checked. A NOP has every
+outside 1 to 576 for sign and verify, or a KEY_GEN or KEY_LOAD with neither
+usage bit set. TAG is never checked. A NOP has every
 field but OPCODE and TAG zero, and it ends with OK and writes only its
 completion record.
 
@@ -204,7 +205,7 @@ A completion record is 16 bytes at ``RING_CQ_BASE + 16 * RING_CQ_TAIL``.
    "4 to 5", "15:0", "INDEX", "Ring index of the descriptor"
    "6", "7:0", "STATUS", "Final status (`Status codes`_)"
    "7", "6:0", "", "0"
-   "7", "7", "PHASE", "1 on the first pass through the queue after a ring reset, inverted on every wrap of RING_CQ_TAIL to 0"
+   "7", "7", "PHASE", "1 on the first pass through the queue after reset or a ring reset, inverted on every wrap of RING_CQ_TAIL to 0"
    "8 to 9", "15:0", "RESULT_WORDS", "Words written to the result block, 0 unless STATUS is OK"
    "10 to 15", "", "", "0"
 
@@ -537,6 +538,9 @@ A ring has E = 2^SIZE entries and its completion queue has E records. A write
 of SIZE below 2 stores 2 and a write above 12 stores 12. A write of WEIGHT 0
 stores 1. Writes to RING_TAIL and RING_CQ_HEAD store the value modulo E.
 
+A RING_CTRL write with more than one of its bits set acts by the strongest:
+RESET over ABORT, and ABORT over ENABLE, so ENABLE ends at 0 in both cases.
+
 RING_BASE_LO, RING_BASE_HI, RING_CQ_BASE_LO, RING_CQ_BASE_HI and RING_CFG can
 be changed only while ENABLE and BUSY are both 0. Writes to them at other times
 are ignored. Every write to a ring's registers is ignored while RESETTING is 1,
@@ -561,7 +565,8 @@ Context c has its registers at 0x2000 + 0x10 c. The window is the byte range
 Every window is empty after reset, so no ring can run until software opens its
 context's window. A range of N words at address A is inside the window when
 BASE <= A and A + 8 N <= LIMIT, computed in 41 bits, so a range that wraps past
-2^40 is outside.
+2^40 is outside. A block of zero words (the operand block of KEY_GEN, the result
+block of a verification) is not checked.
 
 Rings
 -----
@@ -570,7 +575,9 @@ Software fills descriptors at RING_TAIL, advances RING_TAIL, and the engine
 fetches from RING_HEAD while RING_HEAD differs from RING_TAIL. A ring holds at
 most E - 1 descriptors. The descriptor must be in memory before the write to
 RING_TAIL is issued. The engine reads each descriptor exactly once and never
-writes the ring.
+writes the ring. RING_HEAD advances by one, modulo E, in the cycle the engine
+issues the read of a descriptor, and from then on that descriptor counts as
+fetched.
 
 A ring may fetch when all of these hold:
 
@@ -582,8 +589,9 @@ A ring may fetch when all of these hold:
   [RING_CQ_BASE, RING_CQ_BASE + 16 E) both lie in the context's window.
 * A staging bank is free in some core.
 
-If the window check fails on a ring that otherwise may fetch, the ring enters
-its error state with ERR_CAUSE 1 and nothing is fetched.
+If the window check fails on an active ring with CTRL.ENABLE set and RING_HEAD
+different from RING_TAIL, the ring enters its error state with ERR_CAUSE 1 and
+nothing is fetched.
 
 Arbitration
 ~~~~~~~~~~~
@@ -681,16 +689,17 @@ replace a valid key of its own context.
 
 The writer's key becomes VALID only after every check of the job has passed and
 the key is written. The writer then ends with OK and writes Q. A writer that
-fails for any reason leaves the slot empty (VALID and PENDING 0) and
-increments GEN, even if the slot held a key before.
+ends with any other status, or is discarded by a ring reset or ring error,
+leaves the slot empty (VALID and PENDING 0) and increments GEN, even if the
+slot held a key before.
 
 Readers
 ~~~~~~~
 
 A reader (ECDSA_SIGN or ECDH with KEY_IN_SLOT) waits in the scheduler while its
 slot is PENDING, whatever the owner. At dispatch the slot must be VALID, its OWNER must be the ring's
-context, its CURVE must equal the descriptor's CURVE and its usage must permit
-the operation. Otherwise the job ends with KEY_POLICY. The job records GEN at
+context, its CURVE must equal the descriptor's CURVE, and USAGE_SIGN must be set
+for ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise the job ends with KEY_POLICY. The job records GEN at
 dispatch. The core reads the key at job start and compares GEN at the end of
 the read, and any change in between ends the job with KEY_POLICY. A reader
 therefore uses the key that was valid when it was dispatched, or it fails. Two
