@@ -1,5 +1,6 @@
 #include "ipk_curve.h"
 
+#include <openssl/err.h>
 #include <openssl/obj_mac.h>
 #include <openssl/objects.h>
 
@@ -18,28 +19,55 @@ Curve Curve::from_nid(int nid) {
   Curve curve;
   EC_GROUP* group = EC_GROUP_new_by_curve_name(nid);
   if (!group) throw std::runtime_error("OpenSSL has no curve " + std::to_string(nid));
-  curve.group_.reset(group, GroupFree());
   curve.nid_ = nid;
   curve.name_ = OBJ_nid2sn(nid);
-  curve.binary_ = EC_GROUP_get_field_type(group) == NID_X9_62_characteristic_two_field;
+  curve.fill_from_group(group);
+  return curve;
+}
+
+std::shared_ptr<Curve> Curve::from_parameters(bool binary, const Bn& field, const Bn& a, const Bn& b,
+                                              const Affine& generator, const Bn& order, const Bn& cofactor) {
+  BnCtx ctx;
+  EC_GROUP* group = binary ? EC_GROUP_new_curve_GF2m(field.get(), a.get(), b.get(), ctx.get())
+                           : EC_GROUP_new_curve_GFp(field.get(), a.get(), b.get(), ctx.get());
+  bool made = group != nullptr;
+  if (made) {
+    EC_POINT* g = EC_POINT_new(group);
+    made = EC_POINT_set_affine_coordinates(group, g, generator.x.get(), generator.y.get(), ctx.get()) &&
+           EC_GROUP_set_generator(group, g, order.get(), cofactor.get());
+    EC_POINT_free(g);
+  }
+  ERR_clear_error();
+  if (!made) {
+    EC_GROUP_free(group);
+    return nullptr;
+  }
+  std::shared_ptr<Curve> curve(new Curve());
+  curve->name_ = "loaded";
+  curve->fill_from_group(group);
+  return curve;
+}
+
+void Curve::fill_from_group(EC_GROUP* group) {
+  group_.reset(group, GroupFree());
+  binary_ = EC_GROUP_get_field_type(group) == NID_X9_62_characteristic_two_field;
 
   BnCtx ctx;
-  EC_GROUP_get_curve(group, curve.field_.get(), curve.a_.get(), curve.b_.get(), ctx.get());
-  EC_GROUP_get_order(group, curve.order_.get(), ctx.get());
-  EC_GROUP_get_cofactor(group, curve.cofactor_.get(), ctx.get());
-  curve.generator_ = curve.to_affine(EC_GROUP_get0_generator(group));
+  EC_GROUP_get_curve(group, field_.get(), a_.get(), b_.get(), ctx.get());
+  EC_GROUP_get_order(group, order_.get(), ctx.get());
+  EC_GROUP_get_cofactor(group, cofactor_.get(), ctx.get());
+  generator_ = to_affine(EC_GROUP_get0_generator(group));
 
-  if (curve.binary_) {
+  if (binary_) {
     // The array ends in -1, which the returned count includes
     int exponents[8] = {};
-    int count = BN_GF2m_poly2arr(curve.field_.get(), exponents, 8) - 1;
+    int count = BN_GF2m_poly2arr(field_.get(), exponents, 8) - 1;
     if (count != 3 && count != 5) throw std::runtime_error("binary polynomial is not a trinomial or pentanomial");
-    curve.polynomial_.assign(exponents, exponents + count);
-    curve.degree_ = exponents[0];
+    polynomial_.assign(exponents, exponents + count);
+    degree_ = exponents[0];
   } else {
-    curve.degree_ = curve.field_.bits();
+    degree_ = field_.bits();
   }
-  return curve;
 }
 
 bool Curve::coordinate_in_range(const Bn& value) const {

@@ -33,6 +33,11 @@ class Curve {
   static Curve named(const std::string& short_name);
   static Curve from_nid(int nid);
 
+  // Curve from explicit parameters, as in a loaded table. field is p, or the
+  // polynomial as an integer. Returns nullptr when OpenSSL refuses the group.
+  static std::shared_ptr<Curve> from_parameters(bool binary, const Bn& field, const Bn& a, const Bn& b,
+                                                const Affine& generator, const Bn& order, const Bn& cofactor);
+
   const std::string& name() const { return name_; }
   int nid() const { return nid_; }
   bool binary() const { return binary_; }
@@ -71,6 +76,7 @@ class Curve {
 
  private:
   Curve() = default;
+  void fill_from_group(EC_GROUP* group);
 
   std::string name_;
   int nid_ = 0;

@@ -1,23 +1,175 @@
-// Job and ring semantics of the engine as seen from memory and registers
+// Job semantics of the engine as seen in memory: descriptors, curves, key slots, records
 #pragma once
 
+#include <array>
 #include <cstdint>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "ipk_curve.h"
+#include "ipk_ops.h"
+#include "ipk_spec.h"
 
 namespace ipk {
 
 constexpr int kAddressBits = 40;
 constexpr uint64_t kAddressSpan = uint64_t(1) << kAddressBits;
+constexpr int kKeySlots = 32;
 
-// Context address window, from base up to but not including limit
+enum class Op : uint8_t { kNop = 0, kSign = 1, kVerify = 2, kEcdh = 3, kKeyGen = 4, kKeyLoad = 5, kPointMul = 6 };
+
+enum CurveId : uint8_t { kCurveLoaded = 0, kCurveP256 = 1, kCurveP224 = 2, kCurveB233 = 3, kCurveB283 = 4 };
+
+// OpenSSL curve behind a ROM curve ID, or nullptr
+const Curve* rom_curve(uint8_t id);
+
+// Context address window [base, limit)
 struct Window {
   uint64_t base = 0;
   uint64_t limit = 0;
 };
 
-// Every byte of [address, address + bytes) inside the window, with no wrap
-inline bool range_in_window(const Window& window, uint64_t address, uint64_t bytes) {
-  if (bytes == 0 || address >= kAddressSpan || bytes > kAddressSpan - address) return false;
-  return address >= window.base && address + bytes <= window.limit;
+// A range of words inside the window, computed in 41 bits so a wrap is outside
+inline bool range_in_window(const Window& window, uint64_t address, uint64_t words) {
+  uint64_t end = address + 8 * words;
+  if (address >= kAddressSpan || words > kAddressSpan || end > kAddressSpan) return false;
+  return window.base <= address && end <= window.limit;
 }
+
+// What the engine can read, and where its reads and writes fail
+class MemoryView {
+ public:
+  virtual ~MemoryView() = default;
+  virtual uint64_t word(uint64_t address) const = 0;
+  virtual bool read_fails(uint64_t address, uint64_t words) const = 0;
+  virtual bool write_fails(uint64_t address, uint64_t words) const = 0;
+};
+
+struct Descriptor {
+  uint8_t opcode = 0;
+  uint8_t curve = 0;
+  uint8_t flags = 0;
+  uint8_t slot = 0;
+  uint16_t digest_bits = 0;
+  uint32_t tag = 0;
+  uint64_t operand_addr = 0;
+  uint64_t result_addr = 0;
+  uint64_t curve_addr = 0;
+
+  // Reserved bits, kept so a test can set them and the model can see them
+  uint16_t reserved_bytes_6_7 = 0;
+  uint32_t reserved_bytes_12_15 = 0;
+  std::array<uint64_t, 3> reserved_words{};
+  uint64_t operand_high = 0;
+  uint64_t result_high = 0;
+  uint64_t curve_high = 0;
+
+  static constexpr uint8_t kKeyInSlot = 0x01;
+  static constexpr uint8_t kUsageSign = 0x02;
+  static constexpr uint8_t kUsageEcdh = 0x04;
+
+  std::array<uint64_t, 8> encode() const;
+  static Descriptor decode(const std::array<uint64_t, 8>& words);
+};
+
+struct Completion {
+  uint32_t tag = 0;
+  uint16_t index = 0;
+  uint8_t status = 0;
+  bool phase = false;
+  uint16_t result_words = 0;
+  bool reserved_zero = true;
+
+  static Completion decode(uint64_t word0, uint64_t word1);
+};
+
+// Curve table in the memory format, header word first
+std::vector<uint64_t> encode_curve_table(const Curve& curve, int wp, int wn);
+int table_words(bool binary, int wp, int wn);
+
+struct KeySlot {
+  bool valid = false;
+  bool pending = false;
+  bool usage_sign = false;
+  bool usage_ecdh = false;
+  uint8_t owner = 0;
+  uint8_t curve = 0;
+  uint8_t gen = 0;
+
+  // Set when the slot's contents are known to the testbench
+  bool d_known = false;
+  Bn d;
+  bool q_known = false;
+  Affine q;
+
+  // OWNER, CURVE and usage after a failed writer are not specified
+  bool meta_defined = true;
+
+  uint32_t meta() const;
+  uint32_t meta_mask() const;
+};
+
+class KeySlots {
+ public:
+  KeySlot& operator[](int slot) { return slots_.at(slot); }
+  const KeySlot& operator[](int slot) const { return slots_.at(slot); }
+  void zeroize(int slot);
+  void zeroize_all();
+
+ private:
+  std::array<KeySlot, kKeySlots> slots_{};
+};
+
+enum class ResultCheck {
+  kNone,       // nothing written
+  kExact,      // words predicted exactly
+  kSignature,  // r, s verified by OpenSSL against a known public key
+  kPublicKey,  // Q on the curve and of order n, recorded into the slot
+};
+
+struct Prediction {
+  Status status = Status::kOk;
+  std::set<Status> also;  // statuses that timing can give instead
+  bool predictable = true;
+  uint16_t result_words = 0;
+  uint64_t result_addr = 0;
+  ResultCheck check = ResultCheck::kNone;
+  std::vector<uint64_t> result;
+
+  // Material for the signature and key checks
+  std::shared_ptr<const Curve> curve;
+  Bn digest;
+  int digest_bits = 0;
+  Affine public_key;
+  int slot = -1;
+
+  std::string note;
+
+  bool accepts(Status observed) const { return !predictable || observed == status || also.count(observed) > 0; }
+};
+
+struct JobSetting {
+  uint8_t context = 0;
+  Window window;
+  const MemoryView* memory = nullptr;
+  KeySlots* slots = nullptr;
+
+  // Entropy failure may overlap the job, so ENTROPY_FAIL is also accepted for a secret job
+  bool entropy_may_fail = false;
+
+  // Discrete logs of ECDH peers, so an ECDH with a generated key can be predicted
+  const std::map<std::string, Bn>* peer_logs = nullptr;
+};
+
+// Predicts one job and applies its effect on the key slots, in dispatch order
+Prediction predict_job(const Descriptor& descriptor, const JobSetting& setting);
+
+// Checks a written result block; for a key writer also records Q in the slot
+bool check_result(const Prediction& prediction, const std::vector<uint64_t>& written, KeySlots* slots, std::string& why);
+
+bool secret_operation(uint8_t opcode);
 
 }  // namespace ipk

@@ -26,16 +26,17 @@ const char* status_name(Status status) {
 }
 
 Bn truncate_digest(const Curve& curve, const Bn& digest, int digest_bits) {
-  if (digest_bits > curve.order_bits()) return bn_rshift(digest, digest_bits - curve.order_bits());
-  return digest;
+  Bn value = digest;
+  BN_mask_bits(value.get(), digest_bits);
+  if (digest_bits > curve.order_bits()) return bn_rshift(value, digest_bits - curve.order_bits());
+  return value;
 }
 
-Status check_input_point(const Curve& curve, const Affine& point, bool reject_zero_x) {
+Status check_input_point(const Curve& curve, const Affine& point) {
   if (point.infinity) return Status::kPointInvalid;
-  if (spec::kZeroPointIsInfinity && point.x.is_zero() && point.y.is_zero()) return Status::kPointInvalid;
   if (!curve.coordinate_in_range(point.x) || !curve.coordinate_in_range(point.y)) return Status::kPointInvalid;
   if (!curve.on_curve(point)) return Status::kPointInvalid;
-  if (reject_zero_x && curve.binary() && point.x.is_zero()) return Status::kPointInvalid;
+  if (curve.binary() && point.x.is_zero()) return Status::kPointInvalid;
   return Status::kOk;
 }
 
@@ -45,19 +46,10 @@ static bool scalar_in_range(const Curve& curve, const Bn& value) {
 
 Outcome predict_verify(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q) {
   Outcome outcome;
-  bool range_ok = scalar_in_range(curve, r) && scalar_in_range(curve, s);
-  Status point_status = check_input_point(curve, q, false);
-
-  if (spec::kVerifyRangeBeforePoint && !range_ok) {
-    outcome.status = spec::kVerifyRangeStatus;
-    return outcome;
-  }
-  if (point_status != Status::kOk) {
-    outcome.status = point_status;
-    return outcome;
-  }
-  if (!range_ok) {
-    outcome.status = spec::kVerifyRangeStatus;
+  outcome.status = check_input_point(curve, q);
+  if (outcome.status != Status::kOk) return outcome;
+  if (!scalar_in_range(curve, r) || !scalar_in_range(curve, s)) {
+    outcome.status = Status::kSigInvalid;
     return outcome;
   }
 
@@ -78,25 +70,17 @@ Outcome predict_verify(const Curve& curve, const Bn& digest, int digest_bits, co
 
 static Outcome predict_multiply(const Curve& curve, const Bn& scalar, const Affine& point, bool x_only) {
   Outcome outcome;
-  Status point_status = check_input_point(curve, point, spec::kRejectBinaryZeroX);
-  bool scalar_ok = scalar_in_range(curve, scalar);
-
-  if (spec::kPointBeforeScalar && point_status != Status::kOk) {
-    outcome.status = point_status;
-    return outcome;
-  }
-  if (!scalar_ok) {
+  outcome.status = check_input_point(curve, point);
+  if (outcome.status != Status::kOk) return outcome;
+  if (!scalar_in_range(curve, scalar)) {
     outcome.status = Status::kScalarInvalid;
     return outcome;
   }
-  if (point_status != Status::kOk) {
-    outcome.status = point_status;
-    return outcome;
-  }
 
+  // Only a small-order input reaches infinity
   Affine product = curve.mul(scalar, point);
   if (product.infinity) {
-    outcome.status = spec::kResultAtInfinityStatus;
+    outcome.status = Status::kPointInvalid;
     return outcome;
   }
   outcome.result.push_back(product.x);
@@ -117,7 +101,7 @@ bool signature_valid(const Curve& curve, const Bn& digest, int digest_bits, cons
 }
 
 bool public_key_valid(const Curve& curve, const Affine& q) {
-  if (check_input_point(curve, q, false) != Status::kOk) return false;
+  if (check_input_point(curve, q) != Status::kOk) return false;
   PointPtr point = curve.to_point(q);
   PointPtr check(EC_POINT_new(curve.group()));
   BnCtx ctx;

@@ -14,11 +14,11 @@ struct Outcome {
   std::vector<Bn> result;
 };
 
-// Leftmost order_bits bits of a digest given as an integer of digest_bits bits
+// Digest bits from digest_bits up are ignored, then the leftmost bitlen(n) bits are kept
 Bn truncate_digest(const Curve& curve, const Bn& digest, int digest_bits);
 
-// Input point rules shared by verification, point multiplication and ECDH
-Status check_input_point(const Curve& curve, const Affine& point, bool reject_zero_x);
+// Coordinates in range, on the curve, and x not 0 on a binary curve
+Status check_input_point(const Curve& curve, const Affine& point);
 
 Outcome predict_verify(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q);
 Outcome predict_point_mul(const Curve& curve, const Bn& scalar, const Affine& point);

@@ -345,7 +345,7 @@ void test_verify_ranges(Checker& checker) {
         Bn r = which == 0 ? value : sig.r;
         Bn s = which == 1 ? value : sig.s;
         Outcome outcome = predict_verify(curve, digest, digest_bits, r, s, q);
-        checker.check(outcome.status == spec::kVerifyRangeStatus && openssl_verify(curve, digest, digest_bits, r, s, q) != 1,
+        checker.check(outcome.status == Status::kSigInvalid && openssl_verify(curve, digest, digest_bits, r, s, q) != 1,
                       tag + (which ? "s = " : "r = ") + value.hex() + " rejected");
       }
       for (const Bn& value : {Bn(1), n_minus_1}) {
@@ -419,7 +419,11 @@ void test_verify_ranges(Checker& checker) {
 
     Affine zero;
     checker.check(predict_verify(curve, digest, digest_bits, sig.r, sig.s, zero).status == Status::kPointInvalid,
-                  tag + "Q = (0, 0) as infinity");
+                  tag + "Q = (0, 0), the nearest operand to infinity");
+
+    // Q faults come before r and s faults
+    checker.check(predict_verify(curve, digest, digest_bits, Bn(0), sig.s, off).status == Status::kPointInvalid,
+                  tag + "Q off the curve with r = 0 gives POINT_INVALID");
     Affine infinity;
     infinity.infinity = true;
     checker.check(predict_verify(curve, digest, digest_bits, sig.r, sig.s, infinity).status == Status::kPointInvalid,

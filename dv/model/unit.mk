@@ -1,9 +1,9 @@
 # Transaction-level reference model, built once and linked by the top-level tests
 MODEL_DIR := $(BUILD)/model
 MODEL_CXX ?= g++
-MODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Wno-deprecated-declarations -Idv/model
-MODEL_SOURCES := dv/model/ipk_curve.cc dv/model/ipk_ops.cc
-MODEL_HEADERS := $(wildcard dv/model/*.h)
+MODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Wno-deprecated-declarations -Idv/model -Iinclude
+MODEL_SOURCES := dv/model/ipk_curve.cc dv/model/ipk_ops.cc dv/model/ipk_job.cc
+MODEL_HEADERS := $(wildcard dv/model/*.h) include/ipk_regs.h
 MODEL_OBJECTS := $(patsubst dv/model/%.cc,$(MODEL_DIR)/%.o,$(MODEL_SOURCES))
 MODEL_LIB := $(MODEL_DIR)/libipk_model.a
 
