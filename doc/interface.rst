@@ -326,9 +326,7 @@ zero.
    "h", "word 1 + 5 wp + wn", "word 1 + 4 wp + wn"
    "Length", "2 + 5 wp + wn", "2 + 4 wp + wn"
 
-The largest table, a nine-word prime curve, is 56 words. The curve ROM holds
-the four ROM curves in this same format, so a staged ROM curve and a loaded one
-look alike to a core.
+The largest table, a nine-word prime curve, is 56 words.
 
 A table is accepted when every rule below holds. Otherwise the job ends with
 CURVE_INVALID.
@@ -389,14 +387,15 @@ dispatched to a core.
 #. KEY_GEN or KEY_LOAD on a loaded curve, or KEY_IN_SLOT with a loaded curve:
    KEY_POLICY.
 #. Loaded curve header: BOUNDS if the header word lies outside the window,
-   BUS_ERROR if its read fails, CURVE_INVALID if FIELD, PENTA, WP, WN or the
-   reserved bits break the rules.
+   BUS_ERROR if its read fails, CURVE_INVALID if the header alone breaks a rule
+   (FIELD, PENTA, the reserved bits, WP and WN from 2 to 9, and for a binary
+   curve M, K1, K2, K3 and wp = ceil(m / 64)).
 #. Ranges, in this order: curve table, operand block, result block. BOUNDS.
 #. At dispatch, after any wait for the slot: slot policy, KEY_POLICY
    (`Key slots`_).
 #. Reads of the curve table body and the operand block: BUS_ERROR, or BOUNDS if
    the address recheck fails.
-#. Curve table body rules: CURVE_INVALID.
+#. The remaining acceptance rules, which need the table body: CURVE_INVALID.
 #. Operation checks, in the order of the next table.
 #. Result check: FAULT.
 
@@ -472,15 +471,22 @@ STATUS.ENT_FAIL resets to the value of ``ent_health_fail_i``. STATUS reads
 0x00000005 after reset when the flag is low, and SWEEP stays 1 until the reset
 sweep ends.
 
-The error capture records the first job to end with a status other than OK,
-SIG_INVALID or ABORTED, and the first ring to enter its error state, whichever
-comes first while VALID is 0. It then holds until software writes 1 to VALID,
-which clears every field. A capture in the same cycle as the clear is kept. If
-two rings capture in one cycle, the lower ring number wins. ADDR holds the
-start of the failing range for BOUNDS and the start address of the failing
-burst for BUS_ERROR, and 0 otherwise. For a ring error, STATUS is BOUNDS or
-BUS_ERROR by cause and INDEX is the descriptor whose fetch or completion record
-failed.
+While VALID is 0, the error capture takes the first event of two kinds: a job
+that ends with a status other than OK, SIG_INVALID or ABORTED, taken when its
+completion record is written, and a ring entering its error state. VALID then
+holds the capture until software writes 1 to it, which clears every field. An
+event in the same cycle as the clear is captured. If two events come in one
+cycle, the one of the lower ring number is captured.
+
+.. csv-table:: Error capture contents
+   :header: "Event", "STATUS", "INDEX", "ADDR"
+   :widths: 24, 14, 20, 30
+
+   "Job with BOUNDS", "BOUNDS", "INDEX of the job", "Start of the failing range, or of the burst that failed the recheck"
+   "Job with BUS_ERROR", "BUS_ERROR", "INDEX of the job", "Start address of the burst that got the error"
+   "Any other job status", "the status", "INDEX of the job", "0"
+   "Ring error, ERR_CAUSE 1", "BOUNDS", "RING_HEAD", "RING_BASE if the ring fails the check, else RING_CQ_BASE"
+   "Ring error, ERR_CAUSE 2", "BUS_ERROR or BOUNDS", "INDEX of the failed record", "Address of the failed record"
 
 Key slot metadata
 ~~~~~~~~~~~~~~~~~

@@ -34,8 +34,8 @@ localparams are in ipk_pkg.
 
 The curve table has the memory format of the interface specification (header
 word, then p or nothing, a, b, Gx, Gy, n and h). For a ROM curve ipk_sched
-copies the table out of the curve ROM, so a core sees a ROM curve and a loaded
-one alike. A core can still take the derived constants of a ROM curve
+builds the same table from the curve ROM items, so a core sees a ROM curve and
+a loaded one alike. A core can still take the derived constants of a ROM curve
 (Montgomery constants, R^2 mod p and mod n) straight from the curve ROM by
 curve ID, and it derives them at set-up for a loaded curve.
 

@@ -34,6 +34,7 @@ Unit tests
    "test-seq", "ipk_seq with model units, routines on OpenSSL curves, parity fault injection", "Routine results against OpenSSL, scoreboard stalls, call and return, fault stops issue, issue trace identical for two scalar share values", "each routine, each stall cause, fault in PC, stack and counters", "exists"
    "test-seq-ucode", "The microcode assembler on the committed sources", "The committed microcode ROM equals the assembler output", "every source file", "exists"
    "test-model", "The reference model alone", "Model predictions against OpenSSL for signatures valid and tampered, the sum-at-infinity constructions, range and point cases, point multiplication", "each status the model can predict", "exists"
+   "test-regs", "The register header compiled with gcc -Wall -Werror, the package and the staging localparams", "Every offset, field mask and reset value of include/ipk_regs.h, the descriptor and completion layouts, and the opcode, curve and status codes of the header and of ipk_pkg, against the tables of doc/interface.rst and doc/staging.rst", "every table row", "exists"
    "test-host-regs", "Register block alone, AW before W and W before AW, backpressure on B and R", "Reset value and access type of every register, masks, SIZE and WEIGHT clamps, W1C, unmapped reads, writes to read-only registers, partial strobes ignored, writes ignored while a ring is enabled, busy, aborting or resetting, an access in the first cycle after reset", "every register, every access type, each ignore rule", "plan"
    "test-dma", "ipk_dma against a memory model with random latency", "INCR size 3, at most 16 beats, no 4 KiB crossing, at most eight reads outstanding, data order per command, SLVERR and DECERR marking, every beat drained after an error, bounds refusal before any address, reset in mid-traffic", "8 reads outstanding, 4 KiB split, error on first and last beat, refusal at both window edges", "plan"
    "test-keys", "ipk_keys with writer, reader and zeroize requests", "Owner check before PENDING with the slot unchanged on refusal, PENDING ordering, generation check on a zeroize during a read, no grant during a sweep, zeroize merge, reset and an access in the first cycle after reset", "zeroize in every word of a read, zeroize during reset sweep, writer fail wipe", "plan"
