@@ -20,14 +20,14 @@ writing.
    "1", "Binary reduction took the digits as independent. On B-233, x^232 times x^232 folds digit 3 to x^305 + x^231, x^305 lands in digit 1 after digit 1 was already taken, and the product comes out as x^305 + x^231 instead of x^231 + x^146 + x^72. Nearly every B-233 product was wrong.", "high", "Digits are extracted in the accumulate stage. A table built at curve set-up lists the earlier digit rows each digit waits for, and the row sequencer holds it. Product latency becomes a function of the curve.", "test-mul-binary and test-top-kp-thesis, not built yet"
    "2", "A verification with the joint sum at infinity was accepted. On P-256 with Q = G, e = 1, r = n - 1, s = 1 the sum is (0 : Y : 0), and both the projective curve check and the compare X = r Z read 0 = 0. Any r = -e/d mod n passed.", "high", "Z = 0 after the joint multiplication gives SIG_INVALID before the compare.", "test-top-sum-infinity, not built yet. The model's prediction for both constructions is checked against OpenSSL in test-model."
    "3", "The projective compare tried only r and r + n. On cofactor-4 curves (sect233k1, secp128r2) about half of the valid OpenSSL signatures have x(R) = r + 2n or r + 3n and were rejected.", "high", "When the field bound is below 5n, X is compared with (r + j n) Z for every j with r + j n below the bound, in a public loop. Otherwise x is made affine and reduced mod n. P-256 keeps the projective compare.", "test-top-verify-cofactor, not built yet"
-   "4", "Blinding with r n gave wrong results for points outside the order-n subgroup. On B-233 with Q = Q1 + T and T of order two, (k + r n) Q differed from k Q for half the draws with status OK, and the order-two point (0, sqrt(b)) made y-recovery invert zero.", "high", "Blind with r h n and run bitlen(h n) + 64 rw slots. Reject x = 0 on binary curves with POINT_INVALID. Subgroup membership is not checked, and the interface says so.", "test-top-kp-cofactor, not built yet"
+   "4", "Blinding with t n (t random) gave wrong results for points outside the order-n subgroup. On B-233 with Q = Q1 + T and T of order two, (k + t n) Q differed from k Q for half the draws with status OK, and the order-two point (0, sqrt(b)) made y-recovery invert zero.", "high", "Blind with t h n and run bitlen(h n) + 64 rw slots. Reject x = 0 on binary curves with POINT_INVALID. Subgroup membership is not checked, and the interface says so.", "test-top-kp-cofactor, not built yet"
    "5", "Zeroize and the reset sweep raced with slot use. A key loaded just after reset was overwritten by the sweep still running. A zeroize in the middle of a nine-word slot read let the core release d'Q with OK. A signing job staged behind a long job ran after a zeroize had completed.", "high", "No slot is granted or written during a sweep, and key jobs wait. Slot reads are checked against the slot's generation count at the end of the read. A zeroize ends every dispatched job holding a cleared slot with KEY_POLICY.", "test-top-key-sweep, not built yet, with test-keys for the unit rules, not built yet"
    "6", "Parts of a result could leave before the status was final. A nine-word signature with r inside the window and s outside wrote r and then failed with BOUNDS, and the same with SLVERR on the second burst or an abort between bursts. A failed key generation left a valid key. A failed completion write broke the one-record-per-descriptor rule.", "medium", "Every range is checked at descriptor check. Results are written only when the status is final and OK. An abort during the result write lets it finish with OK. A bus error in the result write gives BUS_ERROR with the area undefined. A slot becomes valid only after its writer's checks pass. A failed completion write puts the ring into its error state with an interrupt.", "test-top-result-order, not built yet"
    "7", "Ring 0 with KEY_GEN to slot 5 and then ECDSA_SIGN with slot 5 staged the sign job while the key generation ran, and signed with an empty or stale key.", "medium", "A slot is PENDING from the dispatch of its writer until the writer ends, and readers wait in the scheduler. The interface states the order.", "test-top-keygen-sign, not built yet"
    "8", "The B-233 slot could not meet 48 cycles. Six products fill all 48 row cycles, each feeds the next slot through the swap, and the planned chain took 53 to 55 cycles.", "high (target)", "Software-pipelined slot. The ladder addition is symmetric, so the cross products need no swap, and only the doubling input is a masked select. The next slot's b Z^4 product issues in the current slot, and each product's digit holes are filled by rows of the other.", "test-core-b233-slot, not built yet"
    "9", "The 576-bit squarer with three folds in series needs at least 47 logic levels with the register-file read, which may not close at 12.5 ns at the slow corner.", "medium", "Shift controls are decoded into registers at curve set-up. The squarer is synthesized early and split into two stages at one squaring a cycle if it misses timing.", "make synth timing report of ipk_alu, not built yet"
    "10", "Area was undercounted. The register file's multiplexers add about 85,000 cells, the squarer is about 80,000 cells, and a core is about 270,000 cells, 1.1 million for four.", "medium", "Budget restated. Register writes use clock-gate wrappers, and layout runs unit by unit or at reduced sizes.", "make synth cell counts per unit, not built yet"
-   "11", "A 64-bit blinding factor left 48 to 76 top bits of a fixed key unblinded on B-233, P-224 and B-283, because h n is close to a power of two and r h n has long runs of equal bits.", "high", "The blinding factor has rw = ceil(wn / 2) + 1 words, and the ladder runs bitlen(h n) + 64 rw slots.", "test-top-ladder-length and test-top-dom, not built yet"
+   "11", "A 64-bit blinding factor left 48 to 76 top bits of a fixed key unblinded on B-233, P-224 and B-283, because h n is close to a power of two and t h n has long runs of equal bits.", "high", "The blinding factor has rw = ceil(wn / 2) + 1 words, and the ladder runs bitlen(h n) + 64 rw slots.", "test-top-ladder-length and test-top-dom, not built yet"
    "12", "A key slot written on a loaded curve could be used with another run-time table (different b, a point of small order) to learn d mod q for small q.", "high", "Slots bind to ROM curves only. KEY_GEN and KEY_LOAD on a loaded curve, and any use of a slot with a loaded curve, end with KEY_POLICY. Secret jobs on loaded curves take their scalar from memory.", "test-top-key-policy, not built yet"
    "13", "Signing multiplied the unmasked long-term key d by the public r, which gives a first-order target for every signature.", "high", "Signing draws a nonzero mask beta and computes s = (beta k)^-1 (beta e + r (beta d)) mod n.", "test-core-sign-mask, not built yet"
    "14", "A key load from context 2 naming a slot owned by context 1 made the slot pending and then wiped it or took it over.", "high", "The owner is checked before the slot becomes pending. Another context's valid or pending slot gives KEY_POLICY and the slot is left unchanged.", "test-top-key-policy and test-keys, not built yet"

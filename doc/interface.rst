@@ -703,10 +703,10 @@ Readers
 ~~~~~~~
 
 A reader (ECDSA_SIGN or ECDH with KEY_IN_SLOT) waits in the scheduler while its
-slot is PENDING, whatever the owner. At dispatch the slot must be VALID, its OWNER must be the ring's
-context, its CURVE must equal the descriptor's CURVE, and USAGE_SIGN must be set
-for ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise the job ends with KEY_POLICY. The job records GEN at
-dispatch. The core reads the key at job start and compares GEN at the end of
+slot is PENDING, whatever the owner. At dispatch the slot must be VALID, its
+OWNER must be the ring's context, its CURVE must equal the descriptor's CURVE,
+and USAGE_SIGN must be set for ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise
+the job ends with KEY_POLICY. The job records GEN at dispatch. The core reads the key at job start and compares GEN at the end of
 the read, and any change in between ends the job with KEY_POLICY. A reader
 therefore uses the key that was valid when it was dispatched, or it fails. Two
 readers of one slot do not interact.
@@ -725,8 +725,9 @@ Every job that holds a copy of a cleared slot ends with KEY_POLICY. This covers
 readers dispatched before the zeroize, whether staged or running, and the
 writer of a cleared PENDING slot. A job whose status was already final keeps
 it, so a signature that is being written completes with OK and a writer whose
-key had been committed still writes Q. Jobs not yet dispatched find the slot
-empty and end with KEY_POLICY.
+key had been committed still writes Q. Readers not yet dispatched find the
+slot empty and end with KEY_POLICY, and writers not yet dispatched go ahead
+once the sweep has ended.
 
 Entropy
 -------
@@ -752,16 +753,16 @@ Randomization
 Each secret job gets fresh random values, all drawn before its scalar phase
 starts:
 
-* A blinding factor r of rw = ceil(wn / 2) + 1 words. The ladder runs on
-  k + r h n for bitlen(h n) + 64 rw slots, whatever the value of k.
+* A blinding factor t of rw = ceil(wn / 2) + 1 words. The ladder runs on
+  k + t h n for bitlen(h n) + 64 rw slots, whatever the value of k.
 * A nonzero field element lambda for random projective coordinates. The ladder
   starts from (lambda x : lambda y : lambda) on prime curves and from
   (lambda x : lambda) on binary curves.
 * A seed for the pseudo-random operands that keep the multiplier busy where
   the schedule has no real product.
 
-A 64-bit r is not enough. On B-233, P-224 and B-283 the value h n is close to a
-power of two, so r h n has long runs of equal bits and leaves 48 to 76 top bits
+A 64-bit t is not enough. On B-233, P-224 and B-283 the value h n is close to a
+power of two, so t h n has long runs of equal bits and leaves 48 to 76 top bits
 of a fixed key unblinded. With rw words, at least half the group order plus 64
 bits is blinded. The ladder lengths for the ROM curves are:
 
@@ -786,16 +787,18 @@ is zero is redrawn with a new nonce.
 
 During a secret job the cycle count of the core and every control, address,
 write-enable and select signal depend only on the operation and the curve,
-never on the scalar, the point or the random values. The number of rejected
-candidates depends only on the entropy, and every draw is made before the
-scalar phase, so it is not a function of the key either.
+never on the scalar, the key, the point or the random values drawn. The one
+exception is waiting for random values: for the entropy buffer, for rejected
+nonce candidates and for the redraw after a zero r or s. These waits depend
+only on the entropy words, so they carry nothing about the key.
 
 Reset
 -----
 
 Reset is the only reset of the block, and it has one clock domain. While
 ``rst_ni`` is low and until the synchronizer releases the block on the second
-rising clock edge after ``rst_ni`` rises, no port accepts or starts a transfer (see `Ports`_).
+rising clock edge after ``rst_ni`` rises, no port accepts or starts a transfer
+(see `Ports`_).
 
 Reset has this effect:
 
@@ -848,9 +851,11 @@ Timing
 ------
 
 The core time of a secret job, from its start on a core until the core reports
-its status, depends only on the operation and the curve. It does not depend on
-the scalar, the point, the key or the random values. Time spent in the
-scheduler, in the DMA and waiting for the entropy buffer is outside this rule.
+its status, depends only on the operation and the curve, apart from the waits
+for random values described under `Randomization`_. With the same entropy
+words, two jobs of one operation on one curve take the same time whatever
+their scalars, points and keys. Time spent in the scheduler and in the DMA is
+outside this rule.
 
 The throughput target is a P-256 verification within 80,000 cycles per core,
 DMA included, with two contexts queuing, which gives 4,000 verifications per

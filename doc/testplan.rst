@@ -84,7 +84,7 @@ Top-level tests
    "test-top-random-mix", "Random operations over 16 rings and two contexts with four cores busy, backpressure on every channel", "Every record, result, pointer and interrupt against the model", "every opcode with every curve, completion out of ring order", "plan"
    "test-top-no-key-leak", "Key generation, key load and signing traffic with known or returned keys", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "plan"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job from its first descriptor read to the write response of its completion record, at most 80,000", "worst job over the run", "plan"
-   "test-top-const-time", "Secret jobs on each ROM curve with different scalars and points", "Core time identical for every scalar and point of one operation and curve", "each secret operation on each ROM curve", "plan"
+   "test-top-const-time", "Secret jobs on each ROM curve with different scalars and points and the same entropy words", "Core time identical for every scalar and point of one operation and curve", "each secret operation on each ROM curve", "plan"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "plan"
    "test-top-trace-hash", "Each secret operation on each ROM curve with 64 random scalars and fixed entropy", "Control-trace hashes equal across the 64 scalars", "each secret operation on each ROM curve", "plan"
    "test-top-dom", "Point multiplications on B-233, B-283, P-224 and P-256 with random scalars, activity trace recorded", "Difference-of-means test over the ladder slots, no key candidate at 85% correctness or more", "each ROM curve", "plan"
