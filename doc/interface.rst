@@ -693,11 +693,20 @@ slot becomes PENDING with OWNER set to the ring's context, CURVE to the job's
 curve and the usage bits from the descriptor, and VALID becomes 0. A writer may
 replace a valid key of its own context.
 
-The writer's key becomes VALID only after every check of the job has passed and
-the key is written. The writer then ends with OK and writes Q. A writer that
-ends with any other status, or is discarded by a ring reset or ring error,
-leaves the slot empty (VALID and PENDING 0) and increments GEN, even if the
-slot held a key before.
+The core writes the key into the slot during the job. The key becomes VALID
+(and PENDING 0) when the core reports the writer done with OK, that is once
+every check of the job has passed, and the writer then writes Q. A dispatched
+writer leaves the slot empty (VALID and PENDING 0, GEN incremented), even if
+the slot held a key before, in each of these cases:
+
+* it ends with any status other than OK before its result is written,
+* the write of Q fails (BUS_ERROR, or BOUNDS from the address recheck), which
+  wipes the key that had become VALID,
+* it is discarded by a ring reset or ring error before its completion record is
+  written.
+
+A writer that fails at steps 1 to 4 of the check order was never dispatched,
+so its slot is left as it was.
 
 Readers
 ~~~~~~~
