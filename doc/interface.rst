@@ -681,6 +681,11 @@ its private key never leaves the block, and it is used by ECDSA_SIGN and ECDH
 jobs with KEY_IN_SLOT set. A key is bound to the ROM curve of the job that
 wrote it. There is no register or DMA path that reads a key.
 
+An empty slot has VALID, PENDING, the usage bits, OWNER and CURVE all 0. When a
+slot is wiped or zeroized, its metadata becomes empty at once, GEN is
+incremented and the key words in the key RAM are overwritten. A wipe by a
+failed writer overwrites that one slot and does not set STATUS.SWEEP.
+
 Writers
 ~~~~~~~
 
@@ -696,8 +701,8 @@ replace a valid key of its own context.
 The core writes the key into the slot during the job. The key becomes VALID
 (and PENDING 0) when the core reports the writer done with OK, that is once
 every check of the job has passed, and the writer then writes Q. A dispatched
-writer leaves the slot empty (VALID and PENDING 0, GEN incremented), even if
-the slot held a key before, in each of these cases:
+writer wipes its slot, even if the slot held a key before, in each of these
+cases:
 
 * it ends with any status other than OK before its result is written,
 * the write of Q fails (BUS_ERROR, or BOUNDS from the address recheck), which
@@ -714,29 +719,30 @@ Readers
 A reader (ECDSA_SIGN or ECDH with KEY_IN_SLOT) waits in the scheduler while its
 slot is PENDING, whatever the owner. At dispatch the slot must be VALID, its
 OWNER must be the ring's context, its CURVE must equal the descriptor's CURVE,
-and USAGE_SIGN must be set for ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise
-the job ends with KEY_POLICY. The job records GEN at dispatch. The core reads the key at job start and compares GEN at the end of
-the read, and any change in between ends the job with KEY_POLICY. A reader
-therefore uses the key that was valid when it was dispatched, or it fails. Two
-readers of one slot do not interact.
+and USAGE_SIGN must be set for ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise the
+job ends with KEY_POLICY. The job records GEN at dispatch. The core reads the
+key at job start and compares GEN at the end of the read, and any change in
+between ends the job with KEY_POLICY. A reader therefore uses the key that was
+valid when it was dispatched, or it fails. Two readers of one slot do not
+interact.
 
 Zeroize
 ~~~~~~~
 
 KEY_CMD with CMD 1 clears one slot, and CMD 2 clears all 32. In the cycle after
-the write is accepted the named slots' metadata is cleared (VALID, PENDING,
-OWNER, CURVE and usage 0, GEN incremented) and a sweep of the key RAM begins.
-STATUS.SWEEP is 1 until the sweep ends. A zeroize written during a sweep clears
-its slots' metadata at once and adds them to the sweep in progress, so no
-command is lost. No slot is granted or written during a sweep.
+the write is accepted the named slots become empty, their GEN counts are
+incremented, and a sweep of the key RAM begins. STATUS.SWEEP is 1 until the
+sweep ends. A zeroize written during a sweep clears its slots' metadata at once
+and adds them to the sweep in progress, so no command is lost. No slot is
+granted or written during a sweep.
 
 Every job that holds a copy of a cleared slot ends with KEY_POLICY. This covers
 readers dispatched before the zeroize, whether staged or running, and the
 writer of a cleared PENDING slot. A job whose status was already final keeps
-it, so a signature that is being written completes with OK and a writer whose
-key had been committed still writes Q. Readers not yet dispatched find the
-slot empty and end with KEY_POLICY, and writers not yet dispatched go ahead
-once the sweep has ended.
+it, so a signature that is being written completes with OK, and a writer whose
+key had become VALID still writes Q and ends with OK while its slot stays
+empty. Readers not yet dispatched find the slot empty and end with KEY_POLICY,
+and writers not yet dispatched go ahead once the sweep has ended.
 
 Entropy
 -------
