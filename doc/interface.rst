@@ -372,8 +372,10 @@ Status codes
    "0x0a", "FAULT", "Parity, counter or result-check failure", "completion"
    "0x0b", "ABORTED", "Ring abort", "completion"
 
-Results are written only once the status is final and OK, so a job with any
-other status writes nothing but its completion record. The one exception is a
+A job's status becomes final when one of the scheduler's checks fails or when
+the core reports the job done. Results are written only once the status is
+final and OK, so a job with any other status writes nothing but its completion
+record. The one exception is a
 bus error or a failed bounds recheck in the middle of a result write, which
 leaves the result area undefined and ends with BUS_ERROR or BOUNDS. Whatever
 the status, the core clears its register file, scalar register, staging bank
@@ -731,7 +733,7 @@ Zeroize
 
 KEY_CMD with CMD 1 clears one slot, and CMD 2 clears all 32. In the cycle after
 the write is accepted the named slots become empty, their GEN counts are
-incremented, and a sweep of the key RAM begins. STATUS.SWEEP is 1 until the
+incremented, and a sweep that overwrites their key words begins. STATUS.SWEEP is 1 until the
 sweep ends. A zeroize written during a sweep clears its slots' metadata at once
 and adds them to the sweep in progress, so no command is lost. No slot is
 granted or written during a sweep.
