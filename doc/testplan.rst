@@ -43,7 +43,10 @@ Unit tests
    "test-mul-binary", "ipk_mul, binary products on B-233, B-283 and the polynomials of sect131r1, sect193r1, sect239k1 and sect571r1, x^232 times x^232 on B-233", "Products against our own polynomial code and OpenSSL BN_GF2m_mod_mul", "each polynomial, each digit dependency", "plan"
    "test-mul-binary-mont", "ipk_mul in FieldBinaryMont on x^233 + x^159 + 1 and other polynomials outside the fast-path rule", "Carry-less Montgomery products against our own polynomial code", "trinomial and pentanomial", "plan"
    "test-mul-throughput", "ipk_mul with two interleaved product streams, secret mode", "One four-word product every eight cycles, a row issued in every cycle of secret mode, dummy rows never reach a result", "prime and binary interleave, secret on and off", "plan"
-   "test-alu", "ipk_alu, every operation at 1 to 3 chunks", "Results against OpenSSL BIGNUM and BN_GF2m_mod_sqr, masked select and swap with identical timing for both select values", "edge operands, sums exactly p, sect571r1 squaring", "plan"
+   "test-alu-prime", "ipk_alu, modular add, subtract, double and compare mod p and mod n at 1 to 3 chunks", "Results against OpenSSL BIGNUM", "edge operands, sums exactly p, each word count", "plan"
+   "test-alu-binary", "ipk_alu, XOR and squaring in GF(2^m)", "Results against OpenSSL BN_GF2m_mod_sqr and our own polynomial code", "each ROM polynomial, sect571r1 squaring", "plan"
+   "test-alu-masked", "ipk_alu, masked select and swap from two shares", "Results, and identical timing and control for both select values", "all four share pairs", "plan"
+   "test-alu-zeroize", "ipk_alu zeroize after a job", "No state left after zeroize", "zeroize during an operation", "plan"
    "test-curve-rom", "The curve ROM generator", "Committed ROM equals a fresh generation from OpenSSL, derived constants checked independently", "each ROM curve, each item", "plan"
    "test-sched", "ipk_sched with ipk_dma and ipk_keys and a model of four cores with random run times", "Priority and weights, window refusal before any access, SLVERR on operand read and result write, failing completion write, abort in every job state, ring reset, KEY_GEN then ECDSA_SIGN on one slot, reset in mid-traffic", "each bank state at abort, each ring state, every status the scheduler sets", "plan"
    "test-core-verify", "One core through its staging port, P-256 and P-224 verifications", "Status against OpenSSL for valid and tampered signatures, range and point checks, sum at infinity, cycles of one P-256 verification", "each check step failing", "plan"
