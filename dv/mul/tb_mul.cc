@@ -1,0 +1,905 @@
+// ipk_mul testbench: Verilator harness against the OpenSSL model
+#include <openssl/bn.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vipk_mul.h"
+#include "Vipk_mul___024root.h"
+#include "mul_model.h"
+#include "verilated.h"
+
+using mulref::Field;
+using mulref::Words;
+using FieldMode = mulref::FieldMode;
+
+namespace {
+
+// Port layouts (packed structs, first member at the top)
+constexpr int kWordBits = 64;
+constexpr int kChunkWords = 4;
+constexpr int kReqB = 0;
+constexpr int kReqA = 256;
+constexpr int kReqLast = 512;
+constexpr int kReqChunk = 513;
+constexpr int kReqDst = 515;
+constexpr int kReqPlain = 520;
+constexpr int kReqModSel = 521;
+constexpr int kRspCarry = 0;
+constexpr int kRspData = 64;
+constexpr int kRspLast = 320;
+constexpr int kRspChunk = 321;
+constexpr int kRspDst = 323;
+constexpr int kCfgData = 0;
+constexpr int kCfgIndex = 64;
+constexpr int kCfgSel = 68;
+
+enum CfgSel { kCfgMode = 0, kCfgModP = 1, kCfgModN = 2, kCfgSeed = 3, kCfgStart = 4 };
+
+void SetBits(uint32_t *w, int lo, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lo + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      w[bit / 32] |= mask;
+    } else {
+      w[bit / 32] &= ~mask;
+    }
+  }
+}
+
+uint64_t GetBits(const uint32_t *w, int lo, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lo + i;
+    value |= static_cast<uint64_t>((w[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+int checks_passed = 0;
+int checks_failed = 0;
+
+void Expect(bool ok, const std::string &what) {
+  if (ok) {
+    checks_passed++;
+  } else {
+    checks_failed++;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+std::string Hex(const Words &words) {
+  std::string s;
+  char buf[20];
+  for (int i = static_cast<int>(words.size()) - 1; i >= 0; i--) {
+    std::snprintf(buf, sizeof buf, "%016llx", static_cast<unsigned long long>(words[i]));
+    s += buf;
+    if (i) s += "_";
+  }
+  return s;
+}
+
+struct Product {
+  Words a;
+  Words b;
+  int mod_sel = 0;
+  bool plain = false;
+  int words = 0;
+  Words expected;
+  uint64_t expected_carry = 0;
+  std::string label;
+  int gap = 0;  // idle cycles before the first beat
+  // filled in by the harness
+  int dst = -1;
+  uint64_t start_cycle = 0;
+  uint64_t end_cycle = 0;
+  bool done = false;
+  bool dropped = false;
+};
+
+class Harness {
+ public:
+  Harness() : context_(new VerilatedContext), top_(new Vipk_mul(context_.get())) {}
+
+  void Init(int argc, char **argv) {
+    context_->commandArgs(argc, argv);
+    // Assertion failures are counted here and end the run with the summary line
+    context_->fatalOnError(false);
+    context_->errorLimit(1000000);
+    top_->clk_i = 0;
+    top_->rst_ni = 1;
+    Idle();
+    top_->eval();
+    Reset();
+  }
+
+  void Idle() {
+    top_->cfg_valid_i = 0;
+    top_->req_valid_i = 0;
+    top_->secret_i = secret_;
+    top_->zeroize_i = 0;
+  }
+
+  void Reset() {
+    top_->rst_ni = 0;
+    top_->eval();
+    for (int i = 0; i < 3; i++) Cycle();
+    top_->rst_ni = 1;
+    top_->eval();
+    DropInFlight();
+  }
+
+  // One clock cycle: inputs are set, outputs sampled, then the edge
+  void Cycle() {
+    top_->secret_i = secret_;
+    DriveRequest();
+    top_->eval();
+    Sample();
+    if (top_->rst_ni) Trace();
+    context_->timeInc(1);
+    top_->clk_i = 1;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk_i = 0;
+    top_->eval();
+    cycle_++;
+    if (context_->gotFinish() || context_->gotError() || context_->errorCount() > 0) {
+      std::printf("FAIL assertion failed at cycle %llu\n", static_cast<unsigned long long>(cycle_));
+      checks_failed++;
+      Finish();
+    }
+  }
+
+  void Configure(const Field &field, FieldMode mode, uint64_t seed) {
+    uint64_t word = 0;
+    // curve_mode_t: field_mode, words_p, words_n, m, k1, k2, k3, pentanomial
+    word |= static_cast<uint64_t>(mode) << 49;
+    word |= static_cast<uint64_t>(field.words_p) << 45;
+    word |= static_cast<uint64_t>(field.words_n) << 41;
+    word |= static_cast<uint64_t>(field.m) << 31;
+    word |= static_cast<uint64_t>(field.pentanomial ? field.k1 : 0) << 21;
+    word |= static_cast<uint64_t>(field.pentanomial ? field.k2 : 0) << 11;
+    word |= static_cast<uint64_t>(field.k3) << 1;
+    word |= field.pentanomial ? 1 : 0;
+    CfgWrite(kCfgMode, 0, word);
+    if (mode == mulref::kPrime) {
+      Words p = mulref::ToWords(field.p, field.words_p);
+      for (int i = 0; i < field.words_p; i++) CfgWrite(kCfgModP, i, p[i]);
+    }
+    Words n = mulref::ToWords(field.n, field.words_n);
+    for (int i = 0; i < field.words_n; i++) CfgWrite(kCfgModN, i, n[i]);
+    CfgWrite(kCfgSeed, 0, seed);
+    CfgWrite(kCfgStart, 0, 0);
+    int wait = 0;
+    while (top_->cfg_busy_o) {
+      Cycle();
+      wait++;
+    }
+    setup_cycles_ = wait;
+    mode_ = mode;
+    field_ = &field;
+  }
+
+  void CfgWrite(int sel, int index, uint64_t data) {
+    top_->cfg_valid_i = 1;
+    uint32_t *w = &top_->cfg_i[0];
+    SetBits(w, kCfgData, 64, data);
+    SetBits(w, kCfgIndex, 4, static_cast<uint64_t>(index));
+    SetBits(w, kCfgSel, 4, static_cast<uint64_t>(sel));
+    Cycle();
+    top_->cfg_valid_i = 0;
+  }
+
+  // Queue a product; the harness assigns its tag when it starts
+  void Send(Product *p) { queue_.push_back(p); }
+
+  bool Busy() const { return !queue_.empty() || !in_flight_.empty(); }
+
+  // Run until every queued product has returned or the limit passes
+  bool Drain(int limit = 5000) {
+    for (int i = 0; i < limit && Busy(); i++) Cycle();
+    if (Busy()) {
+      Expect(false, "products still outstanding after " + std::to_string(limit) + " cycles");
+      return false;
+    }
+    return true;
+  }
+
+  void Zeroize() {
+    top_->zeroize_i = 1;
+    Cycle();
+    top_->zeroize_i = 0;
+    DropInFlight();
+  }
+
+  void ResetMidway() {
+    top_->rst_ni = 0;
+    top_->eval();
+    DropInFlight();
+    Reset();
+  }
+
+  // Products already started are lost; a product cut between beats
+  // leaves the queue
+  void DropInFlight() {
+    for (auto &p : in_flight_) p->dropped = true;
+    in_flight_.clear();
+    if (beat_ > 0) queue_.pop_front();
+    beat_ = 0;
+    gap_left_ = -1;
+    tagged_ = false;
+  }
+
+  // Products not yet started are withdrawn
+  void Withdraw() {
+    queue_.clear();
+    beat_ = 0;
+    gap_left_ = -1;
+    tagged_ = false;
+  }
+
+  uint64_t result_beats = 0;
+
+  uint64_t cycle() const { return cycle_; }
+  bool secret_ = false;
+  uint64_t idle_secret_cycles = 0;
+  uint64_t secret_cycles = 0;
+  uint64_t dummy_rows = 0;
+  uint64_t real_rows = 0;
+  uint64_t trace_hash = 1469598103934665603ull;
+  int setup_cycles_ = 0;
+  std::vector<uint64_t> accept_cycles;
+  Vipk_mul *top() { return top_.get(); }
+
+  void Finish() {
+    top_->final();
+    std::printf("%d passed, %d failed\n", checks_passed, checks_failed);
+    std::exit(checks_failed ? 1 : 0);
+  }
+
+ private:
+  void DriveRequest() {
+    top_->req_valid_i = 0;
+    if (queue_.empty() || !top_->rst_ni) return;
+    Product *p = queue_.front();
+    if (beat_ == 0) {
+      if (gap_left_ < 0) gap_left_ = p->gap;
+      if (gap_left_ > 0) {
+        gap_left_--;
+        return;
+      }
+    }
+    int chunks = (p->words + kChunkWords - 1) / kChunkWords;
+    uint32_t *w = &top_->req_i[0];
+    for (int i = 0; i < kChunkWords; i++) {
+      int word = beat_ * kChunkWords + i;
+      SetBits(w, kReqA + i * kWordBits, kWordBits, word < static_cast<int>(p->a.size()) ? p->a[word] : 0);
+      SetBits(w, kReqB + i * kWordBits, kWordBits, word < static_cast<int>(p->b.size()) ? p->b[word] : 0);
+    }
+    if (beat_ == 0 && !tagged_) {
+      p->dst = NextTag();
+      tagged_ = true;
+    }
+    SetBits(w, kReqLast, 1, beat_ == chunks - 1);
+    SetBits(w, kReqChunk, 2, static_cast<uint64_t>(beat_));
+    SetBits(w, kReqDst, 5, static_cast<uint64_t>(p->dst));
+    SetBits(w, kReqPlain, 1, p->plain);
+    SetBits(w, kReqModSel, 1, static_cast<uint64_t>(p->mod_sel));
+    top_->req_valid_i = 1;
+  }
+
+  int NextTag() {
+    for (int t = 0; t < 32; t++) {
+      int tag = (next_tag_ + t) % 32;
+      bool used = false;
+      for (auto *q : in_flight_) used |= q->dst == tag;
+      if (!used) {
+        next_tag_ = tag + 1;
+        return tag;
+      }
+    }
+    std::fprintf(stderr, "out of tags\n");
+    std::exit(2);
+  }
+
+  void Sample() {
+    if (!top_->rst_ni) return;
+    if (top_->secret_i) {
+      secret_cycles++;
+      if (!top_->row_issue_o) idle_secret_cycles++;
+    }
+    if (top_->row_issue_o) {
+      if (top_->row_dummy_o) {
+        dummy_rows++;
+      } else {
+        real_rows++;
+      }
+    }
+    if (top_->req_valid_i && top_->req_ready_o) {
+      Product *p = queue_.front();
+      int chunks = (p->words + kChunkWords - 1) / kChunkWords;
+      if (beat_ == 0) {
+        p->start_cycle = cycle_;
+        accept_cycles.push_back(cycle_);
+        in_flight_.push_back(p);
+      }
+      beat_++;
+      tagged_ = false;
+      if (beat_ == chunks) {
+        beat_ = 0;
+        gap_left_ = -1;
+        queue_.pop_front();
+      }
+    }
+    if (top_->rsp_valid_o) {
+      result_beats++;
+      const uint32_t *w = &top_->rsp_o[0];
+      int dst = static_cast<int>(GetBits(w, kRspDst, 5));
+      int chunk = static_cast<int>(GetBits(w, kRspChunk, 2));
+      bool last = GetBits(w, kRspLast, 1);
+      Product *p = nullptr;
+      for (auto *q : in_flight_) {
+        if (q->dst == dst) p = q;
+      }
+      if (!p) {
+        Expect(false, "result for tag " + std::to_string(dst) + " with no product in flight");
+        return;
+      }
+      Words &got = partial_[dst];
+      if (chunk == 0) got.clear();
+      Expect(static_cast<int>(got.size()) == chunk * kChunkWords,
+             p->label + ": result beats out of order");
+      for (int i = 0; i < kChunkWords; i++) got.push_back(GetBits(w, kRspData + i * kWordBits, kWordBits));
+      if (last) {
+        uint64_t carry = GetBits(w, kRspCarry, 64);
+        got.resize(static_cast<size_t>(((p->words + 3) / 4) * 4), 0);
+        Words value(got.begin(), got.begin() + p->words);
+        bool upper_zero = true;
+        for (size_t i = static_cast<size_t>(p->words); i < got.size(); i++) upper_zero &= got[i] == 0;
+        bool ok = value == p->expected && upper_zero && (!p->plain || carry == p->expected_carry);
+        if (!ok) {
+          std::printf("  %s\n  got      %s carry %016llx\n  expected %s carry %016llx\n", p->label.c_str(),
+                      Hex(got).c_str(), static_cast<unsigned long long>(carry),
+                      Hex(p->expected).c_str(), static_cast<unsigned long long>(p->expected_carry));
+        }
+        Expect(ok, p->label);
+        p->end_cycle = cycle_;
+        p->done = true;
+        for (auto it = in_flight_.begin(); it != in_flight_.end(); ++it) {
+          if (*it == p) {
+            in_flight_.erase(it);
+            break;
+          }
+        }
+      }
+    }
+  }
+
+  void Trace() {
+    uint64_t bits = (static_cast<uint64_t>(top_->req_ready_o) << 0) |
+                    (static_cast<uint64_t>(top_->rsp_valid_o) << 1) |
+                    (static_cast<uint64_t>(top_->row_issue_o) << 2) |
+                    (static_cast<uint64_t>(top_->row_dummy_o) << 3) |
+                    (static_cast<uint64_t>(top_->cfg_busy_o) << 4);
+    trace_hash = (trace_hash ^ bits) * 1099511628211ull;
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vipk_mul> top_;
+  uint64_t cycle_ = 0;
+  std::deque<Product *> queue_;
+  std::vector<Product *> in_flight_;
+  std::map<int, Words> partial_;
+  int beat_ = 0;
+  bool tagged_ = false;
+  int gap_left_ = -1;
+  int next_tag_ = 0;
+  FieldMode mode_ = mulref::kPrime;
+  const Field *field_ = nullptr;
+};
+
+// Product construction against the model
+std::unique_ptr<Product> MakeProduct(const Field &field, FieldMode mode, int mod_sel, bool plain,
+                                     const BIGNUM *a, const BIGNUM *b, const std::string &label) {
+  auto p = std::make_unique<Product>();
+  p->mod_sel = mod_sel;
+  p->plain = plain;
+  p->words = mod_sel ? field.words_n : field.words_p;
+  p->a = mulref::ToWords(a, p->words);
+  p->b = mulref::ToWords(b, p->words);
+  p->label = field.name + " " + label;
+  if (plain) {
+    p->expected = mulref::PlainProduct(a, b, p->words, &p->expected_carry);
+  } else if (mod_sel) {
+    p->expected = mulref::MontgomeryProduct(a, b, field.n, p->words);
+  } else if (mode == mulref::kPrime) {
+    p->expected = mulref::MontgomeryProduct(a, b, field.p, p->words);
+  } else if (mode == mulref::kBinaryFast) {
+    p->expected = mulref::BinaryProduct(a, b, field.p, p->words);
+  } else {
+    p->expected = mulref::BinaryMontgomeryProduct(a, b, field.p, p->words);
+  }
+  return p;
+}
+
+// Bound on operands: the modulus, or x^m for binary elements
+BIGNUM *Bound(const Field &field, FieldMode mode, int mod_sel) {
+  BIGNUM *bound = BN_new();
+  if (mod_sel) {
+    BN_copy(bound, field.n);
+  } else if (mode == mulref::kPrime) {
+    BN_copy(bound, field.p);
+  } else {
+    BN_set_bit(bound, field.m);
+  }
+  return bound;
+}
+
+struct Measure {
+  std::string field;
+  std::string mode;
+  int words;
+  uint64_t latency;
+  double interval;
+};
+
+std::vector<Measure> measures;
+
+const char *ModeName(FieldMode mode) {
+  switch (mode) {
+    case mulref::kPrime: return "prime";
+    case mulref::kBinaryFast: return "binary-fast";
+    default: return "binary-mont";
+  }
+}
+
+// Random products with random gaps, then a lone product and a stream
+void RunField(Harness &h, const Field &field, FieldMode mode, mulref::Random &random, int count,
+              bool measure) {
+  h.Configure(field, mode, random.Next());
+  std::vector<std::unique_ptr<Product>> products;
+  std::vector<int> sels = {0, 1};
+  for (int sel : sels) {
+    BIGNUM *bound = Bound(field, mode, sel);
+    // Directed operands: 0, 1, bound - 1
+    BIGNUM *zero = BN_new();
+    BIGNUM *one = BN_new();
+    BIGNUM *top = BN_new();
+    BN_zero(zero);
+    BN_one(one);
+    BN_copy(top, bound);
+    BN_sub_word(top, 1);
+    const BIGNUM *directed[] = {zero, one, top};
+    const char *names[] = {"0", "1", "max"};
+    for (int i = 0; i < 3; i++) {
+      for (int j = 0; j < 3; j++) {
+        products.push_back(MakeProduct(field, mode, sel, false, directed[i], directed[j],
+                                       std::string(sel ? "mod-n " : "field ") + names[i] + "*" + names[j]));
+      }
+    }
+    for (int i = 0; i < count; i++) {
+      BIGNUM *a = random.Below(bound);
+      BIGNUM *b = random.Below(bound);
+      auto p = MakeProduct(field, mode, sel, false, a, b,
+                           std::string(sel ? "mod-n" : "field") + " random " + std::to_string(i));
+      p->gap = random.Range(0, 3) == 0 ? random.Range(1, 30) : 0;
+      products.push_back(std::move(p));
+      BN_free(a);
+      BN_free(b);
+    }
+    BN_free(zero);
+    BN_free(one);
+    BN_free(top);
+    BN_free(bound);
+  }
+  for (auto &p : products) h.Send(p.get());
+  h.Drain(200000);
+
+  if (!measure) return;
+
+  // Lone product latency
+  BIGNUM *bound = Bound(field, mode, 0);
+  BIGNUM *a = random.Below(bound);
+  BIGNUM *b = random.Below(bound);
+  auto lone = MakeProduct(field, mode, 0, false, a, b, "lone");
+  for (int i = 0; i < 40; i++) h.Cycle();
+  h.Send(lone.get());
+  h.Drain();
+  uint64_t latency = lone->end_cycle - lone->start_cycle;
+
+  // Steady-state issue interval of a stream of products
+  std::vector<std::unique_ptr<Product>> stream;
+  constexpr int kStream = 16;
+  for (int i = 0; i < kStream; i++) {
+    BIGNUM *x = random.Below(bound);
+    BIGNUM *y = random.Below(bound);
+    stream.push_back(MakeProduct(field, mode, 0, false, x, y, "stream " + std::to_string(i)));
+    BN_free(x);
+    BN_free(y);
+  }
+  for (auto &p : stream) h.Send(p.get());
+  h.Drain();
+  double interval = static_cast<double>(stream[kStream - 1]->start_cycle - stream[kStream / 2]->start_cycle) /
+                    static_cast<double>(kStream - 1 - kStream / 2);
+  measures.push_back({field.name, ModeName(mode), mode == mulref::kPrime ? field.words_p : field.words_p,
+                      latency, interval});
+  BN_free(a);
+  BN_free(b);
+  BN_free(bound);
+}
+
+void PrintMeasures() {
+  std::printf("%-24s %-12s %5s %8s %9s\n", "field", "mode", "words", "latency", "interval");
+  for (auto &m : measures) {
+    std::printf("MEASURE %-24s %-12s %5d %8llu %9.2f\n", m.field.c_str(), m.mode.c_str(), m.words,
+                static_cast<unsigned long long>(m.latency), m.interval);
+  }
+}
+
+Field Curve(const char *name) {
+  Field field;
+  if (!mulref::LoadCurve(name, &field)) {
+    std::printf("FAIL curve %s is not available in OpenSSL\n", name);
+    checks_failed++;
+  }
+  return field;
+}
+
+// Prime fields and orders of two to nine words
+void GroupPrime(Harness &h, mulref::Random &random) {
+  const char *curves[] = {"secp128r1",       "secp160r1",       "prime192v1", "secp192k1", "secp224r1",
+                          "prime256v1",      "brainpoolP320r1", "secp384r1",  "brainpoolP512r1",
+                          "secp521r1"};
+  for (const char *name : curves) {
+    Field field = Curve(name);
+    if (!field.p) continue;
+    RunField(h, field, mulref::kPrime, random, 24, true);
+    mulref::FreeField(&field);
+  }
+  // No built-in curve has a seven-word field
+  Field odd;
+  mulref::OddModulusField("odd-448", 447, 0x5eed0448, &odd);
+  RunField(h, odd, mulref::kPrime, random, 24, true);
+  mulref::FreeField(&odd);
+  PrintMeasures();
+}
+
+// Binary fields, fast path and carry-less Montgomery
+void GroupBinary(Harness &h, mulref::Random &random) {
+  const char *curves[] = {"sect113r1", "sect131r1", "sect163k1", "sect193r1", "sect233r1",
+                          "sect239k1", "sect283r1", "sect409k1", "sect571r1"};
+  for (const char *name : curves) {
+    Field field = Curve(name);
+    if (!field.p) continue;
+    RunField(h, field, mulref::kBinaryFast, random, 24, true);
+    if (std::string(name) == "sect233r1") {
+      // x^232 * x^232 = x^464, which reduces to x^231 + x^146 + x^72
+      h.Configure(field, mulref::kBinaryFast, random.Next());
+      BIGNUM *x232 = BN_new();
+      BN_set_bit(x232, 232);
+      auto p = MakeProduct(field, mulref::kBinaryFast, 0, false, x232, x232, "x^232 squared");
+      Words literal(4, 0);
+      literal[231 / 64] |= 1ull << (231 % 64);
+      literal[146 / 64] |= 1ull << (146 % 64);
+      literal[72 / 64] |= 1ull << (72 % 64);
+      Expect(p->expected == literal, "model gives x^231 + x^146 + x^72 for x^464 on B-233");
+      h.Send(p.get());
+      h.Drain();
+      BN_free(x232);
+      // The same field through the carry-less Montgomery path
+      Field mont = field;
+      mont.name = "sect233r1-as-mont";
+      RunField(h, mont, mulref::kBinaryMont, random, 16, false);
+    }
+    mulref::FreeField(&field);
+  }
+  // Trinomials for the word counts without a built-in curve
+  struct Poly {
+    const char *name;
+    int m, k3, k2, k1;
+    FieldMode mode;
+  };
+  const Poly polys[] = {
+      {"x^330+x^127+1", 330, 127, 0, 0, mulref::kBinaryFast},
+      {"x^480+x^161+1", 480, 161, 0, 0, mulref::kBinaryFast},
+      {"x^233+x^159+1", 233, 159, 0, 0, mulref::kBinaryMont},
+      {"x^193+x^150+1", 193, 150, 0, 0, mulref::kBinaryMont},
+      {"x^163+x^120+x^10+x^3+1", 163, 120, 10, 3, mulref::kBinaryMont},
+      {"x^127+x^100+1", 127, 100, 0, 0, mulref::kBinaryMont},
+      {"x^191+x^160+1", 191, 160, 0, 0, mulref::kBinaryMont},
+      {"x^255+x^200+1", 255, 200, 0, 0, mulref::kBinaryMont},
+      {"x^319+x^300+1", 319, 300, 0, 0, mulref::kBinaryMont},
+      {"x^383+x^350+1", 383, 350, 0, 0, mulref::kBinaryMont},
+      {"x^447+x^400+1", 447, 400, 0, 0, mulref::kBinaryMont},
+      {"x^511+x^470+1", 511, 470, 0, 0, mulref::kBinaryMont},
+      {"x^575+x^530+x^20+x^7+1", 575, 530, 20, 7, mulref::kBinaryMont},
+  };
+  for (const Poly &poly : polys) {
+    Field field;
+    mulref::PolynomialField(poly.name, poly.m, poly.k3, poly.k2, poly.k1, poly.mode, &field);
+    RunField(h, field, poly.mode, random, 16, true);
+    mulref::FreeField(&field);
+  }
+  PrintMeasures();
+}
+
+}  // namespace
+
+void GroupControl(Harness &h, mulref::Random &random);
+
+// Data registers read through the model's internal names (Verilator 5)
+template <std::size_t N>
+bool IsZero(const VlWide<N> &value) {
+  for (std::size_t i = 0; i < N; i++) {
+    if (value[i]) return false;
+  }
+  return true;
+}
+bool IsZero(uint64_t value) { return value == 0; }
+template <typename T, std::size_t N>
+bool IsZero(const VlUnpacked<T, N> &value) {
+  for (std::size_t i = 0; i < N; i++) {
+    if (!IsZero(value[i])) return false;
+  }
+  return true;
+}
+
+#define MUL_REG(path) root->ipk_mul__DOT__##path
+#define MUL_ZERO(path)                                  \
+  do {                                                  \
+    bool zero = IsZero(MUL_REG(path));                  \
+    if (!zero) std::printf("  not cleared: %s\n", #path); \
+    all &= zero;                                        \
+  } while (0)
+
+bool ZeroizeCleared(Harness &h) {
+  Vipk_mul___024root *root = h.top()->rootp;
+  bool all = true;
+  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__sum);
+  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__carry);
+  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__carry_in);
+  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__quotient);
+  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__high);
+  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__sum);
+  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__carry);
+  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__carry_in);
+  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__quotient);
+  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__high);
+  MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__operand_a);
+  MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__operand_b);
+  MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__held_digit);
+  MUL_ZERO(g_context__BRA__1__KET____DOT__u_ctx__DOT__operand_a);
+  MUL_ZERO(g_context__BRA__1__KET____DOT__u_ctx__DOT__operand_b);
+  MUL_ZERO(g_context__BRA__1__KET____DOT__u_ctx__DOT__held_digit);
+  MUL_ZERO(u_row__DOT__stage1_digit);
+  MUL_ZERO(u_row__DOT__stage1_chunk);
+  MUL_ZERO(u_row__DOT__stage2_vector);
+  MUL_ZERO(u_row__DOT__stage3_pair);
+  MUL_ZERO(u_lfsr__DOT__state);
+  MUL_ZERO(u_lfsr__DOT__history);
+  MUL_ZERO(u_out__DOT__resolve_value);
+  MUL_ZERO(u_out__DOT__slot_data);
+  MUL_ZERO(u_out__DOT__slot_carry);
+  return all;
+}
+
+int main(int argc, char **argv) {
+  std::string group = "prime";
+  for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], "--group=", 8) == 0) group = argv[i] + 8;
+  }
+  Harness h;
+  h.Init(argc, argv);
+  mulref::Random random(0x1f2ac0b1e + group.size());
+  if (group == "prime") {
+    GroupPrime(h, random);
+  } else if (group == "binary") {
+    GroupBinary(h, random);
+  } else if (group == "control") {
+    GroupControl(h, random);
+  } else {
+    std::printf("FAIL unknown group %s\n", group.c_str());
+    checks_failed++;
+  }
+  h.Finish();
+}
+
+// Plain mode, interleaving, secret mode, zeroize, reset and timing
+// independence of data
+void GroupControl(Harness &h, mulref::Random &random) {
+  Field p256 = Curve("prime256v1");
+  Field b233 = Curve("sect233r1");
+  Field p521 = Curve("secp521r1");
+  if (!p256.p || !b233.p || !p521.p) return;
+
+  auto random_products = [&](const Field &field, FieldMode mode, int count, bool plain_mix, int max_gap,
+                             std::vector<std::unique_ptr<Product>> *out) {
+    for (int i = 0; i < count; i++) {
+      int sel = random.Range(0, 1);
+      bool plain = plain_mix && random.Range(0, 3) == 0;
+      BIGNUM *bound = Bound(field, mode, sel);
+      BIGNUM *a = plain ? random.Bits(64 * (sel ? field.words_n : field.words_p)) : random.Below(bound);
+      BIGNUM *b = random.Below(bound);
+      auto p = MakeProduct(field, mode, sel, plain, a, b,
+                           std::string(plain ? "plain" : "product") + (sel ? " mod-n " : " field ") +
+                               std::to_string(i));
+      p->gap = max_gap ? (random.Range(0, 2) == 0 ? random.Range(0, max_gap) : 0) : 0;
+      out->push_back(std::move(p));
+      BN_free(a);
+      BN_free(b);
+      BN_free(bound);
+    }
+  };
+
+  // Plain products, alone and mixed with reduced ones
+  struct Case {
+    Field *field;
+    FieldMode mode;
+  };
+  Case cases[] = {{&p256, mulref::kPrime}, {&b233, mulref::kBinaryFast}, {&p521, mulref::kPrime}};
+  for (auto &c : cases) {
+    h.Configure(*c.field, c.mode, random.Next());
+    std::vector<std::unique_ptr<Product>> products;
+    for (int sel = 0; sel < 2; sel++) {
+      BIGNUM *bound = Bound(*c.field, c.mode, sel);
+      BIGNUM *top = BN_new();
+      BN_copy(top, bound);
+      BN_sub_word(top, 1);
+      BIGNUM *ones = BN_new();
+      BN_set_bit(ones, 64);
+      BN_sub_word(ones, 1);
+      products.push_back(MakeProduct(*c.field, c.mode, sel, true, ones, top, "plain ones*max"));
+      BN_free(top);
+      BN_free(ones);
+      BN_free(bound);
+    }
+    random_products(*c.field, c.mode, 40, true, 6, &products);
+    // Back to back, then with gaps
+    for (auto &p : products) h.Send(p.get());
+    h.Drain(100000);
+  }
+
+  // Secret mode over a long stretch with interleaved traffic
+  for (auto &c : cases) {
+    h.Configure(*c.field, c.mode, random.Next());
+    std::vector<std::unique_ptr<Product>> products;
+    random_products(*c.field, c.mode, 150, true, 20, &products);
+    h.secret_ = true;
+    uint64_t idle_before = h.idle_secret_cycles;
+    uint64_t secret_before = h.secret_cycles;
+    uint64_t dummy_before = h.dummy_rows;
+    for (auto &p : products) h.Send(p.get());
+    h.Drain(100000);
+    while (h.secret_cycles - secret_before < 3000) h.Cycle();
+    h.secret_ = false;
+    uint64_t stretch = h.secret_cycles - secret_before;
+    uint64_t idle = h.idle_secret_cycles - idle_before;
+    uint64_t dummies = h.dummy_rows - dummy_before;
+    std::printf("secret stretch on %s: %llu cycles, %llu dummy rows, %llu idle row cycles\n",
+                c.field->name.c_str(), static_cast<unsigned long long>(stretch),
+                static_cast<unsigned long long>(dummies), static_cast<unsigned long long>(idle));
+    Expect(idle == 0, c.field->name + ": a row issues in every secret-mode cycle");
+    Expect(dummies > 0, c.field->name + ": dummy rows issue between real rows");
+  }
+  {
+    // No dummy rows outside secret mode
+    uint64_t dummy_before = h.dummy_rows;
+    for (int i = 0; i < 100; i++) h.Cycle();
+    Expect(h.dummy_rows == dummy_before, "no dummy rows outside secret mode");
+  }
+
+  // Zeroize in the middle of products, then products again
+  for (auto &c : cases) {
+    for (int when = 1; when < 30; when += 4) {
+      h.Configure(*c.field, c.mode, random.Next());
+      std::vector<std::unique_ptr<Product>> lost;
+      random_products(*c.field, c.mode, 4, true, 0, &lost);
+      for (auto &p : lost) h.Send(p.get());
+      for (int i = 0; i < when; i++) h.Cycle();
+      h.Zeroize();
+      h.Withdraw();
+      uint64_t beats_before = h.result_beats;
+      for (int i = 0; i < 60; i++) h.Cycle();
+      Expect(h.result_beats == beats_before,
+             c.field->name + ": no result after zeroize at cycle " + std::to_string(when));
+      std::vector<std::unique_ptr<Product>> after;
+      random_products(*c.field, c.mode, 6, true, 3, &after);
+      for (auto &p : after) h.Send(p.get());
+      h.Drain(20000);
+    }
+  }
+
+  // Zeroize clears the data registers
+  {
+    h.Configure(p521, mulref::kPrime, random.Next());
+    std::vector<std::unique_ptr<Product>> lost;
+    random_products(p521, mulref::kPrime, 2, false, 0, &lost);
+    for (auto &p : lost) h.Send(p.get());
+    for (int i = 0; i < 25; i++) h.Cycle();
+    h.Zeroize();
+    h.Withdraw();
+    Expect(ZeroizeCleared(h), "accumulators, operand latches, pipeline and generator are zero after zeroize");
+  }
+
+  // Reset in the middle of products, then set-up and products again
+  for (auto &c : cases) {
+    for (int when = 2; when < 30; when += 9) {
+      h.Configure(*c.field, c.mode, random.Next());
+      std::vector<std::unique_ptr<Product>> lost;
+      random_products(*c.field, c.mode, 4, true, 0, &lost);
+      for (auto &p : lost) h.Send(p.get());
+      for (int i = 0; i < when; i++) h.Cycle();
+      h.ResetMidway();
+      h.Withdraw();
+      uint64_t beats_before = h.result_beats;
+      for (int i = 0; i < 40; i++) h.Cycle();
+      Expect(h.result_beats == beats_before,
+             c.field->name + ": no result after reset at cycle " + std::to_string(when));
+      Expect(h.top()->req_ready_o, c.field->name + ": ready for products after reset");
+      h.Configure(*c.field, c.mode, random.Next());
+      std::vector<std::unique_ptr<Product>> after;
+      random_products(*c.field, c.mode, 6, true, 3, &after);
+      for (auto &p : after) h.Send(p.get());
+      h.Drain(20000);
+    }
+  }
+
+  // The same schedule with other operand values and seeds gives the same
+  // cycle trace, in and out of secret mode
+  for (auto &c : cases) {
+    for (int secret = 0; secret < 2; secret++) {
+      uint64_t hashes[2];
+      for (int run = 0; run < 2; run++) {
+        h.Configure(*c.field, c.mode, run ? 0x1234 : 0x9876);
+        mulref::Random schedule(0xc0ffee);
+        mulref::Random values(run ? 0xabcdef : 0x13579);
+        std::vector<std::unique_ptr<Product>> products;
+        for (int i = 0; i < 30; i++) {
+          int sel = schedule.Range(0, 1);
+          bool plain = schedule.Range(0, 4) == 0;
+          int gap = schedule.Range(0, 2) == 0 ? schedule.Range(0, 12) : 0;
+          BIGNUM *bound = Bound(*c.field, c.mode, sel);
+          BIGNUM *a = values.Below(bound);
+          BIGNUM *b = values.Below(bound);
+          auto p = MakeProduct(*c.field, c.mode, sel, plain, a, b, "trace " + std::to_string(i));
+          p->gap = gap;
+          products.push_back(std::move(p));
+          BN_free(a);
+          BN_free(b);
+          BN_free(bound);
+        }
+        h.secret_ = secret;
+        h.trace_hash = 1469598103934665603ull;
+        for (auto &p : products) h.Send(p.get());
+        h.Drain(20000);
+        for (int i = 0; i < 10; i++) h.Cycle();
+        h.secret_ = false;
+        hashes[run] = h.trace_hash;
+      }
+      Expect(hashes[0] == hashes[1], c.field->name + (secret ? " secret" : "") +
+                                         ": cycle trace independent of operand values");
+    }
+  }
+
+  // Interleaving: every pair of product kinds back to back on P-256
+  {
+    h.Configure(p256, mulref::kPrime, random.Next());
+    std::vector<std::unique_ptr<Product>> products;
+    random_products(p256, mulref::kPrime, 120, true, 0, &products);
+    for (auto &p : products) h.Send(p.get());
+    h.Drain(20000);
+  }
+
+  mulref::FreeField(&p256);
+  mulref::FreeField(&b233);
+  mulref::FreeField(&p521);
+}

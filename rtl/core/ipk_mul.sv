@@ -1,0 +1,372 @@
+// Dual-field Montgomery multiplier of one core.
+// Products arrive as operand beats into one of two contexts, and each
+// context offers the next row of its program. One row a cycle is issued into
+// the four-stage row pipeline, reduction and fold rows first, and the row's
+// sum and carry are added into its context's accumulator. In secret mode a
+// cycle with no real row issues a dummy row on generator operands, which no
+// accumulator takes.
+module ipk_mul
+  import ipk_pkg::*;
+  import ipk_mul_pkg::*;
+#(
+    parameter ipk_cfg_t Cfg = IpkCfg,
+    parameter type req_t = mul_req_t,
+    parameter type rsp_t = mul_rsp_t,
+    parameter type cfg_t = cfg_wr_t
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic cfg_valid_i,
+    input  cfg_t cfg_i,
+    output logic cfg_busy_o,
+    input  logic req_valid_i,
+    output logic req_ready_o,
+    input  req_t req_i,
+    output logic rsp_valid_o,
+    output rsp_t rsp_o,
+    input  logic secret_i,
+    input  logic zeroize_i,
+    output logic row_issue_o,
+    output logic row_dummy_o
+);
+
+  // The datapath widths follow the package, so a different element size
+  // must change the package too
+  if (Cfg.max_words != MaxWords) begin : g_size_check
+    $error("ipk_mul supports exactly MaxWords words");
+  end
+
+  // Set-up. The polynomial terms are read by the set-up block only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  curve_mode_t mode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  elem_t field_modulus;
+  elem_t order_modulus;
+  derived_t derived;
+  logic setup_busy;
+  logic seed_valid;
+  word_t seed;
+
+  ipk_mul_setup #(
+      .cfg_t(cfg_t)
+  ) u_setup (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_valid_i    (cfg_valid_i),
+      .cfg_i          (cfg_i),
+      .busy_o         (setup_busy),
+      .mode_o         (mode),
+      .field_modulus_o(field_modulus),
+      .order_modulus_o(order_modulus),
+      .derived_o      (derived),
+      .seed_valid_o   (seed_valid),
+      .seed_o         (seed)
+  );
+
+  assign cfg_busy_o = setup_busy;
+
+  // Product parameters from the first beat
+  product_t incoming;
+  word_count_t incoming_words;
+
+  always_comb begin
+    incoming_words = (req_i.mod_sel == ModOrder) ? mode.words_n : mode.words_p;
+    incoming = '0;
+    incoming.mod_sel = req_i.mod_sel;
+    incoming.words = incoming_words;
+    incoming.chunks = chunk_index_t'((incoming_words + word_count_t'(ChunkWords - 1)) >> 2);
+    incoming.dst = req_i.dst;
+    incoming.carryless = !req_i.plain && req_i.mod_sel == ModField && mode.field_mode != FieldPrime;
+    if (req_i.plain) begin
+      incoming.prog = ProgPlain;
+    end else if (req_i.mod_sel == ModField && mode.field_mode == FieldBinaryFast) begin
+      incoming.prog = ProgFast;
+    end else begin
+      incoming.prog = ProgMont;
+    end
+  end
+
+  // Operand receive
+  logic receiving;
+  context_t receive_context;
+  context_t target;
+  logic accept;
+  logic context_free[NumContexts];
+  logic load_valid[NumContexts];
+  context_t older;
+
+  always_comb begin
+    target = receiving ? receive_context : (context_free[0] ? context_t'(0) : context_t'(1));
+    req_ready_o = !setup_busy && (receiving || context_free[0] || context_free[1]);
+    accept = req_valid_i && req_ready_o;
+    for (int unsigned x = 0; x < NumContexts; x++) begin
+      load_valid[x] = accept && target == context_t'(x);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      receiving <= 1'b0;
+      receive_context <= '0;
+      older <= '0;
+    end else if (zeroize_i) begin
+      receiving <= 1'b0;
+      receive_context <= '0;
+      older <= '0;
+    end else if (accept) begin
+      receiving <= !req_i.last;
+      receive_context <= target;
+      if (!receiving) begin
+        older <= context_free[~target] ? target : ~target;
+      end
+    end
+  end
+
+  // Contexts, accumulators and the row pipeline
+  logic cand_valid[NumContexts];
+  logic cand_chain[NumContexts];
+  word_t cand_digit[NumContexts];
+  chunk_t cand_chunk[NumContexts];
+  row_tag_t cand_tag[NumContexts];
+  logic grant[NumContexts];
+  logic emit_done[NumContexts];
+  acc_t acc_sum[NumContexts];
+  acc_t acc_carry[NumContexts];
+  logic acc_carry_in[NumContexts];
+  word_t acc_quotient[NumContexts];
+  high_t acc_high[NumContexts];
+  logic acc_valid[NumContexts];
+
+  logic inflight_valid[InflightRows];
+  row_tag_t inflight_tag[InflightRows];
+  logic row_valid;
+  row_tag_t row_tag;
+  row_t row_sum;
+  row_t row_carry;
+  word_t row_inverse;
+
+  always_comb begin
+    if (row_tag.info.mod_sel == ModOrder) begin
+      row_inverse = derived.order_inverse;
+    end else if (row_tag.info.carryless) begin
+      row_inverse = derived.poly_inverse;
+    end else begin
+      row_inverse = derived.field_inverse;
+    end
+  end
+
+  for (genvar x = 0; x < NumContexts; x++) begin : g_context
+    ipk_mul_ctx #(
+        .req_t(req_t),
+        .Index(x)
+    ) u_ctx (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .zeroize_i       (zeroize_i),
+        .load_valid_i    (load_valid[x]),
+        .load_first_i    (!receiving),
+        .load_req_i      (req_i),
+        .load_product_i  (incoming),
+        .derived_i       (derived),
+        .field_modulus_i (field_modulus),
+        .order_modulus_i (order_modulus),
+        .quotient_i      (acc_quotient[x]),
+        .high_i          (acc_high[x]),
+        .inflight_valid_i(inflight_valid),
+        .inflight_tag_i  (inflight_tag),
+        .grant_i         (grant[x]),
+        .emit_done_i     (emit_done[x]),
+        .free_o          (context_free[x]),
+        .cand_valid_o    (cand_valid[x]),
+        .cand_chain_o    (cand_chain[x]),
+        .cand_digit_o    (cand_digit[x]),
+        .cand_chunk_o    (cand_chunk[x]),
+        .cand_tag_o      (cand_tag[x])
+    );
+
+    assign acc_valid[x] = row_valid && !row_tag.dummy && row_tag.context_id == context_t'(x);
+
+    ipk_mul_acc u_acc (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .zeroize_i  (zeroize_i),
+        .row_valid_i(acc_valid[x]),
+        .row_tag_i  (row_tag),
+        .row_sum_i  (row_sum),
+        .row_carry_i(row_carry),
+        .inverse_i  (row_inverse),
+        .m_i        (mode.m),
+        .sum_o      (acc_sum[x]),
+        .carry_o    (acc_carry[x]),
+        .carry_in_o (acc_carry_in[x]),
+        .quotient_o (acc_quotient[x]),
+        .high_o     (acc_high[x])
+    );
+  end
+
+  // Issue. Chain rows (reduction and fold digits) go first, then the
+  // context holding the older product.
+  context_t pick;
+  logic real_row;
+  logic issue_valid;
+  row_tag_t issue_tag;
+  word_t issue_digit;
+  chunk_t issue_chunk;
+  word_t dummy_digit;
+  chunk_t dummy_chunk;
+
+  always_comb begin
+    if (cand_valid[0] && cand_valid[1]) begin
+      if (cand_chain[0] != cand_chain[1]) begin
+        pick = cand_chain[1] ? context_t'(1) : context_t'(0);
+      end else begin
+        pick = older;
+      end
+    end else begin
+      pick = cand_valid[1] ? context_t'(1) : context_t'(0);
+    end
+    real_row = cand_valid[0] || cand_valid[1];
+    for (int unsigned x = 0; x < NumContexts; x++) begin
+      grant[x] = real_row && pick == context_t'(x);
+    end
+    issue_valid = real_row || secret_i;
+    if (real_row) begin
+      issue_tag   = cand_tag[pick];
+      issue_digit = cand_digit[pick];
+      issue_chunk = cand_chunk[pick];
+    end else begin
+      issue_tag = '0;
+      issue_tag.dummy = 1'b1;
+      issue_digit = dummy_digit;
+      issue_chunk = dummy_chunk;
+    end
+  end
+
+  assign row_issue_o = issue_valid;
+  assign row_dummy_o = issue_valid && !real_row;
+
+  ipk_mul_lfsr u_lfsr (
+      .clk_i       (clk_i),
+      .zeroize_i   (zeroize_i),
+      .seed_valid_i(seed_valid),
+      .seed_i      (seed),
+      .digit_o     (dummy_digit),
+      .chunk_o     (dummy_chunk)
+  );
+
+  ipk_mul_row u_row (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .zeroize_i       (zeroize_i),
+      .issue_valid_i   (issue_valid),
+      .issue_tag_i     (issue_tag),
+      .issue_digit_i   (issue_digit),
+      .issue_chunk_i   (issue_chunk),
+      .inflight_valid_o(inflight_valid),
+      .inflight_tag_o  (inflight_tag),
+      .result_valid_o  (row_valid),
+      .result_tag_o    (row_tag),
+      .result_sum_o    (row_sum),
+      .result_carry_o  (row_carry)
+  );
+
+  // Drain of finished products
+  logic drain_valid;
+  row_tag_t drain_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_valid <= 1'b0;
+    end else if (zeroize_i) begin
+      drain_valid <= 1'b0;
+    end else begin
+      drain_valid <= row_valid && !row_tag.dummy && row_tag.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (zeroize_i) begin
+      drain_tag <= '0;
+    end else if (row_valid && !row_tag.dummy && row_tag.last) begin
+      drain_tag <= row_tag;
+    end
+  end
+
+  ipk_mul_out #(
+      .rsp_t(rsp_t)
+  ) u_out (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .zeroize_i       (zeroize_i),
+      .drain_valid_i   (drain_valid),
+      .drain_tag_i     (drain_tag),
+      .drain_sum_i     (result_t'(acc_sum[drain_tag.context_id])),
+      .drain_carry_i   (result_t'(acc_carry[drain_tag.context_id])),
+      .drain_carry_in_i(acc_carry_in[drain_tag.context_id]),
+      .m_i             (mode.m),
+      .field_modulus_i (field_modulus),
+      .order_modulus_i (order_modulus),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_o           (rsp_o),
+      .emit_done_o     (emit_done)
+  );
+
+`ifndef SYNTHESIS
+  logic [2:0] outstanding;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding <= '0;
+    end else if (zeroize_i) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + 3'(accept && !receiving) - 3'(rsp_valid_o && rsp_o.last);
+    end
+  end
+
+  // Operand beats hold while stalled
+  assert property (@(posedge clk_i) disable iff (!rst_ni || zeroize_i)
+      req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      req_i
+  ))
+  else $error("request changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> outstanding != '0)
+  else $error("result without a product in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) secret_i |-> row_issue_o)
+  else $error("idle row cycle in secret mode");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid && row_tag.dummy |->
+      !acc_valid[0] && !acc_valid[1] && !(drain_valid && drain_tag.dummy))
+  else $error("dummy row written into an accumulator");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !setup_busy)
+  else $error("product accepted during set-up");
+
+  // Beats of one product come in chunk order and end on the last chunk
+  chunk_index_t expected_beat;
+  chunk_index_t expected_chunks;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_beat   <= '0;
+      expected_chunks <= '0;
+    end else if (zeroize_i) begin
+      expected_beat <= '0;
+    end else if (accept) begin
+      expected_beat <= req_i.last ? '0 : (receiving ? expected_beat : '0) + 1'b1;
+      if (!receiving) begin
+        expected_chunks <= incoming.chunks;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> req_i.chunk == (receiving ? expected_beat : '0) &&
+      req_i.last == ((receiving ? expected_beat : '0) ==
+                     (receiving ? expected_chunks : incoming.chunks) - 1'b1))
+  else $error("operand beat out of order");
+`endif
+
+endmodule

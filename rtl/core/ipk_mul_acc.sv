@@ -1,0 +1,168 @@
+// Accumulator of one product context, in carry-save form.
+// Each row is placed at its word offset and added with a 4:2 step. A shift
+// row (the first reduction row of a Montgomery digit) retires the low word,
+// whose value is then 0 or 2^64, and keeps that carry to inject at bit 0 of
+// the next add. A row marked form_q resolves the next low word with one
+// 64-bit add and multiplies it by the modulus constant to give the next
+// reduction digit. For the binary fast path the accumulator is kept shifted
+// down by m so that the sequencer can pick the next fold digit.
+module ipk_mul_acc
+  import ipk_pkg::*;
+  import ipk_mul_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     zeroize_i,
+    input  logic     row_valid_i,
+    // Sequencer fields of the tag are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  row_tag_t row_tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  row_t     row_sum_i,
+    input  row_t     row_carry_i,
+    input  word_t    inverse_i,
+    input  degree_t  m_i,
+    output acc_t     sum_o,
+    output acc_t     carry_o,
+    output logic     carry_in_o,
+    output word_t    quotient_o,
+    output high_t    high_o
+);
+
+  acc_t  sum;
+  acc_t  carry;
+  logic  carry_in;
+  word_t quotient;
+  high_t high;
+
+  function automatic word_t clmul_low(word_t a, word_t b);
+    word_t product;
+    product = '0;
+    for (int unsigned i = 0; i < WordBits; i++) begin
+      if (b[i]) begin
+        product = product ^ (a << i);
+      end
+    end
+    return product;
+  endfunction
+
+  // Row placement
+  acc_t placed_sum;
+  acc_t placed_carry;
+  logic carryless;
+
+  assign carryless = row_tag_i.info.carryless;
+
+  always_comb begin
+    placed_sum   = acc_t'(row_sum_i) << (row_tag_i.offset * WordBits);
+    placed_carry = acc_t'(row_carry_i) << (row_tag_i.offset * WordBits);
+  end
+
+  // Add
+  acc_t base_sum;
+  acc_t base_carry;
+  logic inject;
+  acc_t first_sum;
+  acc_t first_carry;
+  acc_t next_sum;
+  acc_t next_carry;
+
+  always_comb begin
+    base_sum = row_tag_i.first ? '0 : sum;
+    base_carry = row_tag_i.first ? '0 : carry;
+    inject = !row_tag_i.first && carry_in && !carryless;
+
+    first_sum = base_sum ^ base_carry ^ placed_sum;
+    first_carry = (base_sum & base_carry) | (base_sum & placed_sum) | (base_carry & placed_sum);
+    first_carry = {first_carry[AccBits-2:0], inject};
+    if (carryless) begin
+      first_carry = '0;
+    end
+
+    next_sum = first_sum ^ first_carry ^ placed_carry;
+    next_carry = (first_sum & first_carry) | (first_sum & placed_carry) | (first_carry & placed_carry);
+    next_carry = next_carry << 1;
+    if (carryless) begin
+      next_carry = '0;
+    end
+  end
+
+  // Low word retire and digit resolve
+  logic  low_nonzero;
+  logic  retire_carry;
+  word_t word_sum;
+  word_t word_carry;
+  word_t resolved;
+  word_t next_quotient;
+
+  always_comb begin
+    low_nonzero  = |next_sum[WordBits-1:0] || |next_carry[WordBits-1:0];
+    retire_carry = row_tag_i.shift && low_nonzero && !carryless;
+    if (row_tag_i.shift) begin
+      word_sum   = next_sum[2*WordBits-1:WordBits];
+      word_carry = next_carry[2*WordBits-1:WordBits];
+    end else begin
+      word_sum   = next_sum[WordBits-1:0];
+      word_carry = next_carry[WordBits-1:0];
+    end
+    resolved = word_sum + word_carry + word_t'(retire_carry);
+    if (carryless) begin
+      next_quotient = clmul_low(word_sum, inverse_i);
+    end else begin
+      next_quotient = resolved * inverse_i;
+    end
+  end
+
+  // Accumulator registers. Zeroize wins over any row in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_in <= 1'b0;
+    end else if (zeroize_i) begin
+      carry_in <= 1'b0;
+    end else if (row_valid_i) begin
+      carry_in <= retire_carry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (zeroize_i) begin
+      sum <= '0;
+      carry <= '0;
+      quotient <= '0;
+      high <= '0;
+    end else if (row_valid_i) begin
+      if (row_tag_i.shift) begin
+        sum   <= next_sum >> WordBits;
+        carry <= next_carry >> WordBits;
+      end else begin
+        sum   <= next_sum;
+        carry <= next_carry;
+      end
+      if (row_tag_i.form_q) begin
+        quotient <= next_quotient;
+      end
+      if (row_tag_i.info.prog == ProgFast) begin
+        high <= high_t'(next_sum >> m_i);
+      end
+    end
+  end
+
+  assign sum_o = sum;
+  assign carry_o = carry;
+  assign carry_in_o = carry_in;
+  assign quotient_o = quotient;
+  assign high_o = high;
+
+`ifndef SYNTHESIS
+  // A retired Montgomery word holds exactly 0 or 2^64
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && row_tag_i.shift && !carryless |->
+      (WordBits + 1)'(next_sum[WordBits-1:0]) + (WordBits + 1)'(next_carry[WordBits-1:0]) ==
+      (low_nonzero ? (WordBits + 1)'(1) << WordBits : '0))
+  else $error("retired accumulator word is not a multiple of 2^64");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> !row_tag_i.dummy)
+  else $error("dummy row reached a product accumulator");
+`endif
+
+endmodule
