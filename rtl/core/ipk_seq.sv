@@ -502,6 +502,7 @@ module ipk_seq
       call_d.binary = (curve_mode_i.field_mode != FieldPrime);
       pc_d = entry_addr;
       ir_valid_d = 1'b0;
+      o_d = '0;
       beat_d = '0;
       stack_ptr_d = '0;
       for (int i = 0; i < Counters; i++) begin

@@ -1,0 +1,584 @@
+// Arithmetic of the testbench unit models and expected results from OpenSSL
+#include <openssl/bn.h>
+#include <openssl/ec.h>
+#include <openssl/obj_mac.h>
+#include <openssl/objects.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "svdpi.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kElemWords32 = 24;  // 768-bit DPI vectors, 576 bits used
+constexpr int kRegisters = 32;
+
+// Register numbers, as in ucode/regs.uc
+enum Reg {
+  kOneP = 0, kAM = 1, kBM = 2, kB3M = 3, kR2P = 4, kR2N = 5,
+  kX1 = 6, kY1 = 7, kZ1 = 8, kX2 = 9, kY2 = 10, kZ2 = 11,
+  kGx = 18, kGy = 19, kQx = 20, kQy = 21,
+  kS0 = 28, kS1 = 29, kS2 = 30, kS3 = 31,
+  kInvAcc = 6, kInvIn = 7,
+};
+
+// Routine numbers, as in seq_routine_e
+enum Routine {
+  RtToMontP = 0, RtFromMontP = 1, RtToMontN = 2, RtFromMontN = 3, RtMulP = 4, RtMulN = 5,
+  RtMove = 6, RtPointAdd = 7, RtPointDbl = 8, RtInvP = 9, RtInvN = 10,
+  RtVerifyScalars = 11, RtJointMul = 12, RtSelfTest = 63,
+};
+
+struct BnCtx {
+  BN_CTX* ctx = BN_CTX_new();
+  ~BnCtx() { BN_CTX_free(ctx); }
+};
+
+BN_CTX* ctx() {
+  static BnCtx holder;
+  return holder.ctx;
+}
+
+struct Bn {
+  BIGNUM* b;
+  Bn() : b(BN_new()) {}
+  explicit Bn(uint64_t v) : b(BN_new()) { BN_set_word(b, v); }
+  Bn(const Bn& o) : b(BN_dup(o.b)) {}
+  Bn& operator=(const Bn& o) {
+    BN_copy(b, o.b);
+    return *this;
+  }
+  ~Bn() { BN_free(b); }
+};
+
+struct Curve {
+  std::string name;
+  EC_GROUP* group = nullptr;
+  bool binary = false;
+  int words_p = 0;
+  int words_n = 0;
+  Bn p, n, a, b, rp, rn, rp_inv, rn_inv;
+  std::vector<int> poly;
+};
+
+Curve g_curve;
+std::mt19937_64 g_rng(1);
+Bn g_in[kRegisters];
+bool g_in_set[kRegisters];
+Bn g_out[kRegisters];
+std::map<int, Bn> g_expect;
+std::string g_case;
+int g_routine = 0;
+int g_secret = 0;
+int g_bound = 0;
+int g_flags = 0;
+Bn g_scalar_share0, g_scalar_share1, g_u1, g_u2;
+bool g_expect_infinity = false;
+bool g_check_point = false;
+Bn g_point_x, g_point_y;
+
+// Vector conversion, 32-bit little-endian limbs
+void to_bn(const svBitVecVal* v, Bn& out) {
+  unsigned char bytes[kElemWords32 * 4];
+  for (int i = 0; i < kElemWords32; i++) {
+    for (int j = 0; j < 4; j++) bytes[4 * i + j] = (v[i] >> (8 * j)) & 0xff;
+  }
+  BN_lebin2bn(bytes, sizeof bytes, out.b);
+}
+
+void from_bn(const Bn& in, svBitVecVal* v) {
+  unsigned char bytes[kElemWords32 * 4];
+  if (BN_num_bytes(in.b) > (int)sizeof bytes || BN_is_negative(in.b)) {
+    std::printf("ERROR value does not fit an element\n");
+    std::memset(bytes, 0, sizeof bytes);
+  } else {
+    BN_bn2lebinpad(in.b, bytes, sizeof bytes);
+  }
+  for (int i = 0; i < kElemWords32; i++) {
+    v[i] = bytes[4 * i] | bytes[4 * i + 1] << 8 | bytes[4 * i + 2] << 16 |
+           (svBitVecVal)bytes[4 * i + 3] << 24;
+  }
+}
+
+Bn rand_below(const Bn& m) {
+  Bn r;
+  BN_priv_rand_range(r.b, m.b);
+  return r;
+}
+
+Bn mod_mul(const Bn& x, const Bn& y, const Bn& m) {
+  Bn r;
+  BN_mod_mul(r.b, x.b, y.b, m.b, ctx());
+  return r;
+}
+
+Bn mod_add(const Bn& x, const Bn& y, const Bn& m) {
+  Bn r;
+  BN_mod_add(r.b, x.b, y.b, m.b, ctx());
+  return r;
+}
+
+Bn mod_sub(const Bn& x, const Bn& y, const Bn& m) {
+  Bn r;
+  BN_mod_sub(r.b, x.b, y.b, m.b, ctx());
+  return r;
+}
+
+// Field elements in the working representation
+Bn to_field(const Bn& x) {
+  return g_curve.binary ? x : mod_mul(x, g_curve.rp, g_curve.p);
+}
+
+Bn from_field(const Bn& x) {
+  return g_curve.binary ? x : mod_mul(x, g_curve.rp_inv, g_curve.p);
+}
+
+Bn to_mont_n(const Bn& x) { return mod_mul(x, g_curve.rn, g_curve.n); }
+
+bool bn_eq(const Bn& x, const Bn& y) { return BN_cmp(x.b, y.b) == 0; }
+
+std::string hex(const Bn& x) {
+  char* s = BN_bn2hex(x.b);
+  std::string r(s);
+  OPENSSL_free(s);
+  return r;
+}
+
+int bit(const Bn& x, int i) { return i >= 0 && BN_is_bit_set(x.b, i) ? 1 : 0; }
+
+void random_point(Bn& x, Bn& y) {
+  EC_POINT* pt = EC_POINT_new(g_curve.group);
+  Bn k = rand_below(g_curve.n);
+  EC_POINT_mul(g_curve.group, pt, k.b, nullptr, nullptr, ctx());
+  EC_POINT_get_affine_coordinates(g_curve.group, pt, x.b, y.b, ctx());
+  EC_POINT_free(pt);
+}
+
+EC_POINT* make_point(const Bn& x, const Bn& y) {
+  EC_POINT* pt = EC_POINT_new(g_curve.group);
+  EC_POINT_set_affine_coordinates(g_curve.group, pt, x.b, y.b, ctx());
+  return pt;
+}
+
+void set_expected_point(const EC_POINT* pt) {
+  g_check_point = true;
+  g_expect_infinity = EC_POINT_is_at_infinity(g_curve.group, pt);
+  if (!g_expect_infinity) {
+    EC_POINT_get_affine_coordinates(g_curve.group, pt, g_point_x.b, g_point_y.b, ctx());
+  }
+}
+
+// Projective input with a random Z, in Montgomery form
+void load_projective(int rx, int ry, int rz, const Bn& x, const Bn& y, bool infinity) {
+  const Bn& p = g_curve.p;
+  if (infinity) {
+    g_in[rx] = Bn(0);
+    g_in[ry] = to_field(rand_below(p));
+    g_in[rz] = Bn(0);
+  } else {
+    Bn z = rand_below(p);
+    if (BN_is_zero(z.b)) BN_one(z.b);
+    g_in[rx] = to_field(mod_mul(x, z, p));
+    g_in[ry] = to_field(mod_mul(y, z, p));
+    g_in[rz] = to_field(z);
+  }
+  g_in_set[rx] = g_in_set[ry] = g_in_set[rz] = true;
+}
+
+void load_constants() {
+  const Bn& p = g_curve.p;
+  Bn three(3), b3;
+  BN_mod_mul(b3.b, g_curve.b.b, three.b, p.b, ctx());
+  g_in[kOneP] = to_field(Bn(1));
+  g_in[kAM] = to_field(g_curve.a);
+  g_in[kBM] = to_field(g_curve.b);
+  g_in[kB3M] = to_field(b3);
+  g_in[kR2P] = mod_mul(g_curve.rp, g_curve.rp, p);
+  g_in[kR2N] = mod_mul(g_curve.rn, g_curve.rn, g_curve.n);
+  for (int r = 0; r <= kR2N; r++) g_in_set[r] = true;
+}
+
+void clear_case() {
+  for (int r = 0; r < kRegisters; r++) {
+    g_in[r] = rand_below(g_curve.p);
+    g_in_set[r] = false;
+  }
+  g_expect.clear();
+  g_check_point = false;
+  g_expect_infinity = false;
+  g_secret = 0;
+  g_bound = 0;
+  g_flags = 0;
+  BN_zero(g_scalar_share0.b);
+  BN_zero(g_scalar_share1.b);
+  BN_zero(g_u1.b);
+  BN_zero(g_u2.b);
+  load_constants();
+}
+
+int a_is_minus3() {
+  Bn am3;
+  BN_sub(am3.b, g_curve.p.b, Bn(3).b);
+  return !g_curve.binary && bn_eq(am3, g_curve.a);
+}
+
+int inversion_windows(const Bn& m) { return (BN_num_bits(m.b) + 3) / 4; }
+
+}  // namespace
+
+extern "C" {
+
+// Curve set-up by OpenSSL short name
+int tb_curve(const char* name, int* words_p, int* words_n, int* binary) {
+  int nid = OBJ_sn2nid(name);
+  if (nid == NID_undef) nid = EC_curve_nist2nid(name);
+  if (nid == NID_undef) return 0;
+  if (g_curve.group) EC_GROUP_free(g_curve.group);
+  g_curve.group = EC_GROUP_new_by_curve_name(nid);
+  if (!g_curve.group) return 0;
+  g_curve.name = name;
+  EC_GROUP_get_curve(g_curve.group, g_curve.p.b, g_curve.a.b, g_curve.b.b, ctx());
+  BN_copy(g_curve.n.b, EC_GROUP_get0_order(g_curve.group));
+  g_curve.binary = EC_GROUP_get_field_type(g_curve.group) == NID_X9_62_characteristic_two_field;
+  int pbits = g_curve.binary ? BN_num_bits(g_curve.p.b) - 1 : BN_num_bits(g_curve.p.b);
+  g_curve.words_p = (pbits + 63) / 64;
+  g_curve.words_n = (BN_num_bits(g_curve.n.b) + 63) / 64;
+  BN_zero(g_curve.rp.b);
+  BN_set_bit(g_curve.rp.b, 64 * g_curve.words_p);
+  BN_mod(g_curve.rp.b, g_curve.rp.b, g_curve.p.b, ctx());
+  BN_zero(g_curve.rn.b);
+  BN_set_bit(g_curve.rn.b, 64 * g_curve.words_n);
+  BN_mod(g_curve.rn.b, g_curve.rn.b, g_curve.n.b, ctx());
+  if (!g_curve.binary) BN_mod_inverse(g_curve.rp_inv.b, g_curve.rp.b, g_curve.p.b, ctx());
+  BN_mod_inverse(g_curve.rn_inv.b, g_curve.rn.b, g_curve.n.b, ctx());
+  if (g_curve.binary) {
+    int arr[8];
+    int count = BN_GF2m_poly2arr(g_curve.p.b, arr, 8);
+    g_curve.poly.assign(arr, arr + count);
+    g_curve.poly.push_back(-1);
+  }
+  *words_p = g_curve.words_p;
+  *words_n = g_curve.words_n;
+  *binary = g_curve.binary;
+  return 1;
+}
+
+void tb_seed(int seed) { g_rng.seed(seed); }
+
+// Multiplier model: Montgomery product for prime fields and n, polynomial product otherwise
+void tb_mul(int mod_sel, const svBitVecVal* a, const svBitVecVal* b, svBitVecVal* out) {
+  Bn x, y, r;
+  to_bn(a, x);
+  to_bn(b, y);
+  if (mod_sel == 0 && g_curve.binary) {
+    BN_GF2m_mod_mul_arr(r.b, x.b, y.b, g_curve.poly.data(), ctx());
+  } else {
+    const Bn& m = mod_sel ? g_curve.n : g_curve.p;
+    const Bn& rinv = mod_sel ? g_curve.rn_inv : g_curve.rp_inv;
+    BN_mul(r.b, x.b, y.b, ctx());
+    BN_mod(r.b, r.b, m.b, ctx());
+    r = mod_mul(r, rinv, m);
+  }
+  from_bn(r, out);
+}
+
+// ALU model, operation codes of alu_op_e
+void tb_alu(int op, int mod_sel, int select, const svBitVecVal* a, const svBitVecVal* b,
+            svBitVecVal* out, svBitVecVal* out2) {
+  Bn x, y, r, r2;
+  to_bn(a, x);
+  to_bn(b, y);
+  const Bn& m = mod_sel ? g_curve.n : g_curve.p;
+  switch (op) {
+    case 0: r = mod_add(x, y, m); break;
+    case 1: r = mod_sub(x, y, m); break;
+    case 2: r = mod_add(x, x, m); break;
+    case 3: BN_GF2m_add(r.b, x.b, y.b); break;
+    case 4: BN_GF2m_mod_sqr_arr(r.b, x.b, g_curve.poly.data(), ctx()); break;
+    case 5: r = x; break;
+    case 6: r = select ? y : x; break;
+    case 7:
+      r = select ? y : x;
+      r2 = select ? x : y;
+      break;
+    default: break;
+  }
+  from_bn(r, out);
+  from_bn(r2, out2);
+}
+
+// Scalar register model
+void tb_scalar(int mode, int index, int* share0, int* share1, int* public_bits) {
+  *share0 = 0;
+  *share1 = 0;
+  *public_bits = 0;
+  switch (mode) {
+    case 0:
+      *share0 = bit(g_scalar_share0, index);
+      *share1 = bit(g_scalar_share1, index);
+      break;
+    case 1:
+      *share0 = bit(g_scalar_share0, index) ^ bit(g_scalar_share0, index + 1);
+      *share1 = bit(g_scalar_share1, index) ^ bit(g_scalar_share1, index + 1);
+      break;
+    case 2:
+      *public_bits = bit(g_u1, index) | bit(g_u2, index) << 1;
+      break;
+    case 3:
+    case 4: {
+      Bn e;
+      BN_sub(e.b, (mode == 3 ? g_curve.p : g_curve.n).b, Bn(2).b);
+      for (int j = 0; j < 4; j++) *public_bits |= bit(e, 4 * index + j) << j;
+      break;
+    }
+    default: break;
+  }
+}
+
+// Test cases: set up inputs and expectations, return the routine to call
+int tb_case(const char* kind) {
+  clear_case();
+  g_case = kind;
+  const Bn& p = g_curve.p;
+  const Bn& n = g_curve.n;
+  std::string k(kind);
+  if (k == "tomontp" || k == "frommontp") {
+    bool to = k == "tomontp";
+    for (int r = kX1; r <= kZ1; r++) {
+      Bn v = rand_below(p);
+      g_in[r] = v;
+      g_in_set[r] = true;
+      g_expect[r] = to ? mod_mul(v, g_curve.rp, p) : mod_mul(v, g_curve.rp_inv, p);
+    }
+    g_routine = to ? RtToMontP : RtFromMontP;
+  } else if (k == "tomontn" || k == "frommontn") {
+    bool to = k == "tomontn";
+    for (int r = kS0; r <= kS2; r++) {
+      Bn v = rand_below(n);
+      g_in[r] = v;
+      g_in_set[r] = true;
+      g_expect[r] = to ? mod_mul(v, g_curve.rn, n) : mod_mul(v, g_curve.rn_inv, n);
+    }
+    g_routine = to ? RtToMontN : RtFromMontN;
+  } else if (k == "mulp" || k == "muln") {
+    const Bn& m = k == "mulp" ? p : n;
+    const Bn& rinv = k == "mulp" ? g_curve.rp_inv : g_curve.rn_inv;
+    Bn x = rand_below(m), y = rand_below(m);
+    g_in[kS1] = x;
+    g_in[kS2] = y;
+    g_in_set[kS1] = g_in_set[kS2] = true;
+    g_expect[kS0] = mod_mul(mod_mul(x, y, m), rinv, m);
+    g_routine = k == "mulp" ? RtMulP : RtMulN;
+  } else if (k == "move") {
+    for (int r = kX1; r <= kZ1; r++) {
+      g_in_set[r] = true;
+      g_expect[r] = g_in[r];
+      g_expect[r + 3] = g_in[r];
+    }
+    g_routine = RtMove;
+  } else if (k.rfind("add", 0) == 0 || k.rfind("dbl", 0) == 0) {
+    // add, add_same, add_neg, add_inf1, add_inf2, dbl, dbl_inf
+    Bn x1, y1, x2, y2;
+    random_point(x1, y1);
+    random_point(x2, y2);
+    bool inf1 = k == "add_inf1" || k == "dbl_inf";
+    bool inf2 = k == "add_inf2";
+    if (k == "add_same") {
+      x2 = x1;
+      y2 = y1;
+    }
+    if (k == "add_neg") {
+      x2 = x1;
+      BN_sub(y2.b, p.b, y1.b);
+    }
+    load_projective(kX1, kY1, kZ1, x1, y1, inf1);
+    EC_POINT* p1 = make_point(x1, y1);
+    EC_POINT* p2 = make_point(x2, y2);
+    if (inf1) EC_POINT_set_to_infinity(g_curve.group, p1);
+    if (inf2) EC_POINT_set_to_infinity(g_curve.group, p2);
+    EC_POINT* res = EC_POINT_new(g_curve.group);
+    if (k.rfind("add", 0) == 0) {
+      load_projective(kX2, kY2, kZ2, x2, y2, inf2);
+      EC_POINT_add(g_curve.group, res, p1, p2, ctx());
+      g_routine = RtPointAdd;
+    } else {
+      EC_POINT_dbl(g_curve.group, res, p1, ctx());
+      g_routine = RtPointDbl;
+    }
+    set_expected_point(res);
+    EC_POINT_free(p1);
+    EC_POINT_free(p2);
+    EC_POINT_free(res);
+    g_flags = a_is_minus3();
+  } else if (k == "invp" || k == "invn") {
+    bool field = k == "invp";
+    const Bn& m = field ? p : n;
+    Bn x = rand_below(m);
+    if (BN_is_zero(x.b)) BN_one(x.b);
+    Bn inv;
+    BN_mod_inverse(inv.b, x.b, m.b, ctx());
+    const Bn& r = field ? g_curve.rp : g_curve.rn;
+    g_in[kInvIn] = mod_mul(x, r, m);
+    g_in_set[kInvIn] = true;
+    g_expect[kInvAcc] = mod_mul(inv, r, m);
+    g_routine = field ? RtInvP : RtInvN;
+    g_bound = inversion_windows(m);
+  } else if (k == "verify_scalars") {
+    Bn e, r, s, w;
+    BN_priv_rand(e.b, BN_num_bits(n.b), BN_RAND_TOP_ANY, BN_RAND_BOTTOM_ANY);
+    r = rand_below(n);
+    s = rand_below(n);
+    if (BN_is_zero(s.b)) BN_one(s.b);
+    BN_mod_inverse(w.b, s.b, n.b, ctx());
+    g_in[kS0] = e;
+    g_in[kS1] = r;
+    g_in[kS2] = s;
+    g_in_set[kS0] = g_in_set[kS1] = g_in_set[kS2] = true;
+    g_expect[kS0] = mod_mul(e, w, n);
+    g_expect[kS1] = mod_mul(r, w, n);
+    g_expect[kS2] = w;
+    g_routine = RtVerifyScalars;
+    g_bound = inversion_windows(n);
+  } else if (k == "joint" || k == "joint_same" || k == "joint_zero") {
+    // joint_same: Q = G, so W is a doubling. joint_zero: u2 Q = -u1 G, a sum at infinity.
+    Bn qx, qy, u1 = rand_below(n), u2 = rand_below(n);
+    random_point(qx, qy);
+    const EC_POINT* gen = EC_GROUP_get0_generator(g_curve.group);
+    Bn gx, gy;
+    EC_POINT_get_affine_coordinates(g_curve.group, gen, gx.b, gy.b, ctx());
+    if (k == "joint_same") {
+      qx = gx;
+      qy = gy;
+    }
+    if (k == "joint_zero") {
+      qx = gx;
+      qy = gy;
+      BN_sub(u2.b, n.b, u1.b);
+    }
+    g_in[kGx] = to_field(gx);
+    g_in[kGy] = to_field(gy);
+    g_in[kQx] = to_field(qx);
+    g_in[kQy] = to_field(qy);
+    g_in_set[kGx] = g_in_set[kGy] = g_in_set[kQx] = g_in_set[kQy] = true;
+    g_u1 = u1;
+    g_u2 = u2;
+    EC_POINT* q = make_point(qx, qy);
+    EC_POINT* res = EC_POINT_new(g_curve.group);
+    EC_POINT_mul(g_curve.group, res, u1.b, q, u2.b, ctx());
+    set_expected_point(res);
+    EC_POINT_free(q);
+    EC_POINT_free(res);
+    g_routine = RtJointMul;
+    g_flags = a_is_minus3();
+    g_bound = BN_num_bits(n.b);
+  } else if (k == "selftest" || k == "selftest_flag") {
+    // Semantics of RtSelfTest, written from its description in ucode/selftest.uc
+    g_bound = 12;
+    g_secret = 1;
+    g_flags = k == "selftest_flag";
+    Bn key;
+    BN_priv_rand(key.b, g_bound + 1, BN_RAND_TOP_ANY, BN_RAND_BOTTOM_ANY);
+    BN_priv_rand(g_scalar_share0.b, g_bound + 1, BN_RAND_TOP_ANY, BN_RAND_BOTTOM_ANY);
+    BN_GF2m_add(g_scalar_share1.b, key.b, g_scalar_share0.b);
+    Bn s0 = rand_below(p), s1 = rand_below(p), s2 = rand_below(p);
+    g_in[kS0] = s0;
+    g_in[kS1] = s1;
+    g_in[kS2] = s2;
+    g_in_set[kS0] = g_in_set[kS1] = g_in_set[kS2] = true;
+    for (int i = g_bound - 1; i >= 0; i--) {
+      Bn product = mod_mul(mod_mul(s0, s1, p), g_curve.rp_inv, p);
+      Bn sum = mod_add(s0, s2, p);
+      s0 = (bit(key, i) ^ bit(key, i + 1)) ? sum : product;
+      s1 = mod_mul(mod_mul(s1, s1, p), g_curve.rp_inv, p);
+      s2 = mod_sub(s2, Bn(3), p);
+    }
+    g_expect[kS0] = s0;
+    g_expect[kS1] = s1;
+    g_expect[kS2] = s2;
+    g_expect[kS3] = g_flags ? mod_add(s0, s0, p) : s0;
+    g_routine = RtSelfTest;
+  } else {
+    std::printf("ERROR unknown case %s\n", kind);
+    return -1;
+  }
+  return g_routine;
+}
+
+// Re-draw the shares of the same key for the trace comparison
+void tb_reshare(int seed) {
+  std::mt19937_64 rng(seed);
+  Bn key, fresh;
+  BN_GF2m_add(key.b, g_scalar_share0.b, g_scalar_share1.b);
+  for (int i = 0; i <= g_bound; i++) {
+    if (rng() & 1) BN_set_bit(fresh.b, i);
+  }
+  g_scalar_share0 = fresh;
+  BN_GF2m_add(g_scalar_share1.b, key.b, fresh.b);
+}
+
+void tb_call_params(int* secret, int* bound, int* flags) {
+  *secret = g_secret;
+  *bound = g_bound;
+  *flags = g_flags;
+}
+
+void tb_get_input(int reg, svBitVecVal* out) { from_bn(g_in[reg], out); }
+
+void tb_put_output(int reg, const svBitVecVal* in) { to_bn(in, g_out[reg]); }
+
+// Compare outputs with the expectations, return the number of mismatches
+int tb_check() {
+  int errors = 0;
+  for (auto& [reg, value] : g_expect) {
+    if (!bn_eq(g_out[reg], value)) {
+      std::printf("ERROR %s on %s: r%d = %s, expected %s\n", g_case.c_str(),
+                  g_curve.name.c_str(), reg, hex(g_out[reg]).c_str(), hex(value).c_str());
+      errors++;
+    }
+  }
+  if (g_check_point) {
+    const Bn& p = g_curve.p;
+    Bn x = from_field(g_out[kX1]), y = from_field(g_out[kY1]), z = from_field(g_out[kZ1]);
+    if (g_expect_infinity) {
+      if (!BN_is_zero(z.b) || !BN_is_zero(x.b) || BN_is_zero(y.b)) {
+        std::printf("ERROR %s on %s: expected (0 : Y : 0), got (%s : %s : %s)\n", g_case.c_str(),
+                    g_curve.name.c_str(), hex(x).c_str(), hex(y).c_str(), hex(z).c_str());
+        errors++;
+      }
+    } else {
+      Bn zi, ax, ay;
+      if (BN_is_zero(z.b) || !BN_mod_inverse(zi.b, z.b, p.b, ctx())) {
+        std::printf("ERROR %s on %s: Z = 0, expected an affine point\n", g_case.c_str(),
+                    g_curve.name.c_str());
+        errors++;
+      } else {
+        ax = mod_mul(x, zi, p);
+        ay = mod_mul(y, zi, p);
+        if (!bn_eq(ax, g_point_x) || !bn_eq(ay, g_point_y)) {
+          std::printf("ERROR %s on %s: got (%s, %s), expected (%s, %s)\n", g_case.c_str(),
+                      g_curve.name.c_str(), hex(ax).c_str(), hex(ay).c_str(),
+                      hex(g_point_x).c_str(), hex(g_point_y).c_str());
+          errors++;
+        }
+      }
+    }
+  }
+  return errors;
+}
+
+}  // extern "C"
+
+// $finish without the simulator's own message, so the check summary stays the last line
+void vl_finish(const char* filename, int linenum, const char* hier) {
+  (void)filename;
+  (void)linenum;
+  (void)hier;
+  Verilated::threadContextp()->gotFinish(true);
+}

@@ -1,0 +1,648 @@
+// Sequencer testbench: routines on model units against OpenSSL, scoreboard, parity and trace checks
+module tb_seq;
+  import ipk_pkg::*;
+
+  import "DPI-C" function int tb_curve(
+    input string name,
+    output int words_p,
+    output int words_n,
+    output int binary
+  );
+  import "DPI-C" function int tb_case(input string kind);
+  import "DPI-C" function void tb_reshare(input int seed);
+  import "DPI-C" function void tb_call_params(
+    output int secret,
+    output int bound,
+    output int flags
+  );
+  import "DPI-C" function void tb_get_input(
+    input int index,
+    output bit [767:0] value
+  );
+  import "DPI-C" function void tb_put_output(
+    input int index,
+    input bit [767:0] value
+  );
+  import "DPI-C" function int tb_check();
+  import "DPI-C" function void tb_scalar(
+    input  int mode,
+    input  int index,
+    output int share0,
+    output int share1,
+    output int public_bits
+  );
+
+  localparam int unsigned Registers = IpkCfg.rf_entries;
+  localparam longint CaseTimeout = 4_000_000;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Stimulus
+  logic call_valid;
+  seq_call_t call;
+  curve_mode_t curve_mode;
+  logic abort;
+  logic host_rd_valid;
+  rf_rd_req_t host_rd;
+  logic host_wr_valid;
+  rf_wr_t host_wr;
+  int mul_latency;
+  int mul_spacing;
+  longint call_cycle;
+
+  // Connections
+  logic call_ready;
+  logic busy;
+  logic done;
+  logic fault;
+  scalar_req_t scalar_req;
+  scalar_rsp_t scalar_rsp;
+  chunk_t host_rd_data;
+  logic rd0_valid;
+  rf_rd_req_t rd0;
+  chunk_t rd0_data;
+  logic rd1_valid;
+  rf_rd_req_t rd1;
+  chunk_t rd1_data;
+  logic wr0_valid;
+  rf_wr_t wr0;
+  logic wr1_valid;
+  rf_wr_t wr1;
+  logic mul_req_valid;
+  logic mul_req_ready;
+  mul_req_t mul_req;
+  logic mul_rsp_valid;
+  mul_rsp_t mul_rsp;
+  logic mul_secret;
+  logic alu_req_valid;
+  logic alu_req_ready;
+  alu_req_t alu_req;
+  logic alu_rsp_valid;
+  alu_rsp_t alu_rsp;
+  logic mul_accept_last;
+  rf_addr_t mul_accept_dst;
+  logic alu_accept_last;
+
+  ipk_seq dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .call_valid_i   (call_valid),
+      .call_ready_o   (call_ready),
+      .call_i         (call),
+      .curve_mode_i   (curve_mode),
+      .abort_i        (abort),
+      .busy_o         (busy),
+      .done_o         (done),
+      .fault_o        (fault),
+      .scalar_req_o   (scalar_req),
+      .scalar_rsp_i   (scalar_rsp),
+      .host_rd_valid_i(host_rd_valid),
+      .host_rd_i      (host_rd),
+      .host_rd_data_o (host_rd_data),
+      .host_wr_valid_i(host_wr_valid),
+      .host_wr_i      (host_wr),
+      .rf_rd0_valid_o (rd0_valid),
+      .rf_rd0_o       (rd0),
+      .rf_rd0_data_i  (rd0_data),
+      .rf_rd1_valid_o (rd1_valid),
+      .rf_rd1_o       (rd1),
+      .rf_rd1_data_i  (rd1_data),
+      .rf_wr0_valid_o (wr0_valid),
+      .rf_wr0_o       (wr0),
+      .rf_wr1_valid_o (wr1_valid),
+      .rf_wr1_o       (wr1),
+      .mul_req_valid_o(mul_req_valid),
+      .mul_req_ready_i(mul_req_ready),
+      .mul_req_o      (mul_req),
+      .mul_rsp_valid_i(mul_rsp_valid),
+      .mul_rsp_i      (mul_rsp),
+      .mul_secret_o   (mul_secret),
+      .alu_req_valid_o(alu_req_valid),
+      .alu_req_ready_i(alu_req_ready),
+      .alu_req_o      (alu_req),
+      .alu_rsp_valid_i(alu_rsp_valid),
+      .alu_rsp_i      (alu_rsp)
+  );
+
+  tb_seq_rf u_rf (
+      .clk_i      (clk),
+      .rd0_valid_i(rd0_valid),
+      .rd0_i      (rd0),
+      .rd0_data_o (rd0_data),
+      .rd1_valid_i(rd1_valid),
+      .rd1_i      (rd1),
+      .rd1_data_o (rd1_data),
+      .wr0_valid_i(wr0_valid),
+      .wr0_i      (wr0),
+      .wr1_valid_i(wr1_valid),
+      .wr1_i      (wr1)
+  );
+
+  tb_seq_mul u_mul (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .latency_i    (mul_latency),
+      .spacing_i    (mul_spacing),
+      .req_valid_i  (mul_req_valid),
+      .req_ready_o  (mul_req_ready),
+      .req_i        (mul_req),
+      .rsp_valid_o  (mul_rsp_valid),
+      .rsp_o        (mul_rsp),
+      .accept_last_o(mul_accept_last),
+      .accept_dst_o (mul_accept_dst)
+  );
+
+  tb_seq_alu u_alu (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .call_cycle_i (call_cycle),
+      .req_valid_i  (alu_req_valid),
+      .req_ready_o  (alu_req_ready),
+      .req_i        (alu_req),
+      .rsp_valid_o  (alu_rsp_valid),
+      .rsp_o        (alu_rsp),
+      .accept_last_o(alu_accept_last)
+  );
+
+  // Scalar register model, one cycle latency
+  always_ff @(posedge clk) begin
+    int share0;
+    int share1;
+    int public_bits;
+    tb_scalar(int'(scalar_req.mode), int'(scalar_req.index), share0, share1, public_bits);
+    scalar_rsp.share0 <= share0[0];
+    scalar_rsp.share1 <= share1[0];
+    scalar_rsp.public_bits <= public_bits[WindowBits-1:0];
+  end
+
+  // Check counters
+  int passed;
+  int failed;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  // Independent hazard monitor: a register is pending from the unit's acceptance of
+  // its last operand chunk until the unit returns its last result chunk
+  logic [Registers-1:0] pending;
+  int hazard_errors;
+  int stall_cycles;
+  logic expect_secret;
+  int secret_errors;
+  longint issue_after_fault;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      logic [Registers-1:0] next;
+      next = pending;
+      if (mul_rsp_valid && mul_rsp.last) next[mul_rsp.dst] = 1'b0;
+      if (alu_rsp_valid && alu_rsp.last) next[alu_rsp.dst] = 1'b0;
+      if (mul_accept_last) next[mul_accept_dst] = 1'b1;
+      if (alu_accept_last && alu_req.op != AluCmp) next[alu_req.dst] = 1'b1;
+      if (alu_accept_last && alu_req.op == AluSwap) next[alu_req.dst2] = 1'b1;
+      pending <= next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && busy) begin
+      if (rd0_valid && pending[rd0.addr]) begin
+        hazard_errors++;
+        $display("hazard: read of r%0d while its result is pending", rd0.addr);
+      end
+      if (rd1_valid && pending[rd1.addr]) begin
+        hazard_errors++;
+        $display("hazard: read of r%0d while its result is pending", rd1.addr);
+      end
+      if (mul_req_valid && mul_req_ready && mul_req.chunk == '0 && pending[mul_req.dst]) begin
+        hazard_errors++;
+        $display("hazard: product into r%0d while it is pending", mul_req.dst);
+      end
+      if (alu_req_valid && alu_req_ready && alu_req.chunk == '0 && alu_req.op != AluCmp
+          && pending[alu_req.dst]) begin
+        hazard_errors++;
+        $display("hazard: ALU result into r%0d while it is pending", alu_req.dst);
+      end
+      if (!rd0_valid && !rd1_valid && !mul_req_valid && !alu_req_valid) begin
+        stall_cycles++;
+      end
+      if (mul_secret != expect_secret) begin
+        secret_errors++;
+      end
+      if (fault && (mul_req_valid || alu_req_valid)) begin
+        issue_after_fault++;
+      end
+    end
+    if (rst_n && !busy && mul_secret) begin
+      secret_errors++;
+    end
+  end
+
+  // Control trace hash over every cycle of a call
+  longint unsigned trace_hash;
+  longint trace_cycles;
+
+  function automatic longint unsigned fnv(longint unsigned hash, logic [255:0] value);
+    for (int i = 0; i < 32; i++) begin
+      hash = (hash ^ longint'(value[i*8+:8])) * 64'h100000001b3;
+    end
+    return hash;
+  endfunction
+
+  always @(posedge clk) begin
+    call_cycle <= call_cycle + 1;
+    if (call_valid && call_ready) begin
+      call_cycle   <= 0;
+      trace_hash   <= 64'hcbf29ce484222325;
+      trace_cycles <= 0;
+    end else if (busy) begin
+      trace_cycles <= trace_cycles + 1;
+      trace_hash <= fnv(
+          trace_hash,
+          256'({
+            dut.pc_q,
+            rd0_valid,
+            rd0,
+            rd1_valid,
+            rd1,
+            wr0_valid,
+            wr0.addr,
+            wr0.chunk,
+            wr0.word_enable,
+            wr1_valid,
+            wr1.addr,
+            wr1.chunk,
+            wr1.word_enable,
+            mul_req_valid,
+            mul_req_ready,
+            mul_req.dst,
+            mul_req.chunk,
+            mul_req.last,
+            mul_req.mod_sel,
+            alu_req_valid,
+            alu_req_ready,
+            alu_req.op,
+            alu_req.dst,
+            alu_req.dst2,
+            alu_req.chunk,
+            alu_req.last,
+            scalar_req,
+            mul_secret,
+            done,
+            fault
+          })
+      );
+    end
+  end
+
+  // Host access to the register file while idle
+  task automatic write_register(input int index, input bit [767:0] value);
+    for (int c = 0; c < MaxChunks; c++) begin
+      host_wr_valid = 1'b1;
+      host_wr.addr = rf_addr_t'(index);
+      host_wr.chunk = chunk_index_t'(c);
+      host_wr.word_enable = '1;
+      host_wr.data = value[c*ChunkBits+:ChunkBits];
+      @(negedge clk);
+    end
+    host_wr_valid = 1'b0;
+  endtask
+
+  task automatic read_register(input int index, output bit [767:0] value);
+    value = '0;
+    for (int c = 0; c < MaxChunks; c++) begin
+      host_rd_valid = 1'b1;
+      host_rd.addr  = rf_addr_t'(index);
+      host_rd.chunk = chunk_index_t'(c);
+      @(negedge clk);
+      host_rd_valid = 1'b0;
+      @(negedge clk);
+      value[c*ChunkBits+:ChunkBits] = host_rd_data;
+    end
+  endtask
+
+  task automatic set_curve(input string name);
+    int words_p;
+    int words_n;
+    int binary;
+    if (tb_curve(name, words_p, words_n, binary) == 0) begin
+      $fatal(1, "curve %s unknown to OpenSSL", name);
+    end
+    curve_mode = '0;
+    curve_mode.field_mode = binary ? FieldBinaryFast : FieldPrime;
+    curve_mode.words_p = word_count_t'(words_p);
+    curve_mode.words_n = word_count_t'(words_n);
+    mul_latency = 14 + 4 * ((words_p + 3) / 4);
+    mul_spacing = 8 * ((words_p + 3) / 4);
+  endtask
+
+  // Load the case's inputs, call, wait and collect. Returns 0 on time-out or fault.
+  task automatic run_call(input int routine, input int secret, input int bound, input int flags,
+                          output bit finished);
+    longint waited;
+    expect_secret = secret[0];
+    call.routine = seq_routine_e'(routine);
+    call.secret = secret[0];
+    call.bound = loop_count_t'(bound);
+    call.flags = flags[CallFlagBits-1:0];
+    @(negedge clk);
+    while (!call_ready) @(negedge clk);
+    call_valid = 1'b1;
+    @(negedge clk);
+    call_valid = 1'b0;
+    waited = 0;
+    finished = 1'b0;
+    while (waited < CaseTimeout) begin
+      @(negedge clk);
+      waited++;
+      if (done) begin
+        finished = 1'b1;
+        break;
+      end
+      if (fault) break;
+    end
+  endtask
+
+  task automatic run_case(input string kind, output bit finished);
+    int routine;
+    int secret;
+    int bound;
+    int flags;
+    bit [767:0] value;
+    routine = tb_case(kind);
+    if (routine < 0) $fatal(1, "unknown case %s", kind);
+    tb_call_params(secret, bound, flags);
+    for (int r = 0; r < Registers; r++) begin
+      tb_get_input(r, value);
+      write_register(r, value);
+    end
+    run_call(routine, secret, bound, flags, finished);
+  endtask
+
+  task automatic collect();
+    bit [767:0] value;
+    for (int r = 0; r < Registers; r++) begin
+      read_register(r, value);
+      tb_put_output(r, value);
+    end
+  endtask
+
+  task automatic test_case(input string curve_name, input string kind);
+    bit finished;
+    int errors;
+    set_curve(curve_name);
+    run_case(kind, finished);
+    check(finished, $sformatf("%s on %s finished", kind, curve_name));
+    if (finished) begin
+      collect();
+      errors = tb_check();
+      check(errors == 0, $sformatf("%s on %s result", kind, curve_name));
+      $display("%-16s %-16s %8d cycles", kind, curve_name, trace_cycles);
+    end
+  endtask
+
+  task automatic drain_and_abort();
+    repeat (200) @(negedge clk);
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Flip one control bit during a call. The fault must come and every unit request stop.
+  task automatic inject(input int target);
+    bit finished;
+    int routine;
+    int secret;
+    int bound;
+    int flags;
+    bit [767:0] value;
+    int done_seen;
+    set_curve("prime256v1");
+    routine = tb_case("selftest");
+    tb_call_params(secret, bound, flags);
+    for (int r = 0; r < Registers; r++) begin
+      tb_get_input(r, value);
+      write_register(r, value);
+    end
+    call.routine = seq_routine_e'(routine);
+    call.secret = 1'b1;
+    call.bound = loop_count_t'(bound);
+    call.flags = '0;
+    expect_secret = 1'b1;
+    call_valid = 1'b1;
+    @(negedge clk);
+    call_valid = 1'b0;
+    repeat (150) @(negedge clk);
+    issue_after_fault = 0;
+    @(negedge clk);
+    case (target)
+      0: begin
+        logic [UcodeAddrBits-1:0] flipped;
+        flipped = dut.pc_q ^ 10'h004;
+        force dut.pc_q = flipped;
+      end
+      1: begin
+        loop_count_t flipped;
+        flipped = dut.counter_q[0] ^ 10'h002;
+        force dut.counter_q[0] = flipped;
+      end
+      2: begin
+        logic [UcodeAddrBits-1:0] flipped;
+        flipped = dut.stack_q[0] ^ 10'h001;
+        force dut.stack_q[0] = flipped;
+      end
+      3: begin
+        logic [$bits(dut.call_q)-1:0] flipped;
+        flipped = dut.call_q ^ 1;
+        force dut.call_q = flipped;
+      end
+      default: begin
+        logic [$bits(dut.stack_ptr_q)-1:0] flipped;
+        flipped = dut.stack_ptr_q ^ 1;
+        force dut.stack_ptr_q = flipped;
+      end
+    endcase
+    @(negedge clk);
+    @(negedge clk);
+    case (target)
+      0: release dut.pc_q;
+      1: release dut.counter_q[0];
+      2: release dut.stack_q[0];
+      3: release dut.call_q;
+      default: release dut.stack_ptr_q;
+    endcase
+    @(negedge clk);
+    check(fault, $sformatf("parity fault %0d raised", target));
+    done_seen = 0;
+    repeat (300) begin
+      @(negedge clk);
+      if (done) done_seen++;
+    end
+    check(issue_after_fault == 0 && done_seen == 0 && fault && busy, $sformatf(
+          "parity fault %0d stops issue", target));
+    drain_and_abort();
+    check(!fault && !busy, $sformatf("abort clears parity fault %0d", target));
+    test_case("prime256v1", "mulp");
+  endtask
+
+  // Two secret runs must leave the same control trace
+  task automatic trace_pair(input string curve_name);
+    bit finished;
+    longint unsigned hash_first;
+    longint cycles_first;
+    int errors;
+    set_curve(curve_name);
+    run_case("selftest", finished);
+    hash_first   = trace_hash;
+    cycles_first = trace_cycles;
+    collect();
+    errors = tb_check();
+    check(finished && errors == 0, "trace run 1 result");
+
+    // same key, new shares, same data
+    tb_reshare(7);
+    run_case_keep(finished);
+    collect();
+    errors = tb_check();
+    check(finished && errors == 0, "trace run 2 result");
+    check(trace_hash == hash_first && trace_cycles == cycles_first, $sformatf(
+          "trace equal for new shares (%0d and %0d cycles)", cycles_first, trace_cycles));
+
+    // new key, new data
+    run_case("selftest", finished);
+    collect();
+    errors = tb_check();
+    check(finished && errors == 0, "trace run 3 result");
+    check(trace_hash == hash_first && trace_cycles == cycles_first, $sformatf(
+          "trace equal for a new key (%0d and %0d cycles)", cycles_first, trace_cycles));
+  endtask
+
+  task automatic run_case_keep(output bit finished);
+    int secret;
+    int bound;
+    int flags;
+    bit [767:0] value;
+    tb_call_params(secret, bound, flags);
+    for (int r = 0; r < Registers; r++) begin
+      tb_get_input(r, value);
+      write_register(r, value);
+    end
+    run_call(63, secret, bound, flags, finished);
+  endtask
+
+  initial begin
+    bit finished;
+    passed = 0;
+    failed = 0;
+    hazard_errors = 0;
+    stall_cycles = 0;
+    secret_errors = 0;
+    issue_after_fault = 0;
+    call_valid = 1'b0;
+    call = '0;
+    abort = 1'b0;
+    host_rd_valid = 1'b0;
+    host_rd = '0;
+    host_wr_valid = 1'b0;
+    host_wr = '0;
+    expect_secret = 1'b0;
+    set_curve("prime256v1");
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Conversions, products, moves
+    foreach (basic_cases[i]) begin
+      test_case("prime256v1", basic_cases[i]);
+      test_case("secp384r1", basic_cases[i]);
+      test_case("secp521r1", basic_cases[i]);
+    end
+    test_case("sect233r1", "tomontn");
+    test_case("sect233r1", "muln");
+    test_case("sect283r1", "frommontn");
+
+    // Sequencer features
+    test_case("prime256v1", "selftest");
+    test_case("prime256v1", "selftest_flag");
+    test_case("secp384r1", "selftest");
+    trace_pair("prime256v1");
+    for (int target = 0; target < 5; target++) begin
+      inject(target);
+    end
+
+    // Secret call of a routine that branches on public bits
+    begin
+      int routine;
+      int secret;
+      int bound;
+      int flags;
+      set_curve("prime256v1");
+      routine = tb_case("joint");
+      tb_call_params(secret, bound, flags);
+      run_call(routine, 1, bound, flags, finished);
+      check(!finished && fault, "public branch in a secret call faults");
+      drain_and_abort();
+    end
+
+    // Point formulas
+    foreach (point_cases[i]) begin
+      test_case("prime256v1", point_cases[i]);
+      test_case("secp224r1", point_cases[i]);
+      test_case("secp256k1", point_cases[i]);
+      test_case("brainpoolP256r1", point_cases[i]);
+      test_case("secp521r1", point_cases[i]);
+    end
+
+    // Inversion and verification scalars
+    test_case("prime256v1", "invp");
+    test_case("prime256v1", "invn");
+    test_case("secp224r1", "invn");
+    test_case("secp384r1", "invp");
+    test_case("prime256v1", "verify_scalars");
+    test_case("sect233r1", "verify_scalars");
+
+    // Joint multiplication
+    test_case("prime256v1", "joint");
+    test_case("prime256v1", "joint_same");
+    test_case("prime256v1", "joint_zero");
+    test_case("secp224r1", "joint");
+    test_case("secp256k1", "joint");
+
+    check(hazard_errors == 0, $sformatf("no operand hazards (%0d)", hazard_errors));
+    check(stall_cycles > 0, $sformatf("scoreboard stalls seen (%0d cycles)", stall_cycles));
+    check(secret_errors == 0, $sformatf(
+          "secret flag held exactly in secret calls (%0d)", secret_errors));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish(0);
+  end
+
+  string basic_cases[] = '{"tomontp", "frommontp", "tomontn", "frommontn", "mulp", "muln", "move"};
+  string point_cases[] = '{
+      "add",
+      "add",
+      "add_same",
+      "add_neg",
+      "add_inf1",
+      "add_inf2",
+      "dbl",
+      "dbl",
+      "dbl_inf"
+  };
+
+endmodule

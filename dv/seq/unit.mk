@@ -1,0 +1,30 @@
+TESTS += test-seq test-seq-ucode
+
+SEQ_BUILD := $(BUILD)/seq
+UCODE_SOURCES := ucode/regs.uc $(filter-out ucode/regs.uc,$(sort $(wildcard ucode/*.uc)))
+SEQ_TB := dv/seq/tb_seq_rf.sv dv/seq/tb_seq_mul.sv dv/seq/tb_seq_alu.sv dv/seq/tb_seq.sv
+
+# Regenerate the committed microcode ROM
+.PHONY: ucode
+ucode:
+	scripts/ucasm -o rtl/core/ipk_ucode_rom.sv $(UCODE_SOURCES)
+	verible-verilog-format --inplace rtl/core/ipk_ucode_rom.sv
+
+test-seq-ucode:
+	@mkdir -p $(SEQ_BUILD) $(BUILD)/results
+	@( scripts/ucasm -o $(SEQ_BUILD)/ipk_ucode_rom.sv -l $(SEQ_BUILD)/ucode.lst $(UCODE_SOURCES) \
+	  && verible-verilog-format --inplace $(SEQ_BUILD)/ipk_ucode_rom.sv \
+	  && diff rtl/core/ipk_ucode_rom.sv $(SEQ_BUILD)/ipk_ucode_rom.sv \
+	  && echo "1 passed, 0 failed" || echo "0 passed, 1 failed" ) > $(BUILD)/results/$@.log 2>&1; \
+	  tail -1 $(BUILD)/results/$@.log | grep -q "^1 passed" && touch $(BUILD)/results/$@.pass \
+	  || (tail -20 $(BUILD)/results/$@.log; false)
+
+test-seq:
+	@mkdir -p $(SEQ_BUILD) $(BUILD)/results
+	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl --x-initial unique \
+	  -Mdir $(SEQ_BUILD)/obj -CFLAGS "-O2 -std=c++17 -DVL_USER_FINISH" -LDFLAGS -lcrypto \
+	  -f rtl/ipk_seq.f $(SEQ_TB) dv/seq/seq_dpi.cc --top-module tb_seq \
+	  > $(BUILD)/results/$@.log 2>&1 \
+	  && $(SEQ_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
+	  && tail -1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
+	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
