@@ -90,17 +90,22 @@ class Bench {
 
   ~Bench() { top_->final(); }
 
-  void reset(int cycles) {
+  // Requests driven during reset are ignored, except the last one, which
+  // reaches the register file on the first edge after reset ends
+  void reset(int cycles, const Cycle& first) {
     drive(Cycle{});
     top_->rst_ni = 0;
     top_->eval();
+    model_.clear();
+    compare();
     for (int i = 0; i < cycles; i++) {
+      if (i + 1 == cycles) drive(first);
       tick();
     }
     top_->rst_ni = 1;
     top_->eval();
-    model_.clear();
-    pending_ = Cycle{};
+    compare();
+    pending_ = first;
   }
 
   // Present this cycle's inputs, clock once, compare both read registers
@@ -228,7 +233,7 @@ int main(int argc, char** argv) {
   Bench bench(context.get());
   Random rng{0x5eed0f0a11ull};
 
-  bench.reset(2);
+  bench.reset(2, Cycle{});
 
   // Write data changes on the edge that writes it
   printf("directed: same-edge write data\n");
@@ -280,7 +285,7 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 60000; i++) {
     unsigned narrow = (i / 5000) % 2 ? 4 : kEntries;
     if (rng.below(4000) == 0) {
-      bench.reset(1 + rng.below(3));
+      bench.reset(1 + rng.below(3), random_cycle(rng, narrow));
       continue;
     }
     bench.step(random_cycle(rng, narrow));

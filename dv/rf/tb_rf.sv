@@ -33,17 +33,13 @@ module tb_rf
   logic wr_valid[2];
   chunk_t rd_data[2];
 
-  // Input flops, so write data changes on the same edge that writes it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      zeroize_q  <= 1'b0;
-      rd_valid_q <= '0;
-      wr_valid_q <= '0;
-    end else begin
-      zeroize_q  <= zeroize_d;
-      rd_valid_q <= rd_valid_d;
-      wr_valid_q <= wr_valid_d;
-    end
+  // Input flops, so write data changes on the same edge that writes it.
+  // They have no reset, so a request can reach the register file in the
+  // first cycle after its reset ends.
+  always_ff @(posedge clk_i) begin
+    zeroize_q  <= zeroize_d;
+    rd_valid_q <= rd_valid_d;
+    wr_valid_q <= wr_valid_d;
   end
 
   always_ff @(posedge clk_i) begin

@@ -1,0 +1,259 @@
+Field ALU and operand register file
+===================================
+
+Each core has one field ALU (``ipk_alu``) next to the multiplier. It does
+everything on field elements and mod-n values that is not a product: modular
+add, subtract and double, XOR, squaring in GF(2^m), move, masked select and
+swap, and compare. Operands come from the register file as 256-bit chunk
+beats, chunk 0 first, and results go back to the register file through the
+ALU's own write port.
+
+Design
+------
+
+An element of n 64-bit words takes c = ceil(n/4) chunks, with n the field's
+word count for ``ModField`` and the order's for ``ModOrder``. A request is c
+beats, and every beat carries chunk k of both operands. The ALU works on one
+chunk a cycle. Whatever a beat produces is written into chunk k of one of two
+work buffers (``work0`` and ``work1``), and a carry or borrow register links
+the chunks. The result beats start in the cycle after the last operand beat
+and are read out of the work buffers one chunk a cycle, so every latency is a
+function of c only. A new request can stream in while the previous results
+are read out, because it always writes a chunk that has already gone.
+
+Modular add, subtract and double run two adders in series on each chunk. The
+first forms a + b, a - b or a + a. The second forms that value minus the
+modulus after an addition, or plus the modulus after a subtraction. Both
+results are kept, and after the last chunk we know which one is canonical: for
+an addition the reduced value is kept when the sum carried out or did not
+borrow against the modulus, and for a subtraction the corrected value is kept
+when a - b borrowed. That choice is one register bit that picks ``work0`` or
+``work1`` during read-out. The timing is the same either way.
+
+On a binary field (``FieldBinaryFast`` or ``FieldBinaryMont``) with
+``ModField``, add and subtract are XOR and double gives 0. With ``ModOrder``
+the same operations are modular arithmetic mod n on every curve.
+
+Operations
+----------
+
+Inputs must be canonical (below the modulus, or of degree below m), and every
+result is canonical.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Result
+     - Notes
+   * - ``AluAdd``
+     - dst = a + b mod p or n
+     - a XOR b on a binary field with ``ModField``
+   * - ``AluSub``
+     - dst = a - b mod p or n
+     - a XOR b on a binary field with ``ModField``
+   * - ``AluDouble``
+     - dst = a + a mod p or n
+     - 0 on a binary field with ``ModField``
+   * - ``AluXor``
+     - dst = a XOR b
+     -
+   * - ``AluSquare``
+     - dst = a^2 mod f(x)
+     - ``FieldBinaryFast`` with ``ModField`` only
+   * - ``AluMove``
+     - dst = a
+     -
+   * - ``AluSelect``
+     - dst = s ? b : a
+     - s = share0 XOR share1
+   * - ``AluSwap``
+     - dst = s ? b : a, then dst2 = s ? a : b
+     - s = share0 XOR share1, 2c result beats
+   * - ``AluCmp``
+     - flags equal (a = b), less (a < b as integers), a_zero (a = 0)
+     - no register write
+
+Latency and issue rate
+----------------------
+
+Times are in cycles and count from the cycle of the first operand beat, with
+the beats of one request back to back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - First result beat
+     - Result beats
+     - Issue interval
+   * - add, sub, double, XOR, square, move, select
+     - c
+     - c, one a cycle, ``last`` on the final
+     - c
+   * - swap
+     - c
+     - c to dst, then c to dst2, ``last`` on the final beat of each group
+     - 2c
+   * - compare
+     - flags_valid_o after c
+     - none
+     - c
+
+A one-chunk add therefore has its result beat in the cycle after its operand
+beat, and a one-chunk field accepts one operation (one squaring) every cycle.
+Result beats have no back-pressure. ``req_ready_o`` depends only on the ALU's
+own state and the curve, never on the request: the first beat of a request is
+accepted when the result beats still owed, counting the current cycle, are at
+most min(c_p, c_n), where c_p and c_n are the chunk counts of p and n. On
+curves where c_p and c_n differ, an operation of R result beats on the larger
+count is therefore followed by the next request after c + R - min(c_p, c_n)
+cycles instead of c. Every curve in the ROM has c_p = c_n.
+
+``make test-alu-prime`` and ``make test-alu-binary`` measure the latency and
+issue interval of every operation on every curve they run (word counts 2 to
+9), print them, and fail if they differ from the table. Every result beat in
+every test is also checked against the cycle that this table predicts.
+
+Binary squarer
+--------------
+
+The squarer works on the whole element at full width (576 bits). The operand
+is spread to even bit positions, giving a polynomial of degree at most
+2m - 2, and the part at and above x^m is folded back three times. With
+f(x) = x^m + x^k3 + x^k2 + x^k1 + 1, one fold splits the value v into its low
+part L (below x^m) and its high part H x^m, and returns
+
+   L + H + H x^k1 + H x^k2 + H x^k3
+
+Each term is the masked high part shifted right by m, m - k1, m - k2 or m - k3,
+so a fold is four run-time right shifts and an XOR. For a trinomial the two
+middle terms are switched off. A fold lowers the degree bound by m - k3, so
+three folds reach degree m - 1 when 3(m - k3) >= m - 1, and every shift is at
+least 64 when m - k3 >= 64. That is the fast-path rule. The set-up asserts it
+whenever the field mode is ``FieldBinaryFast``. Curves outside the rule run in
+``FieldBinaryMont``, where the ALU does not square.
+
+The fold widths are the bounds at m = 576 and m - k3 = 192, the smallest gap
+that the rule allows there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Width (bits)
+     - Stage
+   * - spread
+     - 1,151
+     - 1
+   * - fold 1
+     - 959
+     - 1
+   * - fold 2
+     - 767
+     - 1, registered
+   * - fold 3
+     - 576
+     - 2
+
+The three folds in series, with the register-file read before them and the
+register-file write after them, were expected to miss 12.5 ns, so the squarer
+is built as two pipeline stages from the start. Stage 1 (spread, fold 1 and
+fold 2) runs in the cycle of the last operand beat and loads a 767-bit
+register. Stage 2 (fold 3) is combinational from that register to the result
+multiplexer and is read in the following c cycles, one chunk a cycle. The
+square therefore keeps the latency and issue rate of every other operation.
+Whether both stages close at 12.5 ns at the slow corner is shown by the
+synthesis timing report (``make synth``), not by the tests.
+
+The shift amounts m, m - k1, m - k2 and m - k3, the two term enables and a
+576-bit mask of the bits below x^m are decoded into registers at curve set-up,
+so no subtraction or comparison sits in the squarer's path.
+
+Curve set-up
+------------
+
+The ALU shares the core's set-up bus with the multiplier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - Effect in the ALU
+   * - ``CfgMode``
+     - curve_mode_t in data: field mode, word counts, m, k1 to k3, pentanomial
+   * - ``CfgModP`` index i
+     - word i of p (of the polynomial on a binary curve, where it is unused)
+   * - ``CfgModN`` index i
+     - word i of n
+   * - ``CfgSeed``
+     - ignored
+   * - ``CfgStart``
+     - decode chunk counts and squarer controls in the next cycle
+
+``cfg_busy_o`` is high for the one decode cycle after ``CfgStart``. Requests
+are not accepted after reset, after any set-up write other than ``CfgSeed``,
+or while decoding, until the decode has finished. Set-up writes must not
+arrive while a request or its results are in flight (assertion).
+
+Masked select and swap
+----------------------
+
+The select bit of ``AluSelect`` and ``AluSwap`` is never formed in a register.
+The two shares travel with every beat and are combined only at the select input
+of the two chunk multiplexers, which write ``work0`` = s ? b : a and
+``work1`` = s ? a : b for both operations. Both buffers are written and read
+out in the same cycles whatever s is, so the control of the ALU and of the
+register-file writes is the same for both values. This is a design rule of the
+RTL and is checked by review, not by an assertion. ``make test-alu-masked``
+runs one request stream four times with the share pairs (s0, s1), (s0, not s1),
+(not s0, s1) and (not s0, not s1) and checks that ready, result valid, result
+address, chunk, last and flags valid are equal in every cycle of the four runs.
+
+Zeroize and reset
+-----------------
+
+``zeroize_i`` clears every data register in one cycle: both work buffers, the
+squarer stage, the carry and borrow registers, the compare runs and the flags.
+It also drops any request in flight, partial or with results still owed, so no
+further result beat or flag of that request appears. Results due in the
+zeroize cycle itself still appear. ``req_ready_o`` is low in the zeroize cycle,
+and the next cycle accepts a new request on the same curve, because the curve
+set-up is public and stays. Reset clears the data registers and the set-up
+too, so a new ``CfgStart`` is needed before the next request.
+
+Operand register file
+---------------------
+
+``ipk_rf`` holds 32 elements of nine 64-bit words in flip-flops. Chunks 0 and
+1 are words 0 to 3 and 4 to 7, and chunk 2 is word 8 alone. Both read ports
+return the requested chunk in the cycle after the request, from a register,
+with chunk 2 zero-extended. Both write ports take an address, a chunk, four
+word enables and 256 bits of data (the enables of words 9 to 11 in chunk 2 are
+ignored). The multiplier writes through port 0 and the ALU through port 1.
+
+Every word has its own clock gate, enabled by a write on either port that names
+it, or by zeroize. We gate per word rather than per chunk because the word
+enables would otherwise need a hold multiplexer on every partially written
+chunk, which is what the gates are there to avoid. The data input of each word
+is a plain select between the two ports and zero. The read data registers are
+gated by their read valid in the same way and hold their value between reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - read and write of one word on the same edge
+     - the read returns the old value, there is no bypass
+   * - both ports write one word on the same edge
+     - illegal (assertion)
+   * - zeroize
+     - every element and both read registers read zero after one cycle, and
+       writes on that edge are lost
+   * - reset
+     - every element and both read registers are cleared
+
+``make test-rf`` drives every input of the register file through a flop on the
+same clock, so write data always changes on the edge that writes it. This
+checks that a gated clock in Verilator sees the value from before the edge.
