@@ -20,6 +20,7 @@ constexpr int kChunkWords = 4;
 constexpr int kMaxChunks = 3;
 constexpr int kMaxWords = 9;
 constexpr int kPadWords = kChunkWords * kMaxChunks;
+constexpr unsigned kEdges = 7;
 
 enum Op { kAdd = 0, kSub, kDouble, kXor, kSquare, kMove, kSelect, kSwap, kCmp };
 const char* const kOpNames[] = {"add", "sub", "double", "xor", "square", "move", "select", "swap", "cmp"};
@@ -321,7 +322,7 @@ class Operands {
   Words edge(const Curve& c, int mod_sel, unsigned which) {
     Words w(kPadWords, 0);
     if (c.xor_field(mod_sel)) {
-      switch (which % 5) {
+      switch (which % kEdges) {
         case 0:
           break;
         case 1:
@@ -334,6 +335,10 @@ class Operands {
         case 3:
           w[(c.m - 1) / 64] = 1ull << ((c.m - 1) % 64);
           break;
+        case 4:
+          w[(c.m - 1) / 64] = 1ull << ((c.m - 1) % 64);
+          w[0] = 1;
+          break;
         default:
           w[rng_.below(c.words_p)] = ~0ull;
           clear_above(w, c.m);
@@ -343,7 +348,7 @@ class Operands {
     }
     Bn v = bn_new();
     const BIGNUM* m = c.modulus(mod_sel);
-    switch (which % 5) {
+    switch (which % kEdges) {
       case 0:
         BN_zero(v.get());
         break;
@@ -356,9 +361,20 @@ class Operands {
       case 3:
         BN_rshift1(v.get(), m);
         break;
-      default:
+      case 4:
         BN_sub(v.get(), m, BN_value_one());
         BN_sub(v.get(), v.get(), BN_value_one());
+        break;
+      case 5:
+        // All ones below the top word, for carries through every chunk
+        BN_set_bit(v.get(), 64 * (c.words(mod_sel) - 1));
+        BN_sub(v.get(), v.get(), BN_value_one());
+        break;
+      default:
+        // All ones in chunk 0
+        BN_set_bit(v.get(), 256);
+        BN_sub(v.get(), v.get(), BN_value_one());
+        BN_nnmod(v.get(), v.get(), m, ctx_);
         break;
     }
     return words_of(v.get());
@@ -728,7 +744,7 @@ Request random_request(Random& rng, Operands& gen, const Curve& c, bool edges) {
   r.share0 = rng.below(2);
   r.share1 = rng.below(2);
   bool edge = edges && rng.below(3) == 0;
-  r.a = edge ? gen.edge(c, r.mod_sel, rng.below(5)) : gen.random(c, r.mod_sel);
+  r.a = edge ? gen.edge(c, r.mod_sel, rng.below(kEdges)) : gen.random(c, r.mod_sel);
   switch (edges ? rng.below(8) : 7) {
     case 0:
       r.b = r.a;
@@ -740,7 +756,7 @@ Request random_request(Random& rng, Operands& gen, const Curve& c, bool edges) {
       }
       [[fallthrough]];
     case 2:
-      r.b = gen.edge(c, r.mod_sel, rng.below(5));
+      r.b = gen.edge(c, r.mod_sel, rng.below(kEdges));
       break;
     default:
       r.b = gen.random(c, r.mod_sel);
@@ -755,7 +771,7 @@ Request random_request(Random& rng, Operands& gen, const Curve& c, bool edges) {
 // Directed edge operands for every operation on one modulus
 void directed(Bench& bench, Model& model, Operands& gen, const Curve& c, int mod_sel) {
   std::vector<Words> values;
-  for (unsigned i = 0; i < 5; i++) values.push_back(gen.edge(c, mod_sel, i));
+  for (unsigned i = 0; i < kEdges; i++) values.push_back(gen.edge(c, mod_sel, i));
   values.push_back(gen.random(c, mod_sel));
   for (int op = kAdd; op <= kCmp; op++) {
     if (!legal(c, op, mod_sel)) continue;
@@ -872,7 +888,7 @@ void test_binary(Bench& bench, Model& model, Random& rng) {
     for (int i = 0; i < 200; i++) {
       Request r;
       r.op = kSquare;
-      r.a = i < 5 ? gen.edge(stray, kField, i) : gen.random(stray, kField);
+      r.a = i < static_cast<int>(kEdges) ? gen.edge(stray, kField, i) : gen.random(stray, kField);
       bench.issue(r, model);
     }
     bench.drain();
