@@ -8,12 +8,15 @@ namespace ipk {
 
 class Checker {
  public:
+  // A probe checker counts failures that a test provokes on purpose, without printing them
+  bool echo = true;
+
   bool check(bool condition, const std::string& what) {
     if (condition) {
       ++passed_;
     } else {
       ++failed_;
-      std::printf("FAIL %s\n", what.c_str());
+      if (echo) std::printf("FAIL %s\n", what.c_str());
     }
     return condition;
   }

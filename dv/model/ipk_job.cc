@@ -82,7 +82,7 @@ bool descriptor_fields_ok(const Descriptor& d) {
   bool usage = d.flags & (Descriptor::kUsageSign | Descriptor::kUsageEcdh);
 
   if (key_in_slot && !reads_slot) return false;
-  if (usage && !writes_slot) return false;
+  if (usage ? !writes_slot : writes_slot) return false;
   if (d.slot && !(writes_slot || (reads_slot && key_in_slot))) return false;
   if (signs ? (d.digest_bits < 1 || d.digest_bits > 576) : d.digest_bits != 0) return false;
 
@@ -111,7 +111,6 @@ bool header_ok(uint64_t header, Shape& shape) {
   shape.binary = field_type == 1;
   shape.degree = m;
   if (!shape.binary) return !penta && !m && !k1 && !k2 && !k3;
-  if (!spec::kBinaryShapeInHeader) return true;
   if (m < 128 || m > 576 || shape.wp != words_for_bits(m)) return false;
   if (penta) return m > k3 && k3 > k2 && k2 > k1 && k1 >= 1;
   return !k1 && !k2 && m > k3 && k3 >= 1;
@@ -199,7 +198,6 @@ Status dispatch_slot(const Descriptor& d, const JobSetting& setting, bool& write
     slot.curve = d.curve;
     slot.usage_sign = d.flags & Descriptor::kUsageSign;
     slot.usage_ecdh = d.flags & Descriptor::kUsageEcdh;
-    slot.meta_defined = true;
     slot.d_known = false;
     slot.q_known = false;
     ++slot.gen;
@@ -211,14 +209,17 @@ Status dispatch_slot(const Descriptor& d, const JobSetting& setting, bool& write
   return Status::kOk;
 }
 
+// A wiped slot is empty, exactly as after a zeroize
 void writer_done(KeySlot& slot, bool committed) {
-  slot.pending = false;
-  slot.valid = committed;
-  ++slot.gen;
   if (!committed) {
-    slot.d_known = false;
-    slot.q_known = false;
+    uint8_t gen = slot.gen + 1;
+    slot = KeySlot();
+    slot.gen = gen;
+    return;
   }
+  slot.pending = false;
+  slot.valid = true;
+  ++slot.gen;
 }
 
 }  // namespace
@@ -298,7 +299,6 @@ uint32_t KeySlot::meta() const {
          uint32_t(owner & 0xf) << 4 | uint32_t(curve) << 8 | uint32_t(gen) << 16;
 }
 
-uint32_t KeySlot::meta_mask() const { return meta_defined ? 0x00ffffffu : 0x00ff0003u; }
 
 void KeySlots::zeroize(int slot) {
   KeySlot& s = slots_.at(slot);
@@ -554,12 +554,8 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
     prediction.result_words = 0;
     prediction.check = ResultCheck::kNone;
     prediction.result.clear();
-    if (writer && spec::kSlotUnknownAfterWriterResultError) {
-      slot->meta_defined = false;
-      slot->q_known = false;
-      slot->d_known = false;
-      prediction.note = "writer result write failed, slot state not specified";
-    }
+    // A failed write of Q wipes the key that had just become valid
+    if (writer) writer_done(*slot, false);
   }
   return prediction;
 }

@@ -105,11 +105,7 @@ struct KeySlot {
   bool q_known = false;
   Affine q;
 
-  // OWNER, CURVE and usage after a failed writer are not specified
-  bool meta_defined = true;
-
   uint32_t meta() const;
-  uint32_t meta_mask() const;
 };
 
 class KeySlots {

@@ -109,6 +109,33 @@ bool public_key_valid(const Curve& curve, const Affine& q) {
   return EC_POINT_is_at_infinity(curve.group(), check.get());
 }
 
+Signature openssl_sign(const Curve& curve, const Bn& private_key, const Bn& nonce, const Bn& digest, int digest_bits) {
+  EC_KEY* key = EC_KEY_new();
+  EC_KEY_set_group(key, curve.group());
+  EC_KEY_set_private_key(key, private_key.get());
+  PointPtr point = curve.to_point(curve.mul_generator(private_key));
+  EC_KEY_set_public_key(key, point.get());
+
+  Bn rp = bn_mod(curve.mul_generator(nonce).x, curve.order());
+  Bn kinv = bn_mod_inverse(nonce, curve.order());
+  std::vector<unsigned char> bytes(digest_bits / 8);
+  BN_bn2binpad(digest.get(), bytes.data(), static_cast<int>(bytes.size()));
+  ECDSA_SIG* signature = ECDSA_do_sign_ex(bytes.data(), static_cast<int>(bytes.size()), kinv.get(), rp.get(), key);
+  Signature result;
+  if (signature) {
+    const BIGNUM* r = nullptr;
+    const BIGNUM* s = nullptr;
+    ECDSA_SIG_get0(signature, &r, &s);
+    result.r = Bn::adopt(BN_dup(r));
+    result.s = Bn::adopt(BN_dup(s));
+    ECDSA_SIG_free(signature);
+  }
+  EC_KEY_free(key);
+  ERR_clear_error();
+  if (!signature) throw std::runtime_error("OpenSSL did not sign");
+  return result;
+}
+
 int openssl_verify(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q) {
   if (digest_bits % 8 != 0) throw std::runtime_error("OpenSSL takes whole digest bytes");
   std::vector<unsigned char> bytes(digest_bits / 8);

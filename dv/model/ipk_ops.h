@@ -28,6 +28,15 @@ Outcome predict_ecdh(const Curve& curve, const Bn& private_key, const Affine& pe
 bool signature_valid(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q);
 bool public_key_valid(const Curve& curve, const Affine& q);
 
+struct Signature {
+  Bn r;
+  Bn s;
+};
+
+// OpenSSL signature with a nonce chosen by the caller, so seeded runs repeat exactly.
+// The digest is given as ECDSA_do_sign_ex takes it, in whole bytes.
+Signature openssl_sign(const Curve& curve, const Bn& private_key, const Bn& nonce, const Bn& digest, int digest_bits);
+
 // OpenSSL's own verdict through ECDSA_do_verify: 1 valid, 0 invalid, -1 error
 int openssl_verify(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q);
 

@@ -459,8 +459,8 @@ void test_key_slots(Checker& checker) {
   bench.memory.put(kOperands, p256.order(), 4);
   Prediction failed = predict_job(load, bench.setting);
   checker.check(failed.status == Status::kScalarInvalid && !bench.slots[kSlot].valid && !bench.slots[kSlot].pending &&
-                    bench.slots[kSlot].gen == 6,
-                "key load of n fails and wipes the slot");
+                    bench.slots[kSlot].gen == 6 && (bench.slots[kSlot].meta() & 0xffff) == 0,
+                "key load of n fails and leaves the slot empty");
   checker.check(predict_job(sign, bench.setting).status == Status::kKeyPolicy, "sign on the wiped slot");
 
   // Writer failing its descriptor check leaves the slot alone
@@ -518,6 +518,20 @@ void test_key_slots(Checker& checker) {
   bench.memory.put(kOperands + 32, order_two.y, 4);
   bench.memory.put(kOperands + 64, Bn(7), 4);
   checker.check(predict_job(memory_ecdh, bench.setting).status == Status::kPointInvalid, "ECDH with x = 0");
+
+  // A key writer needs a usage bit
+  Descriptor no_usage = key_job(IPK_OP_KEY_GEN, kCurveP256, 12, 0);
+  checker.check(predict_job(no_usage, bench.setting).status == Status::kBadDescriptor, "key generation with no usage bit");
+
+  // A failed write of Q wipes the key that had just become valid
+  bench.memory.put(kOperands, d, 4);
+  bench.memory.fail_writes(kResults, kResults + 8);
+  uint8_t before = bench.slots[kSlot].gen;
+  Prediction lost = predict_job(load, bench.setting);
+  checker.check(lost.status == Status::kBusError && !bench.slots[kSlot].valid && bench.slots[kSlot].meta() >> 16 == uint8_t(before + 3) &&
+                    (bench.slots[kSlot].meta() & 0xffff) == 0,
+                "key load whose Q write fails leaves an empty slot, three generations on");
+  bench.memory.clear_errors();
 
   // Entropy failure is accepted only once the job is dispatched
   bench.setting.entropy_may_fail = true;

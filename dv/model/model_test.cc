@@ -131,41 +131,6 @@ Affine negate(const Curve& curve, const Affine& p) {
 // Digest length in whole bytes covering the order, as a hash would be truncated to
 int digest_bits_for(const Curve& curve) { return ((curve.order_bits() + 7) / 8) * 8; }
 
-struct Signature {
-  Bn r;
-  Bn s;
-};
-
-// OpenSSL signature with a nonce from our own generator, so runs repeat exactly
-Signature openssl_sign(const Curve& curve, const Bn& d, const Bn& k, const Bn& digest, int digest_bits) {
-  EC_KEY* key = EC_KEY_new();
-  EC_KEY_set_group(key, curve.group());
-  EC_KEY_set_private_key(key, d.get());
-  Affine q = curve.mul_generator(d);
-  PointPtr point = curve.to_point(q);
-  EC_KEY_set_public_key(key, point.get());
-
-  Affine kg = curve.mul_generator(k);
-  Bn rp = bn_mod(kg.x, curve.order());
-  Bn kinv = bn_mod_inverse(k, curve.order());
-
-  std::vector<unsigned char> bytes(digest_bits / 8);
-  BN_bn2binpad(digest.get(), bytes.data(), static_cast<int>(bytes.size()));
-  ECDSA_SIG* signature = ECDSA_do_sign_ex(bytes.data(), static_cast<int>(bytes.size()), kinv.get(), rp.get(), key);
-  Signature result;
-  if (signature) {
-    const BIGNUM* r = nullptr;
-    const BIGNUM* s = nullptr;
-    ECDSA_SIG_get0(signature, &r, &s);
-    result.r = Bn::adopt(BN_dup(r));
-    result.s = Bn::adopt(BN_dup(s));
-    ECDSA_SIG_free(signature);
-  }
-  EC_KEY_free(key);
-  ERR_clear_error();
-  return result;
-}
-
 // A point whose x is exactly the given value, if the curve has one
 bool point_with_x(const Curve& curve, const Bn& x, Affine& point) {
   PointPtr p(EC_POINT_new(curve.group()));

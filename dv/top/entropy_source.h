@@ -1,0 +1,47 @@
+// Entropy source model: random words with random gaps and a health-fail level
+#pragma once
+
+#include <cstdint>
+
+#include "ipk_check.h"
+#include "ipk_random.h"
+#include "sim_clock.h"
+
+namespace ipk {
+
+template <class Top>
+class EntropySource : public Component<Top> {
+ public:
+  EntropySource(Checker& checker, uint64_t seed) : checker_(checker), random_(seed) {}
+
+  double valid_rate = 0.6;
+  bool health_fail = false;
+  uint64_t words_taken = 0;
+
+  void drive(Top& top, uint64_t) override {
+    if (!offered_) {
+      offered_ = random_.chance(valid_rate);
+      if (offered_) word_ = static_cast<uint32_t>(random_.word());
+    }
+    top.ent_valid_i = offered_;
+    top.ent_data_i = word_;
+    top.ent_health_fail_i = health_fail;
+  }
+
+  void sample(const Top& top, uint64_t) override {
+    if (offered_ && top.ent_ready_o) {
+      offered_ = false;
+      ++words_taken;
+    }
+  }
+
+  void reset() override { offered_ = false; }
+
+ private:
+  Checker& checker_;
+  Random random_;
+  bool offered_ = false;
+  uint32_t word_ = 0;
+};
+
+}  // namespace ipk

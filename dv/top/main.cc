@@ -1,0 +1,46 @@
+// Top-level test runner: +test=NAME selects the test, +seed and +jobs adjust it
+#include <cstdio>
+#include <map>
+#include <string>
+
+#include "bench.h"
+
+namespace ipk {
+int test_verify(int argc, char** argv, const Options& options);
+int test_verify_ranges(int argc, char** argv, const Options& options);
+int test_sum_infinity(int argc, char** argv, const Options& options);
+int test_random_mix(int argc, char** argv, const Options& options);
+int test_reset(int argc, char** argv, const Options& options);
+int test_abort(int argc, char** argv, const Options& options);
+int test_result_order(int argc, char** argv, const Options& options);
+int test_bounds_bus(int argc, char** argv, const Options& options);
+int test_irq(int argc, char** argv, const Options& options);
+int test_no_key_leak(int argc, char** argv, const Options& options);
+int test_verify_cycles(int argc, char** argv, const Options& options);
+}  // namespace ipk
+
+int main(int argc, char** argv) {
+  using Test = int (*)(int, char**, const ipk::Options&);
+  const std::map<std::string, Test> tests = {
+      {"verify", ipk::test_verify},
+      {"verify-ranges", ipk::test_verify_ranges},
+      {"sum-infinity", ipk::test_sum_infinity},
+      {"random-mix", ipk::test_random_mix},
+      {"reset", ipk::test_reset},
+      {"abort", ipk::test_abort},
+      {"result-order", ipk::test_result_order},
+      {"bounds-bus", ipk::test_bounds_bus},
+      {"irq", ipk::test_irq},
+      {"no-key-leak", ipk::test_no_key_leak},
+      {"verify-cycles", ipk::test_verify_cycles},
+  };
+
+  ipk::Options options = ipk::Options::parse(argc, argv);
+  auto test = tests.find(options.test);
+  if (test == tests.end()) {
+    std::printf("unknown test '%s'\n0 passed, 1 failed\n", options.test.c_str());
+    return 1;
+  }
+  std::printf("test %s, seed %llu\n", options.test.c_str(), static_cast<unsigned long long>(options.seed));
+  return test->second(argc, argv, options);
+}

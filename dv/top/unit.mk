@@ -1,0 +1,80 @@
+# Top-level testbench: the harness self-test always runs; the ipk_top tests need rtl/ipk_top.f
+TOP_BUILD := $(BUILD)/top
+VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+TOP_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wno-deprecated-declarations -Idv/top -Idv/model -Iinclude
+TOP_HEADERS := $(wildcard dv/top/*.h) $(MODEL_HEADERS)
+
+# One line of log per test; the pass file appears only when the run exits 0
+define run_top_test
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$(1).pass
+	$(2) > $(BUILD)/results/$(1).log 2>&1 && touch $(BUILD)/results/$(1).pass; \
+	  tail -1 $(BUILD)/results/$(1).log; test -f $(BUILD)/results/$(1).pass
+endef
+
+# Harness self-test against the C++ stand-in for the block
+TESTS += test-top-harness
+
+VERILATOR_INCLUDES := -isystem $(VERILATOR_ROOT_DIR)/include -isystem $(VERILATOR_ROOT_DIR)/include/vltstd
+
+# Verilator's own runtime is compiled without our warnings
+$(TOP_BUILD)/harness/%.o: $(VERILATOR_ROOT_DIR)/include/%.cpp
+	@mkdir -p $(dir $@)
+	$(MODEL_CXX) -std=c++17 -O2 -w $(VERILATOR_INCLUDES) -c $< -o $@
+
+$(TOP_BUILD)/harness/harness_test: dv/top/harness_test.cc $(TOP_HEADERS) $(MODEL_LIB) \
+  $(TOP_BUILD)/harness/verilated.o $(TOP_BUILD)/harness/verilated_threads.o
+	$(MODEL_CXX) $(TOP_CXXFLAGS) -Wextra $(VERILATOR_INCLUDES) dv/top/harness_test.cc \
+	  $(TOP_BUILD)/harness/verilated.o $(TOP_BUILD)/harness/verilated_threads.o $(MODEL_LIB) -lcrypto -pthread -o $@
+
+test-top-harness: $(TOP_BUILD)/harness/harness_test
+	$(call run_top_test,$@,$<)
+
+# Top-level tests: target name, then the runner's +test name and its fixed seed
+TOP_TESTS := \
+  test-top-verify:verify:101 \
+  test-top-verify-ranges:verify-ranges:102 \
+  test-top-sum-infinity:sum-infinity:103 \
+  test-top-random-mix:random-mix:104 \
+  test-top-reset:reset:105 \
+  test-top-abort:abort:106 \
+  test-top-result-order:result-order:107 \
+  test-top-bounds-bus:bounds-bus:108 \
+  test-top-irq:irq:109 \
+  test-top-no-key-leak:no-key-leak:110 \
+  test-top-verify-cycles:verify-cycles:111
+
+TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
+TOP_SIM := $(TOP_BUILD)/obj/Vipk_top_tests
+TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
+
+.PHONY: $(TOP_TEST_TARGETS) test-top-harness
+
+ifneq ($(wildcard rtl/ipk_top.f),)
+TESTS += $(TOP_TEST_TARGETS)
+
+# Built once for every top-level test, which then run in parallel
+$(TOP_SIM): rtl/ipk_top.f $(shell cat rtl/ipk_top.f 2>/dev/null) $(TOP_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
+	@mkdir -p $(TOP_BUILD)
+	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique \
+	  -Irtl rtl/lint/waivers.vlt -f rtl/ipk_top.f --top-module ipk_top \
+	  -Mdir $(TOP_BUILD)/obj -o Vipk_top_tests -j $(JOBS) \
+	  -CFLAGS "$(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
+	  -LDFLAGS "$(CURDIR)/$(MODEL_LIB) -lcrypto" \
+	  $(TOP_SOURCES)
+
+define top_test_rule
+$(word 1,$(1)): $(TOP_SIM)
+	$$(call run_top_test,$$@,$(TOP_SIM) +test=$(word 2,$(1)) +seed=$(word 3,$(1)) +verilator+rand+reset+2)
+endef
+$(foreach t,$(TOP_TESTS),$(eval $(call top_test_rule,$(subst :, ,$(t)))))
+
+else
+ifneq ($(filter test $(TOP_TEST_TARGETS),$(MAKECMDGOALS)),)
+$(info top-level tests not run: rtl/ipk_top.f does not exist yet)
+endif
+
+$(TOP_TEST_TARGETS):
+	@echo "$@: rtl/ipk_top.f does not exist, so ipk_top cannot be built"
+	@exit 1
+endif
