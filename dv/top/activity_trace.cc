@@ -37,9 +37,8 @@ bool ActivityTrace::attach(VerilatedContext& context, const std::string& registe
     fell_back_ = pass == 1;
     for (const auto& scope : *scopes) {
       std::string scope_name = scope.first;
-      if (scope_name == "TOP" || scope_name.rfind("TOP.", 0) != 0 || scope_name.find('.', 4) == std::string::npos) {
-        continue;
-      }
+      // TOP.TOP holds only the ports of the top module
+      if (scope_name == "TOP.TOP" || scope_name.rfind("TOP.", 0) != 0) continue;
       if (!std::regex_match(scope_name, scope_filter) || !scope.second->varsp()) continue;
       for (const auto& entry : *scope.second->varsp()) {
         const VerilatedVar& variable = entry.second;

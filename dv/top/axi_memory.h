@@ -136,6 +136,8 @@ class AxiMemory : public Component<Top> {
     sample_write_response(top, cycle);
   }
 
+  void reseed(uint64_t seed) { random_ = Random(seed); }
+
   void reset() override {
     read_queue_.clear();
     active_read_ = -1;

@@ -35,6 +35,8 @@ class EntropySource : public Component<Top> {
     }
   }
 
+  void reseed(uint64_t seed) { random_ = Random(seed); }
+
   void reset() override { offered_ = false; }
 
  private:

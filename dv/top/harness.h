@@ -38,6 +38,8 @@ class AxiLiteManager : public Component<Top> {
                    random_.below(timing.data_delay_max + 1)};
   }
 
+  void reseed(uint64_t seed) { random_ = Random(seed); }
+
   void start_read(uint16_t address) { read_ = Read{true, address, random_.below(timing.address_delay_max + 1)}; }
 
   bool write_open() const { return write_.open; }
@@ -150,6 +152,13 @@ class Harness {
 
   // Called after every rising edge, for the activity trace and hashes
   std::vector<std::function<void(const Top&, uint64_t)>> after_edge;
+
+  // Same random timing on every channel from here on, for runs that must repeat cycle for cycle
+  void reseed(uint64_t seed) {
+    bus.reseed(seed ^ 0x6d656d);
+    entropy.reseed(seed ^ 0x656e74);
+    registers.reseed(seed ^ 0x726567);
+  }
 
   Top& top() { return *top_; }
   VerilatedContext& context() { return context_; }

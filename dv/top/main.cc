@@ -17,11 +17,14 @@ int test_bounds_bus(int argc, char** argv, const Options& options);
 int test_irq(int argc, char** argv, const Options& options);
 int test_no_key_leak(int argc, char** argv, const Options& options);
 int test_verify_cycles(int argc, char** argv, const Options& options);
+#ifdef IPK_TRACE_BUILD
+int test_trace_hash(int argc, char** argv, const Options& options);
+#endif
 }  // namespace ipk
 
 int main(int argc, char** argv) {
   using Test = int (*)(int, char**, const ipk::Options&);
-  const std::map<std::string, Test> tests = {
+  std::map<std::string, Test> tests = {
       {"verify", ipk::test_verify},
       {"verify-ranges", ipk::test_verify_ranges},
       {"sum-infinity", ipk::test_sum_infinity},
@@ -35,6 +38,9 @@ int main(int argc, char** argv) {
       {"verify-cycles", ipk::test_verify_cycles},
   };
 
+#ifdef IPK_TRACE_BUILD
+  tests["trace-hash"] = ipk::test_trace_hash;
+#endif
   ipk::Options options = ipk::Options::parse(argc, argv);
   auto test = tests.find(options.test);
   if (test == tests.end()) {

@@ -30,6 +30,19 @@ $(TOP_BUILD)/harness/harness_test: dv/top/harness_test.cc $(TOP_HEADERS) $(MODEL
 test-top-harness: $(TOP_BUILD)/harness/harness_test
 	$(call run_top_test,$@,$<)
 
+# Activity trace on a small probe design with known register activity
+TESTS += test-top-activity-trace
+
+$(TOP_BUILD)/probe/Vtrace_probe_test: dv/top/trace_probe.sv dv/top/trace_probe_test.cc dv/top/activity_trace.cc dv/top/activity_trace.h
+	@mkdir -p $(TOP_BUILD)/probe
+	$(VERILATOR) --cc --exe --build -O2 --assert --public-flat-rw dv/top/trace_probe.sv --top-module trace_probe \
+	  -Mdir $(TOP_BUILD)/probe -o Vtrace_probe_test \
+	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model" \
+	  dv/top/trace_probe_test.cc dv/top/activity_trace.cc
+
+test-top-activity-trace: $(TOP_BUILD)/probe/Vtrace_probe_test
+	$(call run_top_test,$@,$<)
+
 # Top-level tests: target name, then the runner's +test name and its fixed seed
 TOP_TESTS := \
   test-top-verify:verify:101 \
@@ -44,11 +57,14 @@ TOP_TESTS := \
   test-top-no-key-leak:no-key-leak:110 \
   test-top-verify-cycles:verify-cycles:111
 
-TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
+TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
 TOP_SIM := $(TOP_BUILD)/obj/Vipk_top_tests
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
 
-.PHONY: $(TOP_TEST_TARGETS) test-top-harness
+TOP_TRACE_SIM := $(TOP_BUILD)/trace/Vipk_top_trace
+TOP_TRACE_SOURCES := $(TOP_SOURCES) dv/top/trace_hash.cc dv/top/activity_trace.cc
+
+.PHONY: $(TOP_TEST_TARGETS) test-top-harness test-top-activity-trace
 
 ifneq ($(wildcard rtl/ipk_top.f),)
 TESTS += $(TOP_TEST_TARGETS)
@@ -62,6 +78,19 @@ $(TOP_SIM): rtl/ipk_top.f $(shell cat rtl/ipk_top.f 2>/dev/null) $(TOP_SOURCES) 
 	  -CFLAGS "$(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
 	  -LDFLAGS "$(CURDIR)/$(MODEL_LIB) -lcrypto" \
 	  $(TOP_SOURCES)
+
+# A second model with every variable public, for the activity trace and the control-trace hash
+$(TOP_TRACE_SIM): rtl/ipk_top.f $(shell cat rtl/ipk_top.f 2>/dev/null) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
+	@mkdir -p $(TOP_BUILD)
+	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique --public-flat-rw \
+	  -Irtl rtl/lint/waivers.vlt -f rtl/ipk_top.f --top-module ipk_top \
+	  -Mdir $(TOP_BUILD)/trace -o Vipk_top_trace -j $(JOBS) \
+	  -CFLAGS "-DIPK_TRACE_BUILD $(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
+	  -LDFLAGS "$(CURDIR)/$(MODEL_LIB) -lcrypto" \
+	  $(TOP_TRACE_SOURCES)
+
+test-top-trace-hash: $(TOP_TRACE_SIM)
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +verilator+rand+reset+2)
 
 define top_test_rule
 $(word 1,$(1)): $(TOP_SIM)

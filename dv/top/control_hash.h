@@ -1,0 +1,61 @@
+// Hash of the control trace: port handshakes, addresses and lengths, and chosen internal variables
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "activity_trace.h"
+
+namespace ipk {
+
+template <class Top>
+class ControlHash {
+ public:
+  // Internal variables to fold in as well, picked by name from the activity trace
+  std::vector<const TracedVariable*> internal;
+
+  void start() {
+    value_ = kOffset;
+    cycles_ = 0;
+    running_ = true;
+  }
+  void stop() { running_ = false; }
+
+  void sample(const Top& t) {
+    if (!running_) return;
+    mix(t.s_axil_awready, t.s_axil_wready, t.s_axil_bvalid, t.s_axil_arready, t.s_axil_rvalid);
+    mix(t.m_axi_awvalid, t.m_axi_awaddr, t.m_axi_awlen, t.m_axi_awid, t.m_axi_awsize, t.m_axi_awburst);
+    mix(t.m_axi_wvalid, t.m_axi_wlast, t.m_axi_wstrb, t.m_axi_bready);
+    mix(t.m_axi_arvalid, t.m_axi_araddr, t.m_axi_arlen, t.m_axi_arid, t.m_axi_rready);
+    mix(t.ent_ready_o, t.irq_o);
+    for (const TracedVariable* variable : internal) {
+      for (size_t i = 0; i < variable->bytes; ++i) byte(variable->data[i]);
+    }
+    ++cycles_;
+  }
+
+  uint64_t value() const { return value_; }
+  uint64_t cycles() const { return cycles_; }
+
+ private:
+  static constexpr uint64_t kOffset = 0xcbf29ce484222325ull;
+  static constexpr uint64_t kPrime = 0x100000001b3ull;
+
+  void byte(uint8_t b) {
+    value_ ^= b;
+    value_ *= kPrime;
+  }
+
+  template <class... Values>
+  void mix(Values... values) {
+    for (uint64_t value : {static_cast<uint64_t>(values)...}) {
+      for (int i = 0; i < 8; ++i) byte(static_cast<uint8_t>(value >> (8 * i)));
+    }
+  }
+
+  uint64_t value_ = kOffset;
+  uint64_t cycles_ = 0;
+  bool running_ = false;
+};
+
+}  // namespace ipk
