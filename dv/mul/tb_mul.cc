@@ -248,6 +248,7 @@ class Harness {
   }
 
   uint64_t result_beats = 0;
+  bool trace_issue = false;
 
   uint64_t cycle() const { return cycle_; }
   bool secret_ = false;
@@ -313,6 +314,15 @@ class Harness {
 
   void Sample() {
     if (!top_->rst_ni) return;
+    if (trace_issue) {
+      auto *root = top_->rootp;
+      std::printf("ISSUE %llu ready=%d accept=%d grant=%d%d cand=%d%d rsp=%d%s\n",
+                  static_cast<unsigned long long>(cycle_), top_->req_ready_o,
+                  top_->req_valid_i && top_->req_ready_o, root->ipk_mul__DOT__grant[0],
+                  root->ipk_mul__DOT__grant[1], root->ipk_mul__DOT__cand_valid[0],
+                  root->ipk_mul__DOT__cand_valid[1], top_->rsp_valid_o,
+                  top_->rsp_valid_o && GetBits(&top_->rsp_o[0], kRspLast, 1) ? " last" : "");
+    }
     if (top_->secret_i) {
       secret_cycles++;
       if (!top_->row_issue_o) idle_secret_cycles++;
@@ -486,6 +496,15 @@ void RunField(Harness &h, const Field &field, FieldMode mode, mulref::Random &ra
                                        std::string(sel ? "mod-n " : "field ") + names[i] + "*" + names[j]));
       }
     }
+    for (int i = 0; i < 4; i++) {
+      BIGNUM *a = random.Bits(64);
+      BIGNUM *b = i ? random.Below(bound) : BN_dup(top);
+      if (i == 1) BN_set_word(a, ~0ull);
+      products.push_back(MakeProduct(field, mode, sel, true, a, b,
+                                     std::string(sel ? "mod-n" : "field") + " plain " + std::to_string(i)));
+      BN_free(a);
+      BN_free(b);
+    }
     for (int i = 0; i < count; i++) {
       BIGNUM *a = random.Below(bound);
       BIGNUM *b = random.Below(bound);
@@ -518,7 +537,8 @@ void RunField(Harness &h, const Field &field, FieldMode mode, mulref::Random &ra
 
   // Steady-state issue interval of a stream of products
   std::vector<std::unique_ptr<Product>> stream;
-  constexpr int kStream = 16;
+  constexpr int kStream = 25;
+  constexpr int kSettle = 8;
   for (int i = 0; i < kStream; i++) {
     BIGNUM *x = random.Below(bound);
     BIGNUM *y = random.Below(bound);
@@ -526,12 +546,13 @@ void RunField(Harness &h, const Field &field, FieldMode mode, mulref::Random &ra
     BN_free(x);
     BN_free(y);
   }
+  h.trace_issue = std::getenv("MUL_TRACE_ISSUE") && field.name == std::getenv("MUL_TRACE_ISSUE");
   for (auto &p : stream) h.Send(p.get());
   h.Drain();
-  double interval = static_cast<double>(stream[kStream - 1]->start_cycle - stream[kStream / 2]->start_cycle) /
-                    static_cast<double>(kStream - 1 - kStream / 2);
-  measures.push_back({field.name, ModeName(mode), mode == mulref::kPrime ? field.words_p : field.words_p,
-                      latency, interval});
+  h.trace_issue = false;
+  double interval = static_cast<double>(stream[kStream - 1]->start_cycle - stream[kSettle]->start_cycle) /
+                    static_cast<double>(kStream - 1 - kSettle);
+  measures.push_back({field.name, ModeName(mode), field.words_p, latency, interval});
   BN_free(a);
   BN_free(b);
   BN_free(bound);
@@ -573,7 +594,7 @@ void GroupPrime(Harness &h, mulref::Random &random) {
   PrintMeasures();
 }
 
-// Binary fields, fast path and carry-less Montgomery
+// Binary fields on the fast path
 void GroupBinary(Harness &h, mulref::Random &random) {
   const char *curves[] = {"sect113r1", "sect131r1", "sect163k1", "sect193r1", "sect233r1",
                           "sect239k1", "sect283r1", "sect409k1", "sect571r1"};
@@ -595,38 +616,54 @@ void GroupBinary(Harness &h, mulref::Random &random) {
       h.Send(p.get());
       h.Drain();
       BN_free(x232);
-      // The same field through the carry-less Montgomery path
-      Field mont = field;
-      mont.name = "sect233r1-as-mont";
-      RunField(h, mont, mulref::kBinaryMont, random, 16, false);
     }
     mulref::FreeField(&field);
   }
   // Trinomials for the word counts without a built-in curve
   struct Poly {
     const char *name;
+    int m, k3;
+  };
+  const Poly polys[] = {{"x^330+x^127+1", 330, 127}, {"x^480+x^161+1", 480, 161}};
+  for (const Poly &poly : polys) {
+    Field field;
+    mulref::PolynomialField(poly.name, poly.m, poly.k3, 0, 0, mulref::kBinaryFast, &field);
+    RunField(h, field, mulref::kBinaryFast, random, 16, true);
+    mulref::FreeField(&field);
+  }
+  PrintMeasures();
+}
+
+// Carry-less Montgomery on polynomials outside the fast-path rule, one for
+// each word count, and on B-233's polynomial
+void GroupBinaryMont(Harness &h, mulref::Random &random) {
+  Field b233 = Curve("sect233r1");
+  if (b233.p) {
+    b233.name = "sect233r1";
+    RunField(h, b233, mulref::kBinaryMont, random, 16, false);
+    mulref::FreeField(&b233);
+  }
+  struct Poly {
+    const char *name;
     int m, k3, k2, k1;
-    FieldMode mode;
   };
   const Poly polys[] = {
-      {"x^330+x^127+1", 330, 127, 0, 0, mulref::kBinaryFast},
-      {"x^480+x^161+1", 480, 161, 0, 0, mulref::kBinaryFast},
-      {"x^233+x^159+1", 233, 159, 0, 0, mulref::kBinaryMont},
-      {"x^193+x^150+1", 193, 150, 0, 0, mulref::kBinaryMont},
-      {"x^163+x^120+x^10+x^3+1", 163, 120, 10, 3, mulref::kBinaryMont},
-      {"x^127+x^100+1", 127, 100, 0, 0, mulref::kBinaryMont},
-      {"x^191+x^160+1", 191, 160, 0, 0, mulref::kBinaryMont},
-      {"x^255+x^200+1", 255, 200, 0, 0, mulref::kBinaryMont},
-      {"x^319+x^300+1", 319, 300, 0, 0, mulref::kBinaryMont},
-      {"x^383+x^350+1", 383, 350, 0, 0, mulref::kBinaryMont},
-      {"x^447+x^400+1", 447, 400, 0, 0, mulref::kBinaryMont},
-      {"x^511+x^470+1", 511, 470, 0, 0, mulref::kBinaryMont},
-      {"x^575+x^530+x^20+x^7+1", 575, 530, 20, 7, mulref::kBinaryMont},
+      {"x^233+x^159+1", 233, 159, 0, 0},
+      {"x^193+x^150+1", 193, 150, 0, 0},
+      {"x^163+x^120+x^10+x^3+1", 163, 120, 10, 3},
+      {"x^127+x^100+1", 127, 100, 0, 0},
+      {"x^191+x^160+1", 191, 160, 0, 0},
+      {"x^255+x^200+1", 255, 200, 0, 0},
+      {"x^319+x^300+1", 319, 300, 0, 0},
+      {"x^383+x^350+1", 383, 350, 0, 0},
+      {"x^447+x^400+1", 447, 400, 0, 0},
+      {"x^511+x^470+1", 511, 470, 0, 0},
+      {"x^575+x^530+x^20+x^7+1", 575, 530, 20, 7},
   };
   for (const Poly &poly : polys) {
     Field field;
-    mulref::PolynomialField(poly.name, poly.m, poly.k3, poly.k2, poly.k1, poly.mode, &field);
-    RunField(h, field, poly.mode, random, 16, true);
+    mulref::PolynomialField(poly.name, poly.m, poly.k3, poly.k2, poly.k1, mulref::kBinaryMont, &field);
+    RunField(h, field, mulref::kBinaryMont, random, 16, true);
     mulref::FreeField(&field);
   }
   PrintMeasures();
@@ -635,6 +672,7 @@ void GroupBinary(Harness &h, mulref::Random &random) {
 }  // namespace
 
 void GroupControl(Harness &h, mulref::Random &random);
+void GroupThroughput(Harness &h, mulref::Random &random);
 
 // Data registers read through the model's internal names (Verilator 5)
 template <std::size_t N>
@@ -686,7 +724,9 @@ bool ZeroizeCleared(Harness &h) {
   MUL_ZERO(u_row__DOT__stage3_pair);
   MUL_ZERO(u_lfsr__DOT__state);
   MUL_ZERO(u_lfsr__DOT__history);
-  MUL_ZERO(u_out__DOT__resolve_value);
+  MUL_ZERO(first_word);
+  MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__first_quotient);
+  MUL_ZERO(g_context__BRA__1__KET____DOT__u_ctx__DOT__first_quotient);
   MUL_ZERO(u_out__DOT__slot_data);
   MUL_ZERO(u_out__DOT__slot_carry);
   return all;
@@ -704,6 +744,10 @@ int main(int argc, char **argv) {
     GroupPrime(h, random);
   } else if (group == "binary") {
     GroupBinary(h, random);
+  } else if (group == "binary-mont") {
+    GroupBinaryMont(h, random);
+  } else if (group == "throughput") {
+    GroupThroughput(h, random);
   } else if (group == "control") {
     GroupControl(h, random);
   } else {
@@ -766,35 +810,6 @@ void GroupControl(Harness &h, mulref::Random &random) {
     // Back to back, then with gaps
     for (auto &p : products) h.Send(p.get());
     h.Drain(100000);
-  }
-
-  // Secret mode over a long stretch with interleaved traffic
-  for (auto &c : cases) {
-    h.Configure(*c.field, c.mode, random.Next());
-    std::vector<std::unique_ptr<Product>> products;
-    random_products(*c.field, c.mode, 150, true, 20, &products);
-    h.secret_ = true;
-    uint64_t idle_before = h.idle_secret_cycles;
-    uint64_t secret_before = h.secret_cycles;
-    uint64_t dummy_before = h.dummy_rows;
-    for (auto &p : products) h.Send(p.get());
-    h.Drain(100000);
-    while (h.secret_cycles - secret_before < 3000) h.Cycle();
-    h.secret_ = false;
-    uint64_t stretch = h.secret_cycles - secret_before;
-    uint64_t idle = h.idle_secret_cycles - idle_before;
-    uint64_t dummies = h.dummy_rows - dummy_before;
-    std::printf("secret stretch on %s: %llu cycles, %llu dummy rows, %llu idle row cycles\n",
-                c.field->name.c_str(), static_cast<unsigned long long>(stretch),
-                static_cast<unsigned long long>(dummies), static_cast<unsigned long long>(idle));
-    Expect(idle == 0, c.field->name + ": a row issues in every secret-mode cycle");
-    Expect(dummies > 0, c.field->name + ": dummy rows issue between real rows");
-  }
-  {
-    // No dummy rows outside secret mode
-    uint64_t dummy_before = h.dummy_rows;
-    for (int i = 0; i < 100; i++) h.Cycle();
-    Expect(h.dummy_rows == dummy_before, "no dummy rows outside secret mode");
   }
 
   // Zeroize in the middle of products, then products again
@@ -902,4 +917,114 @@ void GroupControl(Harness &h, mulref::Random &random) {
   mulref::FreeField(&p256);
   mulref::FreeField(&b233);
   mulref::FreeField(&p521);
+}
+
+// Interleaved streams in and out of secret mode, with the stated issue
+// interval and latency targets
+void GroupThroughput(Harness &h, mulref::Random &random) {
+  Field p256 = Curve("prime256v1");
+  Field b233 = Curve("sect233r1");
+  if (!p256.p || !b233.p) return;
+
+  // Lone latency and stream interval, secret mode off and on
+  struct Target {
+    Field *field;
+    FieldMode mode;
+    double interval;
+    uint64_t latency;
+  };
+  Target targets[] = {{&p256, mulref::kPrime, 8.0, 22}, {&b233, mulref::kBinaryFast, 0.0, 14}};
+  for (auto &t : targets) {
+    for (int secret = 0; secret < 2; secret++) {
+      h.secret_ = secret;
+      size_t before = measures.size();
+      RunField(h, *t.field, t.mode, random, 8, true);
+      h.secret_ = false;
+      const Measure &m = measures[before];
+      measures.back().field += secret ? " secret" : "";
+      std::printf("%s%s: lone latency %llu (target %llu), stream interval %.2f", t.field->name.c_str(),
+                  secret ? " secret" : "", static_cast<unsigned long long>(m.latency),
+                  static_cast<unsigned long long>(t.latency), m.interval);
+      if (t.interval > 0) std::printf(" (target %.2f)", t.interval);
+      std::printf("\n");
+      Expect(m.latency <= t.latency, t.field->name + ": lone latency within the target");
+      if (t.interval > 0) Expect(m.interval <= t.interval, t.field->name + ": stream interval within the target");
+    }
+  }
+
+  // Field and order products interleaved back to back, binary with integer
+  for (auto *field : {&p256, &b233}) {
+    FieldMode mode = field == &p256 ? mulref::kPrime : mulref::kBinaryFast;
+    h.Configure(*field, mode, random.Next());
+    std::vector<std::unique_ptr<Product>> products;
+    for (int i = 0; i < 80; i++) {
+      int sel = i % 2;
+      BIGNUM *bound = Bound(*field, mode, sel);
+      BIGNUM *a = random.Below(bound);
+      BIGNUM *b = random.Below(bound);
+      products.push_back(MakeProduct(*field, mode, sel, false, a, b, "interleave " + std::to_string(i)));
+      BN_free(a);
+      BN_free(b);
+      BN_free(bound);
+    }
+    for (auto &p : products) h.Send(p.get());
+    h.Drain(20000);
+  }
+
+  auto random_products = [&](const Field &field, FieldMode mode, int count, bool plain_mix, int max_gap,
+                             std::vector<std::unique_ptr<Product>> *out) {
+    for (int i = 0; i < count; i++) {
+      int sel = random.Range(0, 1);
+      bool plain = plain_mix && random.Range(0, 3) == 0;
+      BIGNUM *bound = Bound(field, mode, sel);
+      BIGNUM *a = plain ? random.Bits(64) : random.Below(bound);
+      BIGNUM *b = random.Below(bound);
+      auto p = MakeProduct(field, mode, sel, plain, a, b,
+                           std::string(plain ? "plain" : "product") + (sel ? " mod-n " : " field ") +
+                               std::to_string(i));
+      p->gap = max_gap ? (random.Range(0, 2) == 0 ? random.Range(0, max_gap) : 0) : 0;
+      out->push_back(std::move(p));
+      BN_free(a);
+      BN_free(b);
+      BN_free(bound);
+    }
+  };
+  struct Case {
+    Field *field;
+    FieldMode mode;
+  };
+  Case cases[] = {{&p256, mulref::kPrime}, {&b233, mulref::kBinaryFast}};
+
+  // Secret mode over a long stretch with interleaved traffic
+  for (auto &c : cases) {
+    h.Configure(*c.field, c.mode, random.Next());
+    std::vector<std::unique_ptr<Product>> products;
+    random_products(*c.field, c.mode, 150, true, 20, &products);
+    h.secret_ = true;
+    uint64_t idle_before = h.idle_secret_cycles;
+    uint64_t secret_before = h.secret_cycles;
+    uint64_t dummy_before = h.dummy_rows;
+    for (auto &p : products) h.Send(p.get());
+    h.Drain(100000);
+    while (h.secret_cycles - secret_before < 3000) h.Cycle();
+    h.secret_ = false;
+    uint64_t stretch = h.secret_cycles - secret_before;
+    uint64_t idle = h.idle_secret_cycles - idle_before;
+    uint64_t dummies = h.dummy_rows - dummy_before;
+    std::printf("secret stretch on %s: %llu cycles, %llu dummy rows, %llu idle row cycles\n",
+                c.field->name.c_str(), static_cast<unsigned long long>(stretch),
+                static_cast<unsigned long long>(dummies), static_cast<unsigned long long>(idle));
+    Expect(idle == 0, c.field->name + ": a row issues in every secret-mode cycle");
+    Expect(dummies > 0, c.field->name + ": dummy rows issue between real rows");
+  }
+  {
+    // No dummy rows outside secret mode
+    uint64_t dummy_before = h.dummy_rows;
+    for (int i = 0; i < 100; i++) h.Cycle();
+    Expect(h.dummy_rows == dummy_before, "no dummy rows outside secret mode");
+  }
+
+  PrintMeasures();
+  mulref::FreeField(&p256);
+  mulref::FreeField(&b233);
 }

@@ -122,6 +122,66 @@ module ipk_mul
     end
   end
 
+  // First reduction digit, formed from the low words of the first beat so
+  // that the first reduction row need not wait for M(0,0) to accumulate
+  logic first_valid;
+  context_t first_context;
+  word_t first_word;
+  word_t first_inverse;
+  logic first_carryless;
+  word_t first_quotient;
+  word_t incoming_inverse;
+  word_t incoming_word;
+  logic first_start;
+
+  always_comb begin
+    if (incoming.mod_sel == ModOrder) begin
+      incoming_inverse = derived.order_inverse;
+    end else if (incoming.carryless) begin
+      incoming_inverse = derived.poly_inverse;
+    end else begin
+      incoming_inverse = derived.field_inverse;
+    end
+    if (incoming.carryless) begin
+      incoming_word = clmul_low(req_i.a[WordBits-1:0], req_i.b[WordBits-1:0]);
+    end else begin
+      incoming_word = req_i.a[WordBits-1:0] * req_i.b[WordBits-1:0];
+    end
+    if (first_carryless) begin
+      first_quotient = clmul_low(first_word, first_inverse);
+    end else begin
+      first_quotient = first_word * first_inverse;
+    end
+    first_start = accept && !receiving && incoming.prog == ProgMont;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid   <= 1'b0;
+      first_context <= '0;
+    end else if (zeroize_i) begin
+      first_valid   <= 1'b0;
+      first_context <= '0;
+    end else begin
+      first_valid <= first_start;
+      if (first_start) begin
+        first_context <= target;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (zeroize_i) begin
+      first_word <= '0;
+      first_inverse <= '0;
+      first_carryless <= 1'b0;
+    end else if (first_start) begin
+      first_word <= incoming_word;
+      first_inverse <= incoming_inverse;
+      first_carryless <= incoming.carryless;
+    end
+  end
+
   // Contexts, accumulators and the row pipeline
   logic cand_valid[NumContexts];
   logic cand_chain[NumContexts];
@@ -168,8 +228,11 @@ module ipk_mul
         .load_req_i      (req_i),
         .load_product_i  (incoming),
         .derived_i       (derived),
+        .m_i             (mode.m),
         .field_modulus_i (field_modulus),
         .order_modulus_i (order_modulus),
+        .first_valid_i   (first_valid && first_context == context_t'(x)),
+        .first_quotient_i(first_quotient),
         .quotient_i      (acc_quotient[x]),
         .high_i          (acc_high[x]),
         .inflight_valid_i(inflight_valid),

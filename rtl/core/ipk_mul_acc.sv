@@ -35,21 +35,10 @@ module ipk_mul_acc
   word_t quotient;
   high_t high;
 
-  function automatic word_t clmul_low(word_t a, word_t b);
-    word_t product;
-    product = '0;
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      if (b[i]) begin
-        product = product ^ (a << i);
-      end
-    end
-    return product;
-  endfunction
-
   // Row placement
-  acc_t placed_sum;
-  acc_t placed_carry;
-  logic carryless;
+  acc_t  placed_sum;
+  acc_t  placed_carry;
+  logic  carryless;
 
   assign carryless = row_tag_i.info.carryless;
 

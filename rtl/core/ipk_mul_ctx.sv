@@ -22,9 +22,12 @@ module ipk_mul_ctx
     input  req_t     load_req_i,
     input  product_t load_product_i,
     input  derived_t derived_i,
+    input  degree_t  m_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  elem_t    field_modulus_i,
     input  elem_t    order_modulus_i,
+    input  logic     first_valid_i,
+    input  word_t    first_quotient_i,
     input  word_t    quotient_i,
     input  high_t    high_i,
     input  logic     inflight_valid_i[InflightRows],
@@ -58,6 +61,8 @@ module ipk_mul_ctx
   digit_index_t digit;
   chunk_index_t chunk;
   word_t held_digit;
+  word_t first_quotient;
+  logic first_ready;
   logic draining;
 
   // Program position helpers
@@ -71,22 +76,37 @@ module ipk_mul_ctx
   assign last_fold_chunk = derived_i.fold_chunks - 1'b1;
   assign next_digit = digit + 1'b1;
 
-  // Dependencies in the row pipeline
+  // Dependencies in the row pipeline. A fold digit waits for the
+  // multiplicand rows that reach its window and for the folds that the
+  // set-up table names.
+  localparam int unsigned BitPosBits = $clog2(2 * AccBits);
+
+  typedef logic [BitPosBits-1:0] bit_pos_t;
+
   logic quotient_pending;
   logic multiplicand_pending;
   logic fold_pending;
   digit_index_t distance[InflightRows];
+  bit_pos_t window_low;
+  bit_pos_t window_high;
+  bit_pos_t row_low[InflightRows];
+  bit_pos_t row_high[InflightRows];
 
   always_comb begin
     quotient_pending = 1'b0;
     multiplicand_pending = 1'b0;
     fold_pending = 1'b0;
+    window_low = bit_pos_t'(m_i) + (bit_pos_t'(digit) << 6);
+    window_high = window_low + bit_pos_t'(WordBits - 1);
     for (int unsigned s = 0; s < InflightRows; s++) begin
       distance[s] = inflight_tag_i[s].digit_index - digit;
+      row_low[s]  = bit_pos_t'(inflight_tag_i[s].offset) << 6;
+      row_high[s] = row_low[s] + bit_pos_t'(RowBits - 1);
       if (inflight_valid_i[s] && !inflight_tag_i[s].dummy &&
           inflight_tag_i[s].context_id == context_t'(Index)) begin
         quotient_pending |= inflight_tag_i[s].form_q;
-        multiplicand_pending |= inflight_tag_i[s].multiplicand;
+        multiplicand_pending |= inflight_tag_i[s].multiplicand &&
+            row_high[s] >= window_low && row_low[s] <= window_high;
         fold_pending |= inflight_tag_i[s].fold && inflight_tag_i[s].digit_index > digit &&
             derived_i.fold_wait[distance[s]];
       end
@@ -131,7 +151,6 @@ module ipk_mul_ctx
       StFirst: begin
         tag.first = (chunk == '0);
         tag.multiplicand = 1'b1;
-        tag.form_q = (chunk == '0) && product.prog == ProgMont;
         tag.offset = offset_t'(chunk) << 2;
         beat_needed = (ChunkIndexBits + 1)'(chunk);
         row_last = product.prog == ProgPlain && chunk == last_chunk;
@@ -145,10 +164,10 @@ module ipk_mul_ctx
       StReduce: begin
         tag.shift = 1'b1;
         tag.form_q = (digit != last_digit);
-        row_digit = quotient_i;
+        row_digit = (digit == '0) ? first_quotient : quotient_i;
         row_chunk = modulus_chunk;
         chain = 1'b1;
-        ready = !quotient_pending;
+        ready = (digit == '0) ? first_ready : !quotient_pending;
         row_last = (digit == last_digit) && (chunk == last_chunk);
       end
       StReduceRest: begin
@@ -204,7 +223,8 @@ module ipk_mul_ctx
   assign cand_digit_o = row_digit;
   assign cand_chunk_o = row_chunk;
   assign cand_tag_o = tag;
-  assign free_o = state == StIdle;
+  // A context takes the next product in the cycle its last row issues
+  assign free_o = state == StIdle || (grant_i && row_last);
 
   // Program advance
   state_e next_state;
@@ -290,13 +310,20 @@ module ipk_mul_ctx
       digit <= '0;
       chunk <= '0;
       draining <= 1'b0;
+      first_ready <= 1'b0;
     end else if (zeroize_i) begin
       state <= StIdle;
       beats <= '0;
       digit <= '0;
       chunk <= '0;
       draining <= 1'b0;
+      first_ready <= 1'b0;
     end else begin
+      if (load_valid_i && load_first_i) begin
+        first_ready <= 1'b0;
+      end else if (first_valid_i) begin
+        first_ready <= 1'b1;
+      end
       if (load_valid_i && load_first_i) begin
         beats <= (ChunkIndexBits + 1)'(1);
         chunk <= '0;
@@ -346,7 +373,11 @@ module ipk_mul_ctx
       operand_a <= '0;
       operand_b <= '0;
       held_digit <= '0;
+      first_quotient <= '0;
     end else begin
+      if (first_valid_i) begin
+        first_quotient <= first_quotient_i;
+      end
       if (load_valid_i) begin
         if (load_first_i) begin
           product <= load_product_i;
@@ -365,7 +396,7 @@ module ipk_mul_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> cand_valid_o)
   else $error("grant without a ready row");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_valid_i && load_first_i |-> state == StIdle)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_valid_i && load_first_i |-> free_o)
   else $error("product loaded into a busy context");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i && row_last |-> !draining)

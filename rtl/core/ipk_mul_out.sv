@@ -1,10 +1,11 @@
 // Multiplier output stage.
 // The cycle after a product's last row has accumulated, its accumulator is
-// resolved with one wide add. The next cycle subtracts the modulus and keeps
-// the difference when it does not borrow (integer Montgomery only), masks the
-// words above the element, and parks the result in its context's slot. The
-// emitter sends one 256-bit chunk a cycle from the slots, older result first.
-// Both steps run for every product, so the timing never shows whether the
+// resolved and, in parallel, the modulus is subtracted from it through one
+// carry-save step and one wide add. The difference is kept when it does not
+// borrow (integer Montgomery only), the words above the element are masked,
+// and the result is parked in its context's slot. The emitter sends one
+// 256-bit chunk a cycle from the slots, older result first. Both sums are
+// formed for every product, so the timing never shows whether the
 // subtraction was taken.
 module ipk_mul_out
   import ipk_pkg::*;
@@ -16,7 +17,10 @@ module ipk_mul_out
     input  logic     rst_ni,
     input  logic     zeroize_i,
     input  logic     drain_valid_i,
+    // The row fields of the tag ride along unread
+    /* verilator lint_off UNUSEDSIGNAL */
     input  row_tag_t drain_tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  result_t  drain_sum_i,
     input  result_t  drain_carry_i,
     input  logic     drain_carry_in_i,
@@ -28,76 +32,67 @@ module ipk_mul_out
     output logic     emit_done_o     [NumContexts]
 );
 
-  localparam int unsigned CarryPos = ResultBits;
+  // Two guard bits: the value is below 2^641 and the sign sits on top
+  localparam int unsigned WideBits = ResultBits + 2;
 
-  // Resolve
-  result_t resolved;
-  result_t degree_mask;
+  typedef logic [WideBits-1:0] wide_t;
 
-  always_comb begin
-    for (int unsigned b = 0; b < ResultBits; b++) begin
-      degree_mask[b] = (b < 32'(m_i));
-    end
-    resolved = drain_sum_i + drain_carry_i + result_t'(drain_carry_in_i);
-    if (drain_tag_i.info.prog == ProgFast) begin
-      resolved = resolved & degree_mask;
-    end
-  end
-
-  logic resolve_valid;
-  // The row fields of the tag ride along unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  row_tag_t resolve_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  result_t resolve_value;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resolve_valid <= 1'b0;
-    end else if (zeroize_i) begin
-      resolve_valid <= 1'b0;
-    end else begin
-      resolve_valid <= drain_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (zeroize_i) begin
-      resolve_tag   <= '0;
-      resolve_value <= '0;
-    end else if (drain_valid_i) begin
-      resolve_tag   <= drain_tag_i;
-      resolve_value <= resolved;
-    end
-  end
-
-  // Canonical step
+  // Resolve and canonical step
   product_t product;
-  result_t modulus;
-  logic [ResultBits:0] difference;
-  result_t chosen;
+  wide_t sum_wide;
+  wide_t carry_wide;
+  wide_t inverted;
+  wide_t step_sum;
+  wide_t step_carry;
+  wide_t resolved;
+  wide_t difference;
+  result_t degree_mask;
   result_t word_mask;
+  result_t chosen;
   operand_t final_data;
   word_t final_carry;
 
-  assign product = resolve_tag.info;
+  assign product = drain_tag_i.info;
 
   always_comb begin
-    modulus = (product.mod_sel == ModOrder) ? result_t'(order_modulus_i) : result_t'(field_modulus_i);
-    difference = {1'b0, resolve_value} - {1'b0, modulus};
-    chosen = resolve_value;
-    if (product.prog == ProgMont && !product.carryless && !difference[CarryPos]) begin
-      chosen = difference[ResultBits-1:0];
+    sum_wide = wide_t'(drain_sum_i);
+    carry_wide = wide_t'(drain_carry_i);
+    inverted = ~((product.mod_sel == ModOrder) ? wide_t'(order_modulus_i) : wide_t'(field_modulus_i));
+
+    resolved = sum_wide + carry_wide + wide_t'(drain_carry_in_i);
+
+    // S + C + carry - M as S + C + ~M + carry + 1
+    step_sum = sum_wide ^ carry_wide ^ inverted;
+    step_carry = (sum_wide & carry_wide) | (sum_wide & inverted) | (carry_wide & inverted);
+    step_carry = {step_carry[WideBits-2:0], drain_carry_in_i};
+    difference = step_sum + step_carry + wide_t'(1);
+
+    for (int unsigned b = 0; b < ResultBits; b++) begin
+      degree_mask[b] = (b < 32'(m_i));
     end
     for (int unsigned w = 0; w < ResultWords; w++) begin
       word_mask[w*WordBits+:WordBits] = (w < 32'(product.words)) ? '1 : '0;
     end
+
+    chosen = resolved[ResultBits-1:0];
+    if (product.prog == ProgMont && !product.carryless && !difference[WideBits-1]) begin
+      chosen = difference[ResultBits-1:0];
+    end
+    if (product.prog == ProgFast) begin
+      chosen = chosen & degree_mask;
+    end
     final_data  = operand_t'(chosen) & operand_t'(word_mask);
     final_carry = '0;
     if (product.prog == ProgPlain) begin
-      final_carry = resolve_value[product.words*WordBits+:WordBits];
+      final_carry = resolved[product.words*WordBits+:WordBits];
     end
   end
+
+  logic resolve_valid;
+  context_t resolve_context;
+
+  assign resolve_valid   = drain_valid_i;
+  assign resolve_context = drain_tag_i.context_id;
 
   // Result slots, one per context
   logic slot_valid[NumContexts];
@@ -158,12 +153,11 @@ module ipk_mul_out
         end
       end
       if (resolve_valid) begin
-        slot_valid[resolve_tag.context_id] <= 1'b1;
-        if (slot_valid[~resolve_tag.context_id] &&
-            !(final_beat && current == ~resolve_tag.context_id)) begin
-          older <= ~resolve_tag.context_id;
+        slot_valid[resolve_context] <= 1'b1;
+        if (slot_valid[~resolve_context] && !(final_beat && current == ~resolve_context)) begin
+          older <= ~resolve_context;
         end else begin
-          older <= resolve_tag.context_id;
+          older <= resolve_context;
         end
       end
     end
@@ -177,9 +171,9 @@ module ipk_mul_out
         slot_carry[x] <= '0;
       end
     end else if (resolve_valid) begin
-      slot_product[resolve_tag.context_id] <= product;
-      slot_data[resolve_tag.context_id] <= final_data;
-      slot_carry[resolve_tag.context_id] <= final_carry;
+      slot_product[resolve_context] <= product;
+      slot_data[resolve_context] <= final_data;
+      slot_carry[resolve_context] <= final_carry;
     end
   end
 
@@ -199,14 +193,13 @@ module ipk_mul_out
 `ifndef SYNTHESIS
   // A context has at most one result waiting
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      resolve_valid |-> !slot_valid[resolve_tag.context_id] ||
-      (final_beat && current == resolve_tag.context_id))
+      resolve_valid |-> !slot_valid[resolve_context] || (final_beat && current == resolve_context))
   else $error("result slot overrun");
 
   // Integer Montgomery results are below twice the modulus before the step
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resolve_valid && product.prog == ProgMont && !product.carryless |->
-      resolve_value < (modulus << 1))
+      resolved < (~inverted << 1))
   else $error("Montgomery result out of range before the final subtraction");
 `endif
 
