@@ -476,6 +476,7 @@ const char *ModeName(FieldMode mode) {
 void RunField(Harness &h, const Field &field, FieldMode mode, mulref::Random &random, int count,
               bool measure) {
   h.Configure(field, mode, random.Next());
+  std::printf("%s: set-up busy for %d cycles\n", field.name.c_str(), h.setup_cycles_);
   std::vector<std::unique_ptr<Product>> products;
   std::vector<int> sels = {0, 1};
   for (int sel : sels) {
@@ -845,26 +846,35 @@ void GroupControl(Harness &h, mulref::Random &random) {
     Expect(ZeroizeCleared(h), "accumulators, operand latches, pipeline and generator are zero after zeroize");
   }
 
-  // Reset in the middle of products, then set-up and products again
+  // Reset in the middle of products, then set-up and products again. Every
+  // other run writes the set-up in the first cycle after reset and keeps
+  // secret mode on across the reset.
   for (auto &c : cases) {
-    for (int when = 2; when < 30; when += 9) {
+    for (int when = 2, run = 0; when < 40; when += 6, run++) {
+      bool at_once = run % 2;
       h.Configure(*c.field, c.mode, random.Next());
       std::vector<std::unique_ptr<Product>> lost;
       random_products(*c.field, c.mode, 4, true, 0, &lost);
+      h.secret_ = at_once;
+      uint64_t idle_before = h.idle_secret_cycles;
       for (auto &p : lost) h.Send(p.get());
       for (int i = 0; i < when; i++) h.Cycle();
       h.ResetMidway();
       h.Withdraw();
       uint64_t beats_before = h.result_beats;
-      for (int i = 0; i < 40; i++) h.Cycle();
+      if (!at_once) {
+        for (int i = 0; i < 40; i++) h.Cycle();
+        Expect(h.top()->req_ready_o, c.field->name + ": ready for products after reset");
+      }
+      h.Configure(*c.field, c.mode, random.Next());
       Expect(h.result_beats == beats_before,
              c.field->name + ": no result after reset at cycle " + std::to_string(when));
-      Expect(h.top()->req_ready_o, c.field->name + ": ready for products after reset");
-      h.Configure(*c.field, c.mode, random.Next());
       std::vector<std::unique_ptr<Product>> after;
       random_products(*c.field, c.mode, 6, true, 3, &after);
       for (auto &p : after) h.Send(p.get());
       h.Drain(20000);
+      h.secret_ = false;
+      Expect(h.idle_secret_cycles == idle_before, c.field->name + ": rows issue in every secret cycle around reset");
     }
   }
 

@@ -407,6 +407,11 @@ module ipk_mul
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !setup_busy)
   else $error("product accepted during set-up");
 
+  // The curve changes only while no product is in the unit
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_valid_i && cfg_i.sel != CfgSeed |-> outstanding == '0 && !receiving)
+  else $error("set-up write with a product in flight");
+
   // Beats of one product come in chunk order and end on the last chunk
   chunk_index_t expected_beat;
   chunk_index_t expected_chunks;

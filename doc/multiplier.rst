@@ -1,0 +1,274 @@
+Field multiplier
+================
+
+Each core has one multiplier (``ipk_mul``) for products of prime-field
+elements, binary-field elements and mod-n values. Its heart is one row that
+multiplies a 64-bit digit by a 256-bit chunk, integer or carry-less, in four
+pipeline stages. A product is a fixed program of rows, and two products from
+two contexts share the row, so the holes in one product's program are filled
+with rows of the other.
+
+Design
+------
+
+A row is issued in stage 1, where the digit and the chunk are selected and
+registered. Stage 2 forms the 64 partial products and compresses them to four
+vectors with 4:2 steps, stage 3 compresses those to one sum and one carry, and
+stage 4 adds the row into the accumulator of its context. Every adder in the
+tree is a carry-save adder whose carry is gated in carry-less mode, so the sum
+vector is then the XOR of the partial products and the carry vector stays
+zero. The accumulator (18 words, sum and carry) also stays in carry-save form.
+It is resolved only in two places. A 64-bit add gives the word that the next
+Montgomery digit is formed from, and one wide add at the end gives the result.
+
+A row issued in cycle t is added in cycle t + 3, and whatever stage 4 derives
+from the accumulator (the next reduction digit, or the next fold digit of a
+binary product) can be used by a row issued in cycle t + 4. This four-cycle
+loop sets the pace of every reduction.
+
+The unit holds two product contexts. Each context has its own operand latches,
+its own accumulator and a small sequencer that walks the product's row
+program. Every cycle each context offers the next row of its program if that
+row is ready, and the issue stage takes one. Reduction and fold rows go first,
+because they sit on the four-cycle loop, and between two rows of the same kind
+the older product wins. When no context offers a row, the row idles, or in
+secret mode it takes a dummy row.
+
+A finished product is resolved in the cycle after its last row has been added.
+The resolve and the subtraction of the modulus run side by side (one
+carry-save step and one wide add each), and the result is parked in its
+context's result slot. From there the emitter sends one chunk a cycle.
+
+Ports
+-----
+
+.. csv-table::
+   :header: "Port", "Direction", "Type", "Use"
+   :widths: 18, 10, 14, 58
+
+   "clk_i", "in", "logic", "Core clock"
+   "rst_ni", "in", "logic", "Asynchronous reset, active low"
+   "cfg_valid_i", "in", "logic", "Set-up write, one a cycle, never stalled"
+   "cfg_i", "in", "cfg_wr_t", "Set-up write: selector, word index, data"
+   "cfg_busy_o", "out", "logic", "Derived constants are being computed"
+   "req_valid_i", "in", "logic", "Operand beat valid"
+   "req_ready_o", "out", "logic", "Operand beat taken"
+   "req_i", "in", "mul_req_t", "Operand beat: chunk k of A and B, modulus select, plain flag, tag"
+   "rsp_valid_o", "out", "logic", "Result beat, never stalled"
+   "rsp_o", "out", "mul_rsp_t", "Result beat: chunk k, tag, last flag, carry word"
+   "secret_i", "in", "logic", "Level, fill every idle row cycle with a dummy row"
+   "zeroize_i", "in", "logic", "One-cycle pulse, clear every data register"
+   "row_issue_o", "out", "logic", "A row was issued this cycle"
+   "row_dummy_o", "out", "logic", "The row issued this cycle is a dummy row"
+
+``req_ready_o`` is high when no set-up is running and either a product is
+part-way in or a context is free. A context is free from the cycle in which
+its last row issues. The signal depends on the unit's state and never on
+operand values.
+
+Curve set-up
+------------
+
+The set-up writes go through ``cfg_i`` while no product is in the unit. A
+write of the curve mode or a modulus while a product is in flight is an error
+(an assertion checks it). The seed may be written at any time.
+
+.. csv-table::
+   :header: "Selector", "Index", "Data"
+   :widths: 14, 14, 72
+
+   "CfgMode", "0", "``curve_mode_t`` in the low bits: field mode, word counts of p and n, m, k1, k2, k3, pentanomial flag"
+   "CfgModP", "word i", "Word i of the prime p (prime fields only)"
+   "CfgModN", "word i", "Word i of the group order n"
+   "CfgSeed", "0", "Seed of the dummy-row generator"
+   "CfgStart", "0", "Start the derived constants"
+
+CfgStart clears the modulus words above the word counts and, for a binary
+field, loads the polynomial into the field modulus register. It is the full
+polynomial x^m + x^k3 (+ x^k2 + x^k1) + 1 for ``FieldBinaryMont`` and only
+its low part x^k3 (+ x^k2 + x^k1) + 1 for ``FieldBinaryFast``. Then three
+bit-serial loops run side by side, one bit a cycle, and ``cfg_busy_o`` stays
+high for 63 cycles. They give -p^-1 mod 2^64, -n^-1 mod 2^64 and, for binary
+fields, f^-1 mod x^64 (carry-less). The integer loops keep p y = -1 on the
+bits done so far and set bit i of y whenever bit i of the running product is
+still clear. The carry-less loop does the same with f y = 1.
+
+At the same time the fold table for the binary fast path is latched. It holds
+the number of fold digits D = ((m - 2) >> 6) + 1, the number of chunks of the
+low polynomial part, and one bit per digit distance t. Bit t is set when the
+fold of digit j + t lands in the window of digit j, which is the case when
+64 t + k + 63 >= m and 64 t + k <= m + 63 for some term x^k of the low part.
+
+Products
+--------
+
+A product arrives as c = ceil(w/4) beats, chunk 0 first, with w the word count
+of p for ``ModField`` and of n for ``ModOrder``. Each beat carries chunk k of
+A and chunk k of B, and the last one has ``last`` set. The words of the last
+chunk above w are ignored. The result comes back as c beats with the request's
+``dst`` tag, chunk 0 first, and ``last`` on the final beat. Results are
+canonical, so the words above w are zero. Results of the two contexts can
+leave in a different order from their requests, so the tag is the only link.
+
+.. csv-table::
+   :header: "Field mode", "mod_sel", "plain", "Result"
+   :widths: 20, 12, 8, 60
+
+   "any", "ModOrder", "0", "A B R^-1 mod n, R = 2^(64 w)"
+   "FieldPrime", "ModField", "0", "A B R^-1 mod p, R = 2^(64 w)"
+   "FieldBinaryMont", "ModField", "0", "A B x^(-64 w) mod f"
+   "FieldBinaryFast", "ModField", "0", "A B mod f"
+   "any", "either", "1", "A[63:0] times B as integers, low w words in the data, word w in ``carry_word`` of the last beat"
+
+Operands must be canonical (below the modulus, or of degree below m). For
+``FieldBinaryMont`` the polynomial must fit the word count (m <= 64 w - 1).
+
+Arithmetic
+----------
+
+**Montgomery products.** Prime products, every mod-n product and carry-less
+Montgomery products share one row program. We write M(i, k) for the row a_i
+times chunk k of B and R(i, k) for the row q_i times chunk k of the modulus.
+The program is M(0, all chunks), and then for each digit i the rows M(i+1, 0),
+R(i, 0), R(i, other chunks) and M(i+1, other chunks). The accumulator shifts
+down one word when R(i, 0) is added. That retires the low word, whose value
+is then exactly 0 or 2^64, and its carry (1 when any of its sum or carry bits
+is set) is injected at bit 0 of the next add. In the same cycle the new low
+word is resolved with one 64-bit add and multiplied by -p^-1 (or by f^-1
+carry-less) to give q_(i+1), so R(i+1, 0) can issue four cycles after R(i, 0).
+Each row lands at a word offset fixed by its place in the program (1 for
+M(i+1, 0), 0 for R(i, 0), 4k - 1 for R(i, k) and 4k for M(i+1, k)).
+
+The first digit q_0 is formed from the low words of the first beat (a_0 b_0
+times the constant, in two registered multiplies), so the first reduction row
+only waits for M(1, 0) to issue. The final step subtracts the modulus and
+keeps the difference when it does not borrow. Carry-less results already have
+degree below m and are taken as they are.
+
+**Binary fast path.** The full carry-less product is built first, with the
+multiplicand rows top word first, and then reduced from the top. Digit j is
+the 64 bits at bit m + 64 j. The accumulate stage keeps a copy of the
+accumulator shifted down by m, so the digit can be picked in the issue stage.
+Each digit is folded by rows of the digit times the low polynomial part,
+placed at word j, which adds the digit at 64 j + k for every term x^k. Fold
+digits are taken from the top down. A fold row waits until the multiplicand
+rows that reach its window have been added, and until the folds named by the
+fold table have been added.
+
+B-233 (x^233 + x^74 + 1) shows why the table is needed. With a = b = x^232 the
+product is x^464, which is digit 3 (bit 425 + 39). Its fold lands at x^305 and
+x^231, and x^305 lies in digit 1, so digit 1 must wait for the fold of digit
+3. Digit 1 then folds x^305 to x^146 and x^72, and the result is
+x^231 + x^146 + x^72. On B-233 each digit j waits for j + 2 and j + 3.
+
+**Plain products.** The program is M(0, all chunks) with integer rows, and the
+result is resolved without reduction.
+
+Timing
+------
+
+Every row's readiness depends only on the beats that have arrived, on the rows
+of its own context still in the row pipeline and on the curve. The issue order
+therefore depends only on the issue history and the curve, and so do
+``req_ready_o``, ``rsp_valid_o``, ``row_issue_o`` and every latency. The final
+subtraction is formed for every product, so its outcome changes no timing. A
+context holds back the last row of its next product until the result of its
+previous product has left, which can only matter for very short products.
+
+The figures below come from simulation. Latency counts the cycles from the
+cycle of the first operand beat to the cycle of the last result beat, for a
+lone product of the field. The interval is the steady-state spacing of
+products in a stream of 25 back-to-back products (averaged over the last 16),
+always valid at the request port.
+
+.. csv-table:: Latency and interval by field mode and word count
+   :header: "Words", "Prime", "Binary fast", "Binary Montgomery"
+   :widths: 10, 30, 30, 30
+
+   "2", "12, 4.0 (secp128r1)", "15, 5.5 (sect113r1)", "12, 4.0 (x^127 + x^100 + 1)"
+   "3", "16, 6.0 (secp160r1, prime192v1)", "20, 8.0 (sect131r1); 16, 6.5 (sect163k1)", "16, 6.0 (x^191 + x^160 + 1)"
+   "4", "20, 8.5 (P-224, P-256)", "16, 8.0 (B-233); 16, 7.0 (sect193r1); 23, 9.5 (sect239k1)", "20, 8.5 (x^233 + x^159 + 1)"
+   "5", "27, 20.0 (brainpoolP320r1)", "25, 15.0 (B-283)", "27, 20.0 (x^319 + x^300 + 1)"
+   "6", "31, 24.0 (P-384)", "27, 18.0 (x^330 + x^127 + 1)", "31, 24.0 (x^383 + x^350 + 1)"
+   "7", "35, 28.0 (448-bit odd modulus)", "28, 21.0 (sect409k1)", "35, 28.0 (x^447 + x^400 + 1)"
+   "8", "39, 32.0 (brainpoolP512r1)", "31, 24.0 (x^480 + x^161 + 1)", "39, 32.0 (x^511 + x^470 + 1)"
+   "9", "61, 54.0 (P-521)", "45, 36.0 (sect571r1)", "61, 54.0 (x^575 + x^530 + x^20 + x^7 + 1)"
+
+Each entry is the latency in cycles, then the interval in cycles. The prime
+column was measured by ``make test-mul-prime``, the binary fast column by
+``make test-mul-binary`` and the carry-less Montgomery column by
+``make test-mul-binary-mont``. Mod-n products take the prime figures of the
+order's word count. ``make test-mul-throughput`` repeats the P-256 and B-233
+figures with secret mode on and gets the same numbers.
+
+The targets are a four-word prime interval of 8 cycles and lone latencies of
+about 22 cycles (four-word prime) and about 14 cycles (B-233). The prime
+latency is met (20). The B-233 latency is 16, two cycles over. The fold chain
+of B-233 is three four-cycle steps long (the multiplicand rows, digit 3, then
+digits 1 and 0), and the first row, the resolve and the first result beat
+each take one more cycle.
+
+The four-word prime interval is 8.5 and misses the target. Each product keeps
+its context for at least 15 cycles, because its four reduction rows are four
+cycles apart and its first two rows come before them. The two contexts'
+reduction rows must fall on different residues mod 4, and a new product's
+first two rows must fit between the previous product's last reduction row and
+its own first one. No 16-cycle pattern meets all of these for both contexts,
+so one row slot in 17 stays empty. Reaching 8 needs a second accumulator per
+context (or a third context), so that a context can start its next product
+before the last reduction row of the current one. For five words and more the
+interval is the row count, 2 w c.
+
+Secret mode
+-----------
+
+While ``secret_i`` is high, every cycle in which neither context offers a row
+issues a dummy row, so ``row_issue_o`` is high in every cycle. Dummy operands
+come from a 64-bit XNOR LFSR (x^64 + x^63 + x^61 + x^60 + 1) that advances 64
+steps a cycle. The newest state is the digit and the four before it form the
+chunk. A dummy row carries a tag bit that keeps it out of every accumulator
+and out of the drain, and ``row_dummy_o`` marks it. The LFSR is loaded by
+CfgSeed. An all-ones seed would lock the XNOR form, so its top bit is cleared.
+
+Zeroize and reset
+-----------------
+
+``zeroize_i`` clears the operand latches, the accumulators, the row pipeline,
+the first-digit registers, the result slots and the LFSR, and drops every
+product in flight and every result not yet sent. The set-up (moduli, mode,
+derived constants) stays, and products are accepted again in the next cycle.
+A zeroized LFSR restarts from zero, which is a valid state of the XNOR form.
+
+The asynchronous reset clears the control state (contexts, pipeline valid
+bits, result slots, set-up mode and busy flag). Data registers are not reset.
+Every product is lost, and the curve must be set up again before the next
+product.
+
+Verification
+------------
+
+The testbench (``dv/mul``) is a C++ Verilator harness with assertions on and
+random initial state. Expected values come from OpenSSL BIGNUM
+(``BN_mod_mul`` with ``BN_mod_inverse`` of R, ``BN_GF2m_mod_mul``, ``BN_mul``)
+and, for carry-less Montgomery, from x^-1 = (f + 1)/x raised to the power 64 w
+with ``BN_GF2m_mod_mul``. Curve moduli, orders and polynomials are read from
+OpenSSL's built-in curves at run time. Polynomials for word counts without a
+built-in binary curve, the polynomials outside the fast-path rule and the
+seven-word odd modulus are made up by the testbench.
+
+.. csv-table::
+   :header: "Target", "Content"
+   :widths: 26, 74
+
+   "test-mul-prime", "Prime fields of 2 to 9 words and their orders: operands 0, 1 and p - 1 in every pair, random products with random gaps, plain products, lone latency and stream interval"
+   "test-mul-binary", "Fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and two made-up trinomials) and their orders, x^232 times x^232 on B-233 against the model and against x^231 + x^146 + x^72"
+   "test-mul-binary-mont", "Carry-less Montgomery on B-233's polynomial, x^233 + x^159 + 1, x^193 + x^150 + 1 and one polynomial per word count, trinomials and pentanomials"
+   "test-mul-throughput", "P-256 and B-233 latency and interval against the targets with secret mode off and on, field and order products interleaved back to back, a 3,000-cycle secret-mode stretch with random traffic that must issue a row in every cycle"
+   "test-mul-control", "Plain products on P-256, B-233 and P-521, zeroize at several points of a product (no result afterwards, every data register zero, correct products after), reset at several points (set-up in the first cycle after reset), equal cycle traces for different operand values and seeds"
+
+The RTL carries assertions for the request handshake, for results only with a
+product in flight, for dummy rows never reaching an accumulator, for a row
+in every secret-mode cycle, for beat order, for set-up writes during products, for
+result-slot overruns, and for the retired Montgomery word being 0 or 2^64.
+``test-mul-throughput`` fails on the two missed targets and is listed in the
+known issues.
