@@ -88,4 +88,12 @@ module ipk_alu_squarer
       .value_o      (square_o)
   );
 
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({load_i, zeroize_i}))
+  else $error("unknown squarer control");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> term_enable_i[0] && term_enable_i[3])
+  else $error("square before the shift controls were decoded");
+`endif
+
 endmodule
