@@ -216,18 +216,23 @@ package ipk_pkg;
   } alu_flags_t;
 
   // Bus manager, between ipk_sched and ipk_dma
+  localparam int unsigned DmaMaxWords = 128;
+  localparam int unsigned DmaWordsBits = $clog2(DmaMaxWords + 1);
+  localparam int unsigned DmaTagBits = 4;
+
   typedef struct packed {
-    axi_addr_t   addr;
-    logic [7:0]  words;
-    context_id_t context_id;
-    logic [3:0]  tag;
+    axi_addr_t               addr;
+    logic [DmaWordsBits-1:0] words;
+    context_id_t             context_id;
+    logic [DmaTagBits-1:0]   tag;
   } dma_cmd_t;
 
   typedef struct packed {
-    word_t      data;
-    logic [3:0] tag;
-    logic       last;
-    logic       error;
+    word_t                 data;
+    logic [DmaTagBits-1:0] tag;
+    logic                  last;
+    logic                  error;
+    logic                  bounds;
   } dma_rd_data_t;
 
   typedef struct packed {
@@ -236,24 +241,55 @@ package ipk_pkg;
   } dma_wr_data_t;
 
   typedef struct packed {
-    logic [3:0] tag;
-    logic       error;
+    logic [DmaTagBits-1:0] tag;
+    logic                  error;
+    logic                  bounds;
   } dma_wr_rsp_t;
 
+  // One burst of a split command, internal to ipk_dma
+  localparam int unsigned DmaBurstBeats = 16;
+
+  typedef struct packed {
+    axi_addr_t               addr;
+    logic [DmaWordsBits-1:0] beats;
+    logic [DmaTagBits-1:0]   tag;
+    logic                    last;
+    logic                    bounds;
+  } dma_burst_t;
+
+  // Address window of one context, the byte range [base, limit)
+  typedef struct packed {
+    axi_addr_t base;
+    axi_addr_t limit;
+  } dma_window_t;
+
   // Key slots
+  localparam int unsigned KeyWords = MaxWords;
+  localparam int unsigned KeyGenerationBits = 8;
+
   typedef enum logic [1:0] {
-    KeyRead  = 2'd0,
-    KeyWrite = 2'd1,
+    KeyRead   = 2'd0,
+    KeyWrite  = 2'd1,
     KeyCommit = 2'd2,
-    KeyWipe  = 2'd3
+    KeyWipe   = 2'd3
   } key_op_e;
 
+  typedef struct packed {
+    logic ecdh;
+    logic sign;
+  } key_usage_t;
+
+  typedef logic [KeyGenerationBits-1:0] key_generation_t;
+
+  // Core access to a slot
   typedef struct packed {
     key_op_e     op;
     key_slot_t   slot;
     word_count_t word;
+    logic        last;
     context_id_t context_id;
     curve_id_e   curve;
+    key_usage_t  usage;
     word_t       data;
   } key_req_t;
 
@@ -262,6 +298,31 @@ package ipk_pkg;
     logic  denied;
     logic  stale;
   } key_rsp_t;
+
+  // Slot reservation by the scheduler at dispatch
+  typedef struct packed {
+    key_slot_t                 slot;
+    context_id_t               context_id;
+    curve_id_e                 curve;
+    key_usage_t                usage;
+    logic [CoreIdBits-1:0]     core;
+  } key_reserve_t;
+
+  // Host key command
+  typedef struct packed {
+    logic      all;
+    key_slot_t slot;
+  } key_zeroize_t;
+
+  // Slot metadata, no key bits
+  typedef struct packed {
+    logic            valid;
+    logic            pending;
+    context_id_t     owner;
+    curve_id_e       curve;
+    key_usage_t      usage;
+    key_generation_t generation;
+  } key_meta_t;
 
   // Entropy service to one core
   typedef struct packed {

@@ -1,0 +1,249 @@
+// Read engine of the bus manager.
+// Each burst takes one of eight slots, and the slot index is its AXI ID, so the
+// interconnect may return bursts out of order. Beats land in the slot's 16-word row of a
+// two-port buffer, and the buffer is drained in slot order, so every command's data leaves
+// in order. Buffer space is held from address issue, so R is always accepted.
+module ipk_dma_rd
+  import ipk_pkg::*;
+#(
+    parameter type burst_t   = dma_burst_t,
+    parameter type rd_data_t = dma_rd_data_t
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       burst_valid_i,
+    output logic                       burst_ready_o,
+    input  burst_t                     burst_i,
+    output logic                       data_valid_o,
+    input  logic                       data_ready_i,
+    output rd_data_t                   data_o,
+    output logic                       m_axi_arvalid,
+    input  logic                       m_axi_arready,
+    output logic     [  AxiIdBits-1:0] m_axi_arid,
+    output logic     [AxiAddrBits-1:0] m_axi_araddr,
+    output logic     [            7:0] m_axi_arlen,
+    output logic     [            2:0] m_axi_arsize,
+    output logic     [            1:0] m_axi_arburst,
+    output logic     [            3:0] m_axi_arcache,
+    output logic     [            2:0] m_axi_arprot,
+    input  logic                       m_axi_rvalid,
+    output logic                       m_axi_rready,
+    input  logic     [  AxiIdBits-1:0] m_axi_rid,
+    input  logic     [AxiDataBits-1:0] m_axi_rdata,
+    input  logic     [            1:0] m_axi_rresp,
+    input  logic                       m_axi_rlast
+);
+
+  localparam int unsigned Slots = 8;
+  localparam int unsigned SlotBits = $clog2(Slots);
+  localparam int unsigned BeatBits = $clog2(DmaBurstBeats);
+  localparam int unsigned CountBits = BeatBits + 1;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
+
+  typedef struct packed {
+    logic [CountBits-1:0]  beats;
+    logic [DmaTagBits-1:0] tag;
+    logic                  last;
+    logic                  bounds;
+  } slot_t;
+
+  logic active;
+  logic unused_out_ready;
+  logic unused_rresp_low;
+
+  assign unused_rresp_low = m_axi_rresp[0];
+  slot_t slot_info[Slots];
+  logic [CountBits-1:0] received[Slots];
+  logic [Slots-1:0] errored;
+  logic [SlotBits-1:0] alloc_ptr;
+  logic [SlotBits-1:0] head_ptr;
+  logic [SlotBits:0] used;
+
+  // Slot allocation and address issue
+  logic allocate;
+  logic ar_free;
+
+  assign ar_free = !m_axi_arvalid || m_axi_arready;
+  assign burst_ready_o = active && used != (SlotBits + 1)'(Slots) && (burst_i.bounds || ar_free);
+  assign allocate = burst_valid_i && burst_ready_o;
+
+  assign m_axi_arsize = 3'd3;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arcache = 4'b0010;
+  assign m_axi_arprot = 3'b000;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active <= 1'b0;
+      m_axi_arvalid <= 1'b0;
+      m_axi_arid <= '0;
+      m_axi_araddr <= '0;
+      m_axi_arlen <= '0;
+    end else begin
+      active <= 1'b1;
+      if (ar_free) begin
+        m_axi_arvalid <= allocate && !burst_i.bounds;
+      end
+      if (allocate && !burst_i.bounds) begin
+        m_axi_arid   <= AxiIdBits'(alloc_ptr);
+        m_axi_araddr <= burst_i.addr;
+        m_axi_arlen  <= 8'(burst_i.beats - 1'b1);
+      end
+    end
+  end
+
+  // Beat intake
+  logic beat;
+  logic [SlotBits-1:0] beat_slot;
+
+  assign m_axi_rready = active;
+  assign beat = m_axi_rvalid && m_axi_rready;
+  assign beat_slot = m_axi_rid[SlotBits-1:0];
+
+  // Drain in slot order
+  logic [BeatBits-1:0] drain_beat;
+  slot_t head;
+  logic [OutCountBits-1:0] out_count;
+  logic pipe_valid;
+  logic credit;
+  logic drain;
+  logic drain_final;
+  logic command_error;
+
+  assign head = slot_info[head_ptr];
+  assign credit = (OutCountBits + 1)'(out_count) + (OutCountBits + 1)'(pipe_valid) <
+      (OutCountBits + 1)'(OutDepth);
+  assign drain = used != '0 && credit && (head.bounds || {1'b0, drain_beat} < received[head_ptr]);
+  assign drain_final = head.bounds || {1'b0, drain_beat} == head.beats - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_info[slot] <= '0;
+        received[slot]  <= '0;
+      end
+      errored <= '0;
+      alloc_ptr <= '0;
+      head_ptr <= '0;
+      used <= '0;
+      drain_beat <= '0;
+      command_error <= 1'b0;
+    end else begin
+      if (allocate) begin
+        slot_info[alloc_ptr] <= '{
+            beats: CountBits'(burst_i.beats),
+            tag: burst_i.tag,
+            last: burst_i.last,
+            bounds: burst_i.bounds
+        };
+        received[alloc_ptr] <= '0;
+        errored[alloc_ptr] <= 1'b0;
+        alloc_ptr <= alloc_ptr + 1'b1;
+      end
+
+      if (beat) begin
+        received[beat_slot] <= received[beat_slot] + 1'b1;
+        if (m_axi_rresp[1]) begin
+          errored[beat_slot] <= 1'b1;
+        end
+      end
+
+      if (drain) begin
+        if (drain_final) begin
+          drain_beat <= '0;
+          head_ptr   <= head_ptr + 1'b1;
+        end else begin
+          drain_beat <= drain_beat + 1'b1;
+        end
+        command_error <= (command_error || errored[head_ptr]) && !(drain_final && head.last);
+      end
+
+      if (allocate && !(drain && drain_final)) begin
+        used <= used + 1'b1;
+      end else if (!allocate && drain && drain_final) begin
+        used <= used - 1'b1;
+      end
+    end
+  end
+
+  // Beat buffer, one 16-word row per slot
+  word_t buffer_rdata;
+
+  ipk_ram_2p #(
+      .Depth(Slots * DmaBurstBeats),
+      .Width(WordBits)
+  ) u_buffer (
+      .clk_i         (clk_i),
+      .write_enable_i(beat),
+      .write_addr_i  ({beat_slot, received[beat_slot][BeatBits-1:0]}),
+      .write_data_i  (m_axi_rdata),
+      .read_enable_i (drain && !head.bounds),
+      .read_addr_i   ({head_ptr, drain_beat}),
+      .read_data_o   (buffer_rdata)
+  );
+
+  // Read pipeline and output queue
+  rd_data_t pipe_data;
+  rd_data_t out_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid <= 1'b0;
+      pipe_data  <= '0;
+    end else begin
+      pipe_valid <= drain;
+      if (drain) begin
+        pipe_data.tag <= head.tag;
+        pipe_data.last <= drain_final && head.last;
+        pipe_data.error <= head.bounds || command_error || errored[head_ptr];
+        pipe_data.bounds <= head.bounds;
+      end
+    end
+  end
+
+  always_comb begin
+    out_data = pipe_data;
+    out_data.data = pipe_data.bounds ? '0 : buffer_rdata;
+  end
+
+  ipk_fifo #(
+      .entry_t(rd_data_t),
+      .Depth  (OutDepth)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(pipe_valid),
+      .push_ready_o(unused_out_ready),
+      .push_data_i (out_data),
+      .pop_valid_o (data_valid_o),
+      .pop_ready_i (data_ready_i),
+      .pop_data_o  (data_o),
+      .count_o     (out_count)
+  );
+
+`ifndef SYNTHESIS
+  logic [SlotBits-1:0] beat_offset;
+
+  assign beat_offset = beat_slot - head_ptr;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat |->
+                   m_axi_rid < AxiIdBits'(Slots) && (SlotBits + 1)'(beat_offset) < used &&
+                   !slot_info[beat_slot].bounds && received[beat_slot] < slot_info[beat_slot].beats)
+  else $error("dma read beat for a slot that is not outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat |->
+                   m_axi_rlast == (received[beat_slot] == slot_info[beat_slot].beats - 1'b1))
+  else $error("dma rlast does not match the burst length");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used <= (SlotBits + 1)'(Slots))
+  else $error("dma read slots overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid |-> out_count < OutCountBits'(OutDepth))
+  else $error("dma read output queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid && !m_axi_arready
+                   |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ))
+  else $error("dma AR changed while stalled");
+`endif
+
+endmodule

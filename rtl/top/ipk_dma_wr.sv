@@ -1,0 +1,255 @@
+// Write engine of the bus manager.
+// Addresses issue as soon as a burst is split, up to eight bursts waiting for their
+// response. All writes use one AXI ID, so responses come back in burst order and a small
+// queue of burst records is enough to find each command's last response.
+module ipk_dma_wr
+  import ipk_pkg::*;
+#(
+    parameter type burst_t   = dma_burst_t,
+    parameter type wr_data_t = dma_wr_data_t,
+    parameter type wr_rsp_t  = dma_wr_rsp_t
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         burst_valid_i,
+    output logic                         burst_ready_o,
+    input  burst_t                       burst_i,
+    input  logic                         data_valid_i,
+    output logic                         data_ready_o,
+    input  wr_data_t                     data_i,
+    output logic                         rsp_valid_o,
+    input  logic                         rsp_ready_i,
+    output wr_rsp_t                      rsp_o,
+    output logic                         m_axi_awvalid,
+    input  logic                         m_axi_awready,
+    output logic     [    AxiIdBits-1:0] m_axi_awid,
+    output logic     [  AxiAddrBits-1:0] m_axi_awaddr,
+    output logic     [              7:0] m_axi_awlen,
+    output logic     [              2:0] m_axi_awsize,
+    output logic     [              1:0] m_axi_awburst,
+    output logic     [              3:0] m_axi_awcache,
+    output logic     [              2:0] m_axi_awprot,
+    output logic                         m_axi_wvalid,
+    input  logic                         m_axi_wready,
+    output logic     [  AxiDataBits-1:0] m_axi_wdata,
+    output logic     [AxiDataBits/8-1:0] m_axi_wstrb,
+    output logic                         m_axi_wlast,
+    input  logic                         m_axi_bvalid,
+    output logic                         m_axi_bready,
+    input  logic     [    AxiIdBits-1:0] m_axi_bid,
+    input  logic     [              1:0] m_axi_bresp
+);
+
+  localparam int unsigned Outstanding = 8;
+
+  typedef struct packed {
+    logic [DmaWordsBits-1:0] beats;
+    logic                    discard;
+    logic                    last;
+  } route_t;
+
+  typedef struct packed {
+    logic [DmaTagBits-1:0] tag;
+    logic                  last;
+    logic                  bounds;
+  } track_t;
+
+  typedef struct packed {
+    word_t data;
+    logic  last;
+  } beat_t;
+
+  logic active;
+  logic [$clog2(Outstanding+1)-1:0] unused_route_count;
+  logic [$clog2(Outstanding+1)-1:0] unused_track_count;
+  logic [1:0] unused_wdata_count;
+  logic [1:0] unused_rsp_count;
+  logic unused_bresp_low;
+
+  assign unused_bresp_low = m_axi_bresp[0];
+
+  // Burst intake
+  logic aw_free;
+  logic route_ready;
+  logic track_ready;
+  logic accept;
+
+  assign aw_free = !m_axi_awvalid || m_axi_awready;
+  assign burst_ready_o = active && route_ready && track_ready && (burst_i.bounds || aw_free);
+  assign accept = burst_valid_i && burst_ready_o;
+
+  assign m_axi_awid = '0;
+  assign m_axi_awsize = 3'd3;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awcache = 4'b0010;
+  assign m_axi_awprot = 3'b000;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active <= 1'b0;
+      m_axi_awvalid <= 1'b0;
+      m_axi_awaddr <= '0;
+      m_axi_awlen <= '0;
+    end else begin
+      active <= 1'b1;
+      if (aw_free) begin
+        m_axi_awvalid <= accept && !burst_i.bounds;
+      end
+      if (accept && !burst_i.bounds) begin
+        m_axi_awaddr <= burst_i.addr;
+        m_axi_awlen  <= 8'(burst_i.beats - 1'b1);
+      end
+    end
+  end
+
+  // Data routing per burst
+  route_t route_in;
+  route_t route;
+  logic route_valid;
+  logic route_pop;
+  logic [DmaWordsBits-1:0] route_beat;
+  logic route_final;
+  logic beat_ready;
+  logic take;
+
+  assign route_in = '{beats: burst_i.beats, discard: burst_i.bounds, last: burst_i.last};
+
+  ipk_fifo #(
+      .entry_t(route_t),
+      .Depth  (Outstanding)
+  ) u_route (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(accept),
+      .push_ready_o(route_ready),
+      .push_data_i (route_in),
+      .pop_valid_o (route_valid),
+      .pop_ready_i (route_pop),
+      .pop_data_o  (route),
+      .count_o     (unused_route_count)
+  );
+
+  // A rejected command's data is taken and dropped, so the client streams every command alike
+  assign route_final = route_beat == route.beats - 1'b1;
+  assign data_ready_o = route_valid && route.beats != '0 && (route.discard || beat_ready);
+  assign take = data_valid_i && data_ready_o;
+  assign route_pop = route_valid && (route.beats == '0 || (take && route_final));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_beat <= '0;
+    end else if (take) begin
+      route_beat <= route_final ? '0 : route_beat + 1'b1;
+    end
+  end
+
+  beat_t beat_in;
+  beat_t beat_out;
+
+  assign beat_in = '{data: data_i.data, last: route_final};
+
+  ipk_fifo #(
+      .entry_t(beat_t),
+      .Depth  (2)
+  ) u_wdata (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(take && !route.discard),
+      .push_ready_o(beat_ready),
+      .push_data_i (beat_in),
+      .pop_valid_o (m_axi_wvalid),
+      .pop_ready_i (m_axi_wready),
+      .pop_data_o  (beat_out),
+      .count_o     (unused_wdata_count)
+  );
+
+  assign m_axi_wdata = beat_out.data;
+  assign m_axi_wlast = beat_out.last;
+  assign m_axi_wstrb = '1;
+
+  // Response tracking in burst order
+  track_t track_in;
+  track_t track;
+  logic track_valid;
+  logic track_pop;
+  logic response;
+  logic error_seen;
+  logic rsp_push;
+  logic rsp_ready;
+  wr_rsp_t rsp_in;
+
+  assign track_in = '{tag: burst_i.tag, last: burst_i.last, bounds: burst_i.bounds};
+
+  ipk_fifo #(
+      .entry_t(track_t),
+      .Depth  (Outstanding)
+  ) u_track (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(accept),
+      .push_ready_o(track_ready),
+      .push_data_i (track_in),
+      .pop_valid_o (track_valid),
+      .pop_ready_i (track_pop),
+      .pop_data_o  (track),
+      .count_o     (unused_track_count)
+  );
+
+  assign m_axi_bready = active && track_valid && !track.bounds && (!track.last || rsp_ready);
+  assign response = m_axi_bvalid && m_axi_bready;
+  assign track_pop = response || (track_valid && track.bounds && rsp_ready);
+  assign rsp_push = (response && track.last) || (track_valid && track.bounds && rsp_ready);
+
+  always_comb begin
+    rsp_in = '0;
+    rsp_in.tag = track.tag;
+    rsp_in.bounds = track.bounds;
+    rsp_in.error = track.bounds || error_seen || m_axi_bresp[1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_seen <= 1'b0;
+    end else if (response) begin
+      error_seen <= (error_seen || m_axi_bresp[1]) && !track.last;
+    end
+  end
+
+  ipk_fifo #(
+      .entry_t(wr_rsp_t),
+      .Depth  (2)
+  ) u_rsp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(rsp_push),
+      .push_ready_o(rsp_ready),
+      .push_data_i (rsp_in),
+      .pop_valid_o (rsp_valid_o),
+      .pop_ready_i (rsp_ready_i),
+      .pop_data_o  (rsp_o),
+      .count_o     (unused_rsp_count)
+  );
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid && m_axi_bready |-> m_axi_bid == '0)
+  else $error("dma write response with an unknown ID");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && !route.discard
+                   |-> data_i.last == (route_final && route.last))
+  else $error("dma write data last does not match the command length");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid && !m_axi_awready
+                   |=> m_axi_awvalid && $stable(
+      {m_axi_awaddr, m_axi_awlen}
+  ))
+  else $error("dma AW changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i && !data_ready_o
+                   |=> data_valid_i && $stable(
+      data_i
+  ))
+  else $error("dma write data changed while stalled");
+`endif
+
+endmodule
