@@ -121,7 +121,8 @@ leave in a different order from their requests, so the tag is the only link.
    "any", "either", "1", "A[63:0] times B as integers, low w words in the data, word w in ``carry_word`` of the last beat"
 
 Operands must be canonical (below the modulus, or of degree below m). For
-``FieldBinaryMont`` the polynomial must fit the word count (m <= 64 w - 1).
+``FieldBinaryMont`` the whole polynomial must fit the word count
+(m <= 64 w - 1).
 
 Arithmetic
 ----------
@@ -154,6 +155,13 @@ placed at word j, which adds the digit at 64 j + k for every term x^k. Fold
 digits are taken from the top down. A fold row waits until the multiplicand
 rows that reach its window have been added, and until the folds named by the
 fold table have been added.
+
+The fast path needs m - k3 >= 64, so that a fold always lands below its own
+digit, and m <= 64 w. It does not need the squarer's rule
+3 (m - k3) >= m - 1, because the table orders any number of folds, and
+x^233 + x^159 + 1 runs on it in ``test-mul-binary``. An assertion checks both
+conditions at CfgStart, and another checks m <= 64 w - 1 for
+``FieldBinaryMont``.
 
 B-233 (x^233 + x^74 + 1) shows why the table is needed. With a = b = x^232 the
 product is x^464, which is digit 3 (bit 425 + 39). Its fold lands at x^305 and
@@ -261,10 +269,10 @@ seven-word odd modulus are made up by the testbench.
    :widths: 26, 74
 
    "test-mul-prime", "Prime fields of 2 to 9 words and their orders: operands 0, 1 and p - 1 in every pair, random products with random gaps, plain products, lone latency and stream interval"
-   "test-mul-binary", "Fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and two made-up trinomials) and their orders, x^232 times x^232 on B-233 against the model and against x^231 + x^146 + x^72"
+   "test-mul-binary", "Fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and three made-up trinomials, one of them x^233 + x^159 + 1) and their orders, x^232 times x^232 on B-233 against the model and against x^231 + x^146 + x^72"
    "test-mul-binary-mont", "Carry-less Montgomery on B-233's polynomial, x^233 + x^159 + 1, x^193 + x^150 + 1 and one polynomial per word count, trinomials and pentanomials"
    "test-mul-throughput", "P-256 and B-233 latency and interval against the targets with secret mode off and on, field and order products interleaved back to back, a 3,000-cycle secret-mode stretch with random traffic that must issue a row in every cycle"
-   "test-mul-control", "Plain products on P-256, B-233 and P-521, zeroize at several points of a product (no result afterwards, every data register zero, correct products after), reset at several points (set-up in the first cycle after reset), equal cycle traces for different operand values and seeds"
+   "test-mul-control", "Plain products on P-256, B-233 and P-521, zeroize at several points of a product (no result afterwards, every data register zero, correct products after), reset at several points (set-up in the first cycle after reset), equal cycle traces for different operand values and seeds, and a soak of 150 mixed products on each of five fields with secret mode toggling and random zeroize pulses"
 
 The RTL carries assertions for the request handshake, for results only with a
 product in flight, for dummy rows never reaching an accumulator, for a row

@@ -625,7 +625,8 @@ void GroupBinary(Harness &h, mulref::Random &random) {
     const char *name;
     int m, k3;
   };
-  const Poly polys[] = {{"x^330+x^127+1", 330, 127}, {"x^480+x^161+1", 480, 161}};
+  // The last one breaks 3 (m - k3) >= m - 1, which the fast path does not need
+  const Poly polys[] = {{"x^330+x^127+1", 330, 127}, {"x^480+x^161+1", 480, 161}, {"x^233+x^159+1", 233, 159}};
   for (const Poly &poly : polys) {
     Field field;
     mulref::PolynomialField(poly.name, poly.m, poly.k3, 0, 0, mulref::kBinaryFast, &field);
@@ -913,6 +914,47 @@ void GroupControl(Harness &h, mulref::Random &random) {
       Expect(hashes[0] == hashes[1], c.field->name + (secret ? " secret" : "") +
                                          ": cycle trace independent of operand values");
     }
+  }
+
+  // Random soak: mixed product kinds and gaps, secret mode toggling and
+  // occasional zeroize pulses
+  {
+    Field b571 = Curve("sect571r1");
+    Field mont;
+    mulref::PolynomialField("x^233+x^159+1", 233, 159, 0, 0, mulref::kBinaryMont, &mont);
+    Case soak[] = {{&p256, mulref::kPrime}, {&b233, mulref::kBinaryFast}, {&p521, mulref::kPrime},
+                   {&b571, mulref::kBinaryFast}, {&mont, mulref::kBinaryMont}};
+    for (auto &c : soak) {
+      if (!c.field->p) continue;
+      h.Configure(*c.field, c.mode, random.Next());
+      std::vector<std::unique_ptr<Product>> products;
+      random_products(*c.field, c.mode, 150, true, 8, &products);
+      for (auto &p : products) h.Send(p.get());
+      int zeroizes = 0;
+      for (int i = 0; i < 40000 && h.Busy(); i++) {
+        if (random.Range(0, 49) == 0) h.secret_ = !h.secret_;
+        if (random.Range(0, 399) == 0) {
+          h.Zeroize();
+          zeroizes++;
+        } else {
+          h.Cycle();
+        }
+      }
+      h.secret_ = false;
+      Expect(!h.Busy(), c.field->name + ": soak finished");
+      int done = 0;
+      int dropped = 0;
+      for (auto &p : products) {
+        done += p->done;
+        dropped += p->dropped;
+      }
+      std::printf("soak on %s: %d products checked, %d dropped by %d zeroize pulses\n", c.field->name.c_str(),
+                  done, dropped, zeroizes);
+      Expect(done + dropped == static_cast<int>(products.size()), c.field->name + ": every soak product accounted for");
+      Expect(done > 100, c.field->name + ": most soak products complete");
+    }
+    mulref::FreeField(&b571);
+    mulref::FreeField(&mont);
   }
 
   // Interleaving: every pair of product kinds back to back on P-256

@@ -166,6 +166,18 @@ module ipk_mul_setup
   // Set-up writes only while idle
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> !cfg_valid_i || cfg_i.sel == CfgSeed)
   else $error("set-up write while the constants are being computed");
+
+  // The full polynomial must fit the word count, and on the fast path a fold
+  // must land below its own digit
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_valid_i && cfg_i.sel == CfgStart && mode.field_mode == FieldBinaryMont |->
+      32'(mode.m) < 32'(mode.words_p) * WordBits)
+  else $error("polynomial does not fit the field word count");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_valid_i && cfg_i.sel == CfgStart && mode.field_mode == FieldBinaryFast |->
+      32'(mode.k3) + WordBits <= 32'(mode.m) && 32'(mode.m) <= 32'(mode.words_p) * WordBits)
+  else $error("polynomial outside the fast path");
 `endif
 
 endmodule
