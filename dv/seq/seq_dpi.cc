@@ -270,7 +270,27 @@ int tb_curve(const char* name, int* words_p, int* words_n, int* binary) {
   return 1;
 }
 
-void tb_seed(int seed) { g_rng.seed(seed); }
+// Polynomial exponents of the current binary curve, x^m + x^k3 [+ x^k2 + x^k1] + 1
+void tb_curve_poly(int* m, int* k1, int* k2, int* k3, int* pentanomial) {
+  *m = *k1 = *k2 = *k3 = *pentanomial = 0;
+  if (!g_curve.binary) return;
+  const std::vector<int>& t = g_curve.poly;
+  *m = t[0];
+  *k3 = t[1];
+  if (t.size() == 6) {
+    *k2 = t[2];
+    *k1 = t[3];
+    *pentanomial = 1;
+  }
+}
+
+// Word of the field modulus (sel 0) or the group order (sel 1)
+long long tb_modulus_word(int sel, int index) {
+  const Bn& m = sel ? g_curve.n : g_curve.p;
+  unsigned long long word = 0;
+  for (int b = 63; b >= 0; b--) word = word << 1 | (unsigned)bit(m, 64 * index + b);
+  return (long long)word;
+}
 
 // Multiplier model: Montgomery product for prime fields and n, polynomial product otherwise
 void tb_mul(int mod_sel, const svBitVecVal* a, const svBitVecVal* b, svBitVecVal* out) {

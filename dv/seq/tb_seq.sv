@@ -8,6 +8,17 @@ module tb_seq;
     output int words_n,
     output int binary
   );
+  import "DPI-C" function void tb_curve_poly(
+    output int m,
+    output int k1,
+    output int k2,
+    output int k3,
+    output int pentanomial
+  );
+  import "DPI-C" function longint tb_modulus_word(
+    input int sel,
+    input int index
+  );
   import "DPI-C" function int tb_case(input string kind);
   import "DPI-C" function void tb_reshare(input int seed);
   import "DPI-C" function void tb_call_params(
@@ -86,8 +97,10 @@ module tb_seq;
   logic alu_rsp_valid;
   alu_rsp_t alu_rsp;
   logic mul_accept_last;
-  rf_addr_t mul_accept_dst;
   logic alu_accept_last;
+
+  assign mul_accept_last = mul_req_valid && mul_req_ready && mul_req.last;
+  assign alu_accept_last = alu_req_valid && alu_req_ready && alu_req.last;
 
   ipk_seq dut (
       .clk_i          (clk),
@@ -130,6 +143,82 @@ module tb_seq;
       .alu_rsp_i      (alu_rsp)
   );
 
+`ifdef SEQ_REAL_UNITS
+  // Real register file, multiplier and ALU
+  logic cfg_valid;
+  cfg_wr_t cfg;
+  logic mul_cfg_busy;
+  logic alu_cfg_busy;
+  logic rf_rd_valid[2];
+  rf_rd_req_t rf_rd_req[2];
+  chunk_t rf_rd_data[2];
+  logic rf_wr_valid[2];
+  rf_wr_t rf_wr[2];
+  logic unused_unit_outputs;
+
+  assign rf_rd_valid[0] = rd0_valid;
+  assign rf_rd_valid[1] = rd1_valid;
+  assign rf_rd_req[0] = rd0;
+  assign rf_rd_req[1] = rd1;
+  assign rd0_data = rf_rd_data[0];
+  assign rd1_data = rf_rd_data[1];
+  assign rf_wr_valid[0] = wr0_valid;
+  assign rf_wr_valid[1] = wr1_valid;
+  assign rf_wr[0] = wr0;
+  assign rf_wr[1] = wr1;
+
+  ipk_rf u_rf (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .zeroize_i (1'b0),
+      .rd_valid_i(rf_rd_valid),
+      .rd_req_i  (rf_rd_req),
+      .rd_data_o (rf_rd_data),
+      .wr_valid_i(rf_wr_valid),
+      .wr_i      (rf_wr)
+  );
+
+  logic row_issue;
+  logic row_dummy;
+  logic alu_flags_valid;
+  alu_flags_t alu_flags;
+
+  ipk_mul u_mul (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cfg_valid_i(cfg_valid),
+      .cfg_i      (cfg),
+      .cfg_busy_o (mul_cfg_busy),
+      .req_valid_i(mul_req_valid),
+      .req_ready_o(mul_req_ready),
+      .req_i      (mul_req),
+      .rsp_valid_o(mul_rsp_valid),
+      .rsp_o      (mul_rsp),
+      .secret_i   (mul_secret),
+      .zeroize_i  (1'b0),
+      .row_issue_o(row_issue),
+      .row_dummy_o(row_dummy)
+  );
+
+  ipk_alu u_alu (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_valid_i  (cfg_valid),
+      .cfg_i        (cfg),
+      .cfg_busy_o   (alu_cfg_busy),
+      .req_valid_i  (alu_req_valid),
+      .req_ready_o  (alu_req_ready),
+      .req_i        (alu_req),
+      .rsp_valid_o  (alu_rsp_valid),
+      .rsp_o        (alu_rsp),
+      .flags_valid_o(alu_flags_valid),
+      .flags_o      (alu_flags),
+      .zeroize_i    (1'b0)
+  );
+
+  assign unused_unit_outputs = ^{row_issue, row_dummy, alu_flags_valid, alu_flags, mul_latency,
+                                 mul_spacing, call_cycle};
+`else
   tb_seq_rf u_rf (
       .clk_i      (clk),
       .rd0_valid_i(rd0_valid),
@@ -145,30 +234,29 @@ module tb_seq;
   );
 
   tb_seq_mul u_mul (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .latency_i    (mul_latency),
-      .spacing_i    (mul_spacing),
-      .req_valid_i  (mul_req_valid),
-      .req_ready_o  (mul_req_ready),
-      .req_i        (mul_req),
-      .rsp_valid_o  (mul_rsp_valid),
-      .rsp_o        (mul_rsp),
-      .accept_last_o(mul_accept_last),
-      .accept_dst_o (mul_accept_dst)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .latency_i  (mul_latency),
+      .spacing_i  (mul_spacing),
+      .req_valid_i(mul_req_valid),
+      .req_ready_o(mul_req_ready),
+      .req_i      (mul_req),
+      .rsp_valid_o(mul_rsp_valid),
+      .rsp_o      (mul_rsp)
   );
 
   tb_seq_alu u_alu (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .call_cycle_i (call_cycle),
-      .req_valid_i  (alu_req_valid),
-      .req_ready_o  (alu_req_ready),
-      .req_i        (alu_req),
-      .rsp_valid_o  (alu_rsp_valid),
-      .rsp_o        (alu_rsp),
-      .accept_last_o(alu_accept_last)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .call_cycle_i(call_cycle),
+      .req_valid_i (alu_req_valid),
+      .req_ready_o (alu_req_ready),
+      .req_i       (alu_req),
+      .rsp_valid_o (alu_rsp_valid),
+      .rsp_o       (alu_rsp)
   );
+
+`endif
 
   // Scalar register model, one cycle latency
   always_ff @(posedge clk) begin
@@ -211,7 +299,7 @@ module tb_seq;
       next = pending;
       if (mul_rsp_valid && mul_rsp.last) next[mul_rsp.dst] = 1'b0;
       if (alu_rsp_valid && alu_rsp.last) next[alu_rsp.dst] = 1'b0;
-      if (mul_accept_last) next[mul_accept_dst] = 1'b1;
+      if (mul_accept_last) next[mul_req.dst] = 1'b1;
       if (alu_accept_last && alu_req.op != AluCmp) next[alu_req.dst] = 1'b1;
       if (alu_accept_last && alu_req.op == AluSwap) next[alu_req.dst2] = 1'b1;
       pending <= next;
@@ -348,7 +436,55 @@ module tb_seq;
     curve_mode.words_n = word_count_t'(words_n);
     mul_latency = 14 + 4 * ((words_p + 3) / 4);
     mul_spacing = 8 * ((words_p + 3) / 4);
+`ifdef SEQ_REAL_UNITS
+    configure_units(words_p, words_n);
+`endif
   endtask
+
+`ifdef SEQ_REAL_UNITS
+  // Curve set-up of the multiplier and the ALU
+  task automatic configure_units(input int words_p, input int words_n);
+    int m;
+    int k1;
+    int k2;
+    int k3;
+    int pentanomial;
+    tb_curve_poly(m, k1, k2, k3, pentanomial);
+    curve_mode.m = degree_t'(m);
+    curve_mode.k1 = degree_t'(k1);
+    curve_mode.k2 = degree_t'(k2);
+    curve_mode.k3 = degree_t'(k3);
+    curve_mode.pentanomial = pentanomial[0];
+    @(negedge clk);
+    cfg_valid = 1'b1;
+    cfg.sel   = CfgMode;
+    cfg.index = '0;
+    cfg.data  = word_t'(curve_mode);
+    @(negedge clk);
+    for (int i = 0; i < MaxWords; i++) begin
+      cfg.sel   = CfgModP;
+      cfg.index = word_count_t'(i);
+      cfg.data  = (i < words_p || curve_mode.field_mode != FieldPrime) ? tb_modulus_word(0, i) : '0;
+      @(negedge clk);
+    end
+    for (int i = 0; i < MaxWords; i++) begin
+      cfg.sel   = CfgModN;
+      cfg.index = word_count_t'(i);
+      cfg.data  = tb_modulus_word(1, i);
+      @(negedge clk);
+    end
+    cfg.sel   = CfgSeed;
+    cfg.index = '0;
+    cfg.data  = 64'h5eed_0000_0000_0001;
+    @(negedge clk);
+    cfg.sel  = CfgStart;
+    cfg.data = '0;
+    @(negedge clk);
+    cfg_valid = 1'b0;
+    @(negedge clk);
+    while (mul_cfg_busy || alu_cfg_busy) @(negedge clk);
+  endtask
+`endif
 
   // Load the case's inputs, call, wait and collect. Returns 0 on time-out or fault.
   task automatic run_call(input int routine, input int secret, input int bound, input int flags,
@@ -532,6 +668,21 @@ module tb_seq;
           "trace equal for a new key (%0d and %0d cycles)", cycles_first, trace_cycles));
   endtask
 
+  // A secret call of a routine that branches on public bits must fault
+  task automatic misuse();
+    bit finished;
+    int routine;
+    int secret;
+    int bound;
+    int flags;
+    set_curve("prime256v1");
+    routine = tb_case("joint");
+    tb_call_params(secret, bound, flags);
+    run_call(routine, 1, bound, flags, finished);
+    check(!finished && fault, "public branch in a secret call faults");
+    drain_and_abort();
+  endtask
+
   task automatic run_case_keep(output bit finished);
     int secret;
     int bound;
@@ -561,12 +712,41 @@ module tb_seq;
     host_wr_valid = 1'b0;
     host_wr = '0;
     expect_secret = 1'b0;
-    set_curve("prime256v1");
+`ifdef SEQ_REAL_UNITS
+    cfg_valid = 1'b0;
+    cfg = '0;
+`endif
+    curve_mode = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
+`ifdef SEQ_REAL_UNITS
+    // A shorter list on the real units, which simulate far slower than the models
+    foreach (basic_cases[i]) begin
+      test_case("prime256v1", basic_cases[i]);
+      test_case("secp521r1", basic_cases[i]);
+    end
+    test_case("sect233r1", "muln");
+    test_case("prime256v1", "selftest");
+    test_case("secp384r1", "selftest");
+    trace_pair("prime256v1");
+    inject(0);
+    inject(3);
+    misuse();
+    foreach (point_cases[i]) begin
+      test_case("prime256v1", point_cases[i]);
+      test_case("secp256k1", point_cases[i]);
+    end
+    test_case("secp521r1", "add");
+    test_case("secp521r1", "dbl");
+    test_case("prime256v1", "invn");
+    test_case("prime256v1", "verify_scalars");
+    test_case("sect233r1", "verify_scalars");
+    test_case("prime256v1", "joint");
+    test_case("prime256v1", "joint_zero");
+`else
     // Conversions, products, moves
     foreach (basic_cases[i]) begin
       test_case("prime256v1", basic_cases[i]);
@@ -585,20 +765,7 @@ module tb_seq;
     for (int target = 0; target < 5; target++) begin
       inject(target);
     end
-
-    // Secret call of a routine that branches on public bits
-    begin
-      int routine;
-      int secret;
-      int bound;
-      int flags;
-      set_curve("prime256v1");
-      routine = tb_case("joint");
-      tb_call_params(secret, bound, flags);
-      run_call(routine, 1, bound, flags, finished);
-      check(!finished && fault, "public branch in a secret call faults");
-      drain_and_abort();
-    end
+    misuse();
 
     // Point formulas
     foreach (point_cases[i]) begin
@@ -623,6 +790,7 @@ module tb_seq;
     test_case("prime256v1", "joint_zero");
     test_case("secp224r1", "joint");
     test_case("secp256k1", "joint");
+`endif
 
     check(hazard_errors == 0, $sformatf("no operand hazards (%0d)", hazard_errors));
     check(stall_cycles > 0, $sformatf("scoreboard stalls seen (%0d cycles)", stall_cycles));

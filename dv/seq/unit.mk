@@ -1,4 +1,4 @@
-TESTS += test-seq test-seq-ucode
+TESTS += test-seq test-seq-units test-seq-ucode
 
 SEQ_BUILD := $(BUILD)/seq
 UCODE_SOURCES := ucode/regs.uc $(filter-out ucode/regs.uc,$(sort $(wildcard ucode/*.uc)))
@@ -21,10 +21,25 @@ test-seq-ucode:
 
 test-seq:
 	@mkdir -p $(SEQ_BUILD) $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
 	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl --x-initial unique \
-	  -Mdir $(SEQ_BUILD)/obj -CFLAGS "-O2 -std=c++17 -DVL_USER_FINISH" -LDFLAGS -lcrypto \
+	  -Mdir $(SEQ_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" -LDFLAGS -lcrypto \
 	  -f rtl/ipk_seq.f $(SEQ_TB) dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
 	  && $(SEQ_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
+
+# The same testbench on the real register file, multiplier and ALU
+SEQ_UNIT_SOURCES = $(shell cat rtl/ipk_seq.f rtl/ipk_rf.f rtl/ipk_mul.f rtl/ipk_alu.f | awk '!seen[$$0]++')
+
+test-seq-units:
+	@mkdir -p $(SEQ_BUILD) $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl --x-initial unique \
+	  -DSEQ_REAL_UNITS -Mdir $(SEQ_BUILD)/units -CFLAGS "-std=c++17 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" -LDFLAGS -lcrypto \
+	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
+	  > $(BUILD)/results/$@.log 2>&1 \
+	  && $(SEQ_BUILD)/units/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
+	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
+	  && touch $(BUILD)/results/$@.pass || (tail -n 30 $(BUILD)/results/$@.log; false)
