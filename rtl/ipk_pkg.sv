@@ -423,6 +423,46 @@ package ipk_pkg;
     logic                   error;
   } host_reg_rsp_t;
 
+  // Ring registers, between ipk_host and ipk_sched
+  localparam int unsigned RingIndexBits = 12;
+  localparam int unsigned RingSizeBits = 4;
+  localparam int unsigned RingPriorityBits = 2;
+  localparam int unsigned RingWeightBits = 4;
+  localparam int unsigned ErrCauseBits = 4;
+
+  typedef logic [RingIndexBits-1:0] ring_index_t;
+
+  typedef struct packed {
+    axi_addr_t                   ring_base;
+    axi_addr_t                   cq_base;
+    logic [RingSizeBits-1:0]     size;
+    context_id_t                 context_id;
+    logic [RingPriorityBits-1:0] ring_priority;
+    logic [RingWeightBits-1:0]   weight;
+    logic                        enable;
+    ring_index_t                 tail;
+    ring_index_t                 cq_head;
+  } ring_cfg_t;
+
+  typedef struct packed {
+    ring_index_t             head;
+    ring_index_t             cq_tail;
+    logic                    busy;
+    logic                    aborting;
+    logic                    resetting;
+    logic                    error;
+    logic [ErrCauseBits-1:0] err_cause;
+  } ring_state_t;
+
+  // Error capture event, one a cycle
+  typedef struct packed {
+    status_e     status;
+    ring_id_t    ring;
+    logic        ring_error;
+    ring_index_t index;
+    axi_addr_t   addr;
+  } err_capture_t;
+
   // Staging RAM and dispatch, between ipk_sched and each core
   localparam int unsigned StageBankWords = IpkCfg.staging_words / 2;
   localparam int unsigned StageAddrBits = $clog2(StageBankWords);
@@ -485,5 +525,29 @@ package ipk_pkg;
     status_e       status;
     result_words_t result_words;
   } core_done_t;
+
+  // Scheduler job record, one per staging bank and one for a job that fails before staging.
+  // The usage bits are {ecdh, sign} as in the descriptor.
+  localparam int unsigned JobSeqBits = 8;
+
+  typedef struct packed {
+    ring_id_t                ring;
+    ring_index_t             index;
+    logic [31:0]             tag;
+    context_id_t             context_id;
+    job_op_e                 op;
+    curve_id_e               curve;
+    logic                    uses_slot;
+    logic                    writer;
+    key_slot_t               slot;
+    logic [1:0]              usage;
+    axi_addr_t               result_addr;
+    logic [JobSeqBits-1:0]   seq;
+    status_e                 status;
+    axi_addr_t               err_addr;
+    word_count_t             words_p;
+    word_count_t             words_n;
+    word_count_t             digest_words;
+  } sched_job_t;
 
 endpackage

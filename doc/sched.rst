@@ -1,0 +1,127 @@
+ipk_sched
+=========
+
+ipk_sched moves jobs from the descriptor rings to the cores and their results
+back to memory. It has four parts: the ring arbiter (``ipk_sched_arb``), the
+front end that fetches, checks and stages one job at a time
+(``ipk_sched_front``, with ``ipk_sched_rom`` for the ROM curve tables), the job
+table and dispatcher in ``ipk_sched`` itself, and the completion writer
+(``ipk_sched_comp``). The front end owns the read side of ipk_dma and the
+completion writer owns the write side, so a result write never waits behind a
+fetch.
+
+Job flow
+--------
+
+#. The arbiter picks a ring that may fetch (the rules are in the interface
+   specification) whenever the front end is free and at least one staging bank
+   is free and has no job-table entry.
+#. The front end checks the ring and its completion queue against the
+   context window, reads the 64-byte descriptor, checks its fields and, for a
+   loaded curve, reads and checks the table header. It then checks the curve
+   table, operand and result ranges against the window. Nothing but the
+   descriptor and the header is read before every range has passed.
+#. The front end claims a free bank, preferring a core with both banks free,
+   writes the job word, streams the curve table (from the curve ROM or from
+   memory) and the operand block into the bank, and hands the job to the
+   table entry of that bank.
+#. The dispatcher scans the table one entry a cycle. A staged entry is
+   dispatched when no older staged job of its ring is waiting and its key-slot
+   rules allow it. It writes the size word, which carries the slot's generation
+   count at dispatch, and sends dispatch. The core queues the job behind its
+   running one, so a saturated core starts the next job as soon as the done of
+   the previous one has been taken.
+#. A done from a core marks the entry finished. The completion writer reads
+   the result out of the bank, writes it, waits for the write response,
+   releases the bank, writes the 16-byte completion record and waits for its
+   response. Then the ring's completion tail advances and its interrupt pulse
+   leaves for ipk_host.
+
+A job that fails before it holds a bank (bad descriptor, bounds, key policy on
+a loaded curve, a failed descriptor or header read) goes straight to the
+completion writer through the early port. A job that fails while it is being
+staged is finished in its entry with the status and its bank is released
+without a dispatch.
+
+Job table
+---------
+
+There is one entry per staging bank, eight in all, indexed by core and bank.
+
+.. csv-table:: Entry states
+   :header: "State", "Entered by", "Left by"
+   :widths: 14, 40, 40
+
+   "EMPTY", "reset, retire by the completion writer", "claim by the front end"
+   "STAGING", "claim", "staged handoff"
+   "STAGED", "staged handoff with status OK", "dispatch, abort, zeroize, discard, key policy failure"
+   "DISPATCHED", "dispatch transfer", "done from the core"
+   "DONE", "done, or a status given before dispatch", "taken by the completion writer"
+   "WRITING", "taken by the completion writer", "retire"
+
+Each entry keeps its ring, descriptor index, tag, context, operation, slot,
+result address, word counts and a fetch sequence number. The sequence number
+orders jobs of one ring at dispatch.
+
+Key slots
+---------
+
+The dispatcher applies the slot rules of the interface specification at
+dispatch, using the metadata that ipk_keys shows. A job naming a slot waits
+while a sweep runs. A reader waits while its slot is pending and then needs a
+valid slot of its own context, curve and usage. A writer waits while its own
+context has the slot pending, ends with KEY_POLICY if another context owns it,
+and otherwise asks ipk_keys to reserve the slot. ipk_keys repeats the owner
+check when it takes the reservation and can deny it, which also gives
+KEY_POLICY. The generation count that the reservation returns goes into the
+size word.
+
+A zeroize command is seen by ipk_sched in the same cycle as ipk_keys sees it.
+Every staged or dispatched job that names a cleared slot ends with KEY_POLICY:
+a staged job is finished in its entry, and a dispatched job gets a kill with
+KEY_POLICY.
+
+Abort, ring reset and ring error
+--------------------------------
+
+An abort ends every job of the ring whose status is not final with ABORTED.
+Staged entries are finished in place, dispatched entries get a kill, and the
+job in the front end is finished at its next step, after any read it has in
+flight has drained. Entries that are done or writing keep their status, so a
+result write in progress completes with OK. ABORTING stays set until the ring
+has no fetched job left without a record.
+
+A ring reset and a ring error both discard the ring's jobs. Every entry of the
+ring is marked, staged entries are released, dispatched ones are killed, and
+the completion writer retires them without a record. A result write that has
+started finishes its bursts. The reset completes once the ring has no job left,
+and then clears the ring pointers and the error state.
+
+Error capture
+-------------
+
+The front end reports a ring whose descriptor ring or completion queue lies
+outside the window, and the completion writer reports failed records and every
+job that ends with a status other than OK, SIG_INVALID or ABORTED when its
+record is written. ADDR is the start of the failing range for BOUNDS and the
+start of the failing command for BUS_ERROR (the bus manager reports errors per
+command, so the burst address is not known here).
+
+Verification
+------------
+
+``make test-sched`` runs ipk_sched against testbench models of the bus manager
+with memory and error injection, the key store and four cores with random run
+times and random back-pressure on every core channel. The cores compute a
+result from the staged operands, and the testbench checks the result in memory
+against the same function of the operands it wrote, so staging and result
+paths are both covered. Every completion record is matched to its descriptor
+by index and tag, with the expected status. The phases are: traffic from two
+contexts on three rings with four busy cores, strict priority and weighted
+round-robin fetch order, a range outside the window that is never read,
+BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on an operand
+read and on a result write, a failing completion write and the ring reset after
+it, a ring abort with jobs in every state, a key generation followed by two
+signatures on its slot in one ring, a key load from another context on an owned
+slot, a zeroize during a running signature, the start gap of saturated cores,
+and a reset in mid-traffic with new work in the first cycle after it.

@@ -1,0 +1,1047 @@
+// Scheduler testbench: memory, bus manager, key store and four cores are models here
+module tb_sched;
+  import ipk_pkg::*;
+
+  localparam ipk_cfg_t Cfg = IpkCfg;
+  localparam int unsigned NumRings = Cfg.num_rings;
+  localparam int unsigned NumCores = Cfg.num_cores;
+  localparam int unsigned NumContexts = Cfg.num_contexts;
+  localparam int unsigned NumSlots = Cfg.num_key_slots;
+  localparam int unsigned BankWords = 128;
+
+  logic clk;
+  logic rst_n;
+
+  logic fetch_enable;
+  ring_cfg_t [NumRings-1:0] ring_cfg;
+  logic [NumRings-1:0] ring_abort;
+  logic [NumRings-1:0] ring_reset;
+  ring_state_t [NumRings-1:0] ring_state;
+  logic [NumRings-1:0] ring_irq;
+  logic [NumRings-1:0] ring_reset_done;
+  logic err_valid;
+  err_capture_t err;
+  logic idle;
+  logic [NumCores-1:0] core_busy;
+  dma_window_t [NumContexts-1:0] windows;
+
+  logic rd_cmd_valid;
+  logic rd_cmd_ready;
+  dma_cmd_t rd_cmd;
+  logic rd_data_valid;
+  logic rd_data_ready;
+  dma_rd_data_t rd_data;
+  logic wr_cmd_valid;
+  logic wr_cmd_ready;
+  dma_cmd_t wr_cmd;
+  logic wr_data_valid;
+  logic wr_data_ready;
+  dma_wr_data_t wr_data;
+  logic wr_rsp_valid;
+  logic wr_rsp_ready;
+  dma_wr_rsp_t wr_rsp;
+
+  logic [NumCores-1:0] stage_wr_valid;
+  logic [NumCores-1:0] stage_wr_ready;
+  stage_wr_t [NumCores-1:0] stage_wr;
+  logic [NumCores-1:0] stage_rd_valid;
+  logic [NumCores-1:0] stage_rd_ready;
+  stage_rd_req_t [NumCores-1:0] stage_rd;
+  logic [NumCores-1:0] stage_rd_data_valid;
+  stage_rd_data_t [NumCores-1:0] stage_rd_data;
+  logic [NumCores-1:0][1:0] bank_free;
+  logic [NumCores-1:0] dispatch_valid;
+  logic [NumCores-1:0] dispatch_ready;
+  dispatch_cmd_t [NumCores-1:0] dispatch;
+  logic [NumCores-1:0] kill_valid;
+  logic [NumCores-1:0] kill_ready;
+  dispatch_kill_t [NumCores-1:0] kill;
+  logic [NumCores-1:0] done_valid;
+  logic [NumCores-1:0] done_ready;
+  core_done_t [NumCores-1:0] done;
+  logic [NumCores-1:0] release_valid;
+  logic [NumCores-1:0] release_ready;
+  logic [NumCores-1:0] release_bank;
+  logic [NumCores-1:0] busy;
+
+  key_meta_t [NumSlots-1:0] key_meta;
+  logic key_sweep;
+  logic key_zeroize_valid;
+  key_zeroize_t key_zeroize;
+  logic key_reserve_valid;
+  logic key_reserve_ready;
+  key_reserve_t key_reserve;
+  logic key_grant_valid;
+  logic key_grant_denied;
+  key_generation_t key_grant_generation;
+
+  ipk_sched dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .fetch_enable_i        (fetch_enable),
+      .ring_cfg_i            (ring_cfg),
+      .ring_abort_i          (ring_abort),
+      .ring_reset_i          (ring_reset),
+      .ring_state_o          (ring_state),
+      .ring_irq_o            (ring_irq),
+      .ring_reset_done_o     (ring_reset_done),
+      .err_valid_o           (err_valid),
+      .err_o                 (err),
+      .idle_o                (idle),
+      .core_busy_o           (core_busy),
+      .windows_i             (windows),
+      .rd_cmd_valid_o        (rd_cmd_valid),
+      .rd_cmd_ready_i        (rd_cmd_ready),
+      .rd_cmd_o              (rd_cmd),
+      .rd_data_valid_i       (rd_data_valid),
+      .rd_data_ready_o       (rd_data_ready),
+      .rd_data_i             (rd_data),
+      .wr_cmd_valid_o        (wr_cmd_valid),
+      .wr_cmd_ready_i        (wr_cmd_ready),
+      .wr_cmd_o              (wr_cmd),
+      .wr_data_valid_o       (wr_data_valid),
+      .wr_data_ready_i       (wr_data_ready),
+      .wr_data_o             (wr_data),
+      .wr_rsp_valid_i        (wr_rsp_valid),
+      .wr_rsp_ready_o        (wr_rsp_ready),
+      .wr_rsp_i              (wr_rsp),
+      .stage_wr_valid_o      (stage_wr_valid),
+      .stage_wr_ready_i      (stage_wr_ready),
+      .stage_wr_o            (stage_wr),
+      .stage_rd_valid_o      (stage_rd_valid),
+      .stage_rd_ready_i      (stage_rd_ready),
+      .stage_rd_o            (stage_rd),
+      .stage_rd_data_valid_i (stage_rd_data_valid),
+      .stage_rd_data_i       (stage_rd_data),
+      .bank_free_i           (bank_free),
+      .dispatch_valid_o      (dispatch_valid),
+      .dispatch_ready_i      (dispatch_ready),
+      .dispatch_o            (dispatch),
+      .kill_valid_o          (kill_valid),
+      .kill_ready_i          (kill_ready),
+      .kill_o                (kill),
+      .done_valid_i          (done_valid),
+      .done_ready_o          (done_ready),
+      .done_i                (done),
+      .release_valid_o       (release_valid),
+      .release_ready_i       (release_ready),
+      .release_bank_o        (release_bank),
+      .busy_i                (busy),
+      .key_meta_i            (key_meta),
+      .key_sweep_i           (key_sweep),
+      .key_zeroize_valid_i   (key_zeroize_valid),
+      .key_zeroize_i         (key_zeroize),
+      .key_reserve_valid_o   (key_reserve_valid),
+      .key_reserve_ready_i   (key_reserve_ready),
+      .key_reserve_o         (key_reserve),
+      .key_grant_valid_i     (key_grant_valid),
+      .key_grant_denied_i    (key_grant_denied),
+      .key_grant_generation_i(key_grant_generation)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned errors;
+  int unsigned checks;
+
+  task automatic check(input logic condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors < 30) $display("FAIL %0t %s", $time, what);
+    end
+  endtask
+
+  // Memory, one 64-bit word per address >> 3
+  word_t memory[logic [36:0]];
+  logic read_error[logic [36:0]];
+  logic write_error[logic [36:0]];
+
+  function automatic word_t mem_read(axi_addr_t addr);
+    if (memory.exists(addr[39:3])) return memory[addr[39:3]];
+    return '0;
+  endfunction
+
+  // Bus manager model: commands complete in order, random gaps, error injection by address
+  int unsigned ready_percent;
+  dma_cmd_t read_queue[$];
+  dma_cmd_t write_queue[$];
+  dma_cmd_t read_log[$];
+  dma_cmd_t write_log[$];
+  logic write_rsp_pending[$];
+  int unsigned read_offset;
+  int unsigned write_offset;
+  logic write_failed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_queue.delete();
+      write_queue.delete();
+      write_rsp_pending.delete();
+      read_offset  = 0;
+      write_offset = 0;
+      write_failed = 1'b0;
+      rd_data_valid <= 1'b0;
+      rd_data <= '0;
+      wr_rsp_valid <= 1'b0;
+      wr_rsp <= '0;
+    end else begin
+      if (rd_cmd_valid && rd_cmd_ready) begin
+        read_queue.push_back(rd_cmd);
+        read_log.push_back(rd_cmd);
+      end
+      if (wr_cmd_valid && wr_cmd_ready) begin
+        write_queue.push_back(wr_cmd);
+        write_log.push_back(wr_cmd);
+      end
+
+      // Read beats
+      if (rd_data_valid && rd_data_ready) begin
+        read_offset++;
+        if (read_offset == int'(read_queue[0].words)) begin
+          void'(read_queue.pop_front());
+          read_offset = 0;
+        end
+      end
+      if (!rd_data_valid || rd_data_ready) begin
+        if (read_queue.size() != 0 && ($urandom % 100) < ready_percent) begin
+          axi_addr_t addr;
+          addr = read_queue[0].addr + axi_addr_t'(8 * read_offset);
+          rd_data_valid <= 1'b1;
+          rd_data.data <= mem_read(addr);
+          rd_data.tag <= read_queue[0].tag;
+          rd_data.last <= read_offset + 1 == int'(read_queue[0].words);
+          rd_data.error <= read_error.exists(addr[39:3]);
+          rd_data.bounds <= 1'b0;
+        end else begin
+          rd_data_valid <= 1'b0;
+        end
+      end
+
+      // Write beats
+      if (wr_data_valid && wr_data_ready) begin
+        axi_addr_t addr;
+        addr = write_queue[0].addr + axi_addr_t'(8 * write_offset);
+        if (write_error.exists(addr[39:3])) write_failed = 1'b1;
+        else memory[addr[39:3]] = wr_data.data;
+        write_offset++;
+        check(wr_data.last == (write_offset == int'(write_queue[0].words)), "write last flag");
+        if (wr_data.last) begin
+          void'(write_queue.pop_front());
+          write_rsp_pending.push_back(write_failed);
+          write_offset = 0;
+          write_failed = 1'b0;
+        end
+      end
+      if (!wr_rsp_valid || wr_rsp_ready) begin
+        if (write_rsp_pending.size() != 0 && ($urandom % 100) < ready_percent) begin
+          wr_rsp_valid <= 1'b1;
+          wr_rsp.error <= write_rsp_pending.pop_front();
+          wr_rsp.tag <= '0;
+          wr_rsp.bounds <= 1'b0;
+        end else begin
+          wr_rsp_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    rd_cmd_ready  = ($urandom % 100) < ready_percent;
+    wr_cmd_ready  = ($urandom % 100) < ready_percent;
+    wr_data_ready = write_queue.size() != 0 && ($urandom % 100) < ready_percent;
+  end
+
+  // Core model: two banks, a queue of one, random run time, result from the staged operands
+  typedef enum int {
+    BankFree,
+    BankStaging,
+    BankQueued,
+    BankRunning,
+    BankDone,
+    BankClearing
+  } bank_state_e;
+
+  word_t bank_mem[NumCores][2][BankWords];
+  bank_state_e bank_state[NumCores][2];
+  int unsigned clear_left[NumCores][2];
+  logic queued_valid[NumCores];
+  logic queued_bank[NumCores];
+  logic running_valid[NumCores];
+  logic running_bank[NumCores];
+  int unsigned run_left[NumCores];
+  logic done_pending[NumCores];
+  core_done_t done_data[NumCores];
+  int unsigned max_run;
+  int unsigned dispatch_count;
+  int unsigned start_gap_max;
+  int unsigned idle_since[NumCores];
+
+  // Status a core reports, by the first operand word of the job
+  status_e core_status[word_t];
+
+  function automatic word_t result_word(word_t operand_xor, int index, job_op_e op);
+    return operand_xor ^ (word_t'(index + 1) * 64'h9e37_79b9_7f4a_7c15) ^ word_t'(op);
+  endfunction
+
+  function automatic int result_count(job_op_e op, int wp, int wn);
+    case (op)
+      OpEcdsaSign: return 2 * wn;
+      OpEcdh: return wp;
+      OpKeyGen, OpKeyLoad, OpPointMul: return 2 * wp;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int operand_count(job_op_e op, int wp, int wn, int wd, logic in_slot);
+    case (op)
+      OpEcdsaSign: return in_slot ? wd : wd + wn;
+      OpEcdsaVerify: return wd + 2 * wn + 2 * wp;
+      OpEcdh: return in_slot ? 2 * wp : 2 * wp + wn;
+      OpKeyLoad: return wn;
+      OpPointMul: return 2 * wp + wn;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic finish_job(int core, logic bank, status_e status);
+    stage_job_word_t job_word;
+    stage_size_word_t size_word;
+    int words;
+    int operands;
+    word_t operand_xor;
+    job_word = bank_mem[core][bank][0];
+    size_word = bank_mem[core][bank][1];
+    operands = operand_count(
+        job_word.op,
+        int'(size_word.words_p),
+        int'(size_word.words_n),
+        int'(size_word.digest_words),
+        job_word.flags[0]
+    );
+    operand_xor = '0;
+    for (int i = 0; i < operands; i++) operand_xor ^= bank_mem[core][bank][60+i];
+    if (status == StatusOk && operands != 0 && core_status.exists(bank_mem[core][bank][60])) begin
+      status = core_status[bank_mem[core][bank][60]];
+    end
+    words = (status == StatusOk) ?
+        result_count(job_word.op, int'(size_word.words_p), int'(size_word.words_n)) : 0;
+    for (int i = 0; i < words; i++) begin
+      bank_mem[core][bank][105+i] = result_word(operand_xor, i, job_word.op);
+    end
+    if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
+      if (key_meta[job_word.slot].pending) begin
+        key_meta[job_word.slot].pending <= 1'b0;
+        key_meta[job_word.slot].valid <= status == StatusOk;
+        key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
+      end
+    end
+    bank_state[core][bank] = BankDone;
+    done_pending[core] = 1'b1;
+    done_data[core] = '{bank: bank, status: status, result_words: result_words_t'(words)};
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        for (int bank = 0; bank < 2; bank++) begin
+          bank_state[core][bank] = BankClearing;
+          clear_left[core][bank] = 3 + $urandom % 10;
+        end
+        queued_valid[core] = 1'b0;
+        running_valid[core] = 1'b0;
+        done_pending[core] = 1'b0;
+        idle_since[core] = 0;
+        stage_rd_data_valid[core] <= 1'b0;
+      end
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (stage_wr_valid[core] && stage_wr_ready[core]) begin
+          check(bank_state[core][stage_wr[core].bank] inside {BankFree, BankStaging},
+                "stage write only to a free or staging bank");
+          bank_mem[core][stage_wr[core].bank][stage_wr[core].addr] = stage_wr[core].data;
+          bank_state[core][stage_wr[core].bank] = BankStaging;
+        end
+
+        stage_rd_data_valid[core] <= stage_rd_valid[core] && stage_rd_ready[core];
+        if (stage_rd_valid[core] && stage_rd_ready[core]) begin
+          check(bank_state[core][stage_rd[core].bank] == BankDone, "result read of a done bank");
+          stage_rd_data[core] <= '{data: bank_mem[core][stage_rd[core].bank][stage_rd[core].addr]};
+        end
+
+        if (dispatch_valid[core] && dispatch_ready[core]) begin
+          check(bank_state[core][dispatch[core].bank] == BankStaging, "dispatch of a staged bank");
+          queued_valid[core] = 1'b1;
+          queued_bank[core] = dispatch[core].bank;
+          bank_state[core][dispatch[core].bank] = BankQueued;
+          dispatch_count++;
+        end
+
+        if (kill_valid[core] && kill_ready[core]) begin
+          logic bank;
+          bank = kill[core].bank;
+          if (bank_state[core][bank] == BankQueued || bank_state[core][bank] == BankRunning) begin
+            stage_job_word_t job_word;
+            job_word = bank_mem[core][bank][0];
+            if (queued_valid[core] && queued_bank[core] == bank) queued_valid[core] = 1'b0;
+            if (running_valid[core] && running_bank[core] == bank) running_valid[core] = 1'b0;
+            if ((job_word.op == OpKeyGen || job_word.op == OpKeyLoad) &&
+                key_meta[job_word.slot].pending) begin
+              key_meta[job_word.slot].pending <= 1'b0;
+              key_meta[job_word.slot].valid <= 1'b0;
+              key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
+            end
+            check(!done_pending[core], "kill with a done already waiting");
+            bank_state[core][bank] = BankDone;
+            done_pending[core] = 1'b1;
+            done_data[core] = '{bank: bank, status: kill[core].status, result_words: '0};
+          end
+        end
+
+        if (done_valid[core] && done_ready[core]) begin
+          done_pending[core] = 1'b0;
+        end
+
+        if (running_valid[core] && !done_pending[core]) begin
+          if (run_left[core] == 0) begin
+            running_valid[core] = 1'b0;
+            finish_job(core, running_bank[core], StatusOk);
+          end else begin
+            run_left[core]--;
+          end
+        end
+
+        // A queued job starts right after the previous done has been transferred
+        if (!running_valid[core] && !done_pending[core] && queued_valid[core]) begin
+          if (idle_since[core] > start_gap_max) start_gap_max = idle_since[core];
+          running_valid[core] = 1'b1;
+          running_bank[core] = queued_bank[core];
+          queued_valid[core] = 1'b0;
+          bank_state[core][running_bank[core]] = BankRunning;
+          run_left[core] = 10 + $urandom % max_run;
+        end
+        if (running_valid[core] || !queued_valid[core]) idle_since[core] = 0;
+        else idle_since[core]++;
+
+        if (release_valid[core] && release_ready[core]) begin
+          check(bank_state[core][release_bank[core]] inside {BankDone, BankStaging},
+                "release of a done or staging bank");
+          bank_state[core][release_bank[core]] = BankClearing;
+          clear_left[core][release_bank[core]] = 2 + $urandom % 20;
+        end
+        for (int bank = 0; bank < 2; bank++) begin
+          if (bank_state[core][bank] == BankClearing) begin
+            if (clear_left[core][bank] == 0) begin
+              for (int i = 0; i < BankWords; i++) bank_mem[core][bank][i] = '0;
+              bank_state[core][bank] = BankFree;
+            end else begin
+              clear_left[core][bank]--;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int core = 0; core < NumCores; core++) begin
+      stage_wr_ready[core] = ($urandom % 100) < 70;
+      stage_rd_ready[core] = ($urandom % 100) < 70;
+      kill_ready[core] = !done_pending[core] && ($urandom % 100) < 70;
+      release_ready[core] = ($urandom % 100) < 70;
+      dispatch_ready[core] = !queued_valid[core];
+      busy[core] = running_valid[core];
+      done_valid[core] = done_pending[core];
+      done[core] = done_data[core];
+      for (int bank = 0; bank < 2; bank++)
+      bank_free[core][bank] = bank_state[core][bank] == BankFree;
+    end
+  end
+
+  // Key store model
+  logic grant_pending;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_grant_valid <= 1'b0;
+    end else begin
+      key_grant_valid <= 1'b0;
+      if (key_reserve_valid && key_reserve_ready) begin
+        key_meta_t meta;
+        meta = key_meta[key_reserve.slot];
+        key_grant_valid <= 1'b1;
+        if ((meta.valid || meta.pending) && meta.owner != key_reserve.context_id) begin
+          key_grant_denied <= 1'b1;
+        end else begin
+          key_grant_denied <= 1'b0;
+          key_grant_generation <= meta.generation + 1'b1;
+          key_meta[key_reserve.slot] <= '{
+              valid: 1'b0,
+              pending: 1'b1,
+              owner: key_reserve.context_id,
+              curve: key_reserve.curve,
+              usage: key_reserve.usage,
+              generation: meta.generation + 1'b1
+          };
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) key_reserve_ready = ($urandom % 100) < 60;
+
+  // Interrupt pulses per ring
+  int unsigned irq_count[NumRings];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int ring = 0; ring < NumRings; ring++) if (ring_irq[ring]) irq_count[ring]++;
+    end
+  end
+
+  // Error captures
+  err_capture_t err_log[$];
+  always @(posedge clk) if (rst_n && err_valid) err_log.push_back(err);
+
+  // Software side: rings, descriptors and expected outcomes
+  typedef struct {
+    int          ring;
+    int          index;
+    logic [31:0] tag;
+    status_e     status;
+    int          result_words;
+    axi_addr_t   result_addr;
+    word_t       result_xor;
+    job_op_e     op;
+    logic        seen;
+    logic        any_status;
+  } expect_t;
+
+  expect_t expected[$];
+  logic [31:0] next_tag;
+  int checked_tail[NumRings];
+  logic consume;
+
+  // The register block clears ENABLE, TAIL and CQ_HEAD when a ring reset ends
+  always @(negedge clk) begin
+    for (int ring = 0; ring < NumRings; ring++) begin
+      if (rst_n && ring_reset_done[ring]) begin
+        ring_cfg[ring].enable = 1'b0;
+        ring_cfg[ring].tail = '0;
+        ring_cfg[ring].cq_head = '0;
+        checked_tail[ring] = 0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (consume) begin
+      for (int ring = 0; ring < NumRings; ring++) ring_cfg[ring].cq_head = ring_state[ring].cq_tail;
+    end
+  end
+
+  function automatic axi_addr_t ring_base(int ring);
+    return 40'h10_0000 + axi_addr_t'(ring) * 40'h1_0000;
+  endfunction
+
+  function automatic axi_addr_t queue_base(int ring);
+    return ring_base(ring) + 40'h8000;
+  endfunction
+
+  function automatic axi_addr_t data_base(int context_id);
+    return 40'h100_0000 + axi_addr_t'(context_id) * 40'h10_0000;
+  endfunction
+
+  task automatic setup_ring(int ring, int context_id, int ring_priority, int weight);
+    ring_cfg[ring].ring_base = ring_base(ring);
+    ring_cfg[ring].cq_base = queue_base(ring);
+    ring_cfg[ring].size = 4'd5;
+    ring_cfg[ring].context_id = context_id_t'(context_id);
+    ring_cfg[ring].ring_priority = 2'(ring_priority);
+    ring_cfg[ring].weight = 4'(weight);
+    ring_cfg[ring].tail = '0;
+    ring_cfg[ring].enable = 1'b1;
+    checked_tail[ring] = 0;
+  endtask
+
+  task automatic open_window(int context_id);
+    windows[context_id].base  = 40'h10_0000;
+    windows[context_id].limit = data_base(context_id) + 40'h10_0000;
+  endtask
+
+  // One descriptor with its operand block, returning the expectation
+  int unsigned operand_cursor[NumContexts];
+
+  task automatic submit(input int ring, input job_op_e op, input curve_id_e curve,
+                        input logic in_slot = 1'b0, input int slot = 0,
+                        input status_e core_result = StatusOk, input status_e forced = StatusOk,
+                        input int bad_range = 0, input logic read_fail = 1'b0,
+                        input logic write_fail = 1'b0, input logic any_status = 1'b0);
+    expect_t item;
+    int context_id;
+    int wp;
+    int wn;
+    int wd;
+    int digest_bits;
+    int operands;
+    axi_addr_t operand_addr;
+    axi_addr_t result_addr;
+    axi_addr_t curve_addr;
+    axi_addr_t desc_addr;
+    word_t operand_xor;
+    word_t words[8];
+    logic loaded;
+
+    context_id = ring_cfg[ring].context_id;
+    loaded = curve == CurveLoaded && op != OpNop;
+    wp = loaded ? 6 : (curve == CurveB283 ? 5 : 4);
+    wn = loaded ? 6 : (curve == CurveB283 ? 5 : 4);
+    digest_bits = (op == OpEcdsaSign || op == OpEcdsaVerify) ? 1 + $urandom % 576 : 0;
+    wd = (digest_bits + 63) / 64;
+    operands = operand_count(op, wp, wn, wd, in_slot);
+
+    operand_addr = data_base(context_id) + axi_addr_t'(operand_cursor[context_id]);
+    operand_cursor[context_id] += 40'h800;
+    curve_addr  = loaded ? operand_addr + 40'h200 : '0;
+    result_addr = operand_addr + 40'h400;
+    if (operands == 0) operand_addr = '0;
+    if (result_count(op, wp, wn) == 0) result_addr = '0;
+    if (bad_range == 1) operand_addr = data_base(context_id) + 40'h10_0000 - 40'h8;
+    if (bad_range == 2) result_addr = data_base(context_id) + 40'h10_0000 - 40'h10;
+
+    operand_xor = '0;
+    for (int i = 0; i < operands; i++) begin
+      word_t value;
+      value = {$urandom, $urandom};
+      memory[(operand_addr+axi_addr_t'(8*i))>>3] = value;
+      operand_xor ^= value;
+    end
+    if (operands != 0 && core_result != StatusOk) core_status[mem_read(operand_addr)] = core_result;
+    if (loaded) begin
+      memory[curve_addr>>3] = {48'b0, 4'(wn), 4'(wp), 8'h00};
+      for (int i = 1; i < 2 + 5 * wp + wn; i++) begin
+        memory[(curve_addr+axi_addr_t'(8*i))>>3] = {$urandom, $urandom};
+      end
+    end
+    if (read_fail) read_error[(operand_addr>>3)+1] = 1'b1;
+    if (write_fail) write_error[(result_addr>>3)+1] = 1'b1;
+
+    words[0] = {
+      16'b0,
+      16'(digest_bits),
+      3'b0,
+      5'(slot),
+      5'b0,
+      (op == OpKeyGen || op == OpKeyLoad) ? 2'b11 : 2'b00,
+      in_slot,
+      8'(curve),
+      8'(op)
+    };
+    words[1] = {32'b0, next_tag};
+    words[2] = operand_addr;
+    words[3] = result_addr;
+    words[4] = curve_addr;
+    words[5] = '0;
+    words[6] = '0;
+    words[7] = '0;
+    desc_addr = ring_base(ring) + axi_addr_t'(64 * ring_cfg[ring].tail);
+    for (int i = 0; i < 8; i++) memory[(desc_addr>>3)+i] = words[i];
+
+    item.ring = ring;
+    item.index = ring_cfg[ring].tail;
+    item.tag = next_tag;
+    item.op = op;
+    item.result_addr = result_addr;
+    item.result_xor = operand_xor;
+    item.seen = 1'b0;
+    item.any_status = any_status;
+    item.status = forced != StatusOk ? forced : read_fail ? StatusBusError :
+        write_fail ? StatusBusError : bad_range != 0 ? StatusBounds : core_result;
+    item.result_words = item.status == StatusOk ? result_count(op, wp, wn) : 0;
+    expected.push_back(item);
+    next_tag = next_tag * 32'd1103515245 + 32'd12345;
+
+    @(negedge clk);
+    ring_cfg[ring].tail = (ring_cfg[ring].tail + 1) & 12'h1f;
+  endtask
+
+  // Every enabled ring that is not stopped has fetched up to its tail
+  function automatic logic all_fetched();
+    for (int ring = 0; ring < NumRings; ring++) begin
+      if (fetch_enable && ring_cfg[ring].enable && !ring_state[ring].error &&
+          ring_state[ring].head != ring_cfg[ring].tail) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_idle(input int limit, input string what);
+    int cycles;
+    cycles = 0;
+    do begin
+      @(negedge clk);
+      cycles++;
+    end while (!(idle && dut.ds_state_q == 0 && all_fetched()) && cycles < limit);
+    repeat (5) @(negedge clk);
+    check(idle, {what, ": scheduler idle"});
+    if (!idle) begin
+      $display("front %0d comp %0d dispatch %0d outstanding %x entries %x head0 %0d tail0 %0d",
+               dut.u_front.state_q, dut.u_comp.state_q, dut.ds_state_q, dut.outstanding_q,
+               dut.entry_state_q, ring_state[0].head, ring_cfg[0].tail);
+    end
+  endtask
+
+  // Walk new completion records and match them to the expectations
+  task automatic check_records(input string what);
+    for (int ring = 0; ring < NumRings; ring++) begin
+      while (checked_tail[ring] != int'(ring_state[ring].cq_tail)) begin
+        word_t record0;
+        word_t record1;
+        int index;
+        int match;
+        record0 = mem_read(queue_base(ring) + axi_addr_t'(16 * checked_tail[ring]));
+        record1 = mem_read(queue_base(ring) + axi_addr_t'(16 * checked_tail[ring] + 8));
+        index   = int'(record0[47:32]);
+        match   = -1;
+        foreach (expected[i]) begin
+          if (expected[i].ring == ring && expected[i].index == index && !expected[i].seen)
+            match = i;
+        end
+        check(match >= 0, $sformatf("%s: record on ring %0d index %0d expected", what, ring, index
+              ));
+        if (match >= 0) begin
+          expect_t item;
+          item = expected[match];
+          expected[match].seen = 1'b1;
+          check(record0[31:0] == item.tag, $sformatf(
+                "%s: tag of ring %0d index %0d", what, ring, index));
+          if (!item.any_status) begin
+            check(record0[55:48] == item.status, $sformatf(
+                  "%s: status of ring %0d index %0d is %02x, expected %02x",
+                  what,
+                  ring,
+                  index,
+                  record0[55:48],
+                  item.status
+                  ));
+            check(record1 == word_t'(item.result_words), $sformatf(
+                  "%s: result words of ring %0d index %0d", what, ring, index));
+          end
+          if (record0[55:48] == StatusOk) begin
+            for (int i = 0; i < item.result_words; i++) begin
+              check(mem_read(item.result_addr + axi_addr_t'(8 * i)) == result_word(
+                    item.result_xor, i, item.op), $sformatf(
+                    "%s: result word %0d of ring %0d index %0d", what, i, ring, index));
+            end
+          end
+        end
+        checked_tail[ring] = (checked_tail[ring] + 1) % 32;
+      end
+    end
+  endtask
+
+  task automatic check_all_seen(input string what);
+    foreach (expected[i]) begin
+      check(expected[i].seen, $sformatf(
+            "%s: ring %0d index %0d has a record", what, expected[i].ring, expected[i].index));
+    end
+    expected.delete();
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    ring_abort = '0;
+    ring_reset = '0;
+    key_zeroize_valid = 1'b0;
+    fetch_enable = 1'b0;
+    for (int ring = 0; ring < NumRings; ring++) begin
+      ring_cfg[ring] = '0;
+      ring_cfg[ring].size = 4'd2;
+      ring_cfg[ring].weight = 4'd1;
+      checked_tail[ring] = 0;
+      irq_count[ring] = 0;
+    end
+    read_log.delete();
+    write_log.delete();
+    err_log.delete();
+    expected.delete();
+    repeat (3) @(negedge clk);
+    check(!rd_cmd_valid && !wr_cmd_valid && stage_wr_valid == '0 && dispatch_valid == '0,
+          "no request in reset");
+    rst_n = 1'b1;
+  endtask
+
+  function automatic logic read_touched(axi_addr_t addr);
+    foreach (read_log[i]) begin
+      if (addr >= read_log[i].addr && addr < read_log[i].addr + axi_addr_t'(8 * read_log[i].words)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Fetch order as seen from descriptor reads
+  function automatic int fetched_ring(dma_cmd_t cmd);
+    if (cmd.words != 8 || cmd.addr < 40'h10_0000 || cmd.addr >= 40'h20_0000) return -1;
+    return int'((cmd.addr - 40'h10_0000) >> 16);
+  endfunction
+
+  // Slot rules seen at dispatch
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (dispatch_valid[core] && dispatch_ready[core]) begin
+          stage_job_word_t job_word;
+          job_word = bank_mem[core][dispatch[core].bank][0];
+          if ((job_word.op == OpEcdsaSign || job_word.op == OpEcdh) && job_word.flags[0]) begin
+            check(
+                key_meta[job_word.slot].valid && !key_meta[job_word.slot].pending &&
+                  key_meta[job_word.slot].owner == job_word.context_id,
+                "slot reader dispatched only on a valid slot of its own context");
+          end
+        end
+      end
+    end
+  end
+
+  int unsigned fetch_order[$];
+  int unsigned records_before;
+
+  initial begin
+    void'($urandom(32'h5c4e_d001));
+    errors = 0;
+    checks = 0;
+    ready_percent = 70;
+    max_run = 150;
+    start_gap_max = 0;
+    dispatch_count = 0;
+    consume = 1'b1;
+    next_tag = 32'h1000_0001;
+    key_sweep = 1'b0;
+    key_meta = '0;
+    key_zeroize = '0;
+    windows = '0;
+    for (int context_id = 0; context_id < NumContexts; context_id++) operand_cursor[context_id] = 0;
+    do_reset();
+
+    $display("phase: two contexts on several rings with four cores busy");
+    open_window(0);
+    open_window(1);
+    setup_ring(0, 0, 1, 2);
+    setup_ring(1, 1, 1, 1);
+    setup_ring(5, 1, 0, 3);
+    fetch_enable = 1'b1;
+    for (int job = 0; job < 45; job++) begin
+      int ring;
+      job_op_e op;
+      curve_id_e curve;
+      status_e result;
+      ring = (job % 3 == 2) ? 5 : job % 3;
+      case ($urandom % 6)
+        0: op = OpNop;
+        1: op = OpEcdsaSign;
+        2: op = OpEcdsaVerify;
+        3: op = OpEcdh;
+        4: op = OpPointMul;
+        default: op = OpEcdsaVerify;
+      endcase
+      curve = (op == OpNop) ? CurveLoaded : curve_id_e'($urandom % 5);
+      result = (op == OpEcdsaVerify && $urandom % 3 == 0) ? StatusSigInvalid :
+          (op == OpPointMul && $urandom % 4 == 0) ? StatusPointInvalid : StatusOk;
+      submit(ring, op, curve, 1'b0, 0, result);
+      repeat ($urandom % 30) @(negedge clk);
+    end
+    wait_idle(400000, "traffic");
+    check_records("traffic");
+    check(irq_count[0] == 15 && irq_count[1] == 15 && irq_count[5] == 15,
+          "one interrupt pulse per record");
+    check_all_seen("traffic");
+    check(dispatch_count > 20, "jobs reached the cores");
+
+    $display("phase: priority and weights");
+    do_reset();
+    open_window(0);
+    setup_ring(2, 0, 2, 1);
+    setup_ring(3, 0, 1, 3);
+    setup_ring(4, 0, 1, 1);
+    for (int job = 0; job < 6; job++) begin
+      submit(2, OpNop, CurveLoaded);
+      submit(3, OpNop, CurveLoaded);
+      submit(4, OpNop, CurveLoaded);
+    end
+    read_log.delete();
+    fetch_enable = 1'b1;
+    wait_idle(20000, "priority");
+    check_records("priority");
+    check_all_seen("priority");
+    fetch_order.delete();
+    foreach (read_log[i])
+    if (fetched_ring(read_log[i]) >= 0) fetch_order.push_back(fetched_ring(read_log[i]));
+    begin
+      int unsigned order_expected[18] = '{2, 2, 2, 2, 2, 2, 3, 3, 3, 4, 3, 3, 3, 4, 4, 4, 4, 4};
+      check(fetch_order.size() == 18, "eighteen fetches");
+      for (int i = 0; i < 18 && i < fetch_order.size(); i++) begin
+        check(fetch_order[i] == order_expected[i], $sformatf(
+              "fetch %0d from ring %0d, expected %0d", i, fetch_order[i], order_expected[i]));
+      end
+    end
+
+    $display("phase: descriptor and range checks, bus errors");
+    read_log.delete();
+    err_log.delete();
+    submit(2, OpPointMul, CurveP256, 1'b0, 0, StatusOk, StatusOk, 1);
+    begin
+      axi_addr_t bad_operand;
+      bad_operand = mem_read(ring_base(2) + axi_addr_t'(64 * expected[$].index) + 16);
+      wait_idle(20000, "bounds");
+      check(!read_touched(bad_operand), "operand range outside the window is never read");
+    end
+    check(err_log.size() != 0 && err_log[0].status == StatusBounds && !err_log[0].ring_error,
+          "error capture of the BOUNDS job");
+    submit(2, OpEcdsaSign, CurveP224, 1'b0, 0, StatusOk, StatusOk, 2);
+    submit(2, OpNop, CurveP256, 1'b0, 0, StatusOk, StatusBadDescriptor);
+    submit(2, OpEcdh, CurveLoaded, 1'b1, 3, StatusOk, StatusKeyPolicy);
+    submit(2, OpEcdsaVerify, CurveB233, 1'b0, 0, StatusOk, StatusOk, 0, 1'b1);
+    submit(3, OpPointMul, CurveB283, 1'b0, 0, StatusOk, StatusOk, 0, 1'b0, 1'b1);
+    submit(3, OpEcdsaSign, CurveP256);
+    wait_idle(40000, "checks");
+    check_records("checks");
+    check_all_seen("checks");
+
+    $display("phase: failing completion write");
+    setup_ring(6, 0, 0, 1);
+    write_error[(queue_base(6)+axi_addr_t'(16*ring_state[6].cq_tail))>>3] = 1'b1;
+    submit(6, OpEcdsaVerify, CurveP256);
+    submit(6, OpEcdsaVerify, CurveP256);
+    wait_idle(40000, "completion write");
+    check(ring_state[6].error && ring_state[6].err_cause == 4'd2, "ring error with cause 2");
+    check(ring_state[6].cq_tail == 0, "queue tail stays for the failed record");
+    check(irq_count[6] == 1, "ring error raises the interrupt");
+    check(err_log.size() != 0 && err_log[$].ring_error && err_log[$].ring == 4'd6,
+          "ring error captured");
+    check(!ring_state[6].busy, "other jobs of the ring discarded");
+    expected.delete();
+    write_error.delete();
+    @(negedge clk);
+    ring_reset[6] = 1'b1;
+    @(negedge clk);
+    ring_reset[6] = 1'b0;
+    wait_idle(1000, "ring reset");
+    check(!ring_state[6].error && ring_state[6].head == 0 && ring_state[6].cq_tail == 0,
+          "ring reset clears the error and the pointers");
+
+    $display("phase: ring abort with jobs queued, staged, running and writing");
+    max_run = 3000;
+    setup_ring(7, 1, 0, 1);
+    for (int job = 0; job < 14; job++) begin
+      submit(7, (job % 2) ? OpPointMul : OpEcdsaSign, CurveP256, 1'b0, 0, StatusOk, StatusOk, 0,
+             1'b0, 1'b0, 1'b1);
+    end
+    repeat (1500) @(negedge clk);
+    ring_abort[7] = 1'b1;
+    ring_cfg[7].enable = 1'b0;
+    @(negedge clk);
+    ring_abort[7] = 1'b0;
+    @(negedge clk);
+    check(ring_state[7].aborting, "ABORTING while fetched jobs remain");
+    wait_idle(100000, "abort");
+    check(!ring_state[7].aborting, "ABORTING clears");
+    check_records("abort");
+    begin
+      int aborted;
+      int fetched;
+      aborted = 0;
+      fetched = 0;
+      foreach (expected[i]) begin
+        if (expected[i].seen) begin
+          word_t record0;
+          fetched++;
+          for (int slot = 0; slot < 32; slot++) begin
+            record0 = mem_read(queue_base(7) + axi_addr_t'(16 * slot));
+            if (record0[47:32] == 16'(expected[i].index) && record0[31:0] == expected[i].tag) begin
+              check(record0[55:48] inside {StatusOk, StatusAborted}, "abort gives OK or ABORTED");
+              if (record0[55:48] == StatusAborted) aborted++;
+            end
+          end
+        end
+      end
+      check(aborted > 0, "some jobs aborted");
+      check(fetched == int'(ring_state[7].head), "one record for every fetched descriptor");
+      check(fetched < 14, "descriptors after the abort stay unfetched");
+    end
+    expected.delete();
+    max_run = 150;
+
+    $display("phase: key generation then signing on one slot in one ring");
+    open_window(2);
+    open_window(3);
+    setup_ring(8, 2, 0, 1);
+    setup_ring(9, 3, 0, 1);
+    submit(8, OpKeyGen, CurveP256, 1'b0, 5);
+    submit(8, OpEcdsaSign, CurveP256, 1'b1, 5);
+    submit(8, OpEcdsaSign, CurveP256, 1'b1, 5);
+    wait_idle(40000, "key order");
+    check(key_meta[5].valid && key_meta[5].owner == 4'd2, "slot 5 holds the new key");
+    submit(9, OpKeyLoad, CurveP256, 1'b0, 5, StatusOk, StatusKeyPolicy);
+    wait_idle(40000, "foreign key load");
+    check(key_meta[5].valid && key_meta[5].owner == 4'd2, "foreign key load leaves the slot");
+    check_records("keys");
+    check_all_seen("keys");
+
+    $display("phase: zeroize against a running signature");
+    max_run = 3000;
+    submit(8, OpEcdsaSign, CurveP256, 1'b1, 5, StatusOk, StatusKeyPolicy);
+    repeat (400) @(negedge clk);
+    key_zeroize = '{all: 1'b0, slot: 5'd5};
+    key_zeroize_valid = 1'b1;
+    key_meta[5] = '{
+        valid: 1'b0,
+        pending: 1'b0,
+        owner: '0,
+        curve: CurveLoaded,
+        usage: '0,
+        generation: key_meta[5].generation + 1'b1
+    };
+    @(negedge clk);
+    key_zeroize_valid = 1'b0;
+    wait_idle(40000, "zeroize");
+    check_records("zeroize");
+    check_all_seen("zeroize");
+    max_run = 150;
+
+    $display("phase: saturated cores start their next job within a few cycles");
+    max_run = 2000;
+    setup_ring(10, 0, 0, 1);
+    start_gap_max = 0;
+    for (int job = 0; job < 20; job++) submit(10, OpEcdsaVerify, CurveP256);
+    wait_idle(200000, "throughput");
+    check(start_gap_max <= 4, $sformatf("start gap %0d cycles", start_gap_max));
+    check_records("throughput");
+    check_all_seen("throughput");
+    max_run = 150;
+
+    $display("phase: reset in mid-traffic, then work in the first cycle after it");
+    for (int job = 0; job < 8; job++) submit(0, OpEcdsaVerify, CurveP256);
+    repeat (300) @(negedge clk);
+    do_reset();
+    open_window(0);
+    setup_ring(0, 0, 0, 1);
+    fetch_enable = 1'b1;
+    submit(0, OpPointMul, CurveB233);
+    submit(0, OpEcdsaVerify, CurveLoaded);
+    wait_idle(40000, "after reset");
+    check_records("after reset");
+    check_all_seen("after reset");
+
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("FAIL timeout");
+    $display("%0d passed, %0d failed", checks - errors, errors + 1);
+    $finish;
+  end
+
+endmodule

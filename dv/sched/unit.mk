@@ -1,0 +1,14 @@
+TESTS += test-sched
+
+SCHED_RTL := rtl/ipk_pkg.sv rtl/common/ipk_fifo.sv rtl/core/ipk_curve_rom.sv \
+  rtl/top/ipk_sched_arb.sv rtl/top/ipk_sched_rom.sv rtl/top/ipk_sched_front.sv \
+  rtl/top/ipk_sched_comp.sv rtl/top/ipk_sched.sv
+
+test-sched:
+	@mkdir -p $(BUILD)/sched $(BUILD)/results
+	@$(VERILATOR) --binary -j 4 --assert --timing -Wall -Wno-fatal -Irtl --x-initial unique \
+	  -Mdir $(BUILD)/sched/sched $(SCHED_RTL) dv/sched/tb_sched.sv \
+	  --top-module tb_sched > $(BUILD)/results/$@.log 2>&1 \
+	  && $(BUILD)/sched/sched/Vtb_sched +verilator+rand+reset+2 >> $(BUILD)/results/$@.log 2>&1 \
+	  && grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/results/$@.log \
+	  && touch $(BUILD)/results/$@.pass || (tail -20 $(BUILD)/results/$@.log; false)

@@ -1,0 +1,799 @@
+// Job scheduler: ring state, job table, dispatch to cores, abort and zeroize.
+// The front end fetches, checks and stages one job at a time into a free staging bank,
+// each bank has one job-table entry, and the completion writer drains finished entries.
+// A staged job is dispatched after its key-slot rules pass, in ring order within a ring,
+// and a core queues it behind its running job, so a busy core starts it right away.
+module ipk_sched
+  import ipk_pkg::*;
+#(
+    parameter ipk_cfg_t Cfg = IpkCfg,
+    parameter type ring_cfg_t = ipk_pkg::ring_cfg_t,
+    parameter type ring_state_t = ipk_pkg::ring_state_t,
+    parameter type err_capture_t = ipk_pkg::err_capture_t,
+    parameter type window_t = dma_window_t,
+    parameter type cmd_t = dma_cmd_t,
+    parameter type rd_data_t = dma_rd_data_t,
+    parameter type wr_data_t = dma_wr_data_t,
+    parameter type wr_rsp_t = dma_wr_rsp_t,
+    parameter type stage_wr_t = ipk_pkg::stage_wr_t,
+    parameter type stage_rd_req_t = ipk_pkg::stage_rd_req_t,
+    parameter type stage_rd_data_t = ipk_pkg::stage_rd_data_t,
+    parameter type dispatch_t = ipk_pkg::dispatch_cmd_t,
+    parameter type kill_t = ipk_pkg::dispatch_kill_t,
+    parameter type done_t = ipk_pkg::core_done_t,
+    parameter type key_meta_t = ipk_pkg::key_meta_t,
+    parameter type key_zeroize_t = ipk_pkg::key_zeroize_t,
+    parameter type key_reserve_t = ipk_pkg::key_reserve_t,
+    parameter type job_t = sched_job_t
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // Host registers
+    input  logic                                         fetch_enable_i,
+    input  ring_cfg_t       [    Cfg.num_rings-1:0]      ring_cfg_i,
+    input  logic            [    Cfg.num_rings-1:0]      ring_abort_i,
+    input  logic            [    Cfg.num_rings-1:0]      ring_reset_i,
+    output ring_state_t     [    Cfg.num_rings-1:0]      ring_state_o,
+    output logic            [    Cfg.num_rings-1:0]      ring_irq_o,
+    output logic            [    Cfg.num_rings-1:0]      ring_reset_done_o,
+    output logic                                         err_valid_o,
+    output err_capture_t                                 err_o,
+    output logic                                         idle_o,
+    output logic            [    Cfg.num_cores-1:0]      core_busy_o,
+    input  window_t         [ Cfg.num_contexts-1:0]      windows_i,
+    // Bus manager
+    output logic                                         rd_cmd_valid_o,
+    input  logic                                         rd_cmd_ready_i,
+    output cmd_t                                         rd_cmd_o,
+    input  logic                                         rd_data_valid_i,
+    output logic                                         rd_data_ready_o,
+    input  rd_data_t                                     rd_data_i,
+    output logic                                         wr_cmd_valid_o,
+    input  logic                                         wr_cmd_ready_i,
+    output cmd_t                                         wr_cmd_o,
+    output logic                                         wr_data_valid_o,
+    input  logic                                         wr_data_ready_i,
+    output wr_data_t                                     wr_data_o,
+    input  logic                                         wr_rsp_valid_i,
+    output logic                                         wr_rsp_ready_o,
+    input  wr_rsp_t                                      wr_rsp_i,
+    // Cores
+    output logic            [    Cfg.num_cores-1:0]      stage_wr_valid_o,
+    input  logic            [    Cfg.num_cores-1:0]      stage_wr_ready_i,
+    output stage_wr_t       [    Cfg.num_cores-1:0]      stage_wr_o,
+    output logic            [    Cfg.num_cores-1:0]      stage_rd_valid_o,
+    input  logic            [    Cfg.num_cores-1:0]      stage_rd_ready_i,
+    output stage_rd_req_t   [    Cfg.num_cores-1:0]      stage_rd_o,
+    input  logic            [    Cfg.num_cores-1:0]      stage_rd_data_valid_i,
+    input  stage_rd_data_t  [    Cfg.num_cores-1:0]      stage_rd_data_i,
+    input  logic            [    Cfg.num_cores-1:0][1:0] bank_free_i,
+    output logic            [    Cfg.num_cores-1:0]      dispatch_valid_o,
+    input  logic            [    Cfg.num_cores-1:0]      dispatch_ready_i,
+    output dispatch_t       [    Cfg.num_cores-1:0]      dispatch_o,
+    output logic            [    Cfg.num_cores-1:0]      kill_valid_o,
+    input  logic            [    Cfg.num_cores-1:0]      kill_ready_i,
+    output kill_t           [    Cfg.num_cores-1:0]      kill_o,
+    input  logic            [    Cfg.num_cores-1:0]      done_valid_i,
+    output logic            [    Cfg.num_cores-1:0]      done_ready_o,
+    input  done_t           [    Cfg.num_cores-1:0]      done_i,
+    output logic            [    Cfg.num_cores-1:0]      release_valid_o,
+    input  logic            [    Cfg.num_cores-1:0]      release_ready_i,
+    output logic            [    Cfg.num_cores-1:0]      release_bank_o,
+    input  logic            [    Cfg.num_cores-1:0]      busy_i,
+    // Key slots
+    input  key_meta_t       [Cfg.num_key_slots-1:0]      key_meta_i,
+    input  logic                                         key_sweep_i,
+    input  logic                                         key_zeroize_valid_i,
+    input  key_zeroize_t                                 key_zeroize_i,
+    output logic                                         key_reserve_valid_o,
+    input  logic                                         key_reserve_ready_i,
+    output key_reserve_t                                 key_reserve_o,
+    input  logic                                         key_grant_valid_i,
+    input  logic                                         key_grant_denied_i,
+    input  key_generation_t                              key_grant_generation_i
+);
+
+  localparam int unsigned NumRings = Cfg.num_rings;
+  localparam int unsigned NumCores = Cfg.num_cores;
+  localparam int unsigned NumEntries = 2 * NumCores;
+  localparam int unsigned EntryBits = $clog2(NumEntries);
+  localparam int unsigned CoreBits = (NumCores > 1) ? $clog2(NumCores) : 1;
+  localparam int unsigned OutstandingBits = $clog2(NumEntries + 2);
+
+  typedef logic [OutstandingBits-1:0] outstanding_t;
+  typedef logic [EntryBits-1:0] entry_t;
+
+  typedef enum logic [2:0] {
+    EnEmpty,
+    EnStaging,
+    EnStaged,
+    EnDispatched,
+    EnDone,
+    EnWriting
+  } entry_state_e;
+
+  typedef enum logic [2:0] {
+    DsScan,
+    DsReserve,
+    DsGrant,
+    DsSize,
+    DsDispatch
+  } dispatch_state_e;
+
+  // Ring state
+  ring_index_t [NumRings-1:0] head_q;
+  ring_index_t [NumRings-1:0] cq_tail_q;
+  logic [NumRings-1:0] phase_q;
+  outstanding_t [NumRings-1:0] outstanding_q;
+  logic [NumRings-1:0] aborting_q;
+  logic [NumRings-1:0] resetting_q;
+  logic [NumRings-1:0] error_q;
+  logic [NumRings-1:0][ErrCauseBits-1:0] err_cause_q;
+
+  // Job table
+  entry_state_e [NumEntries-1:0] entry_state_q;
+  job_t [NumEntries-1:0] entry_job_q;
+  logic [NumEntries-1:0] entry_discard_q;
+  logic [NumEntries-1:0] entry_kill_q;
+  status_e [NumEntries-1:0] entry_kill_status_q;
+  result_words_t [NumEntries-1:0] entry_words_q;
+  logic [JobSeqBits-1:0] seq_q;
+
+  // Front end
+  logic grant_valid;
+  logic grant_ready;
+  ring_id_t grant_ring;
+  logic front_busy;
+  ring_id_t front_ring;
+  logic front_fetch;
+  logic front_ring_fail;
+  axi_addr_t front_fail_addr;
+  logic front_claim;
+  logic [CoreBits-1:0] front_claim_core;
+  logic front_claim_bank;
+  logic front_stage_valid;
+  logic front_stage_ready;
+  logic [CoreBits-1:0] front_stage_core;
+  stage_wr_t front_stage_wr;
+  curve_id_e rom_curve;
+  stage_addr_t rom_index;
+  word_t rom_data;
+  word_count_t rom_words_p;
+  word_count_t rom_words_n;
+  logic front_staged;
+  logic front_early_valid;
+  logic front_early_ready;
+  job_t front_job;
+  logic front_discard;
+
+  // Completion writer
+  logic comp_take;
+  entry_t comp_take_entry;
+  logic comp_retire;
+  ring_id_t comp_retire_ring;
+  logic comp_retire_entry_valid;
+  entry_t comp_retire_entry;
+  logic comp_record_done;
+  logic comp_ring_error;
+  ring_id_t comp_ring;
+  logic comp_busy;
+  logic comp_err_valid;
+  err_capture_t comp_err;
+  logic comp_rd_valid;
+  logic [CoreBits-1:0] comp_core;
+  stage_rd_req_t comp_rd;
+  logic comp_release_valid;
+  logic comp_release_bank;
+
+  // Ring events
+  logic [NumRings-1:0] abort_event;
+  logic [NumRings-1:0] discard_event;
+  logic [NumRings-1:0] ring_mask_match;
+
+  function automatic ring_index_t index_mask(logic [RingSizeBits-1:0] size);
+    return ring_index_t'((1 << size) - 1);
+  endfunction
+
+  // Fetch eligibility
+  logic [NumEntries-1:0] bank_open_flat;
+  logic [NumCores-1:0][1:0] bank_open;
+  logic [NumRings-1:0] may_fetch;
+  logic [NumRings-1:0][RingPriorityBits-1:0] ring_priority;
+  logic [NumRings-1:0][RingWeightBits-1:0] ring_weight;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      bank_open_flat[entry] = bank_free_i[entry/2][entry%2] && entry_state_q[entry] == EnEmpty;
+      bank_open[entry/2][entry%2] = bank_open_flat[entry];
+    end
+    for (int ring = 0; ring < NumRings; ring++) begin
+      may_fetch[ring] = fetch_enable_i && ring_cfg_i[ring].enable && !error_q[ring] &&
+          !resetting_q[ring] && !aborting_q[ring] && head_q[ring] != ring_cfg_i[ring].tail &&
+          ((head_q[ring] + 1'b1) & index_mask(ring_cfg_i[ring].size)) != ring_cfg_i[ring].cq_head &&
+          bank_open_flat != '0 && !front_busy;
+      ring_priority[ring] = ring_cfg_i[ring].ring_priority;
+      ring_weight[ring] = ring_cfg_i[ring].weight;
+    end
+  end
+
+  ipk_sched_arb #(
+      .Cfg         (Cfg),
+      .PriorityBits(RingPriorityBits),
+      .WeightBits  (RingWeightBits)
+  ) u_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (may_fetch),
+      .priority_i   (ring_priority),
+      .weight_i     (ring_weight),
+      .grant_valid_o(grant_valid),
+      .grant_ring_o (grant_ring),
+      .grant_ready_i(grant_ready)
+  );
+
+  ipk_sched_rom u_rom (
+      .curve_i  (rom_curve),
+      .index_i  (rom_index),
+      .data_o   (rom_data),
+      .words_p_o(rom_words_p),
+      .words_n_o(rom_words_n)
+  );
+
+  ipk_sched_front #(
+      .Cfg       (Cfg),
+      .ring_cfg_t(ring_cfg_t),
+      .window_t  (window_t),
+      .cmd_t     (cmd_t),
+      .rd_data_t (rd_data_t),
+      .stage_wr_t(stage_wr_t),
+      .job_t     (job_t)
+  ) u_front (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .grant_valid_i   (grant_valid),
+      .grant_ready_o   (grant_ready),
+      .grant_ring_i    (grant_ring),
+      .grant_cfg_i     (ring_cfg_i[grant_ring]),
+      .grant_head_i    (head_q[grant_ring]),
+      .windows_i       (windows_i),
+      .busy_o          (front_busy),
+      .ring_o          (front_ring),
+      .fetch_o         (front_fetch),
+      .ring_fail_o     (front_ring_fail),
+      .ring_fail_addr_o(front_fail_addr),
+      .ring_abort_i    (abort_event),
+      .ring_discard_i  (discard_event),
+      .rd_cmd_valid_o  (rd_cmd_valid_o),
+      .rd_cmd_ready_i  (rd_cmd_ready_i),
+      .rd_cmd_o        (rd_cmd_o),
+      .rd_data_valid_i (rd_data_valid_i),
+      .rd_data_ready_o (rd_data_ready_o),
+      .rd_data_i       (rd_data_i),
+      .bank_open_i     (bank_open),
+      .claim_o         (front_claim),
+      .claim_core_o    (front_claim_core),
+      .claim_bank_o    (front_claim_bank),
+      .stage_valid_o   (front_stage_valid),
+      .stage_ready_i   (front_stage_ready),
+      .stage_core_o    (front_stage_core),
+      .stage_wr_o      (front_stage_wr),
+      .rom_curve_o     (rom_curve),
+      .rom_index_o     (rom_index),
+      .rom_data_i      (rom_data),
+      .rom_words_p_i   (rom_words_p),
+      .rom_words_n_i   (rom_words_n),
+      .staged_o        (front_staged),
+      .early_valid_o   (front_early_valid),
+      .early_ready_i   (front_early_ready),
+      .job_o           (front_job),
+      .discard_o       (front_discard)
+  );
+
+  // Entries the completion writer may take
+  logic [NumEntries-1:0] entry_done;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      entry_done[entry] = entry_state_q[entry] == EnDone;
+    end
+  end
+
+  logic comp_rd_ready;
+  logic comp_rd_data_valid;
+  stage_rd_data_t comp_rd_data;
+  logic comp_release_ready;
+
+  assign comp_rd_ready = stage_rd_ready_i[comp_core];
+  assign comp_rd_data_valid = stage_rd_data_valid_i[comp_core];
+  assign comp_rd_data = stage_rd_data_i[comp_core];
+  assign comp_release_ready = release_ready_i[comp_core];
+
+  ipk_sched_comp #(
+      .Cfg            (Cfg),
+      .ring_cfg_t     (ring_cfg_t),
+      .cmd_t          (cmd_t),
+      .wr_data_t      (wr_data_t),
+      .wr_rsp_t       (wr_rsp_t),
+      .stage_rd_req_t (stage_rd_req_t),
+      .stage_rd_data_t(stage_rd_data_t),
+      .job_t          (job_t),
+      .err_capture_t  (err_capture_t)
+  ) u_comp (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .entry_done_i         (entry_done),
+      .entry_job_i          (entry_job_q),
+      .entry_result_words_i (entry_words_q),
+      .entry_discard_i      (entry_discard_q),
+      .take_o               (comp_take),
+      .take_entry_o         (comp_take_entry),
+      .early_valid_i        (front_early_valid),
+      .early_ready_o        (front_early_ready),
+      .early_job_i          (front_job),
+      .early_discard_i      (front_discard),
+      .ring_cfg_i           (ring_cfg_i),
+      .cq_tail_i            (cq_tail_q),
+      .phase_i              (phase_q),
+      .ring_discard_i       (discard_event),
+      .retire_o             (comp_retire),
+      .retire_ring_o        (comp_retire_ring),
+      .retire_entry_valid_o (comp_retire_entry_valid),
+      .retire_entry_o       (comp_retire_entry),
+      .record_done_o        (comp_record_done),
+      .ring_error_o         (comp_ring_error),
+      .ring_o               (comp_ring),
+      .busy_o               (comp_busy),
+      .err_valid_o          (comp_err_valid),
+      .err_o                (comp_err),
+      .stage_rd_valid_o     (comp_rd_valid),
+      .stage_rd_ready_i     (comp_rd_ready),
+      .core_o               (comp_core),
+      .stage_rd_o           (comp_rd),
+      .stage_rd_data_valid_i(comp_rd_data_valid),
+      .stage_rd_data_i      (comp_rd_data),
+      .release_valid_o      (comp_release_valid),
+      .release_ready_i      (comp_release_ready),
+      .release_bank_o       (comp_release_bank),
+      .wr_cmd_valid_o       (wr_cmd_valid_o),
+      .wr_cmd_ready_i       (wr_cmd_ready_i),
+      .wr_cmd_o             (wr_cmd_o),
+      .wr_data_valid_o      (wr_data_valid_o),
+      .wr_data_ready_i      (wr_data_ready_i),
+      .wr_data_o            (wr_data_o),
+      .wr_rsp_valid_i       (wr_rsp_valid_i),
+      .wr_rsp_ready_o       (wr_rsp_ready_o),
+      .wr_rsp_i             (wr_rsp_i)
+  );
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      stage_rd_valid_o[core] = comp_rd_valid && comp_core == CoreBits'(core);
+      stage_rd_o[core] = comp_rd;
+      release_valid_o[core] = comp_release_valid && comp_core == CoreBits'(core);
+      release_bank_o[core] = comp_release_bank;
+    end
+  end
+
+  // Dispatcher, scanning one entry a cycle
+  dispatch_state_e ds_state_q;
+  entry_t ds_entry_q;
+  key_generation_t ds_generation_q;
+  entry_t scan;
+  job_t scan_job;
+  key_meta_t scan_meta;
+  logic scan_older_waiting;
+  logic scan_staged;
+  logic scan_key_wait;
+  logic scan_key_fail;
+  logic ds_hold;
+
+  assign scan = ds_entry_q;
+  assign scan_job = entry_job_q[scan];
+  assign scan_meta = key_meta_i[scan_job.slot];
+  assign scan_staged = entry_state_q[scan] == EnStaged && !entry_discard_q[scan] &&
+      !entry_kill_q[scan];
+
+  // Ring order within a ring
+  always_comb begin
+    scan_older_waiting = 1'b0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      logic [JobSeqBits-1:0] distance;
+      distance = scan_job.seq - entry_job_q[entry].seq;
+      if (entry_t'(entry) != scan && entry_state_q[entry] == EnStaged &&
+          entry_job_q[entry].ring == scan_job.ring) begin
+        if (distance != '0 && !distance[JobSeqBits-1]) begin
+          scan_older_waiting = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slot rules at dispatch
+  always_comb begin
+    scan_key_wait = 1'b0;
+    scan_key_fail = 1'b0;
+    if (scan_job.uses_slot) begin
+      if (key_sweep_i) begin
+        scan_key_wait = 1'b1;
+      end else if (scan_job.writer) begin
+        if ((scan_meta.valid || scan_meta.pending) && scan_meta.owner != scan_job.context_id) begin
+          scan_key_fail = 1'b1;
+        end else if (scan_meta.pending) begin
+          scan_key_wait = 1'b1;
+        end
+      end else if (scan_meta.pending) begin
+        scan_key_wait = 1'b1;
+      end else begin
+        scan_key_fail = !scan_meta.valid || scan_meta.owner != scan_job.context_id ||
+            scan_meta.curve != scan_job.curve ||
+            (scan_job.op == OpEcdsaSign && !scan_meta.usage.sign) ||
+            (scan_job.op == OpEcdh && !scan_meta.usage.ecdh);
+      end
+    end
+  end
+
+  logic [CoreBits-1:0] ds_core;
+  logic ds_bank;
+  logic ds_key_fail;
+  logic ds_take;
+  stage_size_word_t size_word;
+
+  assign ds_core = CoreBits'(ds_entry_q >> 1);
+  assign ds_bank = ds_entry_q[0];
+  assign ds_hold = ds_state_q != DsScan;
+  assign ds_take = ds_state_q == DsScan && scan_staged && !scan_older_waiting && !scan_key_wait;
+  assign ds_key_fail = (ds_take && scan_key_fail) ||
+      (ds_state_q == DsGrant && key_grant_valid_i && key_grant_denied_i);
+
+  always_comb begin
+    size_word = '0;
+    size_word.key_generation = ds_generation_q;
+    size_word.words_p = entry_job_q[ds_entry_q].words_p;
+    size_word.words_n = entry_job_q[ds_entry_q].words_n;
+    size_word.digest_words = entry_job_q[ds_entry_q].digest_words;
+  end
+
+  assign key_reserve_valid_o = ds_state_q == DsReserve;
+
+  always_comb begin
+    key_reserve_o = '0;
+    key_reserve_o.slot = scan_job.slot;
+    key_reserve_o.context_id = scan_job.context_id;
+    key_reserve_o.curve = scan_job.curve;
+    key_reserve_o.usage = key_usage_t'(scan_job.usage);
+    key_reserve_o.core = ds_core;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ds_state_q <= DsScan;
+      ds_entry_q <= '0;
+      ds_generation_q <= '0;
+    end else begin
+      unique case (ds_state_q)
+        DsScan: begin
+          if (ds_take && !scan_key_fail) begin
+            ds_generation_q <= scan_job.uses_slot ? scan_meta.generation : '0;
+            ds_state_q <= (scan_job.uses_slot && scan_job.writer) ? DsReserve : DsSize;
+          end else begin
+            ds_entry_q <= ds_entry_q + 1'b1;
+          end
+        end
+        DsReserve: begin
+          if (key_reserve_ready_i) begin
+            ds_state_q <= DsGrant;
+          end
+        end
+        DsGrant: begin
+          if (key_grant_valid_i) begin
+            ds_generation_q <= key_grant_generation_i;
+            ds_state_q <= key_grant_denied_i ? DsScan : DsSize;
+          end
+        end
+        DsSize: begin
+          if (stage_wr_ready_i[ds_core]) begin
+            ds_state_q <= DsDispatch;
+          end
+        end
+        DsDispatch: begin
+          if (dispatch_ready_i[ds_core]) begin
+            ds_state_q <= DsScan;
+            ds_entry_q <= ds_entry_q + 1'b1;
+          end
+        end
+        default: ds_state_q <= DsScan;
+      endcase
+    end
+  end
+
+  // Stage write ports, the dispatcher's size word before the front end's stream
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      if (ds_state_q == DsSize && ds_core == CoreBits'(core)) begin
+        stage_wr_valid_o[core] = 1'b1;
+        stage_wr_o[core] = '{bank: ds_bank, addr: StageSizeAddr, data: size_word};
+      end else begin
+        stage_wr_valid_o[core] = front_stage_valid && front_stage_core == CoreBits'(core);
+        stage_wr_o[core] = front_stage_wr;
+      end
+      dispatch_valid_o[core] = ds_state_q == DsDispatch && ds_core == CoreBits'(core);
+      dispatch_o[core] = '{bank: ds_bank};
+    end
+  end
+
+  assign front_stage_ready = stage_wr_ready_i[front_stage_core] &&
+      !(ds_state_q == DsSize && ds_core == front_stage_core);
+
+  // Kill requests, one per core
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      kill_valid_o[core] = 1'b0;
+      kill_o[core] = '0;
+      for (int bank = 1; bank >= 0; bank--) begin
+        if (entry_state_q[2*core+bank] == EnDispatched && entry_kill_q[2*core+bank]) begin
+          kill_valid_o[core] = 1'b1;
+          kill_o[core] = '{bank: 1'(bank), status: entry_kill_status_q[2*core+bank]};
+        end
+      end
+      done_ready_o[core] = 1'b1;
+    end
+  end
+
+  // Zeroize reach
+  logic [NumEntries-1:0] zeroize_hit;
+  logic [NumEntries-1:0] abort_hit;
+  logic [NumEntries-1:0] discard_hit;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      zeroize_hit[entry] = key_zeroize_valid_i && entry_job_q[entry].uses_slot &&
+          (key_zeroize_i.all || key_zeroize_i.slot == entry_job_q[entry].slot);
+      abort_hit[entry] = abort_event[entry_job_q[entry].ring];
+      discard_hit[entry] = discard_event[entry_job_q[entry].ring];
+    end
+  end
+
+  // Job table updates
+  logic [CoreBits-1:0] staged_core;
+  logic staged_bank;
+  entry_t staged_entry;
+  entry_t claim_entry;
+
+  assign staged_core  = front_stage_core;
+  assign staged_bank  = front_stage_wr.bank;
+  assign staged_entry = entry_t'({staged_core, staged_bank});
+  assign claim_entry  = entry_t'({front_claim_core, front_claim_bank});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_state_q <= '{default: EnEmpty};
+      entry_job_q <= '0;
+      entry_discard_q <= '0;
+      entry_kill_q <= '0;
+      entry_kill_status_q <= '{default: StatusAborted};
+      entry_words_q <= '0;
+      seq_q <= '0;
+    end else begin
+      if (front_claim) begin
+        entry_state_q[claim_entry] <= EnStaging;
+        entry_discard_q[claim_entry] <= 1'b0;
+        entry_kill_q[claim_entry] <= 1'b0;
+        entry_words_q[claim_entry] <= '0;
+      end
+
+      if (front_staged) begin
+        seq_q <= seq_q + 1'b1;
+        entry_job_q[staged_entry] <= front_job;
+        entry_job_q[staged_entry].seq <= seq_q;
+        entry_discard_q[staged_entry] <= front_discard;
+        entry_state_q[staged_entry] <=
+            (front_discard || front_job.status != StatusOk) ? EnDone : EnStaged;
+      end
+
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        logic held;
+        held = ds_hold && ds_entry_q == entry_t'(entry);
+
+        // Abort, zeroize and discard end jobs whose status is not yet final
+        if (entry_state_q[entry] == EnStaged || entry_state_q[entry] == EnDispatched) begin
+          if (discard_hit[entry] || abort_hit[entry] || zeroize_hit[entry]) begin
+            status_e status;
+            status = (zeroize_hit[entry] && !abort_hit[entry]) ? StatusKeyPolicy : StatusAborted;
+            if (discard_hit[entry]) begin
+              entry_discard_q[entry] <= 1'b1;
+            end
+            if (entry_state_q[entry] == EnStaged && !held) begin
+              entry_state_q[entry] <= EnDone;
+              entry_job_q[entry].status <= status;
+            end else if (!entry_kill_q[entry]) begin
+              entry_kill_q[entry] <= 1'b1;
+              entry_kill_status_q[entry] <= status;
+            end
+          end
+        end else if (entry_state_q[entry] != EnEmpty && discard_hit[entry]) begin
+          entry_discard_q[entry] <= 1'b1;
+        end
+
+        if (kill_valid_o[entry/2] && kill_ready_i[entry/2] && kill_o[entry/2].bank == 1'(entry % 2))
+        begin
+          entry_kill_q[entry] <= 1'b0;
+        end
+      end
+
+      if (ds_key_fail) begin
+        entry_state_q[ds_entry_q] <= EnDone;
+        entry_job_q[ds_entry_q].status <= StatusKeyPolicy;
+      end
+      if (ds_state_q == DsDispatch && dispatch_ready_i[ds_core]) begin
+        entry_state_q[ds_entry_q] <= EnDispatched;
+      end
+
+      for (int core = 0; core < NumCores; core++) begin
+        if (done_valid_i[core]) begin
+          entry_state_q[2*core+32'(done_i[core].bank)] <= EnDone;
+          entry_job_q[2*core+32'(done_i[core].bank)].status <= done_i[core].status;
+          entry_words_q[2*core+32'(done_i[core].bank)] <= done_i[core].result_words;
+          entry_kill_q[2*core+32'(done_i[core].bank)] <= 1'b0;
+        end
+      end
+
+      if (comp_take) begin
+        entry_state_q[comp_take_entry] <= EnWriting;
+      end
+      if (comp_retire_entry_valid) begin
+        entry_state_q[comp_retire_entry] <= EnEmpty;
+      end
+    end
+  end
+
+  // Ring state updates
+  always_comb begin
+    abort_event   = '0;
+    discard_event = '0;
+    for (int ring = 0; ring < NumRings; ring++) begin
+      if (ring_abort_i[ring] && !error_q[ring] && !resetting_q[ring]) begin
+        abort_event[ring] = 1'b1;
+      end
+      if (ring_reset_i[ring] && !resetting_q[ring]) begin
+        discard_event[ring] = 1'b1;
+      end
+      ring_mask_match[ring] = (front_ring_fail && front_ring == ring_id_t'(ring)) ||
+          (comp_ring_error && comp_ring == ring_id_t'(ring));
+      if (ring_mask_match[ring]) begin
+        discard_event[ring] = 1'b1;
+      end
+    end
+  end
+
+  logic [NumRings-1:0] ring_quiet;
+
+  always_comb begin
+    for (int ring = 0; ring < NumRings; ring++) begin
+      ring_quiet[ring] = outstanding_q[ring] == '0 &&
+          !(front_busy && front_ring == ring_id_t'(ring));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      cq_tail_q <= '0;
+      phase_q <= '1;
+      outstanding_q <= '0;
+      aborting_q <= '0;
+      resetting_q <= '0;
+      error_q <= '0;
+      err_cause_q <= '0;
+      ring_irq_o <= '0;
+      ring_reset_done_o <= '0;
+    end else begin
+      ring_irq_o <= '0;
+      ring_reset_done_o <= '0;
+      for (int ring = 0; ring < NumRings; ring++) begin
+        outstanding_t count;
+        count = outstanding_q[ring];
+        if (front_fetch && front_ring == ring_id_t'(ring)) begin
+          head_q[ring] <= (head_q[ring] + 1'b1) & index_mask(ring_cfg_i[ring].size);
+          count = count + 1'b1;
+        end
+        if (comp_retire && comp_retire_ring == ring_id_t'(ring)) begin
+          count = count - 1'b1;
+        end
+        outstanding_q[ring] <= count;
+
+        if (comp_record_done && comp_ring == ring_id_t'(ring)) begin
+          cq_tail_q[ring] <= (cq_tail_q[ring] + 1'b1) & index_mask(ring_cfg_i[ring].size);
+          if (((cq_tail_q[ring] + 1'b1) & index_mask(ring_cfg_i[ring].size)) == '0) begin
+            phase_q[ring] <= !phase_q[ring];
+          end
+          ring_irq_o[ring] <= 1'b1;
+        end
+
+        if (abort_event[ring] && !ring_quiet[ring]) begin
+          aborting_q[ring] <= 1'b1;
+        end else if (aborting_q[ring] && ring_quiet[ring]) begin
+          aborting_q[ring] <= 1'b0;
+        end
+
+        if (front_ring_fail && front_ring == ring_id_t'(ring)) begin
+          error_q[ring] <= 1'b1;
+          err_cause_q[ring] <= ErrCauseBits'(1);
+          ring_irq_o[ring] <= 1'b1;
+        end
+        if (comp_ring_error && comp_ring == ring_id_t'(ring)) begin
+          error_q[ring] <= 1'b1;
+          err_cause_q[ring] <= ErrCauseBits'(2);
+          ring_irq_o[ring] <= 1'b1;
+        end
+
+        if (ring_reset_i[ring] && !resetting_q[ring]) begin
+          resetting_q[ring] <= 1'b1;
+        end else if (resetting_q[ring] && ring_quiet[ring] && count == '0) begin
+          resetting_q[ring] <= 1'b0;
+          aborting_q[ring] <= 1'b0;
+          error_q[ring] <= 1'b0;
+          err_cause_q[ring] <= '0;
+          head_q[ring] <= '0;
+          cq_tail_q[ring] <= '0;
+          phase_q[ring] <= 1'b1;
+          ring_reset_done_o[ring] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ring = 0; ring < NumRings; ring++) begin
+      ring_state_o[ring] = '0;
+      ring_state_o[ring].head = head_q[ring];
+      ring_state_o[ring].cq_tail = cq_tail_q[ring];
+      ring_state_o[ring].busy = outstanding_q[ring] != '0;
+      ring_state_o[ring].aborting = aborting_q[ring];
+      ring_state_o[ring].resetting = resetting_q[ring];
+      ring_state_o[ring].error = error_q[ring];
+      ring_state_o[ring].err_cause = err_cause_q[ring];
+    end
+  end
+
+  // Error capture, the lower ring wins when both sources report in one cycle
+  err_capture_t front_err;
+
+  always_comb begin
+    front_err = '0;
+    front_err.status = StatusBounds;
+    front_err.ring = front_ring;
+    front_err.ring_error = 1'b1;
+    front_err.index = head_q[front_ring];
+    front_err.addr = front_fail_addr;
+    err_valid_o = front_ring_fail || comp_err_valid;
+    err_o = comp_err;
+    if (front_ring_fail && (!comp_err_valid || front_ring < comp_err.ring)) begin
+      err_o = front_err;
+    end
+  end
+
+  assign idle_o = outstanding_q == '0 && !front_busy && !comp_busy;
+  assign core_busy_o = busy_i;
+
+  logic unused_signals;
+
+  assign unused_signals = ^{scan_meta, key_zeroize_i, scan_job};
+
+`ifndef SYNTHESIS
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(comp_retire && comp_retire_ring == ring &&
+                                                              outstanding_q[ring] == '0))
+    else $error("job retired on a ring with nothing outstanding");
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front_claim |-> entry_state_q[claim_entry] == EnEmpty)
+  else $error("claim of a busy entry");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) comp_take |-> entry_state_q[comp_take_entry] == EnDone)
+  else $error("completion writer took an unfinished entry");
+  for (genvar core = 0; core < NumCores; core++) begin : g_core_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i[core] |->
+                     entry_state_q[2*core+32'(done_i[core].bank)] == EnDispatched)
+    else $error("done for a bank without a dispatched job");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,715 @@
+// Scheduler front end: descriptor fetch, check and staging, one job at a time.
+// A granted ring is checked against its context window, then one descriptor is read,
+// decoded and range-checked, and for a job that passes we claim a free staging bank and
+// stream the job word, the curve table and the operand block into it. A job that fails
+// before it holds a bank leaves through the early port, every other one through the
+// staged port with its status, so the job table sees each fetched descriptor once.
+module ipk_sched_front
+  import ipk_pkg::*;
+#(
+    parameter ipk_cfg_t Cfg = IpkCfg,
+    parameter type ring_cfg_t = ipk_pkg::ring_cfg_t,
+    parameter type window_t = dma_window_t,
+    parameter type cmd_t = dma_cmd_t,
+    parameter type rd_data_t = dma_rd_data_t,
+    parameter type stage_wr_t = ipk_pkg::stage_wr_t,
+    parameter type job_t = sched_job_t,
+    localparam int unsigned CoreBits = (Cfg.num_cores > 1) ? $clog2(Cfg.num_cores) : 1
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // Ring grant
+    input  logic                                    grant_valid_i,
+    output logic                                    grant_ready_o,
+    input  ring_id_t                                grant_ring_i,
+    input  ring_cfg_t                               grant_cfg_i,
+    input  ring_index_t                             grant_head_i,
+    input  window_t     [Cfg.num_contexts-1:0]      windows_i,
+    output logic                                    busy_o,
+    output ring_id_t                                ring_o,
+    // Ring events
+    output logic                                    fetch_o,
+    output logic                                    ring_fail_o,
+    output axi_addr_t                               ring_fail_addr_o,
+    input  logic        [   Cfg.num_rings-1:0]      ring_abort_i,
+    input  logic        [   Cfg.num_rings-1:0]      ring_discard_i,
+    // Bus manager reads
+    output logic                                    rd_cmd_valid_o,
+    input  logic                                    rd_cmd_ready_i,
+    output cmd_t                                    rd_cmd_o,
+    input  logic                                    rd_data_valid_i,
+    output logic                                    rd_data_ready_o,
+    input  rd_data_t                                rd_data_i,
+    // Staging banks
+    input  logic        [   Cfg.num_cores-1:0][1:0] bank_open_i,
+    output logic                                    claim_o,
+    output logic        [        CoreBits-1:0]      claim_core_o,
+    output logic                                    claim_bank_o,
+    output logic                                    stage_valid_o,
+    input  logic                                    stage_ready_i,
+    output logic        [        CoreBits-1:0]      stage_core_o,
+    output stage_wr_t                               stage_wr_o,
+    // Curve ROM tables, one word a cycle
+    output curve_id_e                               rom_curve_o,
+    output stage_addr_t                             rom_index_o,
+    input  word_t                                   rom_data_i,
+    input  word_count_t                             rom_words_p_i,
+    input  word_count_t                             rom_words_n_i,
+    // Finished jobs
+    output logic                                    staged_o,
+    output logic                                    early_valid_o,
+    input  logic                                    early_ready_i,
+    output job_t                                    job_o,
+    output logic                                    discard_o
+);
+
+  localparam int unsigned NumCores = Cfg.num_cores;
+  localparam int unsigned DescWords = 8;
+  localparam int unsigned DescIndexBits = $clog2(DescWords);
+  localparam int unsigned ByteLengthBits = AxiAddrBits + 1;
+  localparam int unsigned MaxDigestBits = 576;
+
+  typedef logic [DmaWordsBits-1:0] dma_words_t;
+  typedef logic [ByteLengthBits-1:0] wide_addr_t;
+
+  typedef enum logic [3:0] {
+    FrIdle,
+    FrRingCheck,
+    FrDescCmd,
+    FrDescData,
+    FrDecode,
+    FrHeaderCmd,
+    FrHeaderData,
+    FrRange,
+    FrClaim,
+    FrJobWord,
+    FrCurveRom,
+    FrTableCmd,
+    FrTableData,
+    FrOperandCmd,
+    FrOperandData,
+    FrFinish
+  } state_e;
+
+  state_e state_q;
+  job_t job_q;
+  ring_cfg_t cfg_q;
+  window_t window_q;
+  word_t [DescWords-1:0] desc_q;
+  logic [DescIndexBits-1:0] desc_count_q;
+  logic abort_q;
+  logic discard_q;
+  logic claimed_q;
+  logic [CoreBits-1:0] core_q;
+  logic bank_q;
+  stage_addr_t count_q;
+  logic data_error_q;
+  logic data_bounds_q;
+  logic curve_binary_q;
+  logic loaded_q;
+  logic key_in_slot_q;
+  dma_words_t table_words_q;
+  dma_words_t operand_words_q;
+  dma_words_t result_words_q;
+  axi_addr_t operand_addr_q;
+  axi_addr_t curve_addr_q;
+
+  // Window test, [base, limit) in 41 bits
+  function automatic logic in_window(window_t window, axi_addr_t addr, wide_addr_t bytes);
+    wide_addr_t end_addr;
+    end_addr = {1'b0, addr} + bytes;
+    return addr >= window.base && end_addr <= {1'b0, window.limit};
+  endfunction
+
+  function automatic wide_addr_t word_bytes(dma_words_t words);
+    return wide_addr_t'({words, 3'b000});
+  endfunction
+
+  // Descriptor fields
+  job_op_e opcode;
+  logic [7:0] curve_code;
+  logic [7:0] flags;
+  logic [7:0] slot_byte;
+  logic [15:0] digest_bits;
+  word_t operand_addr;
+  word_t result_addr;
+  word_t curve_addr;
+
+  assign opcode = job_op_e'(desc_q[0][7:0]);
+  assign curve_code = desc_q[0][15:8];
+  assign flags = desc_q[0][23:16];
+  assign slot_byte = desc_q[0][31:24];
+  assign digest_bits = desc_q[0][47:32];
+  assign operand_addr = desc_q[2];
+  assign result_addr = desc_q[3];
+  assign curve_addr = desc_q[4];
+
+  // Field check
+  logic op_known;
+  logic op_sign_verify;
+  logic op_slot_reader;
+  logic op_writer;
+  logic slot_named;
+  logic curve_known;
+  logic curve_loaded;
+  logic fields_bad;
+  logic key_policy_bad;
+  word_count_t digest_words;
+
+  always_comb begin
+    op_known = desc_q[0][7:0] <= OpPointMul;
+    op_sign_verify = opcode == OpEcdsaSign || opcode == OpEcdsaVerify;
+    op_slot_reader = (opcode == OpEcdsaSign || opcode == OpEcdh) && flags[0];
+    op_writer = opcode == OpKeyGen || opcode == OpKeyLoad;
+    slot_named = op_slot_reader || op_writer;
+    curve_known = curve_code <= CurveB283;
+    curve_loaded = curve_code == CurveLoaded;
+    digest_words = word_count_t'((digest_bits + 16'd63) >> 6);
+
+    fields_bad = !op_known || !curve_known;
+    fields_bad |= desc_q[0][63:48] != '0 || flags[7:3] != '0 || slot_byte[7:5] != '0;
+    fields_bad |= desc_q[1][63:32] != '0 || desc_q[5] != '0 || desc_q[6] != '0 || desc_q[7] != '0;
+    fields_bad |= operand_addr[63:AxiAddrBits] != '0 || operand_addr[2:0] != '0;
+    fields_bad |= result_addr[63:AxiAddrBits] != '0 || result_addr[2:0] != '0;
+    fields_bad |= curve_addr[63:AxiAddrBits] != '0 || curve_addr[2:0] != '0;
+    if (!(opcode == OpEcdsaSign || opcode == OpEcdh)) begin
+      fields_bad |= flags[0];
+    end
+    if (!op_writer) begin
+      fields_bad |= flags[2:1] != '0;
+    end
+    if (!slot_named) begin
+      fields_bad |= slot_byte != '0;
+    end
+    if (op_sign_verify) begin
+      fields_bad |= digest_bits == '0 || digest_bits > 16'(MaxDigestBits);
+    end else begin
+      fields_bad |= digest_bits != '0;
+    end
+    if (!curve_loaded || opcode == OpNop) begin
+      fields_bad |= curve_addr != '0;
+    end
+    if (opcode == OpKeyGen || opcode == OpNop) begin
+      fields_bad |= operand_addr != '0;
+    end
+    if (opcode == OpEcdsaVerify || opcode == OpNop) begin
+      fields_bad |= result_addr != '0;
+    end
+    if (opcode == OpNop) begin
+      fields_bad |= curve_code != '0;
+    end
+
+    key_policy_bad = curve_loaded && slot_named;
+  end
+
+  // Loaded curve header check
+  word_t header;
+  logic header_binary;
+  logic header_penta;
+  word_count_t header_wp;
+  word_count_t header_wn;
+  logic [11:0] header_m;
+  logic [11:0] header_k1;
+  logic [11:0] header_k2;
+  logic [11:0] header_k3;
+  logic header_bad;
+
+  assign header = rd_data_i.data;
+  assign header_binary = header[0];
+  assign header_penta = header[4];
+  assign header_wp = header[11:8];
+  assign header_wn = header[15:12];
+  assign header_m = header[27:16];
+  assign header_k1 = header[39:28];
+  assign header_k2 = header[51:40];
+  assign header_k3 = header[63:52];
+
+  always_comb begin
+    header_bad = header[3:1] != '0 || header[7:5] != '0;
+    header_bad |= header_wp < 4'd2 || header_wp > 4'd9 || header_wn < 4'd2 || header_wn > 4'd9;
+    if (header_binary) begin
+      header_bad |= header_m < 12'd128 || header_m > 12'd576;
+      header_bad |= 12'(header_wp) != ((header_m + 12'd63) >> 6);
+      header_bad |= header_k3 == '0 || header_k3 >= header_m;
+      if (header_penta) begin
+        header_bad |= header_k2 >= header_k3 || header_k1 >= header_k2 || header_k1 == '0;
+      end else begin
+        header_bad |= header_k1 != '0 || header_k2 != '0;
+      end
+    end else begin
+      header_bad |= header_penta || header_m != '0 || header_k1 != '0 || header_k2 != '0 ||
+          header_k3 != '0;
+    end
+  end
+
+  // Block lengths from the word counts
+  dma_words_t wp;
+  dma_words_t wn;
+  dma_words_t wd;
+  dma_words_t table_words;
+  dma_words_t operand_words;
+  dma_words_t result_words;
+
+  assign wp = dma_words_t'(job_q.words_p);
+  assign wn = dma_words_t'(job_q.words_n);
+  assign wd = dma_words_t'(job_q.digest_words);
+
+  always_comb begin
+    table_words = '0;
+    if (loaded_q) begin
+      table_words = curve_binary_q ? dma_words_t'(2) + (wp << 2) + wn :
+          dma_words_t'(2) + (wp << 2) + wp + wn;
+    end
+    operand_words = '0;
+    result_words  = '0;
+    unique case (job_q.op)
+      OpEcdsaSign: begin
+        operand_words = key_in_slot_q ? wd : wd + wn;
+        result_words  = wn << 1;
+      end
+      OpEcdsaVerify: operand_words = wd + (wn << 1) + (wp << 1);
+      OpEcdh: begin
+        operand_words = key_in_slot_q ? wp << 1 : (wp << 1) + wn;
+        result_words  = wp;
+      end
+      OpKeyGen: result_words = wp << 1;
+      OpKeyLoad: begin
+        operand_words = wn;
+        result_words  = wp << 1;
+      end
+      OpPointMul: begin
+        operand_words = (wp << 1) + wn;
+        result_words  = wp << 1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Bank choice, a core with both banks open first so idle cores fill before busy ones
+  logic bank_found;
+  logic [CoreBits-1:0] bank_core;
+  logic bank_index;
+
+  always_comb begin
+    bank_found = 1'b0;
+    bank_core  = '0;
+    bank_index = 1'b0;
+    for (int core = NumCores - 1; core >= 0; core--) begin
+      if (bank_open_i[core] != '0) begin
+        bank_found = 1'b1;
+        bank_core  = CoreBits'(core);
+        bank_index = !bank_open_i[core][0];
+      end
+    end
+    for (int core = NumCores - 1; core >= 0; core--) begin
+      if (bank_open_i[core] == 2'b11) begin
+        bank_core  = CoreBits'(core);
+        bank_index = 1'b0;
+      end
+    end
+  end
+
+  // Job word
+  stage_job_word_t job_word;
+
+  always_comb begin
+    job_word = '0;
+    job_word.op = job_q.op;
+    job_word.curve = job_q.curve;
+    job_word.flags = {5'b0, job_q.usage, key_in_slot_q};
+    job_word.slot = job_q.slot;
+    job_word.context_id = job_q.context_id;
+    job_word.digest_bits = desc_q[0][47:32];
+  end
+
+  // Read data routing
+  logic data_beat;
+  logic data_last;
+
+  assign data_beat = rd_data_valid_i && rd_data_ready_o;
+  assign data_last = data_beat && rd_data_i.last;
+
+  always_comb begin
+    rd_data_ready_o = 1'b0;
+    unique case (state_q)
+      FrDescData, FrHeaderData: rd_data_ready_o = 1'b1;
+      FrTableData, FrOperandData: begin
+        rd_data_ready_o = stage_ready_i || data_error_q || rd_data_i.error || abort_q || discard_q;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_comb begin
+    stage_valid_o = 1'b0;
+    stage_core_o = core_q;
+    stage_wr_o = '0;
+    stage_wr_o.bank = bank_q;
+    unique case (state_q)
+      FrJobWord: begin
+        stage_valid_o   = 1'b1;
+        stage_wr_o.addr = StageJobAddr;
+        stage_wr_o.data = job_word;
+      end
+      FrCurveRom: begin
+        stage_valid_o   = !abort_q && !discard_q;
+        stage_wr_o.addr = StageCurveAddr + count_q;
+        stage_wr_o.data = rom_data_i;
+      end
+      FrTableData, FrOperandData: begin
+        stage_valid_o = rd_data_valid_i && !rd_data_i.error && !data_error_q && !abort_q &&
+            !discard_q;
+        stage_wr_o.addr = (state_q == FrTableData ? StageCurveAddr : StageOperandAddr) + count_q;
+        stage_wr_o.data = rd_data_i.data;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign rom_curve_o = (state_q == FrDecode) ? curve_id_e'(curve_code) : job_q.curve;
+  assign rom_index_o = count_q;
+
+  // Read commands
+  always_comb begin
+    rd_cmd_valid_o = 1'b0;
+    rd_cmd_o = '0;
+    rd_cmd_o.context_id = cfg_q.context_id;
+    unique case (state_q)
+      FrDescCmd: begin
+        rd_cmd_valid_o = 1'b1;
+        rd_cmd_o.addr  = cfg_q.ring_base + axi_addr_t'({job_q.index, 6'b0});
+        rd_cmd_o.words = dma_words_t'(DescWords);
+      end
+      FrHeaderCmd: begin
+        rd_cmd_valid_o = 1'b1;
+        rd_cmd_o.addr  = curve_addr_q;
+        rd_cmd_o.words = dma_words_t'(1);
+      end
+      FrTableCmd: begin
+        rd_cmd_valid_o = 1'b1;
+        rd_cmd_o.addr  = curve_addr_q;
+        rd_cmd_o.words = table_words_q;
+      end
+      FrOperandCmd: begin
+        rd_cmd_valid_o = 1'b1;
+        rd_cmd_o.addr  = operand_addr_q;
+        rd_cmd_o.words = operand_words_q;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Abort and discard of the job in hand
+  logic hit_abort;
+  logic hit_discard;
+  logic stopped;
+
+  assign hit_abort = state_q != FrIdle && ring_abort_i[job_q.ring];
+  assign hit_discard = state_q != FrIdle && ring_discard_i[job_q.ring];
+  assign stopped = abort_q || discard_q || job_q.status != StatusOk;
+
+  // Ring and queue inside the context window
+  wide_addr_t ring_bytes;
+  wide_addr_t queue_bytes;
+  logic ring_inside;
+  logic queue_inside;
+
+  assign ring_bytes   = wide_addr_t'(64) << cfg_q.size;
+  assign queue_bytes  = wide_addr_t'(16) << cfg_q.size;
+  assign ring_inside  = in_window(window_q, cfg_q.ring_base, ring_bytes);
+  assign queue_inside = in_window(window_q, cfg_q.cq_base, queue_bytes);
+
+  // Job ranges
+  logic table_inside;
+  logic operand_inside;
+  logic result_inside;
+
+  assign table_inside = table_words_q == '0 || in_window(
+      window_q, curve_addr_q, word_bytes(table_words_q)
+  );
+  assign operand_inside = operand_words_q == '0 || in_window(
+      window_q, operand_addr_q, word_bytes(operand_words_q)
+  );
+  assign result_inside = result_words_q == '0 || in_window(
+      window_q, job_q.result_addr, word_bytes(result_words_q)
+  );
+
+  // Handoff
+  assign grant_ready_o = state_q == FrIdle;
+  assign busy_o = state_q != FrIdle;
+  assign ring_o = job_q.ring;
+  assign claim_core_o = bank_core;
+  assign claim_bank_o = bank_index;
+  assign claim_o = state_q == FrClaim && !stopped && bank_found;
+  assign staged_o = state_q == FrFinish && claimed_q;
+  assign early_valid_o = state_q == FrFinish && !claimed_q;
+  assign discard_o = discard_q;
+
+  always_comb begin
+    job_o = job_q;
+    if (abort_q && job_q.status == StatusOk && !discard_q) begin
+      job_o.status = StatusAborted;
+    end
+  end
+
+  assign fetch_o = state_q == FrDescCmd && rd_cmd_ready_i;
+  assign ring_fail_o = state_q == FrRingCheck && !abort_q && !discard_q &&
+      !(ring_inside && queue_inside);
+  assign ring_fail_addr_o = ring_inside ? cfg_q.cq_base : cfg_q.ring_base;
+
+  // State machine
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= FrIdle;
+      job_q <= '0;
+      cfg_q <= '0;
+      window_q <= '0;
+      desc_q <= '0;
+      desc_count_q <= '0;
+      abort_q <= 1'b0;
+      discard_q <= 1'b0;
+      claimed_q <= 1'b0;
+      core_q <= '0;
+      bank_q <= 1'b0;
+      count_q <= '0;
+      data_error_q <= 1'b0;
+      data_bounds_q <= 1'b0;
+      curve_binary_q <= 1'b0;
+      loaded_q <= 1'b0;
+      key_in_slot_q <= 1'b0;
+      table_words_q <= '0;
+      operand_words_q <= '0;
+      result_words_q <= '0;
+      operand_addr_q <= '0;
+      curve_addr_q <= '0;
+    end else begin
+      if (hit_abort) begin
+        abort_q <= 1'b1;
+      end
+      if (hit_discard) begin
+        discard_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        FrIdle: begin
+          if (grant_valid_i) begin
+            state_q <= FrRingCheck;
+            cfg_q <= grant_cfg_i;
+            window_q <= windows_i[grant_cfg_i.context_id];
+            job_q <= '0;
+            job_q.ring <= grant_ring_i;
+            job_q.index <= grant_head_i;
+            job_q.context_id <= grant_cfg_i.context_id;
+            job_q.status <= StatusOk;
+            abort_q <= 1'b0;
+            discard_q <= 1'b0;
+            claimed_q <= 1'b0;
+          end
+        end
+
+        FrRingCheck: begin
+          state_q <= (ring_inside && queue_inside && !abort_q && !discard_q) ? FrDescCmd : FrIdle;
+        end
+
+        FrDescCmd: begin
+          if (rd_cmd_ready_i) begin
+            state_q <= FrDescData;
+            desc_count_q <= '0;
+            data_error_q <= 1'b0;
+            data_bounds_q <= 1'b0;
+          end
+        end
+
+        FrDescData: begin
+          if (data_beat) begin
+            desc_q[desc_count_q] <= rd_data_i.data;
+            desc_count_q <= desc_count_q + 1'b1;
+            data_error_q <= data_error_q || rd_data_i.error;
+            data_bounds_q <= data_bounds_q || rd_data_i.bounds;
+          end
+          if (data_last) begin
+            state_q <= FrDecode;
+            // Recheck failures get BOUNDS, bus errors BUS_ERROR with TAG 0
+            if (data_error_q || rd_data_i.error) begin
+              job_q.status   <= (data_bounds_q || rd_data_i.bounds) ? StatusBounds : StatusBusError;
+              job_q.err_addr <= cfg_q.ring_base + axi_addr_t'({job_q.index, 6'b0});
+            end
+          end
+        end
+
+        FrDecode: begin
+          job_q.op <= opcode;
+          job_q.curve <= curve_id_e'(curve_code);
+          job_q.uses_slot <= slot_named;
+          job_q.writer <= op_writer;
+          job_q.slot <= slot_byte[KeySlotBits-1:0];
+          job_q.usage <= flags[2:1];
+          job_q.result_addr <= result_addr[AxiAddrBits-1:0];
+          job_q.words_p <= curve_loaded ? '0 : rom_words_p_i;
+          job_q.words_n <= curve_loaded ? '0 : rom_words_n_i;
+          job_q.digest_words <= op_sign_verify ? digest_words : '0;
+          key_in_slot_q <= flags[0];
+          loaded_q <= curve_loaded && opcode != OpNop;
+          curve_binary_q <= curve_code == CurveB233 || curve_code == CurveB283;
+          operand_addr_q <= operand_addr[AxiAddrBits-1:0];
+          curve_addr_q <= curve_addr[AxiAddrBits-1:0];
+          if (job_q.status == StatusOk) begin
+            job_q.tag <= desc_q[1][31:0];
+          end
+          if (stopped) begin
+            state_q <= FrFinish;
+          end else if (fields_bad) begin
+            job_q.status <= StatusBadDescriptor;
+            state_q <= FrFinish;
+          end else if (key_policy_bad) begin
+            job_q.status <= StatusKeyPolicy;
+            state_q <= FrFinish;
+          end else if (opcode == OpNop) begin
+            state_q <= FrFinish;
+          end else if (curve_loaded) begin
+            state_q <= FrHeaderCmd;
+          end else begin
+            state_q <= FrRange;
+          end
+        end
+
+        FrHeaderCmd: begin
+          if (stopped) begin
+            state_q <= FrFinish;
+          end else if (!in_window(window_q, curve_addr_q, word_bytes(dma_words_t'(1)))) begin
+            job_q.status <= StatusBounds;
+            job_q.err_addr <= curve_addr_q;
+            state_q <= FrFinish;
+          end else if (rd_cmd_ready_i) begin
+            state_q <= FrHeaderData;
+          end
+        end
+
+        FrHeaderData: begin
+          if (data_beat) begin
+            state_q <= FrRange;
+            if (rd_data_i.error) begin
+              job_q.status   <= rd_data_i.bounds ? StatusBounds : StatusBusError;
+              job_q.err_addr <= curve_addr_q;
+            end else if (header_bad) begin
+              job_q.status <= StatusCurveInvalid;
+            end
+            job_q.words_p  <= header_wp;
+            job_q.words_n  <= header_wn;
+            curve_binary_q <= header_binary;
+          end
+        end
+
+        FrRange: begin
+          table_words_q <= table_words;
+          operand_words_q <= operand_words;
+          result_words_q <= result_words;
+          state_q <= stopped ? FrFinish : FrClaim;
+        end
+
+        FrClaim: begin
+          if (stopped) begin
+            state_q <= FrFinish;
+          end else if (!table_inside) begin
+            job_q.status <= StatusBounds;
+            job_q.err_addr <= curve_addr_q;
+            state_q <= FrFinish;
+          end else if (!operand_inside) begin
+            job_q.status <= StatusBounds;
+            job_q.err_addr <= operand_addr_q;
+            state_q <= FrFinish;
+          end else if (!result_inside) begin
+            job_q.status <= StatusBounds;
+            job_q.err_addr <= job_q.result_addr;
+            state_q <= FrFinish;
+          end else if (bank_found) begin
+            claimed_q <= 1'b1;
+            core_q <= bank_core;
+            bank_q <= bank_index;
+            state_q <= FrJobWord;
+          end
+        end
+
+        FrJobWord: begin
+          if (stage_ready_i) begin
+            count_q <= '0;
+            data_error_q <= 1'b0;
+            data_bounds_q <= 1'b0;
+            state_q <= loaded_q ? FrTableCmd : FrCurveRom;
+          end
+        end
+
+        FrCurveRom: begin
+          if (abort_q || discard_q) begin
+            state_q <= FrFinish;
+          end else if (stage_ready_i) begin
+            count_q <= count_q + 1'b1;
+            if (dma_words_t'(count_q) + 1'b1 == (curve_binary_q ?
+                dma_words_t'(2) + (wp << 2) + wn : dma_words_t'(2) + (wp << 2) + wp + wn)) begin
+              count_q <= '0;
+              state_q <= operand_words_q == '0 ? FrFinish : FrOperandCmd;
+            end
+          end
+        end
+
+        FrTableCmd, FrOperandCmd: begin
+          if (stopped) begin
+            state_q <= FrFinish;
+          end else if (rd_cmd_ready_i) begin
+            state_q <= state_q == FrTableCmd ? FrTableData : FrOperandData;
+          end
+        end
+
+        FrTableData, FrOperandData: begin
+          if (data_beat) begin
+            count_q <= count_q + 1'b1;
+            data_error_q <= data_error_q || rd_data_i.error;
+            data_bounds_q <= data_bounds_q || rd_data_i.bounds;
+          end
+          if (data_last) begin
+            count_q <= '0;
+            if (data_error_q || rd_data_i.error) begin
+              job_q.status <= (data_bounds_q || rd_data_i.bounds) ? StatusBounds : StatusBusError;
+              job_q.err_addr <= state_q == FrTableData ? curve_addr_q : operand_addr_q;
+              state_q <= FrFinish;
+            end else if (state_q == FrTableData && operand_words_q != '0) begin
+              state_q <= FrOperandCmd;
+            end else begin
+              state_q <= FrFinish;
+            end
+          end
+        end
+
+        FrFinish: begin
+          if (claimed_q || early_ready_i) begin
+            state_q <= FrIdle;
+          end
+        end
+
+        default: state_q <= FrIdle;
+      endcase
+    end
+  end
+
+  // Tags, ring pointers and priorities are not needed here
+  logic unused_inputs;
+
+  assign unused_inputs = ^{rd_data_i.tag, cfg_q.ring_priority, cfg_q.weight, cfg_q.enable,
+                           cfg_q.tail, cfg_q.cq_head};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(
+      rd_cmd_o
+  ))
+  else $error("read command changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_o |-> bank_open_i[bank_core][bank_index])
+  else $error("claim of a bank that is not open");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(staged_o && early_valid_o))
+  else $error("job left through both ports");
+`endif
+
+endmodule
