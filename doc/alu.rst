@@ -134,19 +134,24 @@ least 64 when m - k3 >= 64. That is the fast-path rule. The set-up asserts it
 whenever the field mode is ``FieldBinaryFast``. Curves outside the rule run in
 ``FieldBinaryMont``, where the ALU does not square.
 
-The fold widths are the bounds at m = 576 and m - k3 = 192, the smallest gap
-that the rule allows there:
+The first fold is taken before the spread. Shifting the spread value right by
+s is the same as shifting the operand right by s/2 and spreading the result,
+one bit position lower when s is odd. Its four shifters therefore have 480
+output bits and 9-bit shift amounts instead of 959 and 10. On B-233, for
+example, the term for x^74 shifts by m - k3 = 159. Operand bit 117 (spread bit
+234) moves down by 79 to position 38, and because 159 is odd it lands on spread
+bit 2 x 38 - 1 = 75, which is 234 - 159.
+
+The fold outputs are cut to the degree bounds at m = 576 and m - k3 = 192, the
+smallest gap that the rule allows there:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Width (bits)
+     - Output width (bits)
      - Stage
-   * - spread
-     - 1,151
-     - 1
-   * - fold 1
+   * - fold 1, on the unspread operand
      - 959
      - 1
    * - fold 2
@@ -158,13 +163,13 @@ that the rule allows there:
 
 The three folds in series, with the register-file read before them and the
 register-file write after them, were expected to miss 12.5 ns, so the squarer
-is built as two pipeline stages from the start. Stage 1 (spread, fold 1 and
-fold 2) runs in the cycle of the last operand beat and loads a 767-bit
-register. Stage 2 (fold 3) is combinational from that register to the result
-multiplexer and is read in the following c cycles, one chunk a cycle. The
-square therefore keeps the latency and issue rate of every other operation.
-Whether both stages close at 12.5 ns at the slow corner is shown by the
-synthesis timing report (``make synth``), not by the tests.
+is built as two pipeline stages from the start. Stage 1 (folds 1 and 2) runs
+in the cycle of the last operand beat and loads a 767-bit register. Stage 2
+(fold 3) is combinational from that register to the result multiplexer and is
+read in the following c cycles, one chunk a cycle. The square therefore keeps
+the latency and issue rate of every other operation. Whether both stages close
+at 12.5 ns at the slow corner is shown by the synthesis timing report
+(``make synth``), not by the tests.
 
 The shift amounts m, m - k1, m - k2 and m - k3, the two term enables and a
 576-bit mask of the bits below x^m are decoded into registers at curve set-up,

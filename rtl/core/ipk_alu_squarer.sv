@@ -27,32 +27,57 @@ module ipk_alu_squarer
   localparam int unsigned Fold1Bits = SpreadBits - MinGap;
   localparam int unsigned Fold2Bits = Fold1Bits - MinGap;
 
-  logic [SpreadBits-1:0] spread;
-  logic [ Fold1Bits-1:0] fold1;
-  logic [ Fold2Bits-1:0] fold2;
-  logic [ Fold2Bits-1:0] stage;
+  localparam int unsigned LowBits = (Bits + 1) / 2;
+  localparam int unsigned HalfBits = (Fold1Bits + 1) / 2;
 
-  // Spread
+  logic [LowBits-1:0] half_mask;
+  logic [Bits-1:0] operand_high;
+  logic [Fold1Bits-1:0] fold1_low;
+  logic [Fold1Bits-1:0] fold1_terms[4];
+  logic [Fold1Bits-1:0] fold1;
+  logic [Fold2Bits-1:0] fold2;
+  logic [Fold2Bits-1:0] stage;
+
+  // First fold, taken on the operand before spreading. Shifting the spread
+  // value right by s is shifting the operand right by s/2 and spreading it,
+  // one position lower when s is odd, so these shifters are half as wide.
   always_comb begin
-    spread = '0;
-    for (int i = 0; i < Bits; i++) begin
-      spread[2*i] = operand_i[i];
+    for (int i = 0; i < LowBits; i++) begin
+      half_mask[i] = low_mask_i[2*i];
     end
   end
 
-  // First stage
-  ipk_alu_fold #(
-      .InBits  (SpreadBits),
-      .OutBits (Fold1Bits),
-      .MaskBits(Bits)
-  ) u_fold1 (
-      .value_i      (spread),
-      .low_mask_i   (low_mask_i),
-      .shift_i      (shift_i),
-      .term_enable_i(term_enable_i),
-      .value_o      (fold1)
-  );
+  assign operand_high = operand_i & ~Bits'(half_mask);
 
+  always_comb begin
+    fold1_low = '0;
+    for (int i = 0; i < LowBits; i++) begin
+      fold1_low[2*i] = operand_i[i] & half_mask[i];
+    end
+  end
+
+  for (genvar t = 0; t < 4; t++) begin : g_fold1_term
+    logic [HalfBits-1:0] shifted;
+
+    assign shifted = HalfBits'(operand_high >> shift_i[t][DegreeBits-1:1]);
+
+    always_comb begin
+      fold1_terms[t] = '0;
+      for (int j = 0; j < HalfBits; j++) begin
+        if (shift_i[t][0]) begin
+          if (j + 1 < HalfBits) begin
+            fold1_terms[t][2*j+1] = term_enable_i[t] & shifted[j+1];
+          end
+        end else begin
+          fold1_terms[t][2*j] = term_enable_i[t] & shifted[j];
+        end
+      end
+    end
+  end
+
+  assign fold1 = fold1_low ^ fold1_terms[0] ^ fold1_terms[1] ^ fold1_terms[2] ^ fold1_terms[3];
+
+  // Second fold, then the stage register
   ipk_alu_fold #(
       .InBits  (Fold1Bits),
       .OutBits (Fold2Bits),
