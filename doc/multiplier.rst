@@ -130,19 +130,23 @@ Arithmetic
 **Montgomery products.** Prime products, every mod-n product and carry-less
 Montgomery products share one row program. We write M(i, k) for the row a_i
 times chunk k of B and R(i, k) for the row q_i times chunk k of the modulus.
-The program is M(0, all chunks), and then for each digit i the rows M(i+1, 0),
-R(i, 0), R(i, other chunks) and M(i+1, other chunks). The accumulator shifts
-down one word when R(i, 0) is added. That retires the low word, whose value
-is then exactly 0 or 2^64, and its carry (1 when any of its sum or carry bits
-is set) is injected at bit 0 of the next add. In the same cycle the new low
-word is resolved with one 64-bit add and multiplied by -p^-1 (or by f^-1
-carry-less) to give q_(i+1), so R(i+1, 0) can issue four cycles after R(i, 0).
-Each row lands at a word offset fixed by its place in the program (1 for
-M(i+1, 0), 0 for R(i, 0), 4k - 1 for R(i, k) and 4k for M(i+1, k)).
+The program is M(0, all chunks), and then for each digit i the rows R(i, all
+chunks) and M(i+1, all chunks). The accumulator shifts down one word when
+R(i, 0) is added. That retires the low word, whose value is then exactly 0 or
+2^64, and its carry (1 when any of its sum or carry bits is set) is injected
+at bit 0 of the next add. In the same cycle the new low word is resolved and
+multiplied by -p^-1 (or by f^-1 carry-less) to give q_(i+1), so R(i+1, 0) can
+issue four cycles after R(i, 0). Each row lands at a word offset fixed by its
+place in the program (0 for R(i, 0), 4k - 1 for R(i, k) and 4k for M(i, k)).
 
-The first digit q_0 is formed from the low words of the first beat (a_0 b_0
-times the constant, in two registered multiplies), so the first reduction row
-only waits for M(1, 0) to issue. The final step subtracts the modulus and
+The new low word still lacks the low word of a_(i+1) b_0, because M(i+1, 0)
+is only issued after R(i, 0). R(i, 0) therefore carries a_(i+1) and b_0, a
+64 x 64 multiplier next to the row tree forms the low word of their product,
+and the resolve adds it (one 64-bit add of four terms). M(i+1, 0) can then
+take any free slot before R(i+1, 0), which is what lets two products fill
+every row slot. The first digit q_0 is formed from the low words of the first
+beat (a_0 b_0 times the constant, in two registered multiplies), so the first
+reduction row only waits for M(0, 0) to issue. The final step subtracts the modulus and
 keeps the difference when it does not borrow. Carry-less results already have
 degree below m and are taken as they are.
 
@@ -193,13 +197,13 @@ always valid at the request port.
    :header: "Words", "Prime", "Binary fast", "Binary Montgomery"
    :widths: 10, 30, 30, 30
 
-   "2", "12, 4.0 (secp128r1)", "15, 5.5 (sect113r1)", "12, 4.0 (x^127 + x^100 + 1)"
-   "3", "16, 6.0 (secp160r1, prime192v1)", "20, 8.0 (sect131r1); 16, 6.5 (sect163k1)", "16, 6.0 (x^191 + x^160 + 1)"
-   "4", "20, 8.5 (P-224, P-256)", "16, 8.0 (B-233); 16, 7.0 (sect193r1); 23, 9.5 (sect239k1)", "20, 8.5 (x^233 + x^159 + 1)"
-   "5", "27, 20.0 (brainpoolP320r1)", "25, 15.0 (B-283)", "27, 20.0 (x^319 + x^300 + 1)"
-   "6", "31, 24.0 (P-384)", "27, 18.0 (x^330 + x^127 + 1)", "31, 24.0 (x^383 + x^350 + 1)"
-   "7", "35, 28.0 (448-bit odd modulus)", "28, 21.0 (sect409k1)", "35, 28.0 (x^447 + x^400 + 1)"
-   "8", "39, 32.0 (brainpoolP512r1)", "31, 24.0 (x^480 + x^161 + 1)", "39, 32.0 (x^511 + x^470 + 1)"
+   "2", "11, 4.0 (secp128r1)", "15, 5.5 (sect113r1)", "11, 4.0 (x^127 + x^100 + 1)"
+   "3", "15, 6.0 (secp160r1, prime192v1)", "20, 8.0 (sect131r1); 16, 6.5 (sect163k1)", "15, 6.0 (x^191 + x^160 + 1)"
+   "4", "19, 8.0 (P-224, P-256)", "16, 8.0 (B-233); 16, 7.0 (sect193r1); 23, 9.5 (sect239k1)", "19, 8.0 (x^233 + x^159 + 1)"
+   "5", "26, 20.0 (brainpoolP320r1)", "25, 15.0 (B-283)", "26, 20.0 (x^319 + x^300 + 1)"
+   "6", "30, 24.0 (P-384)", "27, 18.0 (x^330 + x^127 + 1)", "30, 24.0 (x^383 + x^350 + 1)"
+   "7", "34, 28.0 (448-bit odd modulus)", "28, 21.0 (sect409k1)", "34, 28.0 (x^447 + x^400 + 1)"
+   "8", "38, 32.0 (brainpoolP512r1)", "31, 24.0 (x^480 + x^161 + 1)", "38, 32.0 (x^511 + x^470 + 1)"
    "9", "61, 54.0 (P-521)", "45, 36.0 (sect571r1)", "61, 54.0 (x^575 + x^530 + x^20 + x^7 + 1)"
 
 Each entry is the latency in cycles, then the interval in cycles. The prime
@@ -210,22 +214,14 @@ order's word count. ``make test-mul-throughput`` repeats the P-256 and B-233
 figures with secret mode on and gets the same numbers.
 
 The targets are a four-word prime interval of 8 cycles and lone latencies of
-about 22 cycles (four-word prime) and about 14 cycles (B-233). The prime
-latency is met (20). The B-233 latency is 16, two cycles over. The fold chain
-of B-233 is three four-cycle steps long (the multiplicand rows, digit 3, then
-digits 1 and 0), and the first row, the resolve and the first result beat
-each take one more cycle.
-
-The four-word prime interval is 8.5 and misses the target. Each product keeps
-its context for at least 15 cycles, because its four reduction rows are four
-cycles apart and its first two rows come before them. The two contexts'
-reduction rows must fall on different residues mod 4, and a new product's
-first two rows must fit between the previous product's last reduction row and
-its own first one. No 16-cycle pattern meets all of these for both contexts,
-so one row slot in 17 stays empty. Reaching 8 needs a second accumulator per
-context (or a third context), so that a context can start its next product
-before the last reduction row of the current one. For five words and more the
-interval is the row count, 2 w c.
+about 22 cycles (four-word prime) and about 14 cycles (B-233). The interval
+(8.0) and the prime latency (19) are met. In the steady state the two
+contexts' reduction rows sit on alternating even cycles and each context's
+multiplicand rows fill the odd cycle after its own reduction row, so every row
+slot is used. The B-233 latency is 16, two cycles over. The fold chain of B-233
+is three four-cycle steps long (the multiplicand rows, digit 3, then digits 1
+and 0), and the first row, the resolve and the first result beat each take
+one more cycle. For five words and more the interval is the row count, 2 w c.
 
 Secret mode
 -----------
@@ -278,5 +274,5 @@ The RTL carries assertions for the request handshake, for results only with a
 product in flight, for dummy rows never reaching an accumulator, for a row
 in every secret-mode cycle, for beat order, for set-up writes during products, for
 result-slot overruns, and for the retired Montgomery word being 0 or 2^64.
-``test-mul-throughput`` fails on the two missed targets and is listed in the
+``test-mul-throughput`` fails on the missed B-233 latency and is listed in the
 known issues.

@@ -724,6 +724,9 @@ bool ZeroizeCleared(Harness &h) {
   MUL_ZERO(u_row__DOT__stage1_chunk);
   MUL_ZERO(u_row__DOT__stage2_vector);
   MUL_ZERO(u_row__DOT__stage3_pair);
+  MUL_ZERO(u_row__DOT__stage1_lookahead_a);
+  MUL_ZERO(u_row__DOT__stage2_lookahead);
+  MUL_ZERO(u_row__DOT__stage3_lookahead);
   MUL_ZERO(u_lfsr__DOT__state);
   MUL_ZERO(u_lfsr__DOT__history);
   MUL_ZERO(first_word);

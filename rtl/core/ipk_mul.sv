@@ -187,6 +187,8 @@ module ipk_mul
   logic cand_chain[NumContexts];
   word_t cand_digit[NumContexts];
   chunk_t cand_chunk[NumContexts];
+  word_t cand_lookahead_a[NumContexts];
+  word_t cand_lookahead_b[NumContexts];
   row_tag_t cand_tag[NumContexts];
   logic grant[NumContexts];
   logic emit_done[NumContexts];
@@ -203,6 +205,7 @@ module ipk_mul
   row_tag_t row_tag;
   row_t row_sum;
   row_t row_carry;
+  word_t row_lookahead;
   word_t row_inverse;
 
   always_comb begin
@@ -220,50 +223,53 @@ module ipk_mul
         .req_t(req_t),
         .Index(x)
     ) u_ctx (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .zeroize_i       (zeroize_i),
-        .load_valid_i    (load_valid[x]),
-        .load_first_i    (!receiving),
-        .load_req_i      (req_i),
-        .load_product_i  (incoming),
-        .derived_i       (derived),
-        .m_i             (mode.m),
-        .field_modulus_i (field_modulus),
-        .order_modulus_i (order_modulus),
-        .first_valid_i   (first_valid && first_context == context_t'(x)),
-        .first_quotient_i(first_quotient),
-        .quotient_i      (acc_quotient[x]),
-        .high_i          (acc_high[x]),
-        .inflight_valid_i(inflight_valid),
-        .inflight_tag_i  (inflight_tag),
-        .grant_i         (grant[x]),
-        .emit_done_i     (emit_done[x]),
-        .free_o          (context_free[x]),
-        .cand_valid_o    (cand_valid[x]),
-        .cand_chain_o    (cand_chain[x]),
-        .cand_digit_o    (cand_digit[x]),
-        .cand_chunk_o    (cand_chunk[x]),
-        .cand_tag_o      (cand_tag[x])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .zeroize_i         (zeroize_i),
+        .load_valid_i      (load_valid[x]),
+        .load_first_i      (!receiving),
+        .load_req_i        (req_i),
+        .load_product_i    (incoming),
+        .derived_i         (derived),
+        .m_i               (mode.m),
+        .field_modulus_i   (field_modulus),
+        .order_modulus_i   (order_modulus),
+        .first_valid_i     (first_valid && first_context == context_t'(x)),
+        .first_quotient_i  (first_quotient),
+        .quotient_i        (acc_quotient[x]),
+        .high_i            (acc_high[x]),
+        .inflight_valid_i  (inflight_valid),
+        .inflight_tag_i    (inflight_tag),
+        .grant_i           (grant[x]),
+        .emit_done_i       (emit_done[x]),
+        .free_o            (context_free[x]),
+        .cand_valid_o      (cand_valid[x]),
+        .cand_chain_o      (cand_chain[x]),
+        .cand_digit_o      (cand_digit[x]),
+        .cand_chunk_o      (cand_chunk[x]),
+        .cand_lookahead_a_o(cand_lookahead_a[x]),
+        .cand_lookahead_b_o(cand_lookahead_b[x]),
+        .cand_tag_o        (cand_tag[x])
     );
 
     assign acc_valid[x] = row_valid && !row_tag.dummy && row_tag.context_id == context_t'(x);
 
     ipk_mul_acc u_acc (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .zeroize_i  (zeroize_i),
-        .row_valid_i(acc_valid[x]),
-        .row_tag_i  (row_tag),
-        .row_sum_i  (row_sum),
-        .row_carry_i(row_carry),
-        .inverse_i  (row_inverse),
-        .m_i        (mode.m),
-        .sum_o      (acc_sum[x]),
-        .carry_o    (acc_carry[x]),
-        .carry_in_o (acc_carry_in[x]),
-        .quotient_o (acc_quotient[x]),
-        .high_o     (acc_high[x])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .zeroize_i      (zeroize_i),
+        .row_valid_i    (acc_valid[x]),
+        .row_tag_i      (row_tag),
+        .row_sum_i      (row_sum),
+        .row_carry_i    (row_carry),
+        .row_lookahead_i(row_lookahead),
+        .inverse_i      (row_inverse),
+        .m_i            (mode.m),
+        .sum_o          (acc_sum[x]),
+        .carry_o        (acc_carry[x]),
+        .carry_in_o     (acc_carry_in[x]),
+        .quotient_o     (acc_quotient[x]),
+        .high_o         (acc_high[x])
     );
   end
 
@@ -275,6 +281,8 @@ module ipk_mul
   row_tag_t issue_tag;
   word_t issue_digit;
   chunk_t issue_chunk;
+  word_t issue_lookahead_a;
+  word_t issue_lookahead_b;
   word_t dummy_digit;
   chunk_t dummy_chunk;
 
@@ -294,10 +302,14 @@ module ipk_mul
     end
     issue_valid = real_row || secret_i;
     if (real_row) begin
-      issue_tag   = cand_tag[pick];
+      issue_tag = cand_tag[pick];
       issue_digit = cand_digit[pick];
       issue_chunk = cand_chunk[pick];
+      issue_lookahead_a = cand_lookahead_a[pick];
+      issue_lookahead_b = cand_lookahead_b[pick];
     end else begin
+      issue_lookahead_a = '0;
+      issue_lookahead_b = '0;
       issue_tag = '0;
       issue_tag.dummy = 1'b1;
       issue_digit = dummy_digit;
@@ -318,19 +330,22 @@ module ipk_mul
   );
 
   ipk_mul_row u_row (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .zeroize_i       (zeroize_i),
-      .issue_valid_i   (issue_valid),
-      .issue_tag_i     (issue_tag),
-      .issue_digit_i   (issue_digit),
-      .issue_chunk_i   (issue_chunk),
-      .inflight_valid_o(inflight_valid),
-      .inflight_tag_o  (inflight_tag),
-      .result_valid_o  (row_valid),
-      .result_tag_o    (row_tag),
-      .result_sum_o    (row_sum),
-      .result_carry_o  (row_carry)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .zeroize_i          (zeroize_i),
+      .issue_valid_i      (issue_valid),
+      .issue_tag_i        (issue_tag),
+      .issue_digit_i      (issue_digit),
+      .issue_chunk_i      (issue_chunk),
+      .issue_lookahead_a_i(issue_lookahead_a),
+      .issue_lookahead_b_i(issue_lookahead_b),
+      .inflight_valid_o   (inflight_valid),
+      .inflight_tag_o     (inflight_tag),
+      .result_valid_o     (row_valid),
+      .result_tag_o       (row_tag),
+      .result_sum_o       (row_sum),
+      .result_carry_o     (row_carry),
+      .result_lookahead_o (row_lookahead)
   );
 
   // Drain of finished products

@@ -2,8 +2,9 @@
 // Each row is placed at its word offset and added with a 4:2 step. A shift
 // row (the first reduction row of a Montgomery digit) retires the low word,
 // whose value is then 0 or 2^64, and keeps that carry to inject at bit 0 of
-// the next add. A row marked form_q resolves the next low word with one
-// 64-bit add and multiplies it by the modulus constant to give the next
+// the next add. A row marked form_q resolves the next low word, adds the
+// low word of a_(i+1) b_0 that the row brings along (M(i+1,0) may not have
+// been added yet), and multiplies it by the modulus constant to give the next
 // reduction digit. For the binary fast path the accumulator is kept shifted
 // down by m so that the sequencer can pick the next fold digit.
 module ipk_mul_acc
@@ -20,6 +21,7 @@ module ipk_mul_acc
     /* verilator lint_on UNUSEDSIGNAL */
     input  row_t     row_sum_i,
     input  row_t     row_carry_i,
+    input  word_t    row_lookahead_i,
     input  word_t    inverse_i,
     input  degree_t  m_i,
     output acc_t     sum_o,
@@ -94,9 +96,9 @@ module ipk_mul_acc
       word_sum   = next_sum[WordBits-1:0];
       word_carry = next_carry[WordBits-1:0];
     end
-    resolved = word_sum + word_carry + word_t'(retire_carry);
+    resolved = word_sum + word_carry + word_t'(retire_carry) + row_lookahead_i;
     if (carryless) begin
-      next_quotient = clmul_low(word_sum, inverse_i);
+      next_quotient = clmul_low(word_sum ^ row_lookahead_i, inverse_i);
     end else begin
       next_quotient = resolved * inverse_i;
     end

@@ -2,9 +2,11 @@
 // program of the product it holds. The program is fixed by the product kind
 // and the curve, and each row waits only on the beats it reads and on rows
 // still in the row pipeline, so the issue pattern never depends on data.
-// A Montgomery product runs M(0,*), then per digit i the rows M(i+1,0),
-// R(i,0), R(i,1..), M(i+1,1..). The binary fast product runs every M row top
-// word first and then the fold rows D(j,*) from the top digit down.
+// A Montgomery product runs M(0,*), then per digit i the rows R(i,*) and
+// M(i+1,*). The reduction row R(i,0) also carries a_(i+1) and b_0, whose low
+// product the accumulator adds when it forms q_(i+1), so M(i+1,0) may land
+// anywhere before R(i+1,0). The binary fast product runs every M row top word
+// first and then the fold rows D(j,*) from the top digit down.
 module ipk_mul_ctx
   import ipk_pkg::*;
   import ipk_mul_pkg::*;
@@ -30,8 +32,8 @@ module ipk_mul_ctx
     input  word_t    first_quotient_i,
     input  word_t    quotient_i,
     input  high_t    high_i,
-    input  logic     inflight_valid_i[InflightRows],
-    input  row_tag_t inflight_tag_i  [InflightRows],
+    input  logic     inflight_valid_i  [InflightRows],
+    input  row_tag_t inflight_tag_i    [InflightRows],
     input  logic     grant_i,
     input  logic     emit_done_i,
     output logic     free_o,
@@ -39,13 +41,14 @@ module ipk_mul_ctx
     output logic     cand_chain_o,
     output word_t    cand_digit_o,
     output chunk_t   cand_chunk_o,
+    output word_t    cand_lookahead_a_o,
+    output word_t    cand_lookahead_b_o,
     output row_tag_t cand_tag_o
 );
 
   typedef enum logic [2:0] {
     StIdle,
     StFirst,
-    StNext,
     StReduce,
     StReduceRest,
     StRest,
@@ -135,6 +138,8 @@ module ipk_mul_ctx
   chunk_t row_chunk;
   row_tag_t tag;
   logic [ChunkIndexBits:0] beat_needed;
+  word_t lookahead_a;
+  word_t lookahead_b;
 
   always_comb begin
     ready = 1'b1;
@@ -143,6 +148,8 @@ module ipk_mul_ctx
     row_digit = a_word;
     row_chunk = b_chunk;
     beat_needed = '0;
+    lookahead_a = '0;
+    lookahead_b = '0;
     tag = '0;
     tag.context_id = context_t'(Index);
     tag.info = product;
@@ -155,12 +162,6 @@ module ipk_mul_ctx
         beat_needed = (ChunkIndexBits + 1)'(chunk);
         row_last = product.prog == ProgPlain && chunk == last_chunk;
       end
-      StNext: begin
-        tag.multiplicand = 1'b1;
-        tag.offset = offset_t'(1);
-        row_digit = a_next_word;
-        beat_needed = (ChunkIndexBits + 1)'(next_digit >> 2);
-      end
       StReduce: begin
         tag.shift = 1'b1;
         tag.form_q = (digit != last_digit);
@@ -169,6 +170,11 @@ module ipk_mul_ctx
         chain = 1'b1;
         ready = (digit == '0) ? first_ready : !quotient_pending;
         row_last = (digit == last_digit) && (chunk == last_chunk);
+        if (digit != last_digit) begin
+          lookahead_a = a_next_word;
+          lookahead_b = operand_b[WordBits-1:0];
+          beat_needed = (ChunkIndexBits + 1)'(next_digit >> 2);
+        end
       end
       StReduceRest: begin
         tag.offset = (offset_t'(chunk) << 2) - 1'b1;
@@ -222,6 +228,8 @@ module ipk_mul_ctx
   assign cand_chain_o = chain;
   assign cand_digit_o = row_digit;
   assign cand_chunk_o = row_chunk;
+  assign cand_lookahead_a_o = lookahead_a;
+  assign cand_lookahead_b_o = lookahead_b;
   assign cand_tag_o = tag;
   // A context takes the next product in the cycle its last row issues
   assign free_o = state == StIdle || (grant_i && row_last);
@@ -242,14 +250,10 @@ module ipk_mul_ctx
         end else if (product.prog == ProgPlain) begin
           next_state = StIdle;
         end else begin
-          next_state = StNext;
+          next_state = StReduce;
           advance_digit = '0;
           advance_chunk = '0;
         end
-      end
-      StNext: begin
-        next_state = StReduce;
-        advance_chunk = '0;
       end
       StReduce, StReduceRest: begin
         if (chunk != last_chunk) begin
@@ -257,13 +261,9 @@ module ipk_mul_ctx
           advance_chunk = chunk + 1'b1;
         end else if (digit == last_digit) begin
           next_state = StIdle;
-        end else if (last_chunk != '0) begin
-          next_state = StRest;
-          advance_chunk = chunk_index_t'(1);
         end else begin
-          advance_digit = next_digit;
+          next_state = StRest;
           advance_chunk = '0;
-          next_state = (next_digit == last_digit) ? StReduce : StNext;
         end
       end
       StRest: begin
@@ -272,7 +272,7 @@ module ipk_mul_ctx
         end else begin
           advance_digit = next_digit;
           advance_chunk = '0;
-          next_state = (next_digit == last_digit) ? StReduce : StNext;
+          next_state = StReduce;
         end
       end
       StFastM: begin

@@ -1,7 +1,8 @@
 // Row multiplier: one 64-bit digit times one 256-bit chunk.
 // The issued row is registered, its 64 partial products are compressed to
 // four vectors in the next stage and to one sum and one carry in the stage
-// after, which feeds the accumulators. Every adder is a carry-save adder whose
+// after, which feeds the accumulators. Next to it a 64 x 64 multiplier forms
+// the low word of the lookahead pair that a reduction row carries. Every adder is a carry-save adder whose
 // carry is gated in carry-less mode, so the sum vector is then the XOR of
 // the partial products and the carry vector stays zero.
 module ipk_mul_row
@@ -15,12 +16,15 @@ module ipk_mul_row
     input  row_tag_t issue_tag_i,
     input  word_t    issue_digit_i,
     input  chunk_t   issue_chunk_i,
-    output logic     inflight_valid_o[InflightRows],
-    output row_tag_t inflight_tag_o  [InflightRows],
+    input  word_t    issue_lookahead_a_i,
+    input  word_t    issue_lookahead_b_i,
+    output logic     inflight_valid_o   [InflightRows],
+    output row_tag_t inflight_tag_o     [InflightRows],
     output logic     result_valid_o,
     output row_tag_t result_tag_o,
     output row_t     result_sum_o,
-    output row_t     result_carry_o
+    output row_t     result_carry_o,
+    output word_t    result_lookahead_o
 );
 
   localparam int unsigned Partials = WordBits;
@@ -53,6 +57,8 @@ module ipk_mul_row
   row_tag_t stage1_tag;
   word_t stage1_digit;
   chunk_t stage1_chunk;
+  word_t stage1_lookahead_a;
+  word_t stage1_lookahead_b;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,13 +72,17 @@ module ipk_mul_row
 
   always_ff @(posedge clk_i) begin
     if (zeroize_i) begin
-      stage1_tag   <= '0;
+      stage1_tag <= '0;
       stage1_digit <= '0;
       stage1_chunk <= '0;
+      stage1_lookahead_a <= '0;
+      stage1_lookahead_b <= '0;
     end else if (issue_valid_i) begin
-      stage1_tag   <= issue_tag_i;
+      stage1_tag <= issue_tag_i;
       stage1_digit <= issue_digit_i;
       stage1_chunk <= issue_chunk_i;
+      stage1_lookahead_a <= issue_lookahead_a_i;
+      stage1_lookahead_b <= issue_lookahead_b_i;
     end
   end
 
@@ -113,10 +123,22 @@ module ipk_mul_row
     end
   end
 
+  // Lookahead low word
+  word_t lookahead;
+
+  always_comb begin
+    if (stage1_carryless) begin
+      lookahead = clmul_low(stage1_lookahead_a, stage1_lookahead_b);
+    end else begin
+      lookahead = stage1_lookahead_a * stage1_lookahead_b;
+    end
+  end
+
   // Compression register
   logic stage2_valid;
   row_tag_t stage2_tag;
   row_t stage2_vector[FirstOut];
+  word_t stage2_lookahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,11 +153,13 @@ module ipk_mul_row
   always_ff @(posedge clk_i) begin
     if (zeroize_i) begin
       stage2_tag <= '0;
+      stage2_lookahead <= '0;
       for (int unsigned i = 0; i < FirstOut; i++) begin
         stage2_vector[i] <= '0;
       end
     end else if (stage1_valid) begin
       stage2_tag <= stage1_tag;
+      stage2_lookahead <= lookahead;
       for (int unsigned i = 0; i < FirstOut; i++) begin
         stage2_vector[i] <= level4[i];
       end
@@ -155,6 +179,7 @@ module ipk_mul_row
   logic stage3_valid;
   row_tag_t stage3_tag;
   pair_t stage3_pair;
+  word_t stage3_lookahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,11 +193,13 @@ module ipk_mul_row
 
   always_ff @(posedge clk_i) begin
     if (zeroize_i) begin
-      stage3_tag  <= '0;
+      stage3_tag <= '0;
       stage3_pair <= '0;
+      stage3_lookahead <= '0;
     end else if (stage2_valid) begin
-      stage3_tag  <= stage2_tag;
+      stage3_tag <= stage2_tag;
       stage3_pair <= final_pair;
+      stage3_lookahead <= stage2_lookahead;
     end
   end
 
@@ -187,5 +214,6 @@ module ipk_mul_row
   assign result_tag_o = stage3_tag;
   assign result_sum_o = stage3_pair.sum;
   assign result_carry_o = stage3_pair.carry;
+  assign result_lookahead_o = stage3_lookahead;
 
 endmodule
