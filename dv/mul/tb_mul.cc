@@ -704,16 +704,11 @@ bool IsZero(const VlUnpacked<T, N> &value) {
 bool ZeroizeCleared(Harness &h) {
   Vipk_mul___024root *root = h.top()->rootp;
   bool all = true;
-  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__sum);
-  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__carry);
-  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__carry_in);
-  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__quotient);
-  MUL_ZERO(g_context__BRA__0__KET____DOT__u_acc__DOT__high);
-  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__sum);
-  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__carry);
-  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__carry_in);
-  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__quotient);
-  MUL_ZERO(g_context__BRA__1__KET____DOT__u_acc__DOT__high);
+  MUL_ZERO(u_acc__DOT__sum);
+  MUL_ZERO(u_acc__DOT__carry);
+  MUL_ZERO(u_acc__DOT__carry_in);
+  MUL_ZERO(u_acc__DOT__quotient);
+  MUL_ZERO(u_acc__DOT__high);
   MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__operand_a);
   MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__operand_b);
   MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__held_digit);

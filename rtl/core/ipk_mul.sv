@@ -197,7 +197,7 @@ module ipk_mul
   logic acc_carry_in[NumContexts];
   word_t acc_quotient[NumContexts];
   high_t acc_high[NumContexts];
-  logic acc_valid[NumContexts];
+  logic acc_valid;
 
   logic inflight_valid[InflightRows];
   row_tag_t inflight_tag[InflightRows];
@@ -252,26 +252,27 @@ module ipk_mul
         .cand_tag_o        (cand_tag[x])
     );
 
-    assign acc_valid[x] = row_valid && !row_tag.dummy && row_tag.context_id == context_t'(x);
-
-    ipk_mul_acc u_acc (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .zeroize_i      (zeroize_i),
-        .row_valid_i    (acc_valid[x]),
-        .row_tag_i      (row_tag),
-        .row_sum_i      (row_sum),
-        .row_carry_i    (row_carry),
-        .row_lookahead_i(row_lookahead),
-        .inverse_i      (row_inverse),
-        .m_i            (mode.m),
-        .sum_o          (acc_sum[x]),
-        .carry_o        (acc_carry[x]),
-        .carry_in_o     (acc_carry_in[x]),
-        .quotient_o     (acc_quotient[x]),
-        .high_o         (acc_high[x])
-    );
   end
+
+  assign acc_valid = row_valid && !row_tag.dummy;
+
+  ipk_mul_acc u_acc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .zeroize_i      (zeroize_i),
+      .row_valid_i    (acc_valid),
+      .row_tag_i      (row_tag),
+      .row_sum_i      (row_sum),
+      .row_carry_i    (row_carry),
+      .row_lookahead_i(row_lookahead),
+      .inverse_i      (row_inverse),
+      .m_i            (mode.m),
+      .sum_o          (acc_sum),
+      .carry_o        (acc_carry),
+      .carry_in_o     (acc_carry_in),
+      .quotient_o     (acc_quotient),
+      .high_o         (acc_high)
+  );
 
   // Issue. Chain rows (reduction and fold digits) go first, then the
   // context holding the older product.
@@ -416,7 +417,7 @@ module ipk_mul
   else $error("idle row cycle in secret mode");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid && row_tag.dummy |->
-      !acc_valid[0] && !acc_valid[1] && !(drain_valid && drain_tag.dummy))
+      !acc_valid && !(drain_valid && drain_tag.dummy))
   else $error("dummy row written into an accumulator");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !setup_busy)

@@ -1,4 +1,6 @@
-// Accumulator of one product context, in carry-save form.
+// Accumulators of the product contexts, in carry-save form.
+// Only one row is added per cycle, so one add datapath serves the register
+// banks of all contexts and reads and writes the bank the row's tag names.
 // Each row is placed at its word offset and added with a 4:2 step. A shift
 // row (the first reduction row of a Montgomery digit) retires the low word,
 // whose value is then 0 or 2^64, and keeps that carry to inject at bit 0 of
@@ -14,6 +16,7 @@ module ipk_mul_acc
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     zeroize_i,
+    // High when the row belongs to a product (never for a dummy row)
     input  logic     row_valid_i,
     // Sequencer fields of the tag are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -24,23 +27,26 @@ module ipk_mul_acc
     input  word_t    row_lookahead_i,
     input  word_t    inverse_i,
     input  degree_t  m_i,
-    output acc_t     sum_o,
-    output acc_t     carry_o,
-    output logic     carry_in_o,
-    output word_t    quotient_o,
-    output high_t    high_o
+    output acc_t     sum_o          [NumContexts],
+    output acc_t     carry_o        [NumContexts],
+    output logic     carry_in_o     [NumContexts],
+    output word_t    quotient_o     [NumContexts],
+    output high_t    high_o         [NumContexts]
 );
 
-  acc_t  sum;
-  acc_t  carry;
-  logic  carry_in;
-  word_t quotient;
-  high_t high;
+  acc_t sum[NumContexts];
+  acc_t carry[NumContexts];
+  logic carry_in[NumContexts];
+  word_t quotient[NumContexts];
+  high_t high[NumContexts];
+  context_t bank;
+
+  assign bank = row_tag_i.context_id;
 
   // Row placement
-  acc_t  placed_sum;
-  acc_t  placed_carry;
-  logic  carryless;
+  acc_t placed_sum;
+  acc_t placed_carry;
+  logic carryless;
 
   assign carryless = row_tag_i.info.carryless;
 
@@ -59,9 +65,9 @@ module ipk_mul_acc
   acc_t next_carry;
 
   always_comb begin
-    base_sum = row_tag_i.first ? '0 : sum;
-    base_carry = row_tag_i.first ? '0 : carry;
-    inject = !row_tag_i.first && carry_in && !carryless;
+    base_sum = row_tag_i.first ? '0 : sum[bank];
+    base_carry = row_tag_i.first ? '0 : carry[bank];
+    inject = !row_tag_i.first && carry_in[bank] && !carryless;
 
     first_sum = base_sum ^ base_carry ^ placed_sum;
     first_carry = (base_sum & base_carry) | (base_sum & placed_sum) | (base_carry & placed_sum);
@@ -104,45 +110,56 @@ module ipk_mul_acc
     end
   end
 
-  // Accumulator registers. Zeroize wins over any row in the same cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carry_in <= 1'b0;
-    end else if (zeroize_i) begin
-      carry_in <= 1'b0;
-    end else if (row_valid_i) begin
-      carry_in <= retire_carry;
-    end
+  // Register banks. Zeroize wins over any row in the same cycle.
+  acc_t  written_sum;
+  acc_t  written_carry;
+  high_t written_high;
+
+  always_comb begin
+    written_sum   = row_tag_i.shift ? next_sum >> WordBits : next_sum;
+    written_carry = row_tag_i.shift ? next_carry >> WordBits : next_carry;
+    written_high  = high_t'(next_sum >> m_i);
   end
 
-  always_ff @(posedge clk_i) begin
-    if (zeroize_i) begin
-      sum <= '0;
-      carry <= '0;
-      quotient <= '0;
-      high <= '0;
-    end else if (row_valid_i) begin
-      if (row_tag_i.shift) begin
-        sum   <= next_sum >> WordBits;
-        carry <= next_carry >> WordBits;
-      end else begin
-        sum   <= next_sum;
-        carry <= next_carry;
-      end
-      if (row_tag_i.form_q) begin
-        quotient <= next_quotient;
-      end
-      if (row_tag_i.info.prog == ProgFast) begin
-        high <= high_t'(next_sum >> m_i);
+  for (genvar x = 0; x < NumContexts; x++) begin : g_bank
+    logic write;
+
+    assign write = row_valid_i && bank == context_t'(x);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        carry_in[x] <= 1'b0;
+      end else if (zeroize_i) begin
+        carry_in[x] <= 1'b0;
+      end else if (write) begin
+        carry_in[x] <= retire_carry;
       end
     end
-  end
 
-  assign sum_o = sum;
-  assign carry_o = carry;
-  assign carry_in_o = carry_in;
-  assign quotient_o = quotient;
-  assign high_o = high;
+    always_ff @(posedge clk_i) begin
+      if (zeroize_i) begin
+        sum[x] <= '0;
+        carry[x] <= '0;
+        quotient[x] <= '0;
+        high[x] <= '0;
+      end else if (write) begin
+        sum[x]   <= written_sum;
+        carry[x] <= written_carry;
+        if (row_tag_i.form_q) begin
+          quotient[x] <= next_quotient;
+        end
+        if (row_tag_i.info.prog == ProgFast) begin
+          high[x] <= written_high;
+        end
+      end
+    end
+
+    assign sum_o[x] = sum[x];
+    assign carry_o[x] = carry[x];
+    assign carry_in_o[x] = carry_in[x];
+    assign quotient_o[x] = quotient[x];
+    assign high_o[x] = high[x];
+  end
 
 `ifndef SYNTHESIS
   // A retired Montgomery word holds exactly 0 or 2^64

@@ -19,13 +19,13 @@ module ipk_mul_ctx
     input  logic     zeroize_i,
     input  logic     load_valid_i,
     input  logic     load_first_i,
-    // Only the operand chunks of a beat are read here
+    // Only some fields of these are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  req_t     load_req_i,
     input  product_t load_product_i,
     input  derived_t derived_i,
-    input  degree_t  m_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  degree_t  m_i,
     input  elem_t    field_modulus_i,
     input  elem_t    order_modulus_i,
     input  logic     first_valid_i,
