@@ -7,14 +7,22 @@
 #include <cstring>
 #include <string>
 
+#ifdef IPK_STANDIN
+#include "model_top.h"
+#else
 #include "Vipk_top.h"
+#endif
 #include "engine.h"
 #include "ipk_ops.h"
 #include "ipk_random.h"
 
 namespace ipk {
 
+#ifdef IPK_STANDIN
+using Top = ModelTop;
+#else
 using Top = Vipk_top;
+#endif
 
 struct Options {
   std::string test;
@@ -38,7 +46,11 @@ inline uint64_t window_base(int context) { return uint64_t(context + 1) << 32; }
 
 class TopBench {
  public:
-  TopBench(int argc, char** argv, uint64_t seed) : h(argc, argv, seed), engine(h), random(seed ^ 0x6a6f6273) {}
+  TopBench(int argc, char** argv, uint64_t seed) : h(argc, argv, seed), engine(h), random(seed ^ 0x6a6f6273) {
+#ifdef IPK_STANDIN
+    h.top().attach(&h.memory);
+#endif
+  }
 
   Harness<Top> h;
   Engine<Top> engine;
@@ -46,7 +58,7 @@ class TopBench {
   uint32_t next_tag = 0x100;
 
   // Windows for the contexts and rings of size 2^size_log2, ring r in context r % contexts
-  void standard_setup(int contexts, int rings, int size_log2 = 4) {
+  void standard_setup(int contexts, int rings, int size_log2 = 6) {
     for (int c = 0; c < contexts; ++c) engine.open_window(c, window_base(c), window_base(c) + kWindowBytes);
     for (int r = 0; r < rings; ++r) {
       int context = r % contexts;

@@ -92,6 +92,7 @@ class Engine {
   // Places a descriptor at the ring's tail and predicts it; the doorbell is separate
   int submit(int ring, const Descriptor& descriptor) {
     RingState& state = rings_[ring];
+    checker_.check(pending(ring) + 1 < entries(ring), "ring " + std::to_string(ring) + " has room for another descriptor");
     JobEntry job;
     job.ring = ring;
     job.index = state.tail;

@@ -9,12 +9,8 @@
 
 namespace ipk {
 
-// A small register file on the register port, a scripted manager on the memory port and an
-// entropy sink. It keeps its ports quiet in reset and for two cycles after, like the block.
-class LoopbackTop {
- public:
-  explicit LoopbackTop(VerilatedContext*) {}
-
+// The ports of ipk_top, as plain members like a Verilator model's
+struct TopPorts {
   // Inputs
   uint8_t clk_i = 0, rst_ni = 1;
   uint8_t s_axil_awvalid = 0, s_axil_wvalid = 0, s_axil_bready = 0, s_axil_arvalid = 0, s_axil_rready = 0;
@@ -43,6 +39,13 @@ class LoopbackTop {
   uint8_t m_axi_rready = 0;
   uint8_t ent_ready_o = 0;
   uint8_t irq_o = 0;
+};
+
+// A small register file on the register port, a scripted manager on the memory port and an
+// entropy sink. It keeps its ports quiet in reset and for two cycles after, like the block.
+class LoopbackTop : public TopPorts {
+ public:
+  explicit LoopbackTop(VerilatedContext*) {}
 
   struct Burst {
     bool write;

@@ -30,6 +30,33 @@ $(TOP_BUILD)/harness/harness_test: dv/top/harness_test.cc $(TOP_HEADERS) $(MODEL
 test-top-harness: $(TOP_BUILD)/harness/harness_test
 	$(call run_top_test,$@,$<)
 
+# The top-level tests run against a stand-in built on the reference model, which checks the
+# testbench's own plumbing (register driver, bus model, scoreboard) and nothing of the design.
+# Ring errors, entropy failure and error addresses are not in the stand-in, so the tests
+# that need them (result-order, bounds-bus, trace-hash) are left out here.
+TESTS += test-top-standin
+STANDIN_TESTS := verify verify-ranges sum-infinity random-mix irq no-key-leak verify-cycles abort reset
+
+STANDIN_OBJECTS := $(patsubst dv/top/%.cc,$(TOP_BUILD)/standin/%.o,dv/top/main.cc $(wildcard dv/top/test_*.cc))
+
+$(TOP_BUILD)/standin/%.o: dv/top/%.cc $(TOP_HEADERS)
+	@mkdir -p $(dir $@)
+	$(MODEL_CXX) $(TOP_CXXFLAGS) -DIPK_STANDIN $(VERILATOR_INCLUDES) -c $< -o $@
+
+$(TOP_BUILD)/standin/standin: $(STANDIN_OBJECTS) $(MODEL_LIB) $(TOP_BUILD)/harness/verilated.o \
+  $(TOP_BUILD)/harness/verilated_threads.o
+	$(MODEL_CXX) $^ -lcrypto -pthread -o $@
+
+test-top-standin: $(TOP_BUILD)/standin/standin
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	failed=0; for t in $(STANDIN_TESTS); do \
+	  $< +test=$$t +seed=7 > $(BUILD)/results/$@-$$t.log 2>&1 || failed=$$((failed + 1)); \
+	  echo "$$t: $$(tail -1 $(BUILD)/results/$@-$$t.log)"; \
+	done > $(BUILD)/results/$@.log; \
+	echo "$$(( $(words $(STANDIN_TESTS)) - failed )) passed, $$failed failed" >> $(BUILD)/results/$@.log; \
+	tail -1 $(BUILD)/results/$@.log; test $$failed -eq 0 && touch $(BUILD)/results/$@.pass
+
 # Activity trace on a small probe design with known register activity
 TESTS += test-top-activity-trace
 
@@ -64,7 +91,7 @@ TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
 TOP_TRACE_SIM := $(TOP_BUILD)/trace/Vipk_top_trace
 TOP_TRACE_SOURCES := $(TOP_SOURCES) dv/top/trace_hash.cc dv/top/activity_trace.cc
 
-.PHONY: $(TOP_TEST_TARGETS) test-top-harness test-top-activity-trace
+.PHONY: $(TOP_TEST_TARGETS) test-top-harness test-top-activity-trace test-top-standin
 
 ifneq ($(wildcard rtl/ipk_top.f),)
 TESTS += $(TOP_TEST_TARGETS)
