@@ -526,6 +526,39 @@ package ipk_pkg;
     result_words_t result_words;
   } core_done_t;
 
+  // Scalar register of a core, two banks of 2^LoopBits bits
+  localparam int unsigned ScalarBits = 2 ** LoopBits;
+  localparam int unsigned ScalarChunks = ScalarBits / ChunkBits;
+  localparam int unsigned ScalarChunkBits = $clog2(ScalarChunks);
+
+  // Operand copy from a staging bank into the register file, inside ipk_proto
+  typedef struct packed {
+    stage_addr_t   src;
+    word_count_t   words;
+    word_count_t   in_words;
+    logic [6:0]    top_bits;
+    word_count_t   word_shift;
+    logic [5:0]    bit_shift;
+    logic          compare;
+    stage_addr_t   modulus;
+    rf_addr_t      dst;
+  } copy_cmd_t;
+
+  // Core checks, armed by ipk_proto around a routine call
+  typedef enum logic [2:0] {
+    CheckEqual   = 3'd0,
+    CheckLess    = 3'd1,
+    CheckRange   = 3'd2,
+    CheckZero    = 3'd3,
+    CheckNonzero = 3'd4
+  } check_pred_e;
+
+  typedef struct packed {
+    check_pred_e pred;
+    logic        any;
+    status_e     fail_status;
+  } check_req_t;
+
   // Scheduler job record, one per staging bank and one for a job that fails before staging.
   // The usage bits are {ecdh, sign} as in the descriptor.
   localparam int unsigned JobSeqBits = 8;

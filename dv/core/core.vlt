@@ -1,0 +1,6 @@
+`verilator_config
+// Fault injection and zeroize checks reach into these registers
+public_flat_rw -module "ipk_proto" -var "ctrl_parity_q"
+public_flat_rd -module "ipk_rf" -var "storage"
+public_flat_rd -module "ipk_proto_scalar" -var "share0_q"
+public_flat_rd -module "ipk_proto_scalar" -var "share1_q"

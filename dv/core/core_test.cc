@@ -1,0 +1,658 @@
+// Core testbench: ECDSA verification jobs staged, dispatched and checked against OpenSSL
+#include <openssl/bn.h>
+#include <openssl/ec.h>
+#include <openssl/ecdsa.h>
+#include <openssl/obj_mac.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_core.h"
+#include "Vtb_core___024root.h"
+#include "Vtb_core__Dpi.h"
+#include "verilated.h"
+
+namespace {
+
+// Codes of ipk_pkg
+enum Status {
+  kOk = 0x00,
+  kSigInvalid = 0x01,
+  kBadDescriptor = 0x02,
+  kPointInvalid = 0x07,
+  kFault = 0x0a,
+  kAborted = 0x0b,
+};
+constexpr int kOpVerify = 0x02;
+constexpr int kOpPointMul = 0x06;
+constexpr int kCurveP256 = 1;
+constexpr int kCurveP224 = 2;
+constexpr int kCurveB233 = 3;
+constexpr int kStageCurve = 4;
+constexpr int kStageOperand = 60;
+constexpr uint64_t kTimeout = 400000;
+
+enum Item {
+  kItemOneP = 7,
+  kItemR2P = 8,
+  kItemR2N = 9,
+  kItemAMont = 10,
+  kItemBMont = 11,
+  kItemB3Mont = 12,
+  kItemGxMont = 13,
+  kItemGyMont = 14,
+};
+
+using Words = std::vector<uint64_t>;
+using BnPtr = std::unique_ptr<BIGNUM, decltype(&BN_free)>;
+
+BnPtr NewBn() { return BnPtr(BN_new(), BN_free); }
+
+Words ToWords(const BIGNUM* value, int count) {
+  Words out(count, 0);
+  std::vector<unsigned char> bytes(8 * count);
+  if (BN_bn2lebinpad(value, bytes.data(), bytes.size()) < 0) {
+    fprintf(stderr, "value does not fit in %d words\n", count);
+    exit(2);
+  }
+  for (int i = 0; i < count; i++) {
+    for (int b = 0; b < 8; b++) out[i] |= uint64_t(bytes[8 * i + b]) << (8 * b);
+  }
+  return out;
+}
+
+struct Curve {
+  int id = 0;
+  EC_GROUP* group = nullptr;
+  BnPtr p = NewBn(), a = NewBn(), b = NewBn(), n = NewBn(), h = NewBn();
+  BnPtr gx = NewBn(), gy = NewBn();
+  int wp = 0;
+  int wn = 0;
+  std::map<int, Words> rom;
+};
+
+std::map<int, Curve*> g_curves;
+
+Curve* LoadCurve(int id, int nid) {
+  auto* curve = new Curve;
+  curve->id = id;
+  curve->group = EC_GROUP_new_by_curve_name(nid);
+  BN_CTX* ctx = BN_CTX_new();
+  EC_GROUP_get_curve(curve->group, curve->p.get(), curve->a.get(), curve->b.get(), ctx);
+  EC_GROUP_get_order(curve->group, curve->n.get(), ctx);
+  EC_GROUP_get_cofactor(curve->group, curve->h.get(), ctx);
+  EC_POINT_get_affine_coordinates(curve->group, EC_GROUP_get0_generator(curve->group),
+                                  curve->gx.get(), curve->gy.get(), ctx);
+  curve->wp = (BN_num_bits(curve->p.get()) + 63) / 64;
+  curve->wn = (BN_num_bits(curve->n.get()) + 63) / 64;
+
+  // Derived constants of the curve ROM, from the math: R = 2^(64 w)
+  BnPtr r = NewBn(), rn = NewBn(), t = NewBn();
+  BN_one(r.get());
+  BN_lshift(r.get(), r.get(), 64 * curve->wp);
+  BN_one(rn.get());
+  BN_lshift(rn.get(), rn.get(), 64 * curve->wn);
+  auto mont = [&](const BIGNUM* x) {
+    BnPtr out = NewBn();
+    BN_mod_mul(out.get(), x, r.get(), curve->p.get(), ctx);
+    return ToWords(out.get(), curve->wp);
+  };
+  BN_mod(t.get(), r.get(), curve->p.get(), ctx);
+  curve->rom[kItemOneP] = ToWords(t.get(), curve->wp);
+  BN_mod_sqr(t.get(), r.get(), curve->p.get(), ctx);
+  curve->rom[kItemR2P] = ToWords(t.get(), curve->wp);
+  BN_mod_sqr(t.get(), rn.get(), curve->n.get(), ctx);
+  curve->rom[kItemR2N] = ToWords(t.get(), curve->wn);
+  curve->rom[kItemAMont] = mont(curve->a.get());
+  curve->rom[kItemBMont] = mont(curve->b.get());
+  BnPtr b3 = NewBn();
+  BN_mul_word(BN_copy(b3.get(), curve->b.get()), 3);
+  BN_mod(b3.get(), b3.get(), curve->p.get(), ctx);
+  curve->rom[kItemB3Mont] = mont(b3.get());
+  curve->rom[kItemGxMont] = mont(curve->gx.get());
+  curve->rom[kItemGyMont] = mont(curve->gy.get());
+  BN_CTX_free(ctx);
+  g_curves[id] = curve;
+  return curve;
+}
+
+}  // namespace
+
+extern "C" unsigned long long tb_curve_rom_word(int curve, int item, int word) {
+  auto found = g_curves.find(curve);
+  if (found == g_curves.end()) return 0;
+  auto entry = found->second->rom.find(item);
+  if (entry == found->second->rom.end() || word >= int(entry->second.size())) return 0;
+  return entry->second[word];
+}
+
+namespace {
+
+// One verification job as the staging bank holds it
+struct Job {
+  int op = kOpVerify;
+  int curve = kCurveP256;
+  int digest_bits = 256;
+  Words digest;
+  Words r, s, qx, qy;
+};
+
+struct Outcome {
+  int status = -1;
+  int result_words = -1;
+  uint64_t cycles = 0;
+};
+
+class Harness {
+ public:
+  Harness() : top_(new Vtb_core) {}
+  ~Harness() { top_->final(); }
+
+  void Reset() {
+    top_->rst_ni = 0;
+    top_->clk_i = 0;
+    Idle();
+    for (int i = 0; i < 4; i++) Tick();
+    top_->rst_ni = 1;
+    // Both banks are cleared after reset
+    for (int i = 0; i < 400 && top_->bank_free_o != 3; i++) Tick();
+  }
+
+  void Tick() {
+    top_->clk_i = 0;
+    top_->eval();
+    top_->clk_i = 1;
+    top_->eval();
+    cycle_++;
+  }
+
+  void Idle() {
+    top_->stage_wr_valid_i = 0;
+    top_->stage_rd_valid_i = 0;
+    top_->dispatch_valid_i = 0;
+    top_->kill_valid_i = 0;
+    top_->done_ready_i = 0;
+    top_->release_valid_i = 0;
+  }
+
+  void StageWrite(int bank, int addr, uint64_t data) {
+    top_->stage_wr_valid_i = 1;
+    top_->stage_wr_bank_i = bank;
+    top_->stage_wr_addr_i = addr;
+    top_->stage_wr_data_i = data;
+    for (;;) {
+      top_->eval();
+      bool ready = top_->stage_wr_ready_o;
+      Tick();
+      if (ready) break;
+    }
+    top_->stage_wr_valid_i = 0;
+  }
+
+  uint64_t StageRead(int bank, int addr) {
+    top_->stage_rd_valid_i = 1;
+    top_->stage_rd_bank_i = bank;
+    top_->stage_rd_addr_i = addr;
+    for (;;) {
+      top_->eval();
+      bool ready = top_->stage_rd_ready_o;
+      Tick();
+      if (ready) break;
+    }
+    top_->stage_rd_valid_i = 0;
+    top_->eval();
+    if (!top_->stage_rd_data_valid_o) {
+      fprintf(stderr, "stage read data not valid\n");
+      return ~0ull;
+    }
+    return top_->stage_rd_data_o;
+  }
+
+  void Stage(int bank, const Job& job) {
+    const Curve& c = *g_curves.at(job.curve == kCurveB233 ? kCurveP256 : job.curve);
+    int wd = (job.digest_bits + 63) / 64;
+    uint64_t job_word = uint64_t(job.op) | uint64_t(job.curve) << 8 |
+                        uint64_t(job.digest_bits) << 48;
+    uint64_t size_word = uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12 | uint64_t(wd) << 16;
+    StageWrite(bank, 0, job_word);
+    StageWrite(bank, 1, size_word);
+    Words table;
+    table.push_back(uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12);
+    for (const BIGNUM* x : {c.p.get(), c.a.get(), c.b.get(), c.gx.get(), c.gy.get()}) {
+      Words w = ToWords(x, c.wp);
+      table.insert(table.end(), w.begin(), w.end());
+    }
+    Words n = ToWords(c.n.get(), c.wn);
+    table.insert(table.end(), n.begin(), n.end());
+    table.push_back(BN_get_word(c.h.get()));
+    for (size_t i = 0; i < table.size(); i++) StageWrite(bank, kStageCurve + i, table[i]);
+    Words operands = job.digest;
+    operands.resize(wd, 0);
+    for (const Words* w : {&job.r, &job.s, &job.qx, &job.qy}) {
+      operands.insert(operands.end(), w->begin(), w->end());
+    }
+    for (size_t i = 0; i < operands.size(); i++) StageWrite(bank, kStageOperand + i, operands[i]);
+  }
+
+  void Dispatch(int bank) {
+    top_->dispatch_valid_i = 1;
+    top_->dispatch_bank_i = bank;
+    for (;;) {
+      top_->eval();
+      bool ready = top_->dispatch_ready_o;
+      Tick();
+      if (ready) break;
+    }
+    top_->dispatch_valid_i = 0;
+  }
+
+  // Wait for done, optionally calling a hook every cycle before the done
+  template <typename Hook>
+  Outcome WaitDone(Hook hook) {
+    Outcome out;
+    uint64_t start = cycle_;
+    top_->done_ready_i = 1;
+    for (;;) {
+      top_->eval();
+      if (top_->done_valid_o) {
+        out.status = top_->done_status_o;
+        out.result_words = top_->done_words_o;
+        out.cycles = cycle_ - start;
+        Tick();
+        break;
+      }
+      if (cycle_ - start > kTimeout) {
+        out.cycles = cycle_ - start;
+        break;
+      }
+      hook(cycle_ - start);
+      Tick();
+    }
+    top_->done_ready_i = 0;
+    return out;
+  }
+
+  void Release(int bank) {
+    top_->release_valid_i = 1;
+    top_->release_bank_i = bank;
+    for (;;) {
+      top_->eval();
+      bool ready = top_->release_ready_o;
+      Tick();
+      if (ready) break;
+    }
+    top_->release_valid_i = 0;
+  }
+
+  bool WaitBankFree(int bank) {
+    for (int i = 0; i < 1000; i++) {
+      top_->eval();
+      if (top_->bank_free_o & (1 << bank)) return true;
+      Tick();
+    }
+    return false;
+  }
+
+  // Every register file word and both scalar shares read zero
+  bool CoreZeroized() {
+    auto* root = top_->rootp;
+    auto& storage = root->tb_core__DOT__u_core__DOT__u_rf__DOT__storage;
+    for (int entry = 0; entry < 32; entry++) {
+      for (int word = 0; word < 9; word++) {
+        if (storage[entry][word] != 0) return false;
+      }
+    }
+    auto& share0 = root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_scalar__DOT__share0_q;
+    auto& share1 = root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_scalar__DOT__share1_q;
+    for (int i = 0; i < 32; i++) {
+      if (share0[i] != 0 || share1[i] != 0) return false;
+    }
+    return true;
+  }
+
+  void FlipProtoParity() {
+    auto& bit = top_->rootp->tb_core__DOT__u_core__DOT__u_proto__DOT__ctrl_parity_q;
+    bit = !bit;
+  }
+
+  uint64_t cycle() const { return cycle_; }
+  Vtb_core* top() { return top_.get(); }
+
+ private:
+  std::unique_ptr<Vtb_core> top_;
+  uint64_t cycle_ = 0;
+};
+
+int g_passed = 0;
+int g_failed = 0;
+
+void Check(bool ok, const std::string& what) {
+  if (ok) {
+    g_passed++;
+  } else {
+    g_failed++;
+    printf("FAIL %s\n", what.c_str());
+  }
+}
+
+struct Signed {
+  std::vector<unsigned char> digest;
+  BnPtr r = NewBn(), s = NewBn();
+  BnPtr qx = NewBn(), qy = NewBn();
+  EC_KEY* key = nullptr;
+};
+
+std::mt19937_64 g_rng(0x1f0c0de);
+
+std::vector<unsigned char> RandomBytes(size_t count) {
+  std::vector<unsigned char> out(count);
+  for (auto& b : out) b = g_rng() & 0xff;
+  return out;
+}
+
+// Digest bytes as one big-endian integer, in little-endian words
+Words DigestWords(const std::vector<unsigned char>& digest) {
+  BnPtr d = NewBn();
+  BN_bin2bn(digest.data(), digest.size(), d.get());
+  return ToWords(d.get(), (digest.size() * 8 + 63) / 64);
+}
+
+// Keys and nonces come from the seeded generator, so every run signs the same values
+BnPtr RandomBelow(const BIGNUM* bound) {
+  BnPtr out = NewBn();
+  std::vector<unsigned char> bytes;
+  BN_CTX* ctx = BN_CTX_new();
+  do {
+    bytes = RandomBytes(BN_num_bytes(bound) + 8);
+    BN_bin2bn(bytes.data(), bytes.size(), out.get());
+    BN_mod(out.get(), out.get(), bound, ctx);
+  } while (BN_is_zero(out.get()));
+  BN_CTX_free(ctx);
+  return out;
+}
+
+EC_KEY* NewKey(const Curve& c) {
+  EC_KEY* key = EC_KEY_new();
+  EC_KEY_set_group(key, c.group);
+  BnPtr d = RandomBelow(c.n.get());
+  EC_POINT* q = EC_POINT_new(c.group);
+  EC_POINT_mul(c.group, q, d.get(), nullptr, nullptr, nullptr);
+  EC_KEY_set_private_key(key, d.get());
+  EC_KEY_set_public_key(key, q);
+  EC_POINT_free(q);
+  return key;
+}
+
+void PublicKey(const Curve& c, EC_KEY* key, BIGNUM* x, BIGNUM* y) {
+  EC_POINT_get_affine_coordinates(c.group, EC_KEY_get0_public_key(key), x, y, nullptr);
+}
+
+// OpenSSL's verdict on the staged values, which it can only take for a point on the curve
+int ExpectedVerify(const Curve& c, const std::vector<unsigned char>& digest, const BIGNUM* r,
+                   const BIGNUM* s, const BIGNUM* qx, const BIGNUM* qy) {
+  if (BN_cmp(qx, c.p.get()) >= 0 || BN_cmp(qy, c.p.get()) >= 0) return kPointInvalid;
+  EC_POINT* q = EC_POINT_new(c.group);
+  bool on_curve = EC_POINT_set_affine_coordinates(c.group, q, qx, qy, nullptr) == 1 &&
+                  EC_POINT_is_on_curve(c.group, q, nullptr) == 1;
+  if (!on_curve) {
+    EC_POINT_free(q);
+    return kPointInvalid;
+  }
+  EC_KEY* key = EC_KEY_new();
+  EC_KEY_set_group(key, c.group);
+  EC_KEY_set_public_key(key, q);
+  ECDSA_SIG* sig = ECDSA_SIG_new();
+  ECDSA_SIG_set0(sig, BN_dup(r), BN_dup(s));
+  int verdict = ECDSA_do_verify(digest.data(), digest.size(), sig, key);
+  ECDSA_SIG_free(sig);
+  EC_KEY_free(key);
+  EC_POINT_free(q);
+  return verdict == 1 ? kOk : kSigInvalid;
+}
+
+Job MakeJob(const Curve& c, const std::vector<unsigned char>& digest, const BIGNUM* r,
+            const BIGNUM* s, const BIGNUM* qx, const BIGNUM* qy) {
+  Job job;
+  job.curve = c.id;
+  job.digest_bits = digest.size() * 8;
+  job.digest = DigestWords(digest);
+  job.r = ToWords(r, c.wn);
+  job.s = ToWords(s, c.wn);
+  job.qx = ToWords(qx, c.wp);
+  job.qy = ToWords(qy, c.wp);
+  return job;
+}
+
+int g_bank = 0;
+
+Outcome RunJob(Harness& h, const Job& job, uint64_t* cycles = nullptr) {
+  int bank = g_bank;
+  g_bank ^= 1;
+  h.Stage(bank, job);
+  h.Dispatch(bank);
+  Outcome out = h.WaitDone([](uint64_t) {});
+  if (cycles) *cycles = out.cycles;
+  Check(h.CoreZeroized(), "register file and scalar register zeroized after the job");
+  h.Release(bank);
+  Check(h.WaitBankFree(bank), "bank free after release");
+  bool clear = true;
+  for (int addr = 0; addr < 128; addr += 9) clear = clear && h.StageRead(bank, addr) == 0;
+  Check(clear, "released bank cleared");
+  return out;
+}
+
+void VerifyCase(Harness& h, const Curve& c, const std::string& name,
+                const std::vector<unsigned char>& digest, const BIGNUM* r, const BIGNUM* s,
+                const BIGNUM* qx, const BIGNUM* qy, uint64_t* cycles = nullptr) {
+  int expected = ExpectedVerify(c, digest, r, s, qx, qy);
+#ifdef CORE_DEBUG
+  printf("CASE %s\n r=%s\n s=%s\n", name.c_str(), BN_bn2hex(r), BN_bn2hex(s));
+#endif
+  Outcome out = RunJob(h, MakeJob(c, digest, r, s, qx, qy), cycles);
+  char line[256];
+  snprintf(line, sizeof line, "%s: status 0x%02x, expected 0x%02x, %llu cycles", name.c_str(),
+           out.status, expected, (unsigned long long)out.cycles);
+  printf("%s\n", line);
+  Check(out.status == expected, line);
+  Check(out.result_words == 0, name + ": no result words");
+}
+
+Signed SignRandom(const Curve& c, size_t digest_bytes) {
+  Signed out;
+  out.key = NewKey(c);
+  out.digest = RandomBytes(digest_bytes);
+  BN_CTX* ctx = BN_CTX_new();
+  BnPtr k = RandomBelow(c.n.get());
+  BnPtr k_inv = NewBn(), rp = NewBn();
+  EC_POINT* point = EC_POINT_new(c.group);
+  EC_POINT_mul(c.group, point, k.get(), nullptr, nullptr, ctx);
+  EC_POINT_get_affine_coordinates(c.group, point, rp.get(), nullptr, ctx);
+  BN_nnmod(rp.get(), rp.get(), c.n.get(), ctx);
+  BN_mod_inverse(k_inv.get(), k.get(), c.n.get(), ctx);
+  ECDSA_SIG* sig =
+      ECDSA_do_sign_ex(out.digest.data(), out.digest.size(), k_inv.get(), rp.get(), out.key);
+  const BIGNUM *r, *s;
+  ECDSA_SIG_get0(sig, &r, &s);
+  BN_copy(out.r.get(), r);
+  BN_copy(out.s.get(), s);
+  ECDSA_SIG_free(sig);
+  EC_POINT_free(point);
+  BN_CTX_free(ctx);
+  PublicKey(c, out.key, out.qx.get(), out.qy.get());
+  return out;
+}
+
+void RunCurve(Harness& h, const Curve& c, const char* name, uint64_t* measured) {
+  std::string curve_name = name;
+
+  // Valid signatures over several digest lengths, then tampered copies
+  for (size_t bytes : {32, 20, 28, 48, 66}) {
+    Signed sig = SignRandom(c, bytes);
+    std::string tag = curve_name + " digest " + std::to_string(bytes * 8) + " bits";
+    VerifyCase(h, c, tag + " valid", sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(),
+               sig.qy.get(), bytes == 32 ? measured : nullptr);
+
+    std::vector<unsigned char> other = sig.digest;
+    other[other.size() / 2] ^= 0x10;
+    VerifyCase(h, c, tag + " tampered digest", other, sig.r.get(), sig.s.get(), sig.qx.get(),
+               sig.qy.get());
+  }
+
+  Signed sig = SignRandom(c, 32);
+  BnPtr t = NewBn();
+  BN_copy(t.get(), sig.r.get());
+  BN_add_word(t.get(), 1);
+  VerifyCase(h, c, curve_name + " tampered r", sig.digest, t.get(), sig.s.get(), sig.qx.get(),
+             sig.qy.get());
+  BN_copy(t.get(), sig.s.get());
+  BN_sub_word(t.get(), 1);
+  VerifyCase(h, c, curve_name + " tampered s", sig.digest, sig.r.get(), t.get(), sig.qx.get(),
+             sig.qy.get());
+  Signed other_key = SignRandom(c, 32);
+  VerifyCase(h, c, curve_name + " other key", sig.digest, sig.r.get(), sig.s.get(),
+             other_key.qx.get(), other_key.qy.get());
+
+  // Range of r and s
+  BnPtr zero = NewBn(), one = NewBn(), n_minus = NewBn(), all_ones = NewBn();
+  BN_zero(zero.get());
+  BN_one(one.get());
+  BN_sub(n_minus.get(), c.n.get(), one.get());
+  BN_set_bit(all_ones.get(), 64 * c.wn);
+  BN_sub_word(all_ones.get(), 1);
+  const std::pair<const char*, const BIGNUM*> values[] = {
+      {"0", zero.get()}, {"1", one.get()}, {"n-1", n_minus.get()}, {"n", c.n.get()},
+      {"2^(64wn)-1", all_ones.get()}};
+  for (const auto& [label, value] : values) {
+    VerifyCase(h, c, curve_name + " r = " + label, sig.digest, value, sig.s.get(),
+               sig.qx.get(), sig.qy.get());
+    VerifyCase(h, c, curve_name + " s = " + label, sig.digest, sig.r.get(), value,
+               sig.qx.get(), sig.qy.get());
+  }
+
+  // Public key out of range and off the curve
+  BnPtr big = NewBn();
+  BN_copy(big.get(), c.p.get());
+  VerifyCase(h, c, curve_name + " Qx = p", sig.digest, sig.r.get(), sig.s.get(), big.get(),
+             sig.qy.get());
+  BN_add(big.get(), sig.qy.get(), c.p.get());
+  if (BN_num_bits(big.get()) <= 64 * c.wp) {
+    VerifyCase(h, c, curve_name + " Qy + p", sig.digest, sig.r.get(), sig.s.get(),
+               sig.qx.get(), big.get());
+  }
+  BN_copy(t.get(), sig.qy.get());
+  BN_add_word(t.get(), 1);
+  VerifyCase(h, c, curve_name + " Q off the curve", sig.digest, sig.r.get(), sig.s.get(),
+             sig.qx.get(), t.get());
+  VerifyCase(h, c, curve_name + " Q = (0, 0)", sig.digest, sig.r.get(), sig.s.get(), zero.get(),
+             zero.get());
+
+  // Sums at infinity: Q = G, e = 1, r = n - 1, s = 1, and r = -e/d for a random key
+  std::vector<unsigned char> e_one(32, 0);
+  e_one.back() = 1;
+  VerifyCase(h, c, curve_name + " infinity, Q = G, r = n-1, s = 1", e_one, n_minus.get(),
+             one.get(), c.gx.get(), c.gy.get());
+  {
+    BN_CTX* ctx = BN_CTX_new();
+    Signed base = SignRandom(c, 32);
+    BnPtr e = NewBn(), d_inv = NewBn(), r = NewBn();
+    BN_bin2bn(base.digest.data(), base.digest.size(), e.get());
+    int shift = int(base.digest.size() * 8) - BN_num_bits(c.n.get());
+    if (shift > 0) BN_rshift(e.get(), e.get(), shift);
+    BN_mod_inverse(d_inv.get(), EC_KEY_get0_private_key(base.key), c.n.get(), ctx);
+    BN_mod_mul(r.get(), e.get(), d_inv.get(), c.n.get(), ctx);
+    BN_mod_sub(r.get(), c.n.get(), r.get(), c.n.get(), ctx);
+    BN_CTX_free(ctx);
+    VerifyCase(h, c, curve_name + " infinity, r = -e/d", base.digest, r.get(), one.get(),
+               base.qx.get(), base.qy.get());
+  }
+}
+
+void RunFaults(Harness& h, const Curve& c) {
+  Signed sig = SignRandom(c, 32);
+  Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
+
+  // A parity flip of the controller state in the middle of the joint multiplication
+  for (uint64_t when : {40ull, 5000ull, 30000ull}) {
+    int bank = g_bank;
+    g_bank ^= 1;
+    h.Stage(bank, job);
+    h.Dispatch(bank);
+    Outcome out = h.WaitDone([&](uint64_t cycle) {
+      if (cycle == when) h.FlipProtoParity();
+    });
+    std::string tag = "parity flip at cycle " + std::to_string(when);
+    printf("%s: status 0x%02x\n", tag.c_str(), out.status);
+    Check(out.status == kFault, tag + " gives FAULT");
+    Check(out.result_words == 0, tag + " writes no result");
+    Check(h.CoreZeroized(), tag + " zeroizes the core");
+    h.Release(bank);
+    Check(h.WaitBankFree(bank), tag + " bank free after release");
+  }
+
+  // The next job runs normally
+  VerifyCase(h, c, "valid signature after faults", sig.digest, sig.r.get(), sig.s.get(),
+             sig.qx.get(), sig.qy.get());
+}
+
+void RunKill(Harness& h, const Curve& c) {
+  Signed sig = SignRandom(c, 32);
+  Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
+  int bank = g_bank;
+  g_bank ^= 1;
+  h.Stage(bank, job);
+  h.Dispatch(bank);
+  auto* top = h.top();
+  Outcome out = h.WaitDone([&](uint64_t cycle) {
+    top->kill_valid_i = (cycle == 9000);
+    top->kill_bank_i = bank;
+    top->kill_status_i = kAborted;
+  });
+  top->kill_valid_i = 0;
+  printf("kill mid-job: status 0x%02x\n", out.status);
+  Check(out.status == kAborted, "kill ends the job with the kill status");
+  Check(h.CoreZeroized(), "kill zeroizes the core");
+  h.Release(bank);
+  Check(h.WaitBankFree(bank), "bank free after kill and release");
+}
+
+void RunUnbuilt(Harness& h, const Curve& c) {
+  Signed sig = SignRandom(c, 32);
+  Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
+  job.op = kOpPointMul;
+  Outcome out = RunJob(h, job);
+  Check(out.status == kBadDescriptor, "operation not built gives BAD_DESCRIPTOR");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Curve* p256 = LoadCurve(kCurveP256, NID_X9_62_prime256v1);
+  Curve* p224 = LoadCurve(kCurveP224, NID_secp224r1);
+
+  Harness h;
+  h.Reset();
+  Check(h.top()->bank_free_o == 3, "both banks free after the reset clear");
+
+  uint64_t p256_cycles = 0;
+  uint64_t p224_cycles = 0;
+  RunCurve(h, *p256, "P-256", &p256_cycles);
+  RunCurve(h, *p224, "P-224", &p224_cycles);
+  RunFaults(h, *p256);
+  RunKill(h, *p256);
+  RunUnbuilt(h, *p256);
+
+  printf("P-256 verification, dispatch to done: %llu cycles (target 80000 per job with DMA)\n",
+         (unsigned long long)p256_cycles);
+  printf("P-224 verification, dispatch to done: %llu cycles\n",
+         (unsigned long long)p224_cycles);
+  Check(p256_cycles > 0 && p256_cycles < 80000, "P-256 verification within 80000 cycles");
+  printf("%d passed, %d failed\n", g_passed, g_failed);
+  return g_failed == 0 ? 0 : 1;
+}

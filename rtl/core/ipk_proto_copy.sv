@@ -1,0 +1,158 @@
+// Operand copy from the staging bank into the register file.
+// We read the operand one word at a time, interleaved with the matching word of the
+// modulus, and write each word into the register file as it passes. A funnel shift on the
+// word stream takes the leftmost bits of a digest, and a serial compare from the least
+// significant word up gives the range flags. The cycle count depends only on the word count.
+module ipk_proto_copy
+  import ipk_pkg::*;
+#(
+    parameter type cmd_t   = ipk_pkg::copy_cmd_t,
+    parameter type rf_wr_t = ipk_pkg::rf_wr_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic start_i,
+    input  cmd_t cmd_i,
+    output logic busy_o,
+    output logic done_o,
+    output logic less_o,
+    output logic nonzero_o,
+
+    // Staging reads, data one cycle after the request
+    output logic        ram_valid_o,
+    output stage_addr_t ram_addr_o,
+    input  word_t       ram_rdata_i,
+
+    // Register file writes
+    output logic   rf_wr_valid_o,
+    output rf_wr_t rf_wr_o
+);
+
+  localparam int unsigned SlotBits = 5;
+
+  typedef logic [SlotBits-1:0] slot_t;
+
+  cmd_t cmd_q;
+  logic busy_q;
+  logic done_q;
+  slot_t slot_q;
+  word_t previous_q;
+  word_t modulus_q;
+  logic less_q;
+  logic nonzero_q;
+
+  slot_t last_slot;
+  logic [SlotBits-2:0] pair;
+  logic [SlotBits-1:0] value_index;
+  logic [SlotBits-1:0] arrived_index;
+  logic read_slot;
+  logic value_arrives;
+  logic modulus_arrives;
+  logic write_slot;
+  word_t arrived;
+  word_t top_mask;
+  word_t shifted;
+  word_t out_word;
+  word_count_t out_index;
+
+  assign last_slot = slot_t'({cmd_q.words, 1'b1});
+  assign pair = slot_q[SlotBits-1:1];
+
+  // Slot 0 reads value word 0, odd slots read modulus word (slot - 1) / 2 and even slots
+  // read value word slot / 2. Each word arrives in the slot after its read.
+  assign read_slot = busy_q && (slot_q < last_slot);
+  assign value_index = SlotBits'(cmd_q.word_shift) + SlotBits'(pair);
+  assign ram_valid_o = read_slot;
+  assign ram_addr_o = slot_q[0] ? cmd_q.modulus + stage_addr_t'(pair)
+                                : cmd_q.src + stage_addr_t'(value_index);
+
+  assign value_arrives = busy_q && slot_q[0];
+  assign modulus_arrives = busy_q && !slot_q[0] && (slot_q != '0);
+  assign write_slot = value_arrives && (slot_q != slot_t'(1));
+  assign arrived_index = SlotBits'(cmd_q.word_shift) + SlotBits'(pair);
+
+  // Digest words past the given length read as zero, and the top word is masked
+  always_comb begin
+    if (cmd_q.top_bits >= 7'd64) begin
+      top_mask = '1;
+    end else begin
+      top_mask = (word_t'(1) << cmd_q.top_bits[5:0]) - word_t'(1);
+    end
+    if (arrived_index >= SlotBits'(cmd_q.in_words)) begin
+      arrived = '0;
+    end else if (arrived_index == SlotBits'(cmd_q.in_words) - 1'b1) begin
+      arrived = ram_rdata_i & top_mask;
+    end else begin
+      arrived = ram_rdata_i;
+    end
+  end
+
+  always_comb begin
+    shifted = previous_q >> cmd_q.bit_shift;
+    if (cmd_q.bit_shift != '0) begin
+      shifted = shifted | (arrived << (7'd64 - {1'b0, cmd_q.bit_shift}));
+    end
+  end
+
+  assign out_word  = shifted;
+  assign out_index = word_count_t'(pair - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q <= '0;
+      busy_q <= 1'b0;
+      done_q <= 1'b0;
+      slot_q <= '0;
+      previous_q <= '0;
+      modulus_q <= '0;
+      less_q <= 1'b0;
+      nonzero_q <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      if (start_i) begin
+        cmd_q <= cmd_i;
+        busy_q <= 1'b1;
+        slot_q <= '0;
+        less_q <= 1'b0;
+        nonzero_q <= 1'b0;
+      end else if (busy_q) begin
+        slot_q <= slot_q + 1'b1;
+        if (slot_q == last_slot) begin
+          busy_q <= 1'b0;
+          done_q <= 1'b1;
+        end
+        if (value_arrives) begin
+          previous_q <= arrived;
+        end
+        if (modulus_arrives) begin
+          modulus_q <= cmd_q.compare ? ram_rdata_i : '0;
+        end
+        if (write_slot) begin
+          less_q <= (out_word < modulus_q) || ((out_word == modulus_q) && less_q);
+          nonzero_q <= nonzero_q || (out_word != '0);
+        end
+      end
+    end
+  end
+
+  assign rf_wr_valid_o = write_slot;
+  assign rf_wr_o.addr = cmd_q.dst;
+  assign rf_wr_o.chunk = chunk_index_t'(out_index >> 2);
+  assign rf_wr_o.word_enable = ChunkWords'(1) << out_index[1:0];
+  assign rf_wr_o.data = {ChunkWords{out_word}};
+
+  assign busy_o = busy_q;
+  assign done_o = done_q;
+  assign less_o = less_q;
+  assign nonzero_o = nonzero_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q)
+  else $error("copy started while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> cmd_i.words != '0 &&
+                   32'(cmd_i.words) <= MaxWords)
+  else $error("copy word count out of range");
+`endif
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/ipk_pkg.sv
+rtl/core/ipk_chk.sv

@@ -1,0 +1,6 @@
+rtl/ipk_pkg.sv
+rtl/common/ipk_ram_1p.sv
+rtl/core/ipk_proto_stage.sv
+rtl/core/ipk_proto_copy.sv
+rtl/core/ipk_proto_scalar.sv
+rtl/core/ipk_proto.sv
