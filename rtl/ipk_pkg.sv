@@ -283,14 +283,14 @@ package ipk_pkg;
 
   // Core access to a slot
   typedef struct packed {
-    key_op_e     op;
-    key_slot_t   slot;
-    word_count_t word;
-    logic        last;
-    context_id_t context_id;
-    curve_id_e   curve;
-    key_usage_t  usage;
-    word_t       data;
+    key_op_e         op;
+    key_slot_t       slot;
+    word_count_t     word;
+    context_id_t     context_id;
+    curve_id_e       curve;
+    key_usage_t      usage;
+    key_generation_t generation;
+    word_t           data;
   } key_req_t;
 
   typedef struct packed {
@@ -299,8 +299,9 @@ package ipk_pkg;
     logic  stale;
   } key_rsp_t;
 
-  // Slot reservation by the scheduler at dispatch
+  // Slot reservation by the scheduler at dispatch, or a wipe for a failed writer
   typedef struct packed {
+    logic                      wipe;
     key_slot_t                 slot;
     context_id_t               context_id;
     curve_id_e                 curve;

@@ -4,7 +4,7 @@ TESTS += test-dma
 DMA_BUILD = $(BUILD)/dma
 DMA_SOURCES = $(shell cat rtl/ipk_dma.f) dv/dma/tb_ipk_dma.sv
 
-$(DMA_BUILD)/Vtb_ipk_dma: $(DMA_SOURCES) rtl/ipk_dma.f
+$(DMA_BUILD)/Vtb_ipk_dma: $(DMA_SOURCES) rtl/ipk_dma.f dv/dma/unit.mk
 	@mkdir -p $(DMA_BUILD)
 	$(VERILATOR) --binary --assert --timing -O2 --x-initial unique --x-assign unique \
 	  -Irtl --top-module tb_ipk_dma -Mdir $(DMA_BUILD) -o Vtb_ipk_dma $(DMA_SOURCES) \
