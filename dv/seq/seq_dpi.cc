@@ -33,7 +33,7 @@ enum Reg {
 enum Routine {
   RtToMontP = 0, RtFromMontP = 1, RtToMontN = 2, RtFromMontN = 3, RtMulP = 4, RtMulN = 5,
   RtMove = 6, RtPointAdd = 7, RtPointDbl = 8, RtInvP = 9, RtInvN = 10,
-  RtVerifyScalars = 11, RtJointMul = 12, RtSelfTest = 63,
+  RtVerifyScalars = 11, RtJointMul = 12, RtOnCurveP = 13, RtCompareX = 14, RtSelfTest = 63,
 };
 
 struct BnCtx {
@@ -82,6 +82,9 @@ int g_flags = 0;
 Bn g_scalar_share0, g_scalar_share1, g_u1, g_u2;
 bool g_expect_infinity = false;
 bool g_check_point = false;
+std::vector<int> g_flags_seen;
+int g_flag_check = 0;  // 1 on-curve, 2 signature compare
+bool g_expect_valid = false;
 Bn g_point_x, g_point_y;
 
 // Vector conversion, 32-bit little-endian limbs
@@ -211,6 +214,8 @@ void clear_case() {
     g_in_set[r] = false;
   }
   g_expect.clear();
+  g_flags_seen.clear();
+  g_flag_check = 0;
   g_check_point = false;
   g_expect_infinity = false;
   g_secret = 0;
@@ -327,6 +332,10 @@ void tb_alu(int op, int mod_sel, int select, const svBitVecVal* a, const svBitVe
     case 7:
       r = select ? y : x;
       r2 = select ? x : y;
+      break;
+    case 8:
+      // flags {equal, less, a_zero} as in alu_flags_t
+      BN_set_word(r.b, (BN_cmp(x.b, y.b) == 0) << 2 | (BN_cmp(x.b, y.b) < 0) << 1 | BN_is_zero(x.b));
       break;
     default: break;
   }
@@ -498,6 +507,60 @@ int tb_case(const char* kind) {
     g_routine = RtJointMul;
     g_flags = a_is_minus3();
     g_bound = BN_num_bits(n.b);
+  } else if (k.rfind("oncurve", 0) == 0) {
+    // oncurve, oncurve_affine, oncurve_bad
+    Bn x, y;
+    random_point(x, y);
+    load_projective(kX1, kY1, kZ1, x, y, false);
+    if (k == "oncurve_affine") {
+      g_in[kX1] = to_field(x);
+      g_in[kY1] = to_field(y);
+      g_in[kZ1] = to_field(Bn(1));
+    }
+    if (k == "oncurve_bad") g_in[kX1] = mod_add(g_in[kX1], g_in[kZ1], p);
+    g_flag_check = 1;
+    g_expect_valid = k != "oncurve_bad";
+    g_routine = RtOnCurveP;
+  } else if (k.rfind("compare", 0) == 0) {
+    // compare (x = r), compare_j1 (x = r + n), compare_wrap (x = r + n - p),
+    // compare_bad (r off by one), compare_inf (Z = 0)
+    Bn x, r = rand_below(n);
+    if (k == "compare_j1") {
+      Bn limit;
+      BN_sub(limit.b, p.b, n.b);
+      r = rand_below(limit);
+      BN_add(x.b, r.b, n.b);
+    } else if (k == "compare_wrap") {
+      Bn low;
+      BN_sub(low.b, p.b, n.b);
+      do {
+        r = rand_below(n);
+      } while (BN_cmp(r.b, low.b) < 0);
+      BN_add(x.b, r.b, n.b);
+      BN_sub(x.b, x.b, p.b);
+    } else {
+      x = r;
+    }
+    Bn z = rand_below(p);
+    if (BN_is_zero(z.b)) BN_one(z.b);
+    if (k == "compare_inf") BN_zero(z.b);
+    g_in[kX1] = to_field(mod_mul(x, z, p));
+    g_in[kZ1] = to_field(z);
+    g_in_set[kX1] = g_in_set[kZ1] = true;
+    Bn r_in = r;
+    if (k == "compare_bad") BN_add_word(r_in.b, 1);
+    g_in[kS1] = r_in;
+    g_in[kS2] = n;
+    g_in_set[kS1] = g_in_set[kS2] = true;
+    Bn j_max;
+    BN_sub(j_max.b, p.b, Bn(1).b);
+    BN_div(j_max.b, nullptr, j_max.b, n.b, ctx());
+    g_bound = (int)BN_get_word(j_max.b);
+    Bn x_mod_n;
+    BN_mod(x_mod_n.b, x.b, n.b, ctx());
+    g_expect_valid = !BN_is_zero(z.b) && bn_eq(x_mod_n, r_in);
+    g_flag_check = 2;
+    g_routine = RtCompareX;
   } else if (k == "selftest" || k == "selftest_flag") {
     // Semantics of RtSelfTest, written from its description in ucode/selftest.uc
     g_bound = 12;
@@ -551,6 +614,8 @@ void tb_call_params(int* secret, int* bound, int* flags) {
 
 void tb_get_input(int reg, svBitVecVal* out) { from_bn(g_in[reg], out); }
 
+void tb_put_flags(int flags) { g_flags_seen.push_back(flags); }
+
 void tb_put_output(int reg, const svBitVecVal* in) { to_bn(in, g_out[reg]); }
 
 // Compare outputs with the expectations, return the number of mismatches
@@ -560,6 +625,34 @@ int tb_check() {
     if (!bn_eq(g_out[reg], value)) {
       std::printf("ERROR %s on %s: r%d = %s, expected %s\n", g_case.c_str(),
                   g_curve.name.c_str(), reg, hex(g_out[reg]).c_str(), hex(value).c_str());
+      errors++;
+    }
+  }
+  // Flags in alu_flags_t order: bit 2 equal, bit 1 less, bit 0 a_zero
+  if (g_flag_check) {
+    const std::vector<int>& f = g_flags_seen;
+    size_t expected_count = g_flag_check == 1 ? 1 : 2 + 2 * (size_t)g_bound;
+    bool valid = false;
+    if (f.size() != expected_count) {
+      std::printf("ERROR %s on %s: %zu compares, expected %zu\n", g_case.c_str(),
+                  g_curve.name.c_str(), f.size(), expected_count);
+      errors++;
+    } else if (g_flag_check == 1) {
+      valid = f[0] & 4;
+      Bn lhs = g_out[12], rhs = g_out[13];
+      if (bn_eq(lhs, rhs) != valid) {
+        std::printf("ERROR %s: flags disagree with the values left in t0 and t1\n", g_case.c_str());
+        errors++;
+      }
+    } else {
+      valid = !(f[0] & 1) && (f[1] & 4);
+      for (size_t j = 1; j <= (size_t)g_bound; j++) {
+        if ((f[2 * j] & 2) && (f[2 * j + 1] & 4)) valid = !(f[0] & 1);
+      }
+    }
+    if (valid != g_expect_valid) {
+      std::printf("ERROR %s on %s: verdict %d, expected %d\n", g_case.c_str(),
+                  g_curve.name.c_str(), valid, g_expect_valid);
       errors++;
     }
   }

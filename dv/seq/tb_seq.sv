@@ -35,6 +35,7 @@ module tb_seq;
     input bit [767:0] value
   );
   import "DPI-C" function int tb_check();
+  import "DPI-C" function void tb_put_flags(input int flags);
   import "DPI-C" function void tb_scalar(
     input  int mode,
     input  int index,
@@ -98,6 +99,15 @@ module tb_seq;
   alu_rsp_t alu_rsp;
   logic mul_accept_last;
   logic alu_accept_last;
+  logic alu_flags_valid;
+  alu_flags_t alu_flags;
+
+  // Compare results of the current call, for the DPI checker
+  always @(posedge clk) begin
+    if (rst_n && alu_flags_valid) begin
+      tb_put_flags(int'(alu_flags));
+    end
+  end
 
   assign mul_accept_last = mul_req_valid && mul_req_ready && mul_req.last;
   assign alu_accept_last = alu_req_valid && alu_req_ready && alu_req.last;
@@ -180,8 +190,6 @@ module tb_seq;
 
   logic row_issue;
   logic row_dummy;
-  logic alu_flags_valid;
-  alu_flags_t alu_flags;
 
   ipk_mul u_mul (
       .clk_i      (clk),
@@ -216,8 +224,7 @@ module tb_seq;
       .zeroize_i    (1'b0)
   );
 
-  assign unused_unit_outputs = ^{row_issue, row_dummy, alu_flags_valid, alu_flags, mul_latency,
-                                 mul_spacing, call_cycle};
+  assign unused_unit_outputs = ^{row_issue, row_dummy, mul_latency, mul_spacing, call_cycle};
 `else
   tb_seq_rf u_rf (
       .clk_i      (clk),
@@ -246,14 +253,16 @@ module tb_seq;
   );
 
   tb_seq_alu u_alu (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .call_cycle_i(call_cycle),
-      .req_valid_i (alu_req_valid),
-      .req_ready_o (alu_req_ready),
-      .req_i       (alu_req),
-      .rsp_valid_o (alu_rsp_valid),
-      .rsp_o       (alu_rsp)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .call_cycle_i (call_cycle),
+      .req_valid_i  (alu_req_valid),
+      .req_ready_o  (alu_req_ready),
+      .req_i        (alu_req),
+      .rsp_valid_o  (alu_rsp_valid),
+      .rsp_o        (alu_rsp),
+      .flags_valid_o(alu_flags_valid),
+      .flags_o      (alu_flags)
   );
 
 `endif
@@ -746,6 +755,9 @@ module tb_seq;
     test_case("sect233r1", "verify_scalars");
     test_case("prime256v1", "joint");
     test_case("prime256v1", "joint_zero");
+    foreach (check_cases[i]) begin
+      test_case("prime256v1", check_cases[i]);
+    end
 `else
     // Conversions, products, moves
     foreach (basic_cases[i]) begin
@@ -790,6 +802,13 @@ module tb_seq;
     test_case("prime256v1", "joint_zero");
     test_case("secp224r1", "joint");
     test_case("secp256k1", "joint");
+
+    // On-curve check and signature compare
+    foreach (check_cases[i]) begin
+      test_case("prime256v1", check_cases[i]);
+      test_case("secp224r1", check_cases[i]);
+      test_case("secp256k1", check_cases[i]);
+    end
 `endif
 
     check(hazard_errors == 0, $sformatf("no operand hazards (%0d)", hazard_errors));
@@ -801,6 +820,16 @@ module tb_seq;
   end
 
   string basic_cases[] = '{"tomontp", "frommontp", "tomontn", "frommontn", "mulp", "muln", "move"};
+  string check_cases[] = '{
+      "oncurve",
+      "oncurve_affine",
+      "oncurve_bad",
+      "compare",
+      "compare_j1",
+      "compare_wrap",
+      "compare_bad",
+      "compare_inf"
+  };
   string point_cases[] = '{
       "add",
       "add",

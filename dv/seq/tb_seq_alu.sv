@@ -2,15 +2,16 @@
 module tb_seq_alu
   import ipk_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  longint   call_cycle_i,
-    input  logic     req_valid_i,
-    output logic     req_ready_o,
-    input  alu_req_t req_i,
-    output logic     rsp_valid_o,
-    output alu_rsp_t rsp_o,
-    output logic     accept_last_o
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  longint     call_cycle_i,
+    input  logic       req_valid_i,
+    output logic       req_ready_o,
+    input  alu_req_t   req_i,
+    output logic       rsp_valid_o,
+    output alu_rsp_t   rsp_o,
+    output logic       flags_valid_o,
+    output alu_flags_t flags_o
 );
 
   import "DPI-C" function void tb_alu(
@@ -35,8 +36,7 @@ module tb_seq_alu
   beat_t beats[$];
 
   // Stalls follow the cycle count of the call, so two runs of a routine see the same pattern
-  assign req_ready_o   = (call_cycle_i % 7) != 3;
-  assign accept_last_o = req_valid_i && req_ready_o && req_i.last;
+  assign req_ready_o = (call_cycle_i % 7) != 3;
 
   always_comb begin
     rsp_valid_o = 1'b0;
@@ -53,7 +53,10 @@ module tb_seq_alu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beats.delete();
+      flags_valid_o <= 1'b0;
+      flags_o <= '0;
     end else begin
+      flags_valid_o <= 1'b0;
       if (rsp_valid_o) begin
         void'(beats.pop_front());
       end
@@ -71,7 +74,10 @@ module tb_seq_alu
           end
           tb_alu(int'(req_i.op), int'(req_i.mod_sel), int'(req_i.share0 ^ req_i.share1), a_acc,
                  b_acc, out, out2);
-          if (req_i.op != AluCmp) begin
+          if (req_i.op == AluCmp) begin
+            flags_valid_o <= 1'b1;
+            flags_o <= alu_flags_t'(out[2:0]);
+          end else begin
             for (int c = 0; c < chunks; c++) begin
               beats.push_back('{req_i.dst, chunk_index_t'(c), c == chunks - 1,
                               out[c*ChunkBits+:ChunkBits]});

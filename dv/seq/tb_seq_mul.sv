@@ -10,9 +10,7 @@ module tb_seq_mul
     output logic     req_ready_o,
     input  mul_req_t req_i,
     output logic     rsp_valid_o,
-    output mul_rsp_t rsp_o,
-    output logic     accept_last_o,
-    output rf_addr_t accept_dst_o
+    output mul_rsp_t rsp_o
 );
 
   import "DPI-C" function void tb_mul(
@@ -37,9 +35,7 @@ module tb_seq_mul
   result_t results[$];
   int beat;
 
-  assign req_ready_o   = in_product || (cycle - last_start >= longint'(spacing_i));
-  assign accept_last_o = req_valid_i && req_ready_o && req_i.last;
-  assign accept_dst_o  = req_i.dst;
+  assign req_ready_o = in_product || (cycle - last_start >= longint'(spacing_i));
 
   always_comb begin
     rsp_valid_o = 1'b0;

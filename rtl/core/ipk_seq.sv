@@ -77,6 +77,7 @@ module ipk_seq
   localparam int unsigned StackPtrBits = $clog2(StackDepth + 1);
   localparam int unsigned InstrBits = 48;
   localparam int unsigned ImmBits = 16;
+  localparam int unsigned CompareWaitBits = 3;
 
   typedef logic [AddrBits-1:0] ucode_addr_t;
   typedef logic [InstrBits-1:0] instr_t;
@@ -194,6 +195,7 @@ module ipk_seq
   logic o_valid_q, o_valid_d;
   beat_t o_q, o_d;
   logic [Registers-1:0] busy_q, busy_d;
+  logic [CompareWaitBits-1:0] compare_wait_q;
   logic fault_q;
   logic done_q;
 
@@ -336,7 +338,7 @@ module ipk_seq
   assign hazard = (uses_a && busy_q[ui.a]) || (uses_b && busy_q[b_eff])
                 || (has_dst && busy_q[ui.dst]) || (has_dst2 && busy_q[ui.dst2]);
   assign settle_wait = uses_public && scalar_settling_q;
-  assign drained = (busy_q == '0) && !o_valid_q;
+  assign drained = (busy_q == '0) && !o_valid_q && (compare_wait_q == '0);
   assign can_act = active && ir_valid_q && !halted && !freeze && !settle_wait;
   assign beat_go = can_act && is_unit && ((beat_q != '0) || !hazard);
 
@@ -530,6 +532,7 @@ module ipk_seq
       o_valid_q <= 1'b0;
       o_q <= '0;
       busy_q <= '0;
+      compare_wait_q <= '0;
       fault_q <= 1'b0;
       done_q <= 1'b0;
       for (int i = 0; i < Counters; i++) begin
@@ -552,6 +555,7 @@ module ipk_seq
       scalar_settling_q <= 1'b0;
       o_valid_q <= 1'b0;
       busy_q <= '0;
+      compare_wait_q <= '0;
       fault_q <= 1'b0;
       done_q <= 1'b0;
       for (int i = 0; i < Counters; i++) begin
@@ -565,6 +569,13 @@ module ipk_seq
           || stack_underflow;
       done_q <= finish;
       busy_q <= busy_d;
+      // Compare flags reach ipk_chk a few cycles after the last chunk, and a call
+      // must not finish before they are out
+      if (alu_req_valid_o && alu_req_ready_i && o_q.opcode == OpcCmp && o_q.last) begin
+        compare_wait_q <= CompareWaitBits'(o_q.chunk) + CompareWaitBits'(3);
+      end else if (compare_wait_q != '0) begin
+        compare_wait_q <= compare_wait_q - 1'b1;
+      end
       if (!halted) begin
         call_q <= call_d;
         call_parity_q <= ^call_d;

@@ -314,6 +314,34 @@ module ipk_ucode_rom
       10'd300: data_o = 48'hc40160000000;
       10'd301: data_o = 48'h4c0474000000;
       10'd302: data_o = 48'h5c0000000000;
+      10'd303: data_o = 48'h84c39c000000;
+      10'd304: data_o = 48'h04d318000000;
+      10'd305: data_o = 48'h04e420000000;
+      10'd306: data_o = 48'h04c620000000;
+      10'd307: data_o = 48'h84f0b8000000;
+      10'd308: data_o = 48'h050138000000;
+      10'd309: data_o = 48'h88d6bc000000;
+      10'd310: data_o = 48'h84d698000000;
+      10'd311: data_o = 48'h050820000000;
+      10'd312: data_o = 48'h08d6c0000000;
+      10'd313: data_o = 48'ha80634000000;
+      10'd314: data_o = 48'h5c0000000000;
+      10'd315: data_o = 48'h280420000000;
+      10'd316: data_o = 48'h04ce90000000;
+      10'd317: data_o = 48'h84df10000000;
+      10'd318: data_o = 48'h2ce000000000;
+      10'd319: data_o = 48'h04f620000000;
+      10'd320: data_o = 48'h28033c000000;
+      10'd321: data_o = 48'h501000008000;
+      10'd322: data_o = 48'hc05528000000;
+      10'd323: data_o = 48'h501003ff8000;
+      10'd324: data_o = 48'h0ce778000000;
+      10'd325: data_o = 48'h08c634000000;
+      10'd326: data_o = 48'h04f620000000;
+      10'd327: data_o = 48'ha80eb8000000;
+      10'd328: data_o = 48'h28033c000000;
+      10'd329: data_o = 48'hcc1510000000;
+      10'd330: data_o = 48'h5c0000000000;
       default: data_o = 48'hfc0000000000;
     endcase
   end
@@ -334,6 +362,8 @@ module ipk_ucode_rom
       RtInvN: entry_o = 10'd28;
       RtVerifyScalars: entry_o = 10'd264;
       RtJointMul: entry_o = 10'd270;
+      RtOnCurveP: entry_o = 10'd303;
+      RtCompareX: entry_o = 10'd315;
       RtSelfTest: entry_o = 10'd245;
       default: begin
         entry_o = '0;
