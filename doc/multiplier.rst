@@ -135,8 +135,11 @@ chunks) and M(i+1, all chunks). The accumulator shifts down one word when
 R(i, 0) is added. That retires the low word, whose value is then exactly 0 or
 2^64, and its carry (1 when any of its sum or carry bits is set) is injected
 at bit 0 of the next add. In the same cycle the new low word is resolved and
-multiplied by -p^-1 (or by f^-1 carry-less) to give q_(i+1), so R(i+1, 0) can
-issue four cycles after R(i, 0). Each row lands at a word offset fixed by its
+registered. The multiply by -p^-1 (or by f^-1 carry-less) that gives q_(i+1)
+follows the register and sits in the issue stage of R(i+1, 0), which can
+issue four cycles after R(i, 0). We split the loop this way because the 4:2
+step, the resolve and a 64 x 64 multiply do not fit one 12.5 ns cycle
+together. Each row lands at a word offset fixed by its
 place in the program (0 for R(i, 0), 4k - 1 for R(i, k) and 4k for M(i, k)).
 
 The new low word still lacks the low word of a_(i+1) b_0, because M(i+1, 0)

@@ -707,7 +707,8 @@ bool ZeroizeCleared(Harness &h) {
   MUL_ZERO(u_acc__DOT__sum);
   MUL_ZERO(u_acc__DOT__carry);
   MUL_ZERO(u_acc__DOT__carry_in);
-  MUL_ZERO(u_acc__DOT__quotient);
+  MUL_ZERO(u_acc__DOT__digit_word);
+  MUL_ZERO(u_acc__DOT__digit_inverse);
   MUL_ZERO(u_acc__DOT__high);
   MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__operand_a);
   MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__operand_b);

@@ -4,10 +4,10 @@
 // Each row is placed at its word offset and added with a 4:2 step. A shift
 // row (the first reduction row of a Montgomery digit) retires the low word,
 // whose value is then 0 or 2^64, and keeps that carry to inject at bit 0 of
-// the next add. A row marked form_q resolves the next low word, adds the
+// the next add. A row marked form_q resolves the next low word and adds the
 // low word of a_(i+1) b_0 that the row brings along (M(i+1,0) may not have
-// been added yet), and multiplies it by the modulus constant to give the next
-// reduction digit. For the binary fast path the accumulator is kept shifted
+// been added yet). The next reduction digit is that word times the modulus
+// constant, multiplied after the register. For the binary fast path the accumulator is kept shifted
 // down by m so that the sequencer can pick the next fold digit.
 module ipk_mul_acc
   import ipk_pkg::*;
@@ -37,7 +37,9 @@ module ipk_mul_acc
   acc_t sum[NumContexts];
   acc_t carry[NumContexts];
   logic carry_in[NumContexts];
-  word_t quotient[NumContexts];
+  word_t digit_word[NumContexts];
+  word_t digit_inverse[NumContexts];
+  logic digit_carryless[NumContexts];
   high_t high[NumContexts];
   context_t bank;
 
@@ -90,7 +92,6 @@ module ipk_mul_acc
   word_t word_sum;
   word_t word_carry;
   word_t resolved;
-  word_t next_quotient;
 
   always_comb begin
     low_nonzero  = |next_sum[WordBits-1:0] || |next_carry[WordBits-1:0];
@@ -102,11 +103,10 @@ module ipk_mul_acc
       word_sum   = next_sum[WordBits-1:0];
       word_carry = next_carry[WordBits-1:0];
     end
-    resolved = word_sum + word_carry + word_t'(retire_carry) + row_lookahead_i;
     if (carryless) begin
-      next_quotient = clmul_low(word_sum ^ row_lookahead_i, inverse_i);
+      resolved = word_sum ^ row_lookahead_i;
     end else begin
-      next_quotient = resolved * inverse_i;
+      resolved = word_sum + word_carry + word_t'(retire_carry) + row_lookahead_i;
     end
   end
 
@@ -140,13 +140,17 @@ module ipk_mul_acc
       if (zeroize_i) begin
         sum[x] <= '0;
         carry[x] <= '0;
-        quotient[x] <= '0;
+        digit_word[x] <= '0;
+        digit_inverse[x] <= '0;
+        digit_carryless[x] <= 1'b0;
         high[x] <= '0;
       end else if (write) begin
         sum[x]   <= written_sum;
         carry[x] <= written_carry;
         if (row_tag_i.form_q) begin
-          quotient[x] <= next_quotient;
+          digit_word[x] <= resolved;
+          digit_inverse[x] <= inverse_i;
+          digit_carryless[x] <= carryless;
         end
         if (row_tag_i.info.prog == ProgFast) begin
           high[x] <= written_high;
@@ -157,7 +161,11 @@ module ipk_mul_acc
     assign sum_o[x] = sum[x];
     assign carry_o[x] = carry[x];
     assign carry_in_o[x] = carry_in[x];
-    assign quotient_o[x] = quotient[x];
+    // The multiply by the modulus constant follows the register, so the
+    // reduction row that reads the digit in its issue stage carries it
+    assign quotient_o[x] = digit_carryless[x] ? clmul_low(
+        digit_word[x], digit_inverse[x]
+    ) : digit_word[x] * digit_inverse[x];
     assign high_o[x] = high[x];
   end
 
