@@ -1,0 +1,3 @@
+rtl/ipk_pkg.sv
+rtl/common/ipk_fifo.sv
+rtl/top/ipk_rng.sv
