@@ -34,6 +34,41 @@ On a binary field (``FieldBinaryFast`` or ``FieldBinaryMont``) with
 ``ModField``, add and subtract are XOR and double gives 0. With ``ModOrder``
 the same operations are modular arithmetic mod n on every curve.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock, active-low asynchronous reset
+   * - ``cfg_valid_i``, ``cfg_i``
+     - in
+     - curve set-up write (``cfg_wr_t``), one a cycle, no back-pressure
+   * - ``cfg_busy_o``
+     - out
+     - set-up decode in progress
+   * - ``req_valid_i``, ``req_ready_o``, ``req_i``
+     - in, out, in
+     - operand beats (``alu_req_t``)
+   * - ``rsp_valid_o``, ``rsp_o``
+     - out
+     - result beats (``alu_rsp_t``), no back-pressure
+   * - ``flags_valid_o``, ``flags_o``
+     - out
+     - compare result (``alu_flags_t``), held until the next compare
+   * - ``zeroize_i``
+     - in
+     - one-cycle clear of every data register
+
+Every beat of a request carries the same ``op``, ``mod_sel``, ``dst``,
+``dst2`` and shares, its chunk index in ``chunk``, and ``last`` on the final
+beat. The valid and request fields must hold while ``req_ready_o`` is low.
+
 Operations
 ----------
 
@@ -236,6 +271,25 @@ return the requested chunk in the cycle after the request, from a register,
 with chunk 2 zero-extended. Both write ports take an address, a chunk, four
 word enables and 256 bits of data (the enables of words 9 to 11 in chunk 2 are
 ignored). The multiplier writes through port 0 and the ALU through port 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``rd_valid_i[2]``, ``rd_req_i[2]``
+     - in
+     - read request (``rf_rd_req_t``: address, chunk)
+   * - ``rd_data_o[2]``
+     - out
+     - chunk read, valid in the cycle after the request, held until the next read
+   * - ``wr_valid_i[2]``, ``wr_i[2]``
+     - in
+     - write (``rf_wr_t``: address, chunk, word enables, data)
+   * - ``zeroize_i``
+     - in
+     - clear every element in one cycle
 
 Every word has its own clock gate, enabled by a write on either port that names
 it, or by zeroize. We gate per word rather than per chunk because the word
