@@ -142,3 +142,138 @@ Operands and timing
 A unit instruction takes c issue cycles, one for each 256-bit chunk, where c is ceil(w/4) for the word count w of its modulus (``words_p`` for the field, ``words_n`` for the group order). In each cycle ipk_seq reads chunk j of ``a`` on register-file read port 0 and chunk j of ``b`` on port 1, and one cycle later passes both chunks to the unit with ``last`` set on chunk c - 1. Results come back through ``mul_rsp`` and ``alu_rsp`` and are written through register-file write ports 0 and 1. The busy bit of a register is cleared in the cycle after its last chunk is written, so a dependent ALU instruction issues three cycles after its producer.
 
 Montgomery products accept operands below R = 2^(64w) whose product is below the modulus times R, and return canonical values. This is what lets a plain digest be multiplied by a value in Montgomery form.
+
+Calling convention
+------------------
+
+A routine runs from its entry to ``END``. Inside it, shared code is reached with ``CALL`` and left with ``RET``. The return stack holds four addresses, and a fifth ``CALL`` or a ``RET`` on an empty stack is a fault. There are four loop counters (``c0`` to ``c3``), all cleared at the start of a call. Counter 0 also drives the scalar index, so a routine that reads scalar bits keeps its bit loop in ``c0``. A loop that counts from ``bound - 1`` down to 0 is written as
+
+.. code-block:: none
+
+       setc    c0, bound-1
+   top:
+       ...                     ; body, sees the index in c0
+       loop    c0, top
+
+The call flags are routine parameters. Flag 0 is set by ipk_proto when a = p - 3 and selects the shorter point formulas. The other flags are unused so far.
+
+Register allocation
+-------------------
+
+The allocation below is fixed for every routine, so ipk_proto can load operands and read results without knowing the routine's inner order. Values are in Montgomery form (x R mod p, or x R mod n) unless the table says plain.
+
+=============  ===========  ================================================================
+Registers      Name         Contents
+=============  ===========  ================================================================
+r0             one_p        R mod p (Montgomery one)
+r1             a_m          a R mod p
+r2             b_m          b R mod p
+r3             b3_m         3 b R mod p
+r4             r2_p         R^2 mod p
+r5             r2_n         R^2 mod n
+r6 to r8       x1, y1, z1   first point, projective, and the result of the point routines
+r9 to r11      x2, y2, z2   second point, clobbered by the point routines
+r12 to r17     t0 to t5     temporaries
+r18, r19       gx, gy       generator, affine
+r20, r21       qx, qy       public key, affine
+r22 to r24     wx, wy, wz   G + Q, projective
+r25 to r27     x3, y3, z3   temporaries of the point routines
+r28 to r31     s0 to s3     scalar and mod-n arguments
+=============  ===========  ================================================================
+
+Registers r0 to r5 are written by ipk_proto at curve set-up and never by microcode. The inversion uses r6 to r27 (``inv_acc`` is r6, ``inv_in`` is r7, and its table of x^0 to x^15 is r12 to r27), so the joint-multiplication points are loaded after the inversion.
+
+Routines
+--------
+
+======  ==================  ===========================================  ==========================  =============
+Number  Routine             Operation                                    Bound                       Clobbers
+======  ==================  ===========================================  ==========================  =============
+0       RtToMontP           x1, y1, z1 times R mod p                                                 none
+1       RtFromMontP         x1, y1, z1 divided by R mod p                                            t0
+2       RtToMontN           s0, s1, s2 times R mod n                                                 none
+3       RtFromMontN         s0, s1, s2 divided by R mod n                                            t0
+4       RtMulP              s0 = s1 s2 / R mod p                                                     none
+5       RtMulN              s0 = s1 s2 / R mod n                                                     none
+6       RtMove              x2, y2, z2 = x1, y1, z1                                                  none
+7       RtPointAdd          first point += second point                                              r9 to r17, r25 to r27
+8       RtPointDbl          first point = 2 first point                                              r9 to r17, r25 to r27
+9       RtInvP              inv_acc = inv_in^-1 mod p                    windows of p - 2            r6 to r27
+10      RtInvN              inv_acc = inv_in^-1 mod n                    windows of n - 2            r6 to r27
+11      RtVerifyScalars     from plain e, r, s in s0, s1, s2:            windows of n - 2            r6 to r27
+                            s0 = e w, s1 = r w, s2 = w, all plain
+12      RtJointMul          first point = u1 G + u2 Q                    bit length of n             r6 to r17, r22 to r27
+13      RtOnCurveP          compare Y^2 Z with X^3 + a X Z^2 + b Z^3                                 t0 to t4
+14      RtCompareX          compare X with (r + j n) Z                   largest j with j n < p      t0 to t3
+63      RtSelfTest          sequencer self-test                          any                         t0 to t2, s0 to s3
+======  ==================  ===========================================  ==========================  =============
+
+The point routines use the complete projective formulas of Renes, Costello and Batina (Complete addition formulas for prime order elliptic curves, algorithms 1, 3, 4 and 6), so no input needs a special case. The point at infinity is (0 : Y : 0) with any nonzero Y, and a sum at infinity comes out in that form. The a = -3 versions are reordered so that the products of one dependency level issue back to back while ALU steps fill the multiplier's latency. Their results are written straight into x1, y1, z1 once every read of the inputs has issued.
+
+The inversion raises the input to p - 2 (or n - 2) with fixed 4-bit windows. It first builds the table x^0 to x^15, then squares four times and multiplies by the table entry that the window selects, taking the window from ipk_proto's exponent bits (``ExponentP`` or ``ExponentN``). The bound is the number of windows, ceil(bitlen / 4), and leading zero windows only square the Montgomery one. The exponent depends on the curve only, so the inversion may run in a secret call, for instance on the signing nonce.
+
+The joint multiplication first forms W = G + Q, then for every bit i of u1 and u2 from the top doubles the accumulator and adds G, Q or W by a public branch on the bit pair. It starts from the point at infinity.
+
+Compare results
+---------------
+
+``CMP`` writes no register. Its flags go to ipk_chk in issue order, and a call finishes only after the flags of its last compare are out. ipk_chk therefore sees a fixed sequence for each routine:
+
+* RtOnCurveP issues one compare, and the point is on the curve when ``equal`` is set. A point at infinity also passes, so Z = 0 is checked separately.
+* RtCompareX first compares Z with itself, and ``a_zero`` means the joint multiplication ended at infinity (SIG_INVALID). Then it compares X with r Z. For each j from 1 to the bound it compares r with p - j n and then X with (r + j n) Z. The signature is valid when Z is not zero and either the first ``equal`` is set, or for some j both ``less`` of the first compare and ``equal`` of the second are set.
+
+For P-256 and P-224 the bound is 1, so RtCompareX issues four compares.
+
+Secret calls
+------------
+
+In a call with the secret flag set, ``mul_secret_o`` is high from the cycle after the call is accepted until ``done_o``, and the multiplier fills idle row slots with dummy rows. The scalar shares reach only the select of ``SEL`` and ``SWAP``. Branches and register addresses never depend on them. A ``pair`` branch, or a window operand while the scalar mode is ``PublicPair``, raises a fault in a secret call.
+
+Faults
+------
+
+The PC, every return-stack entry, the stack pointer, every loop counter and the call state (state, secret flag, bound, flags, scalar mode, chunk counts, field type) carry one even-parity bit each, written with the register and checked in every cycle, idle or not. Every fetched instruction is checked against its own parity bit. An illegal opcode, a nonzero reserved field, a return-stack overflow or underflow and the misuse of public bits in a secret call are faults too. A fault stops issue at once and holds ``fault_o`` until ``abort_i``. Results already in the units still arrive, so ipk_proto zeroizes the core before it starts another call.
+
+Assembler
+---------
+
+``scripts/ucasm`` reads the sources in order, resolves labels across files, and writes the ROM table. ``make ucode`` regenerates the committed ROM, and ``make test-seq-ucode`` checks that the committed ROM equals a fresh assembly. A source line holds one instruction, an optional label and an optional comment after ``;``.
+
+.. code-block:: none
+
+   .equ    t0 r12                  ; register or constant name
+   .routine RtMulN                 ; entry of a routine in seq_routine_e
+   loop_top:
+       mul.n   s0, s1, s2          ; .n selects the group order
+       mul     inv_acc, inv_acc, inv_tab+win
+       jmp.pair 2, use_q           ; conditions: zero, nonzero, flag, noflag, binary, prime, pair
+       setc    c0, bound-1
+       scal    ladder              ; bit, ladder, pair, expp, expn
+       end
+
+Unused ROM words hold an illegal opcode with correct parity, so a jump outside the program faults.
+
+Measured routine lengths
+------------------------
+
+``make test-seq-units`` runs the routines on the real register file, multiplier and ALU, checks every result against OpenSSL, and prints the cycles from call acceptance to ``done_o``. For P-256 it measured:
+
+==================  ========  ==========================================
+Routine             Cycles    Notes
+==================  ========  ==========================================
+RtMulP, RtMulN      23        one product
+RtPointAdd          157       a = -3
+RtPointDbl          131       a = -3
+RtInvN              7,010     64 windows
+RtVerifyScalars     7,061
+RtJointMul          64,267    random u1 and u2
+RtOnCurveP          95
+RtCompareX          79
+==================  ========  ==========================================
+
+RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cycles, which leaves about 8,500 cycles of the 80,000-cycle P-256 verification for staging, conversions, the result checks and DMA. The general-a formulas keep the published order and take 265 (addition) and 274 (doubling) cycles on secp256k1.
+
+Not yet written
+---------------
+
+The binary-curve routines (Lopez-Dahab ladder slot, y-recovery, Itoh-Tsujii inversion and the binary joint multiplication), the prime-curve ladder, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.

@@ -677,6 +677,40 @@ module tb_seq;
           "trace equal for a new key (%0d and %0d cycles)", cycles_first, trace_cycles));
   endtask
 
+  // A routine run in secret mode on two random inputs must leave the same control trace
+  task automatic trace_secret(input string curve_name, input string kind);
+    bit finished;
+    longint unsigned hash_first;
+    longint cycles_first;
+    int errors;
+    set_curve(curve_name);
+    for (int run = 0; run < 2; run++) begin
+      int routine;
+      int secret;
+      int bound;
+      int flags;
+      bit [767:0] value;
+      routine = tb_case(kind);
+      tb_call_params(secret, bound, flags);
+      for (int r = 0; r < Registers; r++) begin
+        tb_get_input(r, value);
+        write_register(r, value);
+      end
+      run_call(routine, 1, bound, flags, finished);
+      collect();
+      errors = tb_check();
+      check(finished && errors == 0, $sformatf("secret %s run %0d result", kind, run));
+      if (run == 0) begin
+        hash_first   = trace_hash;
+        cycles_first = trace_cycles;
+      end
+    end
+    check(
+        trace_hash == hash_first && trace_cycles == cycles_first, $sformatf(
+        "secret %s trace equal on new inputs (%0d and %0d cycles)", kind, cycles_first, trace_cycles
+        ));
+  endtask
+
   // A secret call of a routine that branches on public bits must fault
   task automatic misuse();
     bit finished;
@@ -741,6 +775,8 @@ module tb_seq;
     test_case("prime256v1", "selftest");
     test_case("secp384r1", "selftest");
     trace_pair("prime256v1");
+    trace_secret("prime256v1", "invn");
+    trace_secret("prime256v1", "add");
     inject(0);
     inject(3);
     misuse();
@@ -774,6 +810,11 @@ module tb_seq;
     test_case("prime256v1", "selftest_flag");
     test_case("secp384r1", "selftest");
     trace_pair("prime256v1");
+    trace_secret("prime256v1", "invn");
+    trace_secret("prime256v1", "invp");
+    trace_secret("prime256v1", "add");
+    trace_secret("prime256v1", "dbl");
+    trace_secret("secp256k1", "add");
     for (int target = 0; target < 5; target++) begin
       inject(target);
     end

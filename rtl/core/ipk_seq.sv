@@ -635,18 +635,19 @@ module ipk_seq
   assign rf_rd1_o.chunk = read_chunk;
   assign host_rd_data_o = rf_rd0_data_i;
 
-  // Register file writes
+  // Register file writes. The address fields are zero without a result, so the units' stale
+  // outputs from an earlier call never show on the write ports.
   assign rf_wr0_valid_o = mul_rsp_valid_i;
-  assign rf_wr0_o.addr = mul_rsp_i.dst;
-  assign rf_wr0_o.chunk = mul_rsp_i.chunk;
-  assign rf_wr0_o.word_enable = '1;
+  assign rf_wr0_o.addr = mul_rsp_valid_i ? mul_rsp_i.dst : '0;
+  assign rf_wr0_o.chunk = mul_rsp_valid_i ? mul_rsp_i.chunk : '0;
+  assign rf_wr0_o.word_enable = {ChunkWords{mul_rsp_valid_i}};
   assign rf_wr0_o.data = mul_rsp_i.data;
 
   always_comb begin
     rf_wr1_valid_o = alu_rsp_valid_i;
-    rf_wr1_o.addr = alu_rsp_i.dst;
-    rf_wr1_o.chunk = alu_rsp_i.chunk;
-    rf_wr1_o.word_enable = '1;
+    rf_wr1_o.addr = alu_rsp_valid_i ? alu_rsp_i.dst : '0;
+    rf_wr1_o.chunk = alu_rsp_valid_i ? alu_rsp_i.chunk : '0;
+    rf_wr1_o.word_enable = {ChunkWords{alu_rsp_valid_i}};
     rf_wr1_o.data = alu_rsp_i.data;
     if (idle) begin
       rf_wr1_valid_o = host_wr_valid_i;
