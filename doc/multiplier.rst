@@ -22,13 +22,15 @@ It is resolved only in two places. A 64-bit add gives the word that the next
 Montgomery digit is formed from, and one wide add at the end gives the result.
 
 A row issued in cycle t is added in cycle t + 3, and whatever stage 4 derives
-from the accumulator (the next reduction digit, or the next fold digit of a
-binary product) can be used by a row issued in cycle t + 4. This four-cycle
+from the accumulator (the word that gives the next reduction digit, or the
+next fold digit of a binary product) can be used by a row issued in cycle
+t + 4. This four-cycle
 loop sets the pace of every reduction.
 
 The unit holds two product contexts. Each context has its own operand latches,
-its own accumulator and a small sequencer that walks the product's row
-program. Every cycle each context offers the next row of its program if that
+its own accumulator registers and a small sequencer that walks the product's
+row program. Only one row is added per cycle, so one add datapath serves the
+accumulator registers of both contexts. Every cycle each context offers the next row of its program if that
 row is ready, and the issue stage takes one. Reduction and fold rows go first,
 because they sit on the four-cycle loop, and between two rows of the same kind
 the older product wins. When no context offers a row, the row idles, or in
@@ -137,21 +139,22 @@ R(i, 0) is added. That retires the low word, whose value is then exactly 0 or
 at bit 0 of the next add. In the same cycle the new low word is resolved and
 registered. The multiply by -p^-1 (or by f^-1 carry-less) that gives q_(i+1)
 follows the register and sits in the issue stage of R(i+1, 0), which can
-issue four cycles after R(i, 0). We split the loop this way because the 4:2
-step, the resolve and a 64 x 64 multiply do not fit one 12.5 ns cycle
-together. Each row lands at a word offset fixed by its
-place in the program (0 for R(i, 0), 4k - 1 for R(i, k) and 4k for M(i, k)).
+issue four cycles after R(i, 0). We split the loop this way to keep the
+placement shift, the 4:2 step, the resolve and a 64 x 64 multiply out of one
+cycle. Each row lands at a word offset fixed by its place in the program (0
+for R(i, 0), 4k - 1 for R(i, k) and 4k for M(i, k)).
 
 The new low word still lacks the low word of a_(i+1) b_0, because M(i+1, 0)
 is only issued after R(i, 0). R(i, 0) therefore carries a_(i+1) and b_0, a
 64 x 64 multiplier next to the row tree forms the low word of their product,
-and the resolve adds it (one 64-bit add of four terms). M(i+1, 0) can then
-take any free slot before R(i+1, 0), which is what lets two products fill
-every row slot. The first digit q_0 is formed from the low words of the first
-beat (a_0 b_0 times the constant, in two registered multiplies), so the first
-reduction row only waits for M(0, 0) to issue. The final step subtracts the modulus and
-keeps the difference when it does not borrow. Carry-less results already have
-degree below m and are taken as they are.
+and the resolve adds it with one carry-save step ahead of its 64-bit add.
+M(i+1, 0) can then take any free slot before R(i+1, 0), which is what lets two
+products fill every row slot. The first digit q_0 is formed from the low
+words of the first beat (a_0 b_0 times the constant, in two registered
+multiplies), so the first reduction row only waits for M(0, 0) to issue. The
+final step subtracts the modulus and keeps the difference when it does not
+borrow. Carry-less results already have degree below m and are taken as they
+are.
 
 **Binary fast path.** The full carry-less product is built first, with the
 multiplicand rows top word first, and then reduced from the top. Digit j is

@@ -91,6 +91,8 @@ module ipk_mul_acc
   logic  retire_carry;
   word_t word_sum;
   word_t word_carry;
+  word_t resolve_sum;
+  word_t resolve_carry;
   word_t resolved;
 
   always_comb begin
@@ -103,10 +105,15 @@ module ipk_mul_acc
       word_sum   = next_sum[WordBits-1:0];
       word_carry = next_carry[WordBits-1:0];
     end
+    // One carry-save step, then the single 64-bit add
+    resolve_sum = word_sum ^ word_carry ^ row_lookahead_i;
+    resolve_carry = (word_sum & word_carry) | (word_sum & row_lookahead_i) |
+        (word_carry & row_lookahead_i);
+    resolve_carry = {resolve_carry[WordBits-2:0], retire_carry};
     if (carryless) begin
       resolved = word_sum ^ row_lookahead_i;
     end else begin
-      resolved = word_sum + word_carry + word_t'(retire_carry) + row_lookahead_i;
+      resolved = resolve_sum + resolve_carry;
     end
   end
 
