@@ -233,6 +233,7 @@ package ipk_pkg;
     logic                  last;
     logic                  error;
     logic                  bounds;
+    axi_addr_t             error_addr;
   } dma_rd_data_t;
 
   typedef struct packed {
@@ -244,6 +245,7 @@ package ipk_pkg;
     logic [DmaTagBits-1:0] tag;
     logic                  error;
     logic                  bounds;
+    axi_addr_t             error_addr;
   } dma_wr_rsp_t;
 
   // One burst of a split command, internal to ipk_dma

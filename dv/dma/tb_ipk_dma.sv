@@ -233,6 +233,7 @@ module tb_ipk_dma;
     dma_cmd_t cmd;
     bit bounds;
     bit error;
+    longint unsigned error_addr;
     int unsigned cut;
     int unsigned beat;
   } read_expect_t;
@@ -241,6 +242,7 @@ module tb_ipk_dma;
     dma_cmd_t cmd;
     bit bounds;
     bit error;
+    longint unsigned error_addr;
     int unsigned serial;
   } write_expect_t;
 
@@ -299,6 +301,7 @@ module tb_ipk_dma;
         entry.cmd = rd_cmd;
         entry.bounds = !command_in_window(rd_cmd);
         entry.error = 1'b0;
+        entry.error_addr = longint'(rd_cmd.addr);
         entry.cut = cut_words;
         entry.beat = 0;
         if (!entry.bounds) begin
@@ -306,10 +309,15 @@ module tb_ipk_dma;
           foreach (bursts[i]) begin
             if (cut_words == 0 || bursts[i].addr < longint'(rd_cmd.addr) + 8 * 64'(cut_words)) begin
               expected_ar.push_back(bursts[i]);
+            end else if (bursts[i].addr == longint'(rd_cmd.addr) + 8 * 64'(cut_words)) begin
+              entry.error_addr = bursts[i].addr;
             end
-          end
-          for (int i = 0; i < rd_cmd.words; i++) begin
-            if (response_for(longint'(rd_cmd.addr) + 8 * i) != 2'b00) entry.error = 1'b1;
+            for (int b = 0; b < bursts[i].beats; b++) begin
+              if (!entry.error && response_for(bursts[i].addr + 8 * b) != 2'b00) begin
+                entry.error = 1'b1;
+                entry.error_addr = bursts[i].addr;
+              end
+            end
           end
         end
         expected_reads.push_back(entry);
@@ -350,6 +358,10 @@ module tb_ipk_dma;
                 entry.cmd.words,
                 entry.cmd.context_id
                 ));
+          if (rd_data.error) begin
+            check(longint'(rd_data.error_addr) == entry.error_addr, $sformatf(
+                  "read error address %h, expected %h", rd_data.error_addr, entry.error_addr));
+          end
           if (entry.bounds || cut_beat) begin
             check(rd_data.error && rd_data.data == '0, "bounds beat carries error and no data");
           end else if (!rd_data.error) begin
@@ -393,12 +405,15 @@ module tb_ipk_dma;
         entry.cmd = wr_cmd;
         entry.bounds = !command_in_window(wr_cmd) || cut_words != 0;
         entry.error = 1'b0;
+        entry.error_addr = longint'(wr_cmd.addr);
         entry.serial = write_serial_queue.pop_front();
         if (cut_words != 0) begin
           split(wr_cmd, bursts);
           foreach (bursts[i]) begin
             if (bursts[i].addr < longint'(wr_cmd.addr) + 8 * 64'(cut_words)) begin
               expected_aw.push_back(bursts[i]);
+            end else if (bursts[i].addr == longint'(wr_cmd.addr) + 8 * 64'(cut_words)) begin
+              entry.error_addr = bursts[i].addr;
             end
           end
         end else if (!entry.bounds) begin
@@ -409,6 +424,7 @@ module tb_ipk_dma;
             for (int b = 0; b < bursts[i].beats; b++) begin
               if (response_for(bursts[i].addr + 8 * b) != 2'b00) burst_error = 1'b1;
             end
+            if (burst_error && !entry.error) entry.error_addr = bursts[i].addr;
             entry.error |= burst_error;
           end
           for (int i = 0; i < wr_cmd.words; i++) begin
@@ -480,6 +496,10 @@ module tb_ipk_dma;
                 "write bounds flag for %h words %0d", entry.cmd.addr, entry.cmd.words));
           check(wr_rsp.error == (entry.error || entry.bounds), $sformatf(
                 "write error flag for %h words %0d", entry.cmd.addr, entry.cmd.words));
+          if (wr_rsp.error) begin
+            check(longint'(wr_rsp.error_addr) == entry.error_addr, $sformatf(
+                  "write error address %h, expected %h", wr_rsp.error_addr, entry.error_addr));
+          end
           if (!entry.bounds && !entry.error) begin
             automatic bit all_match = 1'b1;
             for (int i = 0; i < entry.cmd.words; i++) begin

@@ -42,6 +42,7 @@ module ipk_dma_rd
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
 
   typedef struct packed {
+    axi_addr_t             addr;
     logic [CountBits-1:0]  beats;
     logic [DmaTagBits-1:0] tag;
     logic                  last;
@@ -110,6 +111,11 @@ module ipk_dma_rd
   logic drain;
   logic drain_final;
   logic command_error;
+  axi_addr_t command_error_addr;
+  axi_addr_t error_addr;
+
+  // The first failing burst of a command names the error
+  assign error_addr = command_error ? command_error_addr : head.addr;
 
   assign head = slot_info[head_ptr];
   assign credit = (OutCountBits + 1)'(out_count) + (OutCountBits + 1)'(pipe_valid) <
@@ -129,9 +135,11 @@ module ipk_dma_rd
       used <= '0;
       drain_beat <= '0;
       command_error <= 1'b0;
+      command_error_addr <= '0;
     end else begin
       if (allocate) begin
         slot_info[alloc_ptr] <= '{
+            addr: burst_i.addr,
             beats: CountBits'(burst_i.beats),
             tag: burst_i.tag,
             last: burst_i.last,
@@ -157,6 +165,7 @@ module ipk_dma_rd
           drain_beat <= drain_beat + 1'b1;
         end
         command_error <= (command_error || errored[head_ptr]) && !(drain_final && head.last);
+        command_error_addr <= error_addr;
       end
 
       if (allocate && !(drain && drain_final)) begin
@@ -198,6 +207,7 @@ module ipk_dma_rd
         pipe_data.last <= drain_final && head.last;
         pipe_data.error <= head.bounds || command_error || errored[head_ptr];
         pipe_data.bounds <= head.bounds;
+        pipe_data.error_addr <= error_addr;
       end
     end
   end

@@ -49,6 +49,7 @@ module ipk_dma_wr
   } route_t;
 
   typedef struct packed {
+    axi_addr_t             addr;
     logic [DmaTagBits-1:0] tag;
     logic                  last;
     logic                  bounds;
@@ -176,11 +177,17 @@ module ipk_dma_wr
   logic track_pop;
   logic response;
   logic error_seen;
+  axi_addr_t error_addr;
   logic rsp_push;
   logic rsp_ready;
   wr_rsp_t rsp_in;
 
-  assign track_in = '{tag: burst_i.tag, last: burst_i.last, bounds: burst_i.bounds};
+  assign track_in = '{
+          addr: burst_i.addr,
+          tag: burst_i.tag,
+          last: burst_i.last,
+          bounds: burst_i.bounds
+      };
 
   ipk_fifo #(
       .entry_t(track_t),
@@ -208,13 +215,20 @@ module ipk_dma_wr
     rsp_in.tag = track.tag;
     rsp_in.bounds = track.bounds;
     rsp_in.error = track.bounds || error_seen || m_axi_bresp[1];
+    rsp_in.error_addr = error_seen ? error_addr : track.addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_seen <= 1'b0;
+      error_addr <= '0;
     end else if (response) begin
       error_seen <= (error_seen || m_axi_bresp[1]) && !track.last;
+      if (!error_seen) begin
+        error_addr <= track.addr;
+      end
+    end else if (track_pop) begin
+      error_seen <= 1'b0;
     end
   end
 
