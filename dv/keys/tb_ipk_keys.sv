@@ -550,6 +550,27 @@ module tb_ipk_keys;
     check(cycle - start >= 16, "request waits for the slot sweep");
     check(!sweep, "slot sweep over");
 
+    // Zeroize before each word of a read: that word and the rest are stale
+    for (int cut = 0; cut < 9; cut++) begin
+      reserve_slot(make_reserve(9, 5, CurveB233, 2'b10, 3), granted, generation);
+      write_key(3, 9, 5, 1'b1, 100 + cut);
+      @(negedge clk);
+      generation = meta[9].generation;
+      for (int word = 0; word < 9; word++) begin
+        if (word == cut) begin
+          @(negedge clk);
+          zeroize_directed = 1'b1;
+          zeroize_directed_cmd.all = 1'b0;
+          zeroize_directed_cmd.slot = 9;
+          @(negedge clk);
+          zeroize_directed = 1'b0;
+        end
+        core_access(0, make_request(KeyRead, 9, word, 5, CurveB233, 2'b10, generation, '0));
+        wait_core_answer(0, answer);
+        check(answer.stale == (word >= cut), $sformatf("zeroize before word %0d", cut));
+      end
+    end
+
     // Zeroize of all slots blocks every requester for the whole sweep
     @(negedge clk);
     zeroize_directed = 1'b1;
@@ -569,11 +590,19 @@ module tb_ipk_keys;
     traffic_on = 1'b1;
     repeat (30000) @(posedge clk);
 
-    // Reset in the middle of traffic, then traffic again
+    // Reset in the middle of traffic, then traffic again, with a zeroize during the reset sweep
     #2 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    repeat (100) @(negedge clk);
+    check(sweep, "reset sweep still running");
+    zeroize_directed = 1'b1;
+    zeroize_directed_cmd.all = 1'b0;
+    zeroize_directed_cmd.slot = 2;
+    @(negedge clk);
+    zeroize_directed = 1'b0;
+    check(sweep && meta[2].generation == 8'd1, "zeroize merges into the reset sweep");
     repeat (20000) @(posedge clk);
     traffic_on = 1'b0;
     repeat (200) @(posedge clk);
