@@ -342,6 +342,7 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
     shape.loaded = true;
     if (!range_in_window(setting.window, d.curve_addr, 1)) {
       fail(prediction, Status::kBounds);
+      prediction.error_address = d.curve_addr;
       return prediction;
     }
     if (memory.read_fails(d.curve_addr, 1)) {
@@ -365,11 +366,14 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
   uint64_t table_length = loaded ? table_words(shape.binary, shape.wp, shape.wn) : 0;
   uint64_t operands = operand_words(d, shape);
   uint64_t results = result_words(d, shape);
-  if ((loaded && !range_in_window(setting.window, d.curve_addr, table_length)) ||
-      (operands && !range_in_window(setting.window, d.operand_addr, operands)) ||
-      (results && !range_in_window(setting.window, d.result_addr, results))) {
-    fail(prediction, Status::kBounds);
-    return prediction;
+  const std::pair<uint64_t, uint64_t> ranges[] = {
+      {loaded ? d.curve_addr : 0, table_length}, {d.operand_addr, operands}, {d.result_addr, results}};
+  for (const auto& range : ranges) {
+    if (range.second && !range_in_window(setting.window, range.first, range.second)) {
+      fail(prediction, Status::kBounds);
+      prediction.error_address = range.first;
+      return prediction;
+    }
   }
 
   // 5. Slot policy at dispatch

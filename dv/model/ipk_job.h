@@ -142,6 +142,9 @@ struct Prediction {
   Affine public_key;
   int slot = -1;
 
+  // Start of the failing range of a BOUNDS job, as ERR_ADDR captures it
+  uint64_t error_address = 0;
+
   std::string note;
 
   bool accepts(Status observed) const { return !predictable || observed == status || also.count(observed) > 0; }

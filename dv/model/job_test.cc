@@ -311,7 +311,9 @@ void test_descriptor_checks(Checker& checker) {
   checker.check(predict_job(mul, bench.setting).status == Status::kBusError, "DECERR on the last result word");
   bench.memory.clear_errors();
   mul.result_addr = kLimit - 8 * 7;
-  checker.check(predict_job(mul, bench.setting).status == Status::kBounds, "result block past the limit");
+  Prediction outside = predict_job(mul, bench.setting);
+  checker.check(outside.status == Status::kBounds && outside.error_address == mul.result_addr,
+                "result block past the limit, with its start as the error address");
   mul.result_addr = kResults;
   bench.memory.put(kOperands + 64, p256.order(), 4);
   checker.check(predict_job(mul, bench.setting).status == Status::kScalarInvalid, "POINT_MUL with k = n");

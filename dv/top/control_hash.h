@@ -23,11 +23,12 @@ class ControlHash {
 
   void sample(const Top& t) {
     if (!running_) return;
+    // Payloads count only while their valid is high, because idle values are don't-care
     mix(t.s_axil_awready, t.s_axil_wready, t.s_axil_bvalid, t.s_axil_arready, t.s_axil_rvalid);
-    mix(t.m_axi_awvalid, t.m_axi_awaddr, t.m_axi_awlen, t.m_axi_awid, t.m_axi_awsize, t.m_axi_awburst);
-    mix(t.m_axi_wvalid, t.m_axi_wlast, t.m_axi_wstrb, t.m_axi_bready);
-    mix(t.m_axi_arvalid, t.m_axi_araddr, t.m_axi_arlen, t.m_axi_arid, t.m_axi_rready);
-    mix(t.ent_ready_o, t.irq_o);
+    mix(t.m_axi_awvalid, t.m_axi_wvalid, t.m_axi_bready, t.m_axi_arvalid, t.m_axi_rready, t.ent_ready_o, t.irq_o);
+    if (t.m_axi_awvalid) mix(t.m_axi_awaddr, t.m_axi_awlen, t.m_axi_awid, t.m_axi_awsize, t.m_axi_awburst);
+    if (t.m_axi_wvalid) mix(t.m_axi_wlast, t.m_axi_wstrb);
+    if (t.m_axi_arvalid) mix(t.m_axi_araddr, t.m_axi_arlen, t.m_axi_arid);
     for (const TracedVariable* variable : internal) {
       for (size_t i = 0; i < variable->bytes; ++i) byte(variable->data[i]);
     }

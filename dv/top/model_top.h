@@ -54,6 +54,7 @@ class ModelTop : public TopPorts {
     int writes_open = 0;
     bool arrived = false;
     bool predicted = false;
+    bool bus_failed = false;
   };
 
   struct Ring {
@@ -63,6 +64,8 @@ class ModelTop : public TopPorts {
     uint32_t tail = 0, head = 0, cq_head = 0, cq_tail = 0;
     uint32_t cq_next = 0;
     bool phase = true;
+    bool error = false;
+    uint32_t cause = 0;
   };
 
   struct Read {
@@ -82,7 +85,10 @@ class ModelTop : public TopPorts {
   void clear() {
     ctrl_enable_ = false;
     irq_status_ = irq_enable_ = 0;
+    irq_o_next_ = false;
+    next_ring_ = 0;
     err_info_ = 0;
+    err_addr_ = 0;
     rings_ = {};
     windows_ = {};
     slots_ = KeySlots();
@@ -119,6 +125,8 @@ class ModelTop : public TopPorts {
     if (address == IPK_IRQ_STATUS) return irq_status_;
     if (address == IPK_IRQ_ENABLE) return irq_enable_;
     if (address == IPK_ERR_INFO) return err_info_;
+    if (address == IPK_ERR_ADDR_LO) return static_cast<uint32_t>(err_addr_);
+    if (address == IPK_ERR_ADDR_HI) return static_cast<uint32_t>(err_addr_ >> 32);
     if (address >= IPK_KEY_META_BASE && address < IPK_KEY_META_BASE + 128) return slots_[(address - IPK_KEY_META_BASE) / 4].meta();
     if (address >= IPK_RING_BASE && address < IPK_RING_BASE + 16 * IPK_RING_STRIDE) {
       const Ring& ring = rings_[(address - IPK_RING_BASE) / IPK_RING_STRIDE];
@@ -129,7 +137,9 @@ class ModelTop : public TopPorts {
         case IPK_RING_CQ_BASE_HI: return static_cast<uint32_t>(ring.cq_base >> 32);
         case IPK_RING_CFG: return ring.size | ring.context << 8 | ring.priority << 16 | ring.weight << 24;
         case IPK_RING_CTRL: return ring.enable;
-        case IPK_RING_STATE: return (ring.enable ? 1u : 0u) | (ring_busy(&ring - &rings_[0]) ? 2u : 0u);
+        case IPK_RING_STATE:
+          return (ring.enable && !ring.error ? 1u : 0u) | (ring_busy(&ring - &rings_[0]) ? 2u : 0u) |
+                 (ring.error ? IPK_RING_STATE_ERROR : 0u) | ring.cause << IPK_RING_STATE_CAUSE_SHIFT;
         case IPK_RING_TAIL: return ring.tail;
         case IPK_RING_HEAD: return ring.head;
         case IPK_RING_CQ_HEAD: return ring.cq_head;
@@ -161,7 +171,7 @@ class ModelTop : public TopPorts {
     if (address == IPK_CTRL) ctrl_enable_ = value & 1;
     if (address == IPK_IRQ_STATUS) irq_status_ &= ~value;
     if (address == IPK_IRQ_ENABLE) irq_enable_ = value & IPK_IRQ_RING_MASK;
-    if (address == IPK_ERR_INFO && (value & IPK_ERR_INFO_VALID)) err_info_ = 0;
+    if (address == IPK_ERR_INFO && (value & IPK_ERR_INFO_VALID)) err_info_ = 0, err_addr_ = 0;
     if (address >= IPK_RING_BASE && address < IPK_RING_BASE + 16 * IPK_RING_STRIDE) {
       int r = (address - IPK_RING_BASE) / IPK_RING_STRIDE;
       Ring& ring = rings_[r];
@@ -181,7 +191,18 @@ class ModelTop : public TopPorts {
           ring.weight = std::max(1u, (value >> 24) & 0xf);
           break;
         case IPK_RING_CTRL:
-          if (value & IPK_RING_CTRL_ABORT) {
+          if (value & IPK_RING_CTRL_RESET) {
+            discard(r);
+            Ring cleared = ring;
+            cleared.enable = false;
+            cleared.tail = cleared.head = cleared.cq_head = cleared.cq_tail = cleared.cq_next = 0;
+            cleared.phase = true;
+            cleared.error = false;
+            cleared.cause = 0;
+            ring = cleared;
+            irq_status_ &= ~(1u << r);
+          } else if (ring.error) {
+          } else if (value & IPK_RING_CTRL_ABORT) {
             ring.enable = false;
             abort(r);
           } else {
@@ -202,6 +223,32 @@ class ModelTop : public TopPorts {
         field = (field & 0xffffffffull) | uint64_t(value & 0xff) << 32;
       }
     }
+  }
+
+  // Jobs of a ring dropped without a record; writes already queued still go out
+  void discard(int ring) {
+    for (Job& job : jobs_) {
+      if (job.ring != ring || job.stage == Stage::kDone) continue;
+      if (job.core >= 0) cores_[job.core] = -1;
+      job.core = -1;
+      job.stage = Stage::kDone;
+      job.arrived = job.predicted = true;
+    }
+  }
+
+  void capture(uint32_t info, uint64_t address) {
+    if (err_info_ & IPK_ERR_INFO_VALID) return;
+    err_info_ = info | IPK_ERR_INFO_VALID;
+    err_addr_ = address;
+  }
+
+  void ring_error(int r, uint32_t cause, uint32_t status, uint32_t index, uint64_t address) {
+    Ring& ring = rings_[r];
+    ring.error = true;
+    ring.cause = cause;
+    irq_status_ |= 1u << r;
+    capture(status | uint32_t(r) << 8 | IPK_ERR_INFO_RING_ERROR | index << 16, address);
+    discard(r);
   }
 
   void abort(int ring) {
@@ -285,7 +332,8 @@ class ModelTop : public TopPorts {
     if (m_axi_bvalid && m_axi_bready) {
       int job = writes_in_flight_.at(m_axi_bid);
       writes_in_flight_.erase(m_axi_bid);
-      if (--jobs_[job].writes_open == 0) written(job);
+      jobs_[job].bus_failed |= m_axi_bresp >= 2;
+      if (--jobs_[job].writes_open == 0 && jobs_[job].stage != Stage::kDone) written(job);
     }
   }
 
@@ -322,7 +370,14 @@ class ModelTop : public TopPorts {
     for (int step = 0; step < 16 && open < 8 && ctrl_enable_ && memory_; ++step) {
       int r = (next_ring_ + step) % 16;
       Ring& ring = rings_[r];
-      if (!ring.enable || ring.head == ring.tail || (ring.head + 1) % entries(ring) == ring.cq_head) continue;
+      if (!ring.enable || ring.error || ring.head == ring.tail) continue;
+      const Window& window = windows_[ring.context];
+      bool ring_inside = range_in_window(window, ring.base, 8 * entries(ring));
+      if (!ring_inside || !range_in_window(window, ring.cq_base, 2 * entries(ring))) {
+        ring_error(r, IPK_RING_CAUSE_WINDOW, IPK_STATUS_BOUNDS, ring.head, ring_inside ? ring.cq_base : ring.base);
+        continue;
+      }
+      if ((ring.head + 1) % entries(ring) == ring.cq_head) continue;
       Job job;
       job.ring = r;
       job.index = ring.head;
@@ -362,6 +417,12 @@ class ModelTop : public TopPorts {
             break;
           }
         }
+      } else if (job.stage == Stage::kRunning && ent_health_fail_i && secret_operation(job.descriptor.opcode)) {
+        cores_[job.core] = -1;
+        job.core = -1;
+        job.status = Status::kEntropyFail;
+        wipe_writer(job);
+        record(static_cast<int>(i));
       } else if (job.stage == Stage::kRunning && cycle_ >= job.done_cycle) {
         cores_[job.core] = -1;
         job.core = -1;
@@ -420,17 +481,34 @@ class ModelTop : public TopPorts {
   void written(int index) {
     Job& job = jobs_[index];
     if (job.stage == Stage::kWriting) {
+      if (job.bus_failed) {
+        job.status = Status::kBusError;
+        job.result.clear();
+        wipe_writer(job);
+      }
       record(index);
+    } else if (job.bus_failed) {
+      ring_error(job.ring, IPK_RING_CAUSE_CQ_WRITE, IPK_STATUS_BUS_ERROR, job.index,
+                 rings_[job.ring].cq_base + IPK_CPL_BYTES * rings_[job.ring].cq_tail);
     } else {
       Ring& ring = rings_[job.ring];
       ring.cq_tail = (ring.cq_tail + 1) % entries(ring);
       irq_status_ |= 1u << job.ring;
       job.stage = Stage::kDone;
       bool captured = job.status != Status::kOk && job.status != Status::kSigInvalid && job.status != Status::kAborted;
-      if (captured && !(err_info_ & IPK_ERR_INFO_VALID)) {
-        err_info_ = static_cast<uint32_t>(job.status) | uint32_t(job.ring) << 8 | job.index << 16 | IPK_ERR_INFO_VALID;
+      if (captured) {
+        uint64_t address = job.status == Status::kBounds ? job.prediction.error_address : 0;
+        capture(static_cast<uint32_t>(job.status) | uint32_t(job.ring) << 8 | job.index << 16, address);
       }
     }
+  }
+
+  void wipe_writer(Job& job) {
+    uint8_t opcode = job.descriptor.opcode;
+    if (opcode != IPK_OP_KEY_GEN && opcode != IPK_OP_KEY_LOAD) return;
+    uint8_t gen = slots_[job.descriptor.slot].gen;
+    slots_[job.descriptor.slot] = KeySlot();
+    slots_[job.descriptor.slot].gen = gen;
   }
 
   void record(int index) {
@@ -501,6 +579,7 @@ class ModelTop : public TopPorts {
   int in_reset_ = 0;
   bool ctrl_enable_ = false;
   uint32_t irq_status_ = 0, irq_enable_ = 0, err_info_ = 0;
+  uint64_t err_addr_ = 0;
   bool irq_o_next_ = false;
   std::array<Ring, 16> rings_{};
   std::array<Window, 16> windows_{};

@@ -52,6 +52,8 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
     bench.engine.doorbell(0);
     bench.engine.wait_all(400000, 1024);
     hash.stop();
+    std::printf("     run %d: hash %016llx over %llu cycles\n", run, static_cast<unsigned long long>(hash.value()),
+                static_cast<unsigned long long>(hash.cycles()));
     hashes.insert(hash.value());
     if (run == 0) first_cycles = hash.cycles();
     equal_length &= hash.cycles() == first_cycles;

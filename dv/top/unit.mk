@@ -32,10 +32,9 @@ test-top-harness: $(TOP_BUILD)/harness/harness_test
 
 # The top-level tests run against a stand-in built on the reference model, which checks the
 # testbench's own plumbing (register driver, bus model, scoreboard) and nothing of the design.
-# Ring errors, entropy failure and error addresses are not in the stand-in, so the tests
-# that need them (result-order, bounds-bus, trace-hash) are left out here.
+# trace-hash needs a Verilator model for its activity trace, so it is left out here.
 TESTS += test-top-standin
-STANDIN_TESTS := verify verify-ranges sum-infinity random-mix irq no-key-leak verify-cycles abort reset
+STANDIN_TESTS := verify verify-ranges sum-infinity random-mix irq no-key-leak verify-cycles abort reset result-order bounds-bus
 
 STANDIN_OBJECTS := $(patsubst dv/top/%.cc,$(TOP_BUILD)/standin/%.o,dv/top/main.cc $(wildcard dv/top/test_*.cc))
 
