@@ -39,9 +39,13 @@ Job flow
 
 A job that fails before it holds a bank (bad descriptor, bounds, key policy on
 a loaded curve, a failed descriptor or header read) goes straight to the
-completion writer through the early port. A job that fails while it is being
-staged is finished in its entry with the status and its bank is released
-without a dispatch.
+completion writer through the early port. A job whose curve table or operand
+read fails while it is being staged is finished in its entry and its bank is
+released without a dispatch. If that job names a key slot, it first passes
+through the dispatcher like any other, because the slot rules come before
+those reads in the order of checks. A reader can therefore still end with
+KEY_POLICY, and a writer reserves its slot and then has it wiped, exactly as if
+the read had failed on the core.
 
 Job table
 ---------
@@ -54,7 +58,7 @@ There is one entry per staging bank, eight in all, indexed by core and bank.
 
    "EMPTY", "reset, retire by the completion writer", "claim by the front end"
    "STAGING", "claim", "staged handoff"
-   "STAGED", "staged handoff with status OK", "dispatch, abort, zeroize, discard, key policy failure"
+   "STAGED", "staged handoff with status OK, or with a staging read failure on a job that names a slot", "dispatch, abort, zeroize, discard, slot check"
    "DISPATCHED", "dispatch transfer", "done from the core"
    "DONE", "done, or a status given before dispatch", "taken by the completion writer"
    "WRITING", "taken by the completion writer", "retire"
@@ -75,6 +79,14 @@ and otherwise asks ipk_keys to reserve the slot. ipk_keys repeats the owner
 check when it takes the reservation and can deny it, which also gives
 KEY_POLICY. The generation count that the reservation returns goes into the
 size word.
+
+The completion writer asks ipk_keys to wipe the slot of a writer that had
+reserved it and then ends with any status but OK, including a failed write of
+Q, or is discarded by a ring reset or ring error before its record. The wipe is
+sent before the record, so software that sees the record also sees the empty
+slot. ipk_keys ignores a wipe when the slot no longer belongs to that writer,
+which makes a second wipe after the core's own harmless. Reservations and wipes
+share one port to ipk_keys, and a wipe goes first.
 
 A zeroize command is seen by ipk_sched in the same cycle as ipk_keys sees it.
 Every staged or dispatched job that names a cleared slot ends with KEY_POLICY:
@@ -103,12 +115,18 @@ Error capture
 The front end reports a ring whose descriptor ring or completion queue lies
 outside the window, and the completion writer reports failed records and every
 job that ends with a status other than OK, SIG_INVALID or ABORTED when its
-record is written. ADDR is the start of the failing range for BOUNDS and the
-start of the failing command for BUS_ERROR (the bus manager reports errors per
-command, so the burst address is not known here).
+record is written. ADDR is the start of the failing range for a BOUNDS found
+at the descriptor check, and the start of the first failing burst, as ipk_dma
+reports it, for BUS_ERROR and for a failed address recheck.
 
 Verification
 ------------
+
+``make test-sched-arb`` drives the arbiter with random requests, priorities
+and weights and checks every grant against a model of the arbitration rules,
+and in runs where every ring of one level always requests it checks that each
+ring's share of the grants stays within one round of WEIGHT over the sum of the
+weights.
 
 ``make test-sched`` runs ipk_sched against testbench models of the bus manager
 with memory and error injection, the key store and four cores with random run
@@ -124,4 +142,11 @@ read and on a result write, a failing completion write and the ring reset after
 it, a ring abort with jobs in every state, a key generation followed by two
 signatures on its slot in one ring, a key load from another context on an owned
 slot, a zeroize during a running signature, the start gap of saturated cores,
-and a reset in mid-traffic with new work in the first cycle after it.
+a ring reset with jobs in flight, a key load whose operand read fails and a key
+generation whose Q write fails (both wipe their slot), a reader of a foreign
+slot whose read also fails (KEY_POLICY wins), and a reset in mid-traffic with
+new work in the first cycle after it. At every dispatch the core model also
+checks the staged bank: the job word against the descriptor, the size word,
+and the curve table word by word, against memory for a loaded curve and
+against a table that the testbench lays out from its own curve ROM instance for
+a ROM curve.

@@ -575,6 +575,7 @@ package ipk_pkg;
     curve_id_e               curve;
     logic                    uses_slot;
     logic                    writer;
+    logic                    reserved;
     key_slot_t               slot;
     logic [1:0]              usage;
     axi_addr_t               result_addr;

@@ -170,6 +170,8 @@ module tb_sched;
   dma_cmd_t read_log[$];
   dma_cmd_t write_log[$];
   logic write_rsp_pending[$];
+  axi_addr_t write_rsp_addr[$];
+  axi_addr_t write_failed_addr;
   int unsigned read_offset;
   int unsigned write_offset;
   logic write_failed;
@@ -179,6 +181,7 @@ module tb_sched;
       read_queue.delete();
       write_queue.delete();
       write_rsp_pending.delete();
+      write_rsp_addr.delete();
       read_offset  = 0;
       write_offset = 0;
       write_failed = 1'b0;
@@ -214,6 +217,7 @@ module tb_sched;
           rd_data.last <= read_offset + 1 == int'(read_queue[0].words);
           rd_data.error <= read_error.exists(addr[39:3]);
           rd_data.bounds <= 1'b0;
+          rd_data.error_addr <= addr;
         end else begin
           rd_data_valid <= 1'b0;
         end
@@ -223,6 +227,7 @@ module tb_sched;
       if (wr_data_valid && wr_data_ready) begin
         axi_addr_t addr;
         addr = write_queue[0].addr + axi_addr_t'(8 * write_offset);
+        if (write_error.exists(addr[39:3]) && !write_failed) write_failed_addr = addr;
         if (write_error.exists(addr[39:3])) write_failed = 1'b1;
         else memory[addr[39:3]] = wr_data.data;
         write_offset++;
@@ -230,6 +235,7 @@ module tb_sched;
         if (wr_data.last) begin
           void'(write_queue.pop_front());
           write_rsp_pending.push_back(write_failed);
+          write_rsp_addr.push_back(write_failed_addr);
           write_offset = 0;
           write_failed = 1'b0;
         end
@@ -238,6 +244,7 @@ module tb_sched;
         if (write_rsp_pending.size() != 0 && ($urandom % 100) < ready_percent) begin
           wr_rsp_valid <= 1'b1;
           wr_rsp.error <= write_rsp_pending.pop_front();
+          wr_rsp.error_addr <= write_rsp_addr.pop_front();
           wr_rsp.tag <= '0;
           wr_rsp.bounds <= 1'b0;
         end else begin
@@ -252,6 +259,102 @@ module tb_sched;
     wr_cmd_ready  = ($urandom % 100) < ready_percent;
     wr_data_ready = write_queue.size() != 0 && ($urandom % 100) < ready_percent;
   end
+
+  // Reference ROM tables, read item by item from a separate curve ROM instance and laid out
+  // in the memory format of a loaded curve
+  curve_id_e ref_curve;
+  curve_item_e ref_item;
+  word_count_t ref_word;
+  word_t ref_data;
+  curve_mode_t ref_mode;
+  word_t ref_header;
+  logic ref_valid;
+  word_t rom_table[5][$];
+  word_count_t ref_words_p[5];
+  word_count_t ref_words_n[5];
+  int unsigned staged_checks;
+
+  ipk_curve_rom u_reference_rom (
+      .curve_i (ref_curve),
+      .item_i  (ref_item),
+      .word_i  (ref_word),
+      .word_o  (ref_data),
+      .mode_o  (ref_mode),
+      .header_o(ref_header),
+      .valid_o (ref_valid)
+  );
+
+  task automatic build_rom_tables();
+    curve_item_e items[7] = '{
+        CurveItemP,
+        CurveItemA,
+        CurveItemB,
+        CurveItemGx,
+        CurveItemGy,
+        CurveItemN,
+        CurveItemCofactor
+    };
+    for (int curve = 1; curve <= 4; curve++) begin
+      ref_curve = curve_id_e'(curve);
+      ref_item  = CurveItemP;
+      ref_word  = '0;
+      #1;
+      rom_table[curve].delete();
+      ref_words_p[curve] = ref_mode.words_p;
+      ref_words_n[curve] = ref_mode.words_n;
+      rom_table[curve].push_back(ref_header);
+      for (int item = 0; item < 7; item++) begin
+        int count;
+        if (items[item] == CurveItemP && ref_mode.field_mode != FieldPrime) continue;
+        count = (items[item] == CurveItemN) ? int'(ref_mode.words_n) :
+            (items[item] == CurveItemCofactor) ? 1 : int'(ref_mode.words_p);
+        for (int word = 0; word < count; word++) begin
+          ref_item = items[item];
+          ref_word = word_count_t'(word);
+          #1;
+          rom_table[curve].push_back(ref_data);
+        end
+      end
+    end
+  endtask
+
+  // Loaded tables by their second word, and job words by the first operand word
+  word_t loaded_tables[word_t][$];
+  stage_job_word_t job_words[word_t];
+
+  task automatic check_staged(int core, logic bank);
+    stage_job_word_t  job_word;
+    stage_size_word_t size_word;
+    job_word  = bank_mem[core][bank][0];
+    size_word = bank_mem[core][bank][1];
+    if (job_word.curve != CurveLoaded) begin
+      foreach (rom_table[job_word.curve][i]) begin
+        check(bank_mem[core][bank][4+i] == rom_table[job_word.curve][i], $sformatf(
+              "staged ROM table word %0d of curve %0d", i, job_word.curve));
+      end
+      check(
+          size_word.words_p == ref_words_p[job_word.curve] &&
+            size_word.words_n == ref_words_n[job_word.curve],
+          "size word of a ROM curve");
+    end else if (loaded_tables.exists(bank_mem[core][bank][5])) begin
+      word_t table_words[$];
+      table_words = loaded_tables[bank_mem[core][bank][5]];
+      foreach (table_words[i]) begin
+        check(bank_mem[core][bank][4+i] == table_words[i], $sformatf(
+              "staged loaded table word %0d", i));
+      end
+      check(size_word.words_p == table_words[0][11:8] && size_word.words_n == table_words[0][15:12],
+            "size word of a loaded curve");
+    end else begin
+      check(1'b0, "staged loaded table found in memory");
+    end
+    if (job_words.exists(bank_mem[core][bank][60])) begin
+      check(job_word == job_words[bank_mem[core][bank][60]], "staged job word");
+      check(int'(size_word.digest_words) == (int'(job_word.digest_bits) + 63) / 64,
+            "staged digest word count");
+    end
+    staged_checks++;
+  endtask
 
   // Core model: two banks, a queue of one, random run time, result from the staged operands
   typedef enum int {
@@ -274,6 +377,7 @@ module tb_sched;
   logic done_pending[NumCores];
   core_done_t done_data[NumCores];
   int unsigned max_run;
+  int unsigned min_run;
   int unsigned dispatch_count;
   int unsigned start_gap_max;
   int unsigned idle_since[NumCores];
@@ -335,6 +439,7 @@ module tb_sched;
         key_meta[job_word.slot].pending <= 1'b0;
         key_meta[job_word.slot].valid <= status == StatusOk;
         key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
+        if (status != StatusOk) writer_live[job_word.slot] = 1'b0;
       end
     end
     bank_state[core][bank] = BankDone;
@@ -376,6 +481,7 @@ module tb_sched;
           queued_bank[core] = dispatch[core].bank;
           bank_state[core][dispatch[core].bank] = BankQueued;
           dispatch_count++;
+          check_staged(core, dispatch[core].bank);
         end
 
         if (kill_valid[core] && kill_ready[core]) begin
@@ -391,6 +497,7 @@ module tb_sched;
               key_meta[job_word.slot].pending <= 1'b0;
               key_meta[job_word.slot].valid <= 1'b0;
               key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
+              writer_live[job_word.slot] = 1'b0;
             end
             check(!done_pending[core], "kill with a done already waiting");
             bank_state[core][bank] = BankDone;
@@ -419,7 +526,7 @@ module tb_sched;
           running_bank[core] = queued_bank[core];
           queued_valid[core] = 1'b0;
           bank_state[core][running_bank[core]] = BankRunning;
-          run_left[core] = 10 + $urandom % max_run;
+          run_left[core] = min_run + $urandom % max_run;
         end
         if (running_valid[core] || !queued_valid[core]) idle_since[core] = 0;
         else idle_since[core]++;
@@ -459,14 +566,31 @@ module tb_sched;
     end
   end
 
-  // Key store model
-  logic grant_pending;
+  // Key store model, with the writer that reserved each slot
+  logic writer_live[NumSlots];
+  int unsigned writer_core[NumSlots];
+  int unsigned sched_wipes;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_grant_valid <= 1'b0;
+      for (int slot = 0; slot < NumSlots; slot++) writer_live[slot] = 1'b0;
     end else begin
       key_grant_valid <= 1'b0;
-      if (key_reserve_valid && key_reserve_ready) begin
+      if (key_reserve_valid && key_reserve_ready && key_reserve.wipe) begin
+        if (writer_live[key_reserve.slot] && writer_core[key_reserve.slot] == key_reserve.core) begin
+          key_meta[key_reserve.slot] <= '{
+              valid: 1'b0,
+              pending: 1'b0,
+              owner: '0,
+              curve: CurveLoaded,
+              usage: '0,
+              generation: key_meta[key_reserve.slot].generation + 1'b1
+          };
+          writer_live[key_reserve.slot] = 1'b0;
+          sched_wipes++;
+        end
+      end else if (key_reserve_valid && key_reserve_ready) begin
         key_meta_t meta;
         meta = key_meta[key_reserve.slot];
         key_grant_valid <= 1'b1;
@@ -483,6 +607,8 @@ module tb_sched;
               usage: key_reserve.usage,
               generation: meta.generation + 1'b1
           };
+          writer_live[key_reserve.slot] = 1'b1;
+          writer_core[key_reserve.slot] = key_reserve.core;
         end
       end
     end
@@ -617,12 +743,16 @@ module tb_sched;
     end
     if (operands != 0 && core_result != StatusOk) core_status[mem_read(operand_addr)] = core_result;
     if (loaded) begin
+      word_t table_words[$];
       memory[curve_addr>>3] = {48'b0, 4'(wn), 4'(wp), 8'h00};
+      table_words.push_back(mem_read(curve_addr));
       for (int i = 1; i < 2 + 5 * wp + wn; i++) begin
         memory[(curve_addr+axi_addr_t'(8*i))>>3] = {$urandom, $urandom};
+        table_words.push_back(mem_read(curve_addr + axi_addr_t'(8 * i)));
       end
+      loaded_tables[table_words[1]] = table_words;
     end
-    if (read_fail) read_error[(operand_addr>>3)+1] = 1'b1;
+    if (read_fail) read_error[operand_addr>>3] = 1'b1;
     if (write_fail) write_error[(result_addr>>3)+1] = 1'b1;
 
     words[0] = {
@@ -637,12 +767,23 @@ module tb_sched;
       8'(op)
     };
     words[1] = {32'b0, next_tag};
-    words[2] = operand_addr;
-    words[3] = result_addr;
-    words[4] = curve_addr;
-    words[5] = '0;
-    words[6] = '0;
-    words[7] = '0;
+    if (operands != 0) begin
+      stage_job_word_t job_word;
+      job_word = '0;
+      job_word.op = op;
+      job_word.curve = curve;
+      job_word.flags = words[0][23:16];
+      job_word.slot = key_slot_t'(slot);
+      job_word.context_id = context_id_t'(context_id);
+      job_word.digest_bits = 16'(digest_bits);
+      job_words[mem_read(operand_addr)] = job_word;
+    end
+    words[2]  = operand_addr;
+    words[3]  = result_addr;
+    words[4]  = curve_addr;
+    words[5]  = '0;
+    words[6]  = '0;
+    words[7]  = '0;
     desc_addr = ring_base(ring) + axi_addr_t'(64 * ring_cfg[ring].tail);
     for (int i = 0; i < 8; i++) memory[(desc_addr>>3)+i] = words[i];
 
@@ -813,6 +954,7 @@ module tb_sched;
     checks = 0;
     ready_percent = 70;
     max_run = 150;
+    min_run = 10;
     start_gap_max = 0;
     dispatch_count = 0;
     consume = 1'b1;
@@ -822,6 +964,9 @@ module tb_sched;
     key_zeroize = '0;
     windows = '0;
     for (int context_id = 0; context_id < NumContexts; context_id++) operand_cursor[context_id] = 0;
+    rst_n = 1'b0;
+    build_rom_tables();
+    staged_checks = 0;
     do_reset();
 
     $display("phase: two contexts on several rings with four cores busy");
@@ -906,6 +1051,18 @@ module tb_sched;
     submit(3, OpEcdsaSign, CurveP256);
     wait_idle(40000, "checks");
     check_records("checks");
+    begin
+      int bus_errors;
+      bus_errors = 0;
+      foreach (err_log[i]) begin
+        if (err_log[i].status == StatusBusError) begin
+          bus_errors++;
+          check(read_error.exists(err_log[i].addr[39:3]) || write_error.exists(err_log[i].addr[39:3]
+                ), "captured address is the failing one");
+        end
+      end
+      check(bus_errors == 2, "both bus errors captured");
+    end
     check_all_seen("checks");
 
     $display("phase: failing completion write");
@@ -972,6 +1129,46 @@ module tb_sched;
     expected.delete();
     max_run = 150;
 
+    $display("phase: ring reset with jobs in flight");
+    max_run = 3000;
+    setup_ring(11, 1, 0, 1);
+    for (int job = 0; job < 12; job++) begin
+      submit(11, (job % 2) ? OpEcdh : OpPointMul, (job % 3) ? CurveP224 : CurveLoaded, 1'b0, 0,
+             StatusOk, StatusOk, 0, 1'b0, 1'b0, 1'b1);
+    end
+    repeat (1500) @(negedge clk);
+    write_log.delete();
+    ring_reset[11] = 1'b1;
+    @(negedge clk);
+    ring_reset[11] = 1'b0;
+    check(ring_state[11].resetting, "RESETTING while jobs remain");
+    wait_idle(100000, "ring reset in flight");
+    check(
+        !ring_state[11].resetting && ring_state[11].head == 0 &&
+          ring_state[11].cq_tail == 0 && !ring_state[11].busy,
+        "ring reset ends with the pointers at 0");
+    begin
+      int late_records;
+      late_records = 0;
+      foreach (write_log[i]) begin
+        if (write_log[i].addr >= queue_base(
+                11
+            ) && write_log[i].addr < queue_base(
+                11
+            ) + 40'h200) begin
+          late_records++;
+        end
+      end
+      check(late_records <= 1, "no record after the reset apart from one already on the bus");
+    end
+    repeat (50) @(negedge clk);
+    for (int core = 0; core < NumCores; core++) begin
+      check(bank_state[core][0] == BankFree && bank_state[core][1] == BankFree,
+            "every bank released after the ring reset");
+    end
+    expected.delete();
+    max_run = 150;
+
     $display("phase: key generation then signing on one slot in one ring");
     open_window(2);
     open_window(3);
@@ -988,8 +1185,25 @@ module tb_sched;
     check_records("keys");
     check_all_seen("keys");
 
+    $display("phase: failing writers wipe their slot, slot rules come before staging errors");
+    sched_wipes = 0;
+    submit(8, OpKeyLoad, CurveP256, 1'b0, 6, StatusOk, StatusOk, 0, 1'b1);
+    wait_idle(40000, "key load with a failed operand read");
+    check(!key_meta[6].valid && !key_meta[6].pending && key_meta[6].generation == 8'd2,
+          "key load with a failed read reserved and then wiped its slot");
+    submit(8, OpKeyGen, CurveP256, 1'b0, 7, StatusOk, StatusOk, 0, 1'b0, 1'b1);
+    wait_idle(40000, "key generation with a failed Q write");
+    check(!key_meta[7].valid && !key_meta[7].pending, "failed Q write wipes the new key");
+    check(sched_wipes == 2, "two wipes from the scheduler");
+    submit(9, OpEcdsaSign, CurveP256, 1'b1, 5, StatusOk, StatusKeyPolicy, 0, 1'b1);
+    wait_idle(40000, "foreign slot with a failed read");
+    check(key_meta[5].valid && key_meta[5].owner == 4'd2, "foreign reader leaves the slot");
+    check_records("writers");
+    check_all_seen("writers");
+
     $display("phase: zeroize against a running signature");
-    max_run = 3000;
+    max_run = 1000;
+    min_run = 2000;
     submit(8, OpEcdsaSign, CurveP256, 1'b1, 5, StatusOk, StatusKeyPolicy);
     repeat (400) @(negedge clk);
     key_zeroize = '{all: 1'b0, slot: 5'd5};
@@ -1008,6 +1222,7 @@ module tb_sched;
     check_records("zeroize");
     check_all_seen("zeroize");
     max_run = 150;
+    min_run = 10;
 
     $display("phase: saturated cores start their next job within a few cycles");
     max_run = 2000;
@@ -1033,6 +1248,7 @@ module tb_sched;
     check_records("after reset");
     check_all_seen("after reset");
 
+    check(staged_checks > 50, $sformatf("%0d staged banks checked", staged_checks));
     $display("%0d passed, %0d failed", checks - errors, errors);
     $finish;
   end

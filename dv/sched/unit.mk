@@ -12,3 +12,14 @@ test-sched:
 	  && $(BUILD)/sched/sched/Vtb_sched +verilator+rand+reset+2 >> $(BUILD)/results/$@.log 2>&1 \
 	  && grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/results/$@.log \
 	  && touch $(BUILD)/results/$@.pass || (tail -20 $(BUILD)/results/$@.log; false)
+
+TESTS += test-sched-arb
+
+test-sched-arb:
+	@mkdir -p $(BUILD)/sched $(BUILD)/results
+	@$(VERILATOR) --binary -j 4 --assert --timing -Wall -Wno-fatal -Irtl --x-initial unique \
+	  -Mdir $(BUILD)/sched/arb rtl/ipk_pkg.sv rtl/top/ipk_sched_arb.sv dv/sched/tb_sched_arb.sv \
+	  --top-module tb_sched_arb > $(BUILD)/results/$@.log 2>&1 \
+	  && $(BUILD)/sched/arb/Vtb_sched_arb +verilator+rand+reset+2 >> $(BUILD)/results/$@.log 2>&1 \
+	  && grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/results/$@.log \
+	  && touch $(BUILD)/results/$@.pass || (tail -20 $(BUILD)/results/$@.log; false)

@@ -184,6 +184,9 @@ module ipk_sched
   stage_rd_req_t comp_rd;
   logic comp_release_valid;
   logic comp_release_bank;
+  logic comp_wipe_valid;
+  logic comp_wipe_ready;
+  key_slot_t comp_wipe_slot;
 
   // Ring events
   logic [NumRings-1:0] abort_event;
@@ -354,6 +357,9 @@ module ipk_sched
       .release_valid_o      (comp_release_valid),
       .release_ready_i      (comp_release_ready),
       .release_bank_o       (comp_release_bank),
+      .wipe_valid_o         (comp_wipe_valid),
+      .wipe_ready_i         (comp_wipe_ready),
+      .wipe_slot_o          (comp_wipe_slot),
       .wr_cmd_valid_o       (wr_cmd_valid_o),
       .wr_cmd_ready_i       (wr_cmd_ready_i),
       .wr_cmd_o             (wr_cmd_o),
@@ -445,6 +451,15 @@ module ipk_sched
   assign ds_key_fail = (ds_take && scan_key_fail) ||
       (ds_state_q == DsGrant && key_grant_valid_i && key_grant_denied_i);
 
+  // A job whose staging read failed still takes its slot rules first, and a writer among
+  // them still reserves its slot, so the order of checks is the one software sees
+  logic ds_stage_fail;
+  logic ds_finish;
+
+  assign ds_stage_fail = entry_job_q[ds_entry_q].status != StatusOk;
+  assign ds_finish = ds_stage_fail && ((ds_take && !scan_key_fail && !(scan_job.uses_slot &&
+      scan_job.writer)) || (ds_state_q == DsGrant && key_grant_valid_i && !key_grant_denied_i));
+
   always_comb begin
     size_word = '0;
     size_word.key_generation = ds_generation_q;
@@ -453,15 +468,26 @@ module ipk_sched
     size_word.digest_words = entry_job_q[ds_entry_q].digest_words;
   end
 
-  assign key_reserve_valid_o = ds_state_q == DsReserve;
+  // Reservations and wipes share the key store port, a wipe first
+  logic ds_reserve_ready;
+
+  assign key_reserve_valid_o = comp_wipe_valid || ds_state_q == DsReserve;
+  assign comp_wipe_ready = key_reserve_ready_i;
+  assign ds_reserve_ready = key_reserve_ready_i && !comp_wipe_valid;
 
   always_comb begin
     key_reserve_o = '0;
-    key_reserve_o.slot = scan_job.slot;
-    key_reserve_o.context_id = scan_job.context_id;
-    key_reserve_o.curve = scan_job.curve;
-    key_reserve_o.usage = key_usage_t'(scan_job.usage);
-    key_reserve_o.core = ds_core;
+    if (comp_wipe_valid) begin
+      key_reserve_o.wipe = 1'b1;
+      key_reserve_o.slot = comp_wipe_slot;
+      key_reserve_o.core = comp_core;
+    end else begin
+      key_reserve_o.slot = scan_job.slot;
+      key_reserve_o.context_id = scan_job.context_id;
+      key_reserve_o.curve = scan_job.curve;
+      key_reserve_o.usage = key_usage_t'(scan_job.usage);
+      key_reserve_o.core = ds_core;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -472,7 +498,7 @@ module ipk_sched
     end else begin
       unique case (ds_state_q)
         DsScan: begin
-          if (ds_take && !scan_key_fail) begin
+          if (ds_take && !scan_key_fail && !ds_finish) begin
             ds_generation_q <= scan_job.uses_slot ? scan_meta.generation : '0;
             ds_state_q <= (scan_job.uses_slot && scan_job.writer) ? DsReserve : DsSize;
           end else begin
@@ -480,14 +506,14 @@ module ipk_sched
           end
         end
         DsReserve: begin
-          if (key_reserve_ready_i) begin
+          if (ds_reserve_ready) begin
             ds_state_q <= DsGrant;
           end
         end
         DsGrant: begin
           if (key_grant_valid_i) begin
             ds_generation_q <= key_grant_generation_i;
-            ds_state_q <= key_grant_denied_i ? DsScan : DsSize;
+            ds_state_q <= (key_grant_denied_i || ds_stage_fail) ? DsScan : DsSize;
           end
         end
         DsSize: begin
@@ -586,8 +612,10 @@ module ipk_sched
         entry_job_q[staged_entry] <= front_job;
         entry_job_q[staged_entry].seq <= seq_q;
         entry_discard_q[staged_entry] <= front_discard;
-        entry_state_q[staged_entry] <=
-            (front_discard || front_job.status != StatusOk) ? EnDone : EnStaged;
+        entry_job_q[staged_entry].reserved <= 1'b0;
+        entry_state_q[staged_entry] <= (front_discard || (front_job.status != StatusOk &&
+            !(front_job.uses_slot && (front_job.status == StatusBusError ||
+            front_job.status == StatusBounds)))) ? EnDone : EnStaged;
       end
 
       for (int entry = 0; entry < NumEntries; entry++) begin
@@ -623,6 +651,12 @@ module ipk_sched
       if (ds_key_fail) begin
         entry_state_q[ds_entry_q] <= EnDone;
         entry_job_q[ds_entry_q].status <= StatusKeyPolicy;
+      end
+      if (ds_finish) begin
+        entry_state_q[ds_entry_q] <= EnDone;
+      end
+      if (ds_state_q == DsGrant && key_grant_valid_i && !key_grant_denied_i) begin
+        entry_job_q[ds_entry_q].reserved <= 1'b1;
       end
       if (ds_state_q == DsDispatch && dispatch_ready_i[ds_core]) begin
         entry_state_q[ds_entry_q] <= EnDispatched;

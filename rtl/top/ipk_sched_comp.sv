@@ -57,6 +57,9 @@ module ipk_sched_comp
     output logic                               release_valid_o,
     input  logic                               release_ready_i,
     output logic                               release_bank_o,
+    output logic                               wipe_valid_o,
+    input  logic                               wipe_ready_i,
+    output key_slot_t                          wipe_slot_o,
     // Bus manager writes
     output logic                               wr_cmd_valid_o,
     input  logic                               wr_cmd_ready_i,
@@ -78,6 +81,7 @@ module ipk_sched_comp
     CmResultData,
     CmResultRsp,
     CmRelease,
+    CmWipe,
     CmRecordCmd,
     CmRecordData,
     CmRecordRsp,
@@ -96,7 +100,6 @@ module ipk_sched_comp
   result_words_t write_count_q;
   logic read_pending_q;
   logic record_word_q;
-  axi_addr_t record_addr_q;
 
   // Any finished entry, completion order across cores is free
   logic entry_found;
@@ -147,6 +150,14 @@ module ipk_sched_comp
   assign core_o = CoreBits'(entry_q >> 1);
   assign stage_rd_o = '{bank: entry_q[0], addr: StageResultAddr + stage_addr_t'(read_count_q)};
   assign release_valid_o = state_q == CmRelease;
+
+  // A writer that reserved its slot and then fails or is discarded leaves the slot empty
+  logic need_wipe;
+
+  assign need_wipe = job_q.writer && job_q.reserved &&
+      (job_q.status != StatusOk || discard_q || ring_discard_i[job_q.ring]);
+  assign wipe_valid_o = state_q == CmWipe;
+  assign wipe_slot_o = job_q.slot;
   assign release_bank_o = entry_q[0];
 
   // Completion record
@@ -225,7 +236,7 @@ module ipk_sched_comp
       err_valid_o = 1'b1;
       err_o.status = wr_rsp_i.bounds ? StatusBounds : StatusBusError;
       err_o.ring_error = 1'b1;
-      err_o.addr = record_addr_q;
+      err_o.addr = wr_rsp_i.error_addr;
     end else if (record_done_o && job_error) begin
       err_valid_o  = 1'b1;
       err_o.status = job_q.status;
@@ -246,7 +257,6 @@ module ipk_sched_comp
       write_count_q <= '0;
       read_pending_q <= 1'b0;
       record_word_q <= 1'b0;
-      record_addr_q <= '0;
     end else begin
       read_pending_q <= read_issue;
       if (state_q != CmIdle && ring_discard_i[job_q.ring]) begin
@@ -303,7 +313,7 @@ module ipk_sched_comp
             state_q <= CmRelease;
             if (wr_rsp_i.error) begin
               job_q.status <= wr_rsp_i.bounds ? StatusBounds : StatusBusError;
-              job_q.err_addr <= job_q.result_addr;
+              job_q.err_addr <= wr_rsp_i.error_addr;
               words_q <= '0;
             end
           end
@@ -311,12 +321,21 @@ module ipk_sched_comp
 
         CmRelease: begin
           if (release_ready_i) begin
+            if (need_wipe) begin
+              state_q <= CmWipe;
+            end else begin
+              state_q <= (discard_q || ring_discard_i[job_q.ring]) ? CmRetire : CmRecordCmd;
+            end
+          end
+        end
+
+        CmWipe: begin
+          if (wipe_ready_i) begin
             state_q <= (discard_q || ring_discard_i[job_q.ring]) ? CmRetire : CmRecordCmd;
           end
         end
 
         CmRecordCmd: begin
-          record_addr_q <= record_addr;
           if (wr_cmd_ready_i) begin
             state_q <= CmRecordData;
           end

@@ -105,6 +105,8 @@ module ipk_sched_front
   stage_addr_t count_q;
   logic data_error_q;
   logic data_bounds_q;
+  axi_addr_t data_error_addr_q;
+  axi_addr_t error_addr;
   logic curve_binary_q;
   logic loaded_q;
   logic key_in_slot_q;
@@ -327,8 +329,11 @@ module ipk_sched_front
   logic data_beat;
   logic data_last;
 
-  assign data_beat = rd_data_valid_i && rd_data_ready_o;
-  assign data_last = data_beat && rd_data_i.last;
+  assign data_beat  = rd_data_valid_i && rd_data_ready_o;
+
+  // The first failing burst of a command names the error
+  assign error_addr = data_error_q ? data_error_addr_q : rd_data_i.error_addr;
+  assign data_last  = data_beat && rd_data_i.last;
 
   always_comb begin
     rd_data_ready_o = 1'b0;
@@ -478,6 +483,7 @@ module ipk_sched_front
       count_q <= '0;
       data_error_q <= 1'b0;
       data_bounds_q <= 1'b0;
+      data_error_addr_q <= '0;
       curve_binary_q <= 1'b0;
       loaded_q <= 1'b0;
       key_in_slot_q <= 1'b0;
@@ -528,7 +534,10 @@ module ipk_sched_front
           if (data_beat) begin
             desc_q[desc_count_q] <= rd_data_i.data;
             desc_count_q <= desc_count_q + 1'b1;
-            data_error_q <= data_error_q || rd_data_i.error;
+            if (rd_data_i.error && !data_error_q) begin
+              data_error_addr_q <= rd_data_i.error_addr;
+            end
+            data_error_q  <= data_error_q || rd_data_i.error;
             data_bounds_q <= data_bounds_q || rd_data_i.bounds;
           end
           if (data_last) begin
@@ -536,7 +545,7 @@ module ipk_sched_front
             // Recheck failures get BOUNDS, bus errors BUS_ERROR with TAG 0
             if (data_error_q || rd_data_i.error) begin
               job_q.status   <= (data_bounds_q || rd_data_i.bounds) ? StatusBounds : StatusBusError;
-              job_q.err_addr <= cfg_q.ring_base + axi_addr_t'({job_q.index, 6'b0});
+              job_q.err_addr <= error_addr;
             end
           end
         end
@@ -594,7 +603,7 @@ module ipk_sched_front
             state_q <= FrRange;
             if (rd_data_i.error) begin
               job_q.status   <= rd_data_i.bounds ? StatusBounds : StatusBusError;
-              job_q.err_addr <= curve_addr_q;
+              job_q.err_addr <= rd_data_i.error_addr;
             end else if (header_bad) begin
               job_q.status <= StatusCurveInvalid;
             end
@@ -667,14 +676,17 @@ module ipk_sched_front
         FrTableData, FrOperandData: begin
           if (data_beat) begin
             count_q <= count_q + 1'b1;
-            data_error_q <= data_error_q || rd_data_i.error;
+            if (rd_data_i.error && !data_error_q) begin
+              data_error_addr_q <= rd_data_i.error_addr;
+            end
+            data_error_q  <= data_error_q || rd_data_i.error;
             data_bounds_q <= data_bounds_q || rd_data_i.bounds;
           end
           if (data_last) begin
             count_q <= '0;
             if (data_error_q || rd_data_i.error) begin
               job_q.status <= (data_bounds_q || rd_data_i.bounds) ? StatusBounds : StatusBusError;
-              job_q.err_addr <= state_q == FrTableData ? curve_addr_q : operand_addr_q;
+              job_q.err_addr <= error_addr;
               state_q <= FrFinish;
             end else if (state_q == FrTableData && operand_words_q != '0) begin
               state_q <= FrOperandCmd;
