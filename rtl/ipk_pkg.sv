@@ -547,13 +547,50 @@ package ipk_pkg;
     rf_addr_t      dst;
   } copy_cmd_t;
 
+  // Job steps of ipk_proto, one table per operation
+  typedef enum logic [2:0] {
+    StepKindCopy,
+    StepKindOne,
+    StepKindFail,
+    StepKindCall,
+    StepKindMove,
+    StepKindScalar,
+    StepKindZero,
+    StepKindEnd
+  } step_kind_e;
+
+  typedef enum logic [2:0] {
+    StepOperandDigest,
+    StepOperandR,
+    StepOperandS,
+    StepOperandQx,
+    StepOperandQy,
+    StepOperandN
+  } step_operand_e;
+
+  typedef enum logic [1:0] {
+    StepFlagNone,
+    StepFlagPoint,
+    StepFlagSignature,
+    StepFlagOrder
+  } step_flag_e;
+
+  typedef enum logic [2:0] {
+    StepBoundNone,
+    StepBoundWindowsP,
+    StepBoundWindowsN,
+    StepBoundBitsN,
+    StepBoundCompare
+  } step_bound_e;
+
   // Core checks, armed by ipk_proto around a routine call
   typedef enum logic [2:0] {
     CheckEqual   = 3'd0,
     CheckLess    = 3'd1,
     CheckRange   = 3'd2,
     CheckZero    = 3'd3,
-    CheckNonzero = 3'd4
+    CheckNonzero = 3'd4,
+    CheckCompare = 3'd5
   } check_pred_e;
 
   typedef struct packed {
@@ -561,6 +598,21 @@ package ipk_pkg;
     logic        any;
     status_e     fail_status;
   } check_req_t;
+
+  typedef struct packed {
+    step_kind_e    kind;
+    step_operand_e operand;
+    step_flag_e    flag;
+    seq_routine_e  routine;
+    step_bound_e   bound;
+    logic          checked;
+    check_req_t    check;
+    rf_addr_t      src;
+    rf_addr_t      dst;
+    logic          order;
+    logic          bank;
+    status_e       status;
+  } step_t;
 
   // Scheduler job record, one per staging bank and one for a job that fails before staging.
   // The usage bits are {ecdh, sign} as in the descriptor.

@@ -7,27 +7,27 @@ module tb_core
     input  logic        stage_wr_valid_i,
     output logic        stage_wr_ready_o,
     input  logic        stage_wr_bank_i,
-    input  logic [6:0]  stage_wr_addr_i,
+    input  logic [ 6:0] stage_wr_addr_i,
     input  logic [63:0] stage_wr_data_i,
     input  logic        stage_rd_valid_i,
     output logic        stage_rd_ready_o,
     input  logic        stage_rd_bank_i,
-    input  logic [6:0]  stage_rd_addr_i,
+    input  logic [ 6:0] stage_rd_addr_i,
     output logic        stage_rd_data_valid_o,
     output logic [63:0] stage_rd_data_o,
-    output logic [1:0]  bank_free_o,
+    output logic [ 1:0] bank_free_o,
     input  logic        dispatch_valid_i,
     output logic        dispatch_ready_o,
     input  logic        dispatch_bank_i,
     input  logic        kill_valid_i,
     output logic        kill_ready_o,
     input  logic        kill_bank_i,
-    input  logic [7:0]  kill_status_i,
+    input  logic [ 7:0] kill_status_i,
     output logic        done_valid_o,
     input  logic        done_ready_i,
     output logic        done_bank_o,
-    output logic [7:0]  done_status_o,
-    output logic [4:0]  done_words_o,
+    output logic [ 7:0] done_status_o,
+    output logic [ 4:0] done_words_o,
     input  logic        release_valid_i,
     output logic        release_ready_o,
     input  logic        release_bank_i,
@@ -43,8 +43,8 @@ module tb_core
   dispatch_cmd_t dispatch;
   dispatch_kill_t kill;
   core_done_t done;
-  key_req_t key_req;
-  logic row_dummy;
+  key_req_t unused_key_req;
+  logic unused_row_dummy;
 
   assign stage_wr.bank = stage_wr_bank_i;
   assign stage_wr.addr = stage_wr_addr_i;
@@ -86,7 +86,7 @@ module tb_core
       .busy_o               (busy_o),
       .key_req_valid_o      (key_req_valid_o),
       .key_req_ready_i      (1'b0),
-      .key_req_o            (key_req),
+      .key_req_o            (unused_key_req),
       .key_rsp_valid_i      (1'b0),
       .key_rsp_i            ('0),
       .rng_valid_i          (1'b0),
@@ -94,7 +94,7 @@ module tb_core
       .rng_i                ('0),
       .entropy_fail_i       (1'b0),
       .row_issue_o          (row_issue_o),
-      .row_dummy_o          (row_dummy)
+      .row_dummy_o          (unused_row_dummy)
   );
 
 endmodule

@@ -4,6 +4,8 @@
 // fold the ALU flags of that call into one verdict when ipk_proto closes the check. Parity
 // errors, sequencer faults and protocol errors give FAULT. The first status to fail sticks
 // until the next job clears it. The job's curve mode is kept here under parity as well.
+// The signature compare is the one check with a fixed flag sequence: Z with Z (infinity), X
+// with r Z, then pairs of (r below p - j n, X with (r + j n) Z).
 module ipk_chk
   import ipk_pkg::*;
 #(
@@ -42,12 +44,15 @@ module ipk_chk
 
   // Check state, covered by one parity bit
   typedef struct packed {
-    logic    armed;
-    check_t  check;
-    logic    seen;
-    logic    result;
-    logic    error;
-    status_e status;
+    logic       armed;
+    check_t     check;
+    logic       seen;
+    logic       result;
+    logic [1:0] phase;
+    logic       infinity;
+    logic       in_range;
+    logic       error;
+    status_e    status;
   } check_state_t;
 
   check_state_t state_q, state_d;
@@ -60,7 +65,17 @@ module ipk_chk
   logic close_failed;
   logic parity_error;
   logic raise;
-  status_e raise_status;
+  status_e raise_status;  // Signature compare sequence
+  logic compare_result;
+
+  always_comb begin
+    unique case (state_q.phase)
+      2'd0: compare_result = 1'b0;
+      2'd1: compare_result = flags_i.equal;
+      2'd2: compare_result = state_q.result;
+      default: compare_result = state_q.result || (state_q.in_range && flags_i.equal);
+    endcase
+  end
 
   // Compare predicate
   always_comb begin
@@ -79,7 +94,8 @@ module ipk_chk
   // A compare that nobody armed means the step sequence and the microcode disagree, and a
   // closed check that saw no compare cannot have tested anything. Both count as faults.
   assign unexpected_flags = flags_valid_i && !state_q.armed;
-  assign close_failed = close_i && state_q.armed && !(state_q.seen && state_q.result);
+  assign close_failed = close_i && state_q.armed && !(state_q.seen && state_q.result &&
+      (state_q.check.pred != CheckCompare || (state_q.phase == 2'd2 && !state_q.infinity)));
 
   always_comb begin
     raise = 1'b0;
@@ -106,12 +122,25 @@ module ipk_chk
       state_d.status = StatusOk;
     end else begin
       if (check_valid_i) begin
-        state_d.armed  = 1'b1;
-        state_d.check  = check_i;
-        state_d.seen   = 1'b0;
+        state_d.armed = 1'b1;
+        state_d.check = check_i;
+        state_d.seen = 1'b0;
         state_d.result = !check_i.any;
+        state_d.phase = '0;
+        state_d.infinity = 1'b0;
+        state_d.in_range = 1'b0;
       end else if (close_i) begin
         state_d.armed = 1'b0;
+      end else if (flags_valid_i && state_q.armed && state_q.check.pred == CheckCompare) begin
+        state_d.seen   = 1'b1;
+        state_d.result = compare_result;
+        state_d.phase  = (state_q.phase == 2'd3) ? 2'd2 : state_q.phase + 2'd1;
+        if (state_q.phase == 2'd0) begin
+          state_d.infinity = flags_i.a_zero;
+        end
+        if (state_q.phase == 2'd2) begin
+          state_d.in_range = flags_i.less;
+        end
       end else if (flags_valid_i && state_q.armed) begin
         state_d.seen = 1'b1;
         state_d.result = state_q.check.any ? (state_q.result || predicate)

@@ -69,7 +69,10 @@ module ipk_core
   curve_id_e rom_curve;
   curve_item_e rom_item;
   word_count_t rom_word;
-  word_t rom_data;
+  word_t rom_word_data;
+  curve_mode_t rom_mode;
+  word_t rom_header;
+  logic rom_valid;
 
   // Sequencer calls
   logic call_valid;
@@ -170,7 +173,10 @@ module ipk_core
       .rom_curve_o          (rom_curve),
       .rom_item_o           (rom_item),
       .rom_word_o           (rom_word),
-      .rom_data_i           (rom_data),
+      .rom_word_i           (rom_word_data),
+      .rom_mode_i           (rom_mode),
+      .rom_header_i         (rom_header),
+      .rom_valid_i          (rom_valid),
       .cfg_valid_o          (cfg_valid),
       .cfg_o                (cfg),
       .mul_cfg_busy_i       (mul_cfg_busy),
@@ -204,10 +210,13 @@ module ipk_core
   );
 
   ipk_curve_rom u_curve_rom (
-      .curve_i(rom_curve),
-      .item_i (rom_item),
-      .word_i (rom_word),
-      .data_o (rom_data)
+      .curve_i (rom_curve),
+      .item_i  (rom_item),
+      .word_i  (rom_word),
+      .word_o  (rom_word_data),
+      .mode_o  (rom_mode),
+      .header_o(rom_header),
+      .valid_o (rom_valid)
   );
 
   ipk_seq #(

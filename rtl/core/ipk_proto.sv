@@ -1,9 +1,10 @@
 // Job controller of one core.
-// We take a dispatched job from the staging bank, set up the curve in the multiplier, the ALU
-// and the check unit, and run the operation as a fixed list of steps: operand copies with
-// range checks, register moves and ipk_seq routine calls. The list depends only on the
-// operation, so the step order is public. At the end of every job, whatever its status, we
-// zeroize the register file, the scalar register and the units and then report done.
+// We take a dispatched job from its staging bank, set up the curve in the multiplier, the ALU
+// and the check unit, and run the operation as a fixed list of steps from ipk_proto_steps:
+// operand copies with range checks, register moves and ipk_seq routine calls. The list depends
+// only on the operation, and loop bounds only on the curve. At the end of every job, whatever
+// its status, we stop the sequencer, zeroize the register file, the scalar register and the
+// units, and then report done.
 module ipk_proto
   import ipk_pkg::*;
 #(
@@ -67,7 +68,10 @@ module ipk_proto
     output curve_id_e   rom_curve_o,
     output curve_item_e rom_item_o,
     output word_count_t rom_word_o,
-    input  word_t       rom_data_i,
+    input  word_t       rom_word_i,
+    input  curve_mode_t rom_mode_i,
+    input  word_t       rom_header_i,
+    input  logic        rom_valid_i,
 
     // Curve set-up bus
     output logic cfg_valid_o,
@@ -110,31 +114,22 @@ module ipk_proto
 
   localparam int unsigned StepBits = 5;
   localparam int unsigned CountBits = 8;
-  localparam int unsigned SettleCycles = 8;
+  localparam int unsigned SettleCycles = 1;
   localparam int unsigned ZeroizeCycles = 24;
   localparam int unsigned ConstItems = 8;
+
+  // Dummy-row seed of a public job. The multiplier never runs in secret mode during a
+  // verification, so the seed is only there to leave its generator in a defined state.
   localparam word_t PublicSeed = 64'h9e37_79b9_7f4a_7c15;
 
-  // Register allocation of the microcode
+  // Curve constants in the register file, as the microcode expects them
   localparam rf_addr_t RegOneP = 5'd0;
   localparam rf_addr_t RegA = 5'd1;
   localparam rf_addr_t RegB = 5'd2;
   localparam rf_addr_t RegB3 = 5'd3;
   localparam rf_addr_t RegR2P = 5'd4;
   localparam rf_addr_t RegR2N = 5'd5;
-  localparam rf_addr_t RegX1 = 5'd6;
-  localparam rf_addr_t RegY1 = 5'd7;
-  localparam rf_addr_t RegZ1 = 5'd8;
-  localparam rf_addr_t RegX2 = 5'd9;
-  localparam rf_addr_t RegY2 = 5'd10;
   localparam rf_addr_t RegZ2 = 5'd11;
-  localparam rf_addr_t RegGx = 5'd18;
-  localparam rf_addr_t RegGy = 5'd19;
-  localparam rf_addr_t RegQx = 5'd20;
-  localparam rf_addr_t RegQy = 5'd21;
-  localparam rf_addr_t RegS0 = 5'd28;
-  localparam rf_addr_t RegS1 = 5'd29;
-  localparam rf_addr_t RegS2 = 5'd30;
   localparam rf_addr_t RegS3 = 5'd31;
 
   typedef logic [StepBits-1:0] step_index_t;
@@ -150,61 +145,12 @@ module ipk_proto
     StStep,
     StCopy,
     StStream,
-    StCompare,
     StCall,
     StCallWait,
     StSettle,
     StFinish,
     StDone
   } state_e;
-
-  typedef enum logic [3:0] {
-    StepCopy,
-    StepOne,
-    StepFail,
-    StepCall,
-    StepMove,
-    StepScalar,
-    StepZero,
-    StepCompare,
-    StepEnd
-  } step_kind_e;
-
-  typedef enum logic [2:0] {
-    OperandDigest,
-    OperandR,
-    OperandS,
-    OperandQx,
-    OperandQy
-  } operand_e;
-
-  typedef enum logic [1:0] {
-    FlagNone,
-    FlagPoint,
-    FlagSignature
-  } flag_e;
-
-  typedef enum logic [1:0] {
-    BoundNone,
-    BoundWindowsP,
-    BoundWindowsN,
-    BoundBitsN
-  } bound_e;
-
-  typedef struct packed {
-    step_kind_e   kind;
-    operand_e     operand;
-    flag_e        flag;
-    seq_routine_e routine;
-    bound_e       bound;
-    logic         checked;
-    check_t       check;
-    rf_addr_t     src;
-    rf_addr_t     dst;
-    logic         order;
-    logic         bank;
-    status_e      status;
-  } step_t;
 
   // Control state, covered by one parity bit
   typedef struct packed {
@@ -224,15 +170,13 @@ module ipk_proto
     word_count_t words_p;
     word_count_t words_n;
     word_count_t digest_words;
-    logic [63:0] header;
+    word_t       header;
     bit_length_t bits_p;
     bit_length_t bits_n;
     logic        point_bad;
     logic        signature_bad;
-    logic        accumulator;
-    logic        equal_plain;
-    logic        equal_shifted;
-    logic        carry;
+    logic        order_below_field;
+    logic        all_zero;
     logic        a_minus_3;
   } ctrl_t;
 
@@ -241,172 +185,14 @@ module ipk_proto
   step_t step;
   word_t ram_rdata;
 
-  // Verification on a prime curve of cofactor 1
-  function automatic step_t verify_step(step_index_t index);
-    step_t s;
-    s = '0;
-    s.kind = StepEnd;
-    s.status = StatusOk;
-    unique case (index)
-      5'd0: begin
-        s.kind = StepCopy;
-        s.operand = OperandDigest;
-        s.dst = RegS0;
-      end
-      5'd1: begin
-        s.kind = StepCopy;
-        s.operand = OperandR;
-        s.flag = FlagSignature;
-        s.dst = RegS1;
-      end
-      5'd2: begin
-        s.kind = StepCopy;
-        s.operand = OperandS;
-        s.flag = FlagSignature;
-        s.dst = RegS2;
-      end
-      5'd3: begin
-        s.kind = StepCopy;
-        s.operand = OperandQx;
-        s.flag = FlagPoint;
-        s.dst = RegX1;
-      end
-      5'd4: begin
-        s.kind = StepCopy;
-        s.operand = OperandQy;
-        s.flag = FlagPoint;
-        s.dst = RegY1;
-      end
-      5'd5: begin
-        s.kind = StepOne;
-        s.dst  = RegZ1;
-      end
-      5'd6: begin
-        s.kind   = StepFail;
-        s.flag   = FlagPoint;
-        s.status = StatusPointInvalid;
-      end
-      5'd7: begin
-        s.kind = StepCall;
-        s.routine = RtToMontP;
-      end
-      5'd8: begin
-        s.kind = StepMove;
-        s.src  = RegX1;
-        s.dst  = RegX2;
-      end
-      5'd9: begin
-        s.kind = StepMove;
-        s.src  = RegY1;
-        s.dst  = RegY2;
-      end
-      5'd10: begin
-        s.kind   = StepFail;
-        s.flag   = FlagSignature;
-        s.status = StatusSigInvalid;
-      end
-      5'd11: begin
-        s.kind = StepCall;
-        s.routine = RtVerifyScalars;
-        s.bound = BoundWindowsN;
-      end
-      5'd12: begin
-        s.kind  = StepScalar;
-        s.src   = RegS0;
-        s.order = 1'b1;
-        s.bank  = 1'b0;
-      end
-      5'd13: begin
-        s.kind  = StepScalar;
-        s.src   = RegS1;
-        s.order = 1'b1;
-        s.bank  = 1'b1;
-      end
-      5'd14: begin
-        s.kind = StepMove;
-        s.src  = RegX2;
-        s.dst  = RegQx;
-      end
-      5'd15: begin
-        s.kind = StepMove;
-        s.src  = RegY2;
-        s.dst  = RegQy;
-      end
-      5'd16: begin
-        s.kind = StepMove;
-        s.src  = RegZ2;
-        s.dst  = RegGx;
-      end
-      5'd17: begin
-        s.kind = StepMove;
-        s.src  = RegS3;
-        s.dst  = RegGy;
-      end
-      5'd18: begin
-        s.kind = StepCall;
-        s.routine = RtJointMul;
-        s.bound = BoundBitsN;
-      end
-      5'd19: begin
-        s.kind = StepZero;
-        s.src = RegZ1;
-        s.status = StatusSigInvalid;
-      end
-      5'd20: begin
-        s.kind = StepMove;
-        s.src  = RegX1;
-        s.dst  = RegS3;
-      end
-      5'd21: begin
-        s.kind = StepMove;
-        s.src  = RegZ1;
-        s.dst  = RegY1;
-      end
-      5'd22: begin
-        s.kind = StepCall;
-        s.routine = RtInvP;
-        s.bound = BoundWindowsP;
-      end
-      5'd23: begin
-        s.kind = StepMove;
-        s.src  = RegX1;
-        s.dst  = RegS1;
-      end
-      5'd24: begin
-        s.kind = StepMove;
-        s.src  = RegS3;
-        s.dst  = RegS2;
-      end
-      5'd25: begin
-        s.kind = StepCall;
-        s.routine = RtMulP;
-      end
-      5'd26: begin
-        s.kind = StepMove;
-        s.src  = RegS0;
-        s.dst  = RegS1;
-      end
-      5'd27: begin
-        s.kind = StepOne;
-        s.dst  = RegS2;
-      end
-      5'd28: begin
-        s.kind = StepCall;
-        s.routine = RtMulP;
-      end
-      5'd29: begin
-        s.kind = StepCompare;
-        s.src = RegS0;
-        s.status = StatusSigInvalid;
-      end
-      default: begin
-        s.kind = StepEnd;
-      end
-    endcase
-    return s;
-  endfunction
-
-  assign step = verify_step(ctrl_q.step);
+  ipk_proto_steps #(
+      .step_t  (step_t),
+      .StepBits(StepBits)
+  ) u_steps (
+      .op_i   (ctrl_q.op),
+      .index_i(ctrl_q.step),
+      .step_o (step)
+  );
 
   // Curve and operand geometry
   stage_addr_t address_p;
@@ -414,34 +200,30 @@ module ipk_proto
   stage_addr_t address_operand;
   word_count_t chunks_p;
   word_count_t chunks_n;
-  word_count_t compare_words;
   word_count_t step_chunks;
   bit_length_t digest_shift;
-  logic digest_longer;
 
   assign address_p = StageCurveAddr + stage_addr_t'(1);
-  assign address_n = StageCurveAddr + stage_addr_t'(1) + stage_addr_t'(ctrl_q.words_p) * stage_addr_t'(5);
+  assign address_n = address_p + stage_addr_t'(ctrl_q.words_p) * stage_addr_t'(5);
   assign chunks_p = (ctrl_q.words_p + word_count_t'(3)) >> 2;
   assign chunks_n = (ctrl_q.words_n + word_count_t'(3)) >> 2;
-  assign compare_words = (ctrl_q.words_n > ctrl_q.words_p) ? ctrl_q.words_n : ctrl_q.words_p;
   assign step_chunks = step.order ? chunks_n : chunks_p;
-  assign digest_longer = ctrl_q.digest_bits > 16'(ctrl_q.bits_n);
-  assign digest_shift = digest_longer ? bit_length_t'(ctrl_q.digest_bits - 16'(ctrl_q.bits_n)) : '0;
+  assign digest_shift = (ctrl_q.digest_bits > 16'(ctrl_q.bits_n)) ?
+      bit_length_t'(ctrl_q.digest_bits - 16'(ctrl_q.bits_n)) : '0;
 
   always_comb begin
-    address_operand = StageOperandAddr;
     unique case (step.operand)
-      OperandDigest: address_operand = StageOperandAddr;
-      OperandR: address_operand = StageOperandAddr + stage_addr_t'(ctrl_q.digest_words);
-      OperandS:
+      StepOperandR: address_operand = StageOperandAddr + stage_addr_t'(ctrl_q.digest_words);
+      StepOperandS:
       address_operand = StageOperandAddr + stage_addr_t'(ctrl_q.digest_words) +
           stage_addr_t'(ctrl_q.words_n);
-      OperandQx:
+      StepOperandQx:
       address_operand = StageOperandAddr + stage_addr_t'(ctrl_q.digest_words) +
           stage_addr_t'(ctrl_q.words_n) * stage_addr_t'(2);
-      OperandQy:
+      StepOperandQy:
       address_operand = StageOperandAddr + stage_addr_t'(ctrl_q.digest_words) +
           stage_addr_t'(ctrl_q.words_n) * stage_addr_t'(2) + stage_addr_t'(ctrl_q.words_p);
+      StepOperandN: address_operand = address_n;
       default: address_operand = StageOperandAddr;
     endcase
   end
@@ -463,27 +245,34 @@ module ipk_proto
     copy_cmd.src = address_operand;
     copy_cmd.dst = step.dst;
     copy_cmd.top_bits = 7'd64;
-    if (step.operand == OperandDigest) begin
-      copy_cmd.words = ctrl_q.words_n;
-      copy_cmd.in_words = ctrl_q.digest_words;
-      copy_cmd.top_bits = (ctrl_q.digest_bits[5:0] == '0) ? 7'd64 : {1'b0, ctrl_q.digest_bits[5:0]};
-      copy_cmd.word_shift = word_count_t'(digest_shift >> 6);
-      copy_cmd.bit_shift = digest_shift[5:0];
-    end else if (step.operand inside {OperandR, OperandS}) begin
-      copy_cmd.words = ctrl_q.words_n;
-      copy_cmd.in_words = ctrl_q.words_n;
-      copy_cmd.compare = 1'b1;
-      copy_cmd.modulus = address_n;
-    end else begin
-      copy_cmd.words = ctrl_q.words_p;
-      copy_cmd.in_words = ctrl_q.words_p;
-      copy_cmd.compare = 1'b1;
-      copy_cmd.modulus = address_p;
-    end
+    copy_cmd.compare = 1'b1;
+    unique case (step.operand)
+      StepOperandDigest: begin
+        copy_cmd.words = ctrl_q.words_n;
+        copy_cmd.in_words = ctrl_q.digest_words;
+        copy_cmd.top_bits = (ctrl_q.digest_bits[5:0] == '0) ? 7'd64 :
+            {1'b0, ctrl_q.digest_bits[5:0]};
+        copy_cmd.word_shift = word_count_t'(digest_shift >> 6);
+        copy_cmd.bit_shift = digest_shift[5:0];
+        copy_cmd.compare = 1'b0;
+      end
+      StepOperandR, StepOperandS: begin
+        copy_cmd.words = ctrl_q.words_n;
+        copy_cmd.in_words = ctrl_q.words_n;
+        copy_cmd.modulus = address_n;
+      end
+      StepOperandN: begin
+        copy_cmd.words = ctrl_q.words_n;
+        copy_cmd.in_words = ctrl_q.words_n;
+        copy_cmd.modulus = address_p;
+      end
+      default: begin
+        copy_cmd.words = ctrl_q.words_p;
+        copy_cmd.in_words = ctrl_q.words_p;
+        copy_cmd.modulus = address_p;
+      end
+    endcase
   end
-
-  assign copy_start = (ctrl_q.state == StStep) && (step.kind == StepCopy) && !seq_busy_i &&
-      !chk_error_i && !ctrl_q.killed;
 
   ipk_proto_copy #(
       .cmd_t  (copy_cmd_t),
@@ -506,7 +295,6 @@ module ipk_proto
 
   // Staging RAM
   logic core_ram_valid;
-  logic core_ram_write;
   stage_addr_t core_ram_addr;
   logic dispatch_take;
   logic release_take;
@@ -538,7 +326,7 @@ module ipk_proto
       .release_i            (release_take),
       .release_bank_i       (release_bank_i),
       .core_valid_i         (core_ram_valid),
-      .core_write_i         (core_ram_write),
+      .core_write_i         (1'b0),
       .core_bank_i          (ctrl_q.bank),
       .core_addr_i          (core_ram_addr),
       .core_wdata_i         ('0),
@@ -569,76 +357,61 @@ module ipk_proto
       .scalar_rsp_o (scalar_rsp_o)
   );
 
-  // Header checks
+  // Job word, size word and curve header
   stage_job_word_t job_word;
   stage_size_word_t size_word;
-  logic header_ok;
   logic supported;
-  logic [3:0] header_field;
-  logic [3:0] header_wp;
-  logic [3:0] header_wn;
+  logic header_ok;
+  logic header_fail;
+  status_e header_fail_status;
 
-  // Slot, flags, context and key generation are for operations not built yet
-  logic unused_header;
-  assign unused_header = ^{job_word.spare_hi, job_word.context_id, job_word.spare_lo, job_word.slot,
-                           job_word.flags, size_word.spare, size_word.key_generation};
-
-  assign job_word = stage_job_word_t'(ram_rdata);
+  assign job_word  = stage_job_word_t'(ram_rdata);
   assign size_word = stage_size_word_t'(ram_rdata);
-  assign header_field = ctrl_q.header[3:0];
-  assign header_wp = ctrl_q.header[11:8];
-  assign header_wn = ctrl_q.header[15:12];
-  assign header_ok = (header_field == 4'd0) && (ctrl_q.header[7:4] == '0) &&
-      (header_wp == ctrl_q.words_p) && (header_wn == ctrl_q.words_n) &&
-      (ctrl_q.words_p >= 4'd2) && (32'(ctrl_q.words_p) <= MaxWords) &&
-      (ctrl_q.words_n >= 4'd2) && (32'(ctrl_q.words_n) <= MaxWords) &&
-      (ctrl_q.header[63:16] == '0);
-  assign supported = (ctrl_q.op == OpEcdsaVerify) &&
-      (ctrl_q.curve == CurveP256 || ctrl_q.curve == CurveP224);
 
-  // Bit length of a top word, by position of the highest set bit
-  function automatic logic [6:0] word_bits(word_t value);
-    logic [6:0] length;
-    length = '0;
+  // Slot, flags, context and key generation belong to operations not built yet
+  logic unused_header;
+  assign unused_header = ^{job_word.spare_hi, job_word.context_id, job_word.spare_lo,
+                           job_word.slot, job_word.flags, size_word.spare,
+                           size_word.key_generation};
+
+  // A ROM curve's staged table must carry the ROM's own header and word counts
+  assign supported = (ctrl_q.op == OpEcdsaVerify) &&
+      (ctrl_q.curve == CurveP256 || ctrl_q.curve == CurveP224) && rom_valid_i;
+  assign header_ok = (ctrl_q.header == rom_header_i) &&
+      (rom_mode_i.words_p == ctrl_q.words_p) && (rom_mode_i.words_n == ctrl_q.words_n);
+  assign header_fail = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(4)) &&
+      (ctrl_q.op != OpNop) && (!supported || !header_ok);
+  assign header_fail_status = !supported ? StatusBadDescriptor : StatusCurveInvalid;
+
+  // Bit length of an element from its word count and top word
+  function automatic bit_length_t element_bits(word_count_t words, word_t top);
+    bit_length_t length;
+    length = bit_length_t'({words - 1'b1, 6'd0});
     for (int unsigned i = 0; i < WordBits; i++) begin
-      if (value[i]) begin
-        length = 7'(i + 1);
+      if (top[i]) begin
+        length = bit_length_t'({words - 1'b1, 6'd0}) + bit_length_t'(i + 1);
       end
     end
     return length;
   endfunction
 
-  function automatic bit_length_t element_bits(word_count_t words, word_t top);
-    return bit_length_t'({words - 1'b1, 6'd0}) + bit_length_t'(word_bits(top));
-  endfunction
-
   // Configuration sequence: mode, p, n, seed, start. Words of p and n are read from the
-  // staged table one cycle before they go out on the bus.
+  // staged table one cycle before they go out on the bus, and count holds {phase, word, slot}.
   typedef enum logic [2:0] {
     ConfigMode,
     ConfigP,
     ConfigN,
     ConfigSeed,
-    ConfigStart,
-    ConfigEnd
+    ConfigStart
   } config_phase_e;
 
   config_phase_e config_phase;
   word_count_t config_word;
   logic config_read;
-  curve_mode_t curve_mode;
 
-  // count holds {phase, word, read slot}
   assign config_phase = config_phase_e'(ctrl_q.count[7:5]);
   assign config_word  = ctrl_q.count[4:1];
   assign config_read  = !ctrl_q.count[0];
-
-  always_comb begin
-    curve_mode = '0;
-    curve_mode.field_mode = FieldPrime;
-    curve_mode.words_p = ctrl_q.words_p;
-    curve_mode.words_n = ctrl_q.words_n;
-  end
 
   always_comb begin
     cfg_valid_o = 1'b0;
@@ -648,7 +421,7 @@ module ipk_proto
         ConfigMode: begin
           cfg_valid_o = 1'b1;
           cfg_o.sel   = CfgMode;
-          cfg_o.data  = word_t'(curve_mode);
+          cfg_o.data  = word_t'(rom_mode_i);
         end
         ConfigP: begin
           cfg_valid_o = !config_read;
@@ -667,12 +440,9 @@ module ipk_proto
           cfg_o.sel   = CfgSeed;
           cfg_o.data  = PublicSeed;
         end
-        ConfigStart: begin
+        default: begin
           cfg_valid_o = 1'b1;
           cfg_o.sel   = CfgStart;
-        end
-        default: begin
-          cfg_valid_o = 1'b0;
         end
       endcase
     end
@@ -685,6 +455,7 @@ module ipk_proto
   logic const_order;
   logic [2:0] const_index;
   word_count_t const_word;
+  logic const_last;
 
   assign const_index = ctrl_q.count[6:4];
   assign const_word  = ctrl_q.count[3:0];
@@ -728,53 +499,31 @@ module ipk_proto
     endcase
   end
 
+  assign const_last  = const_word == (const_order ? ctrl_q.words_n : ctrl_q.words_p) - 1'b1;
   assign rom_curve_o = ctrl_q.curve;
   assign rom_item_o  = const_item;
   assign rom_word_o  = const_word;
 
   // Register file stream steps: move, scalar load, zero test, constant one
+  logic stream_reads;
   logic stream_read;
   logic stream_data;
+  logic stream_last;
   chunk_index_t stream_chunk;
   logic chunk_zero;
 
-  assign stream_read = (ctrl_q.state == StStream) && (ctrl_q.count < count_t'(step_chunks)) &&
-      (step.kind inside {StepMove, StepScalar, StepZero});
-  assign stream_data = (ctrl_q.state == StStream) && (ctrl_q.count != '0) &&
-      (step.kind inside {StepMove, StepScalar, StepZero});
+  assign stream_reads = step.kind inside {StepKindMove, StepKindScalar, StepKindZero};
+  assign stream_read = (ctrl_q.state == StStream) && stream_reads &&
+      (ctrl_q.count < count_t'(step_chunks));
+  assign stream_data = (ctrl_q.state == StStream) && stream_reads && (ctrl_q.count != '0);
+  assign stream_last = (ctrl_q.state == StStream) && (ctrl_q.count == count_t'(step_chunks));
   assign stream_chunk = chunk_index_t'(ctrl_q.count - 1'b1);
   assign chunk_zero = (host_rd_data_i == '0);
-  assign scalar_load = stream_data && (step.kind == StepScalar);
+  assign scalar_load = stream_data && (step.kind == StepKindScalar);
 
-  // Final compare of the affine x with r and r + n
-  word_t compare_r_q;
-  word_t compare_x_q;
-  word_t compare_x;
-  logic [1:0] compare_slot;
-  word_count_t compare_index;
-  logic [WordBits:0] compare_sum;
-
-  assign compare_slot = ctrl_q.count[1:0];
-  assign compare_index = ctrl_q.count[5:2];
-  assign compare_x = host_rd_data_i[compare_index[1:0]*WordBits+:WordBits];
-  assign compare_sum = {1'b0, compare_r_q} + {1'b0, (compare_index < ctrl_q.words_n) ?
-                                                         ram_rdata : word_t'(0)} +
-      (WordBits + 1)'(ctrl_q.carry);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      compare_r_q <= '0;
-      compare_x_q <= '0;
-    end else if (ctrl_q.state == StCompare && compare_slot == 2'd1) begin
-      compare_r_q <= (compare_index < ctrl_q.words_n) ? ram_rdata : '0;
-      compare_x_q <= (compare_index < ctrl_q.words_p) ? compare_x : '0;
-    end
-  end
-
-  // Staging and register file accesses of the controller
+  // Staging and register file accesses
   always_comb begin
     core_ram_valid = 1'b0;
-    core_ram_write = 1'b0;
     core_ram_addr = '0;
     host_rd_valid_o = 1'b0;
     host_rd_o = '0;
@@ -804,43 +553,30 @@ module ipk_proto
         host_wr_o.addr = const_register;
         host_wr_o.chunk = chunk_index_t'(const_word >> 2);
         host_wr_o.word_enable = ChunkWords'(1) << const_word[1:0];
-        host_wr_o.data = {ChunkWords{rom_data_i}};
+        host_wr_o.data = {ChunkWords{rom_word_i}};
       end
       StCopy: begin
-        core_ram_valid = copy_ram_valid;
-        core_ram_addr = copy_ram_addr;
+        core_ram_valid  = copy_ram_valid;
+        core_ram_addr   = copy_ram_addr;
         host_wr_valid_o = copy_wr_valid;
-        host_wr_o = copy_wr;
+        host_wr_o       = copy_wr;
       end
       StStream: begin
         host_rd_valid_o = stream_read;
         host_rd_o.addr  = step.src;
         host_rd_o.chunk = chunk_index_t'(ctrl_q.count);
-        if (step.kind == StepMove) begin
+        if (step.kind == StepKindMove) begin
           host_wr_valid_o = stream_data;
           host_wr_o.addr = step.dst;
           host_wr_o.chunk = stream_chunk;
           host_wr_o.word_enable = '1;
           host_wr_o.data = host_rd_data_i;
-        end else if (step.kind == StepOne) begin
+        end else if (step.kind == StepKindOne) begin
           host_wr_valid_o = (ctrl_q.count < count_t'(step_chunks));
           host_wr_o.addr = step.dst;
           host_wr_o.chunk = chunk_index_t'(ctrl_q.count);
           host_wr_o.word_enable = '1;
           host_wr_o.data = chunk_t'(ctrl_q.count == '0);
-        end
-      end
-      StCompare: begin
-        if (compare_slot == 2'd0) begin
-          core_ram_valid = 1'b1;
-          core_ram_addr = StageOperandAddr + stage_addr_t'(ctrl_q.digest_words) +
-              stage_addr_t'(compare_index);
-          host_rd_valid_o = 1'b1;
-          host_rd_o.addr = step.src;
-          host_rd_o.chunk = chunk_index_t'(compare_index >> 2);
-        end else if (compare_slot == 2'd1) begin
-          core_ram_valid = 1'b1;
-          core_ram_addr  = address_n + stage_addr_t'(compare_index);
         end
       end
       default: begin
@@ -854,75 +590,59 @@ module ipk_proto
 
   always_comb begin
     unique case (step.bound)
-      BoundWindowsP: call_bound = loop_count_t'((ctrl_q.bits_p + bit_length_t'(3)) >> 2);
-      BoundWindowsN: call_bound = loop_count_t'((ctrl_q.bits_n + bit_length_t'(3)) >> 2);
-      BoundBitsN: call_bound = loop_count_t'(ctrl_q.bits_n);
+      StepBoundWindowsP: call_bound = loop_count_t'((ctrl_q.bits_p + bit_length_t'(3)) >> 2);
+      StepBoundWindowsN: call_bound = loop_count_t'((ctrl_q.bits_n + bit_length_t'(3)) >> 2);
+      StepBoundBitsN: call_bound = loop_count_t'(ctrl_q.bits_n);
+      StepBoundCompare: call_bound = loop_count_t'(ctrl_q.order_below_field);
       default: call_bound = '0;
     endcase
   end
 
+  // Call flag 0 selects the point formulas for a = p - 3, which both ROM prime curves have.
+  // The compare bound is the largest j with j n below p, which is 1 or 0 for cofactor 1.
   assign call_valid_o = (ctrl_q.state == StCall);
   assign call_o.routine = step.routine;
   assign call_o.secret = 1'b0;
   assign call_o.bound = call_bound;
-  // Call flag 0 selects the point formulas for a = p - 3, which every ROM prime curve has
   assign call_o.flags = CallFlagBits'(ctrl_q.a_minus_3);
   assign check_valid_o = call_valid_o && call_ready_i && step.checked;
   assign check_o = step.check;
   assign check_close_o = (ctrl_q.state == StSettle) && step.checked &&
       (ctrl_q.count == count_t'(SettleCycles - 1));
 
-  // Unsupported jobs and bad headers are reported through the check unit
-  logic header_status;
-
-  assign header_status = (ctrl_q.op != OpNop);
-
-  logic header_fail;
-  status_e header_fail_status;
-
-  assign header_fail = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(4)) &&
-      header_status && (!supported || !header_ok);
-  assign header_fail_status = !supported ? StatusBadDescriptor : StatusCurveInvalid;
-
-  // Step failures raised here
+  // Failures raised by the controller
   logic flag_failed;
   logic step_fail;
 
-  assign flag_failed = (step.flag == FlagPoint) ? ctrl_q.point_bad : ctrl_q.signature_bad;
+  assign flag_failed = (step.flag == StepFlagPoint) ? ctrl_q.point_bad : ctrl_q.signature_bad;
 
   always_comb begin
     step_fail = 1'b0;
-    fail_status_o = header_fail ? header_fail_status : step.status;
-    if (ctrl_q.state == StStep && !seq_busy_i && step.kind == StepFail) begin
+    if (ctrl_q.state == StStep && !seq_busy_i && step.kind == StepKindFail) begin
       step_fail = flag_failed;
-    end else if (ctrl_q.state == StStream && step.kind == StepZero &&
-                 ctrl_q.count == count_t'(step_chunks)) begin
-      step_fail = ctrl_q.accumulator && chunk_zero;
-    end else if (ctrl_q.state == StCompare && compare_slot == 2'd2 &&
-                 compare_index == compare_words - 1'b1) begin
-      step_fail = !((ctrl_q.equal_plain && compare_x_q == compare_r_q) ||
-                    (ctrl_q.equal_shifted && compare_x_q == compare_sum[WordBits-1:0] &&
-                     !compare_sum[WordBits]));
+    end else if (stream_last && step.kind == StepKindZero) begin
+      step_fail = ctrl_q.all_zero && chunk_zero;
     end
   end
 
-  assign fail_valid_o = step_fail || header_fail;
+  assign fail_valid_o  = step_fail || header_fail;
+  assign fail_status_o = header_fail ? header_fail_status : step.status;
 
-  // The sequencer is stopped and the units cleared on one edge, in a cycle with no unit request
-  // pending. A zeroize drops the units' ready, so in any other cycle the abort would withdraw a
-  // request that is being held, and a result in flight would reach a register no longer busy.
+  // The sequencer is stopped and the units are cleared on one edge, in a cycle with no unit
+  // request pending. A zeroize drops the units' ready, so in any other cycle the abort would
+  // withdraw a held request, and a result in flight would reach a register no longer busy.
   logic units_quiet;
   logic finish_edge;
+  logic abort_job;
 
   assign units_quiet = !mul_req_valid_i && !alu_req_valid_i;
   assign finish_edge = (ctrl_q.state == StFinish) && (ctrl_q.count == '0) && units_quiet;
-
-  // Controller
-  logic abort_job;
-
   assign abort_job = (chk_error_i || ctrl_q.killed) &&
       !(ctrl_q.state inside {StIdle, StFinish, StDone});
+  assign copy_start = (ctrl_q.state == StStep) && (step.kind == StepKindCopy) && !seq_busy_i &&
+      !abort_job;
 
+  // Controller
   always_comb begin
     ctrl_d = ctrl_q;
 
@@ -933,7 +653,7 @@ module ipk_proto
       ctrl_d.queued_killed = 1'b0;
     end
     if (kill_take) begin
-      if (ctrl_q.state != StIdle && ctrl_q.state != StDone && kill_i.bank == ctrl_q.bank) begin
+      if (!(ctrl_q.state inside {StIdle, StDone}) && kill_i.bank == ctrl_q.bank) begin
         ctrl_d.killed = 1'b1;
         ctrl_d.kill_status = kill_i.status;
       end else if (ctrl_q.queued && kill_i.bank == ctrl_q.queued_bank) begin
@@ -956,6 +676,10 @@ module ipk_proto
             ctrl_d.count = '0;
             ctrl_d.point_bad = 1'b0;
             ctrl_d.signature_bad = 1'b0;
+          end else if (ctrl_q.queued_killed && done_ready_i) begin
+            // A killed queued job reports done without running
+            ctrl_d.queued = dispatch_take;
+            ctrl_d.queued_killed = 1'b0;
           end
         end
 
@@ -964,8 +688,8 @@ module ipk_proto
           if (ctrl_q.count == count_t'(1)) begin
             ctrl_d.op = job_word.op;
             ctrl_d.curve = job_word.curve;
-            ctrl_d.a_minus_3 = (job_word.curve == CurveP256) || (job_word.curve == CurveP224);
             ctrl_d.digest_bits = job_word.digest_bits;
+            ctrl_d.a_minus_3 = (job_word.curve == CurveP256) || (job_word.curve == CurveP224);
           end else if (ctrl_q.count == count_t'(2)) begin
             ctrl_d.words_p = size_word.words_p;
             ctrl_d.words_n = size_word.words_n;
@@ -974,11 +698,7 @@ module ipk_proto
             ctrl_d.header = ram_rdata;
           end else if (ctrl_q.count == count_t'(4)) begin
             ctrl_d.count = '0;
-            if (ctrl_q.op == OpNop) begin
-              ctrl_d.state = StFinish;
-            end else if (!supported) begin
-              ctrl_d.state = StFinish;
-            end else if (!header_ok) begin
+            if (ctrl_q.op == OpNop || !supported || !header_ok) begin
               ctrl_d.state = StFinish;
             end else begin
               ctrl_d.state = StConfig;
@@ -1013,7 +733,7 @@ module ipk_proto
 
         StConst: begin
           ctrl_d.count = ctrl_q.count + 1'b1;
-          if (const_word == (const_order ? ctrl_q.words_n : ctrl_q.words_p) - 1'b1) begin
+          if (const_last) begin
             ctrl_d.count = {1'b0, const_index + 3'd1, 4'd0};
             if (const_index == 3'(ConstItems - 1)) begin
               ctrl_d.state = StConfigWait;
@@ -1022,6 +742,7 @@ module ipk_proto
           end
         end
 
+        // The units raise their busy in the cycle after CfgStart at the latest
         StConfigWait: begin
           if (ctrl_q.count < count_t'(2)) begin
             ctrl_d.count = ctrl_q.count + 1'b1;
@@ -1036,31 +757,31 @@ module ipk_proto
           ctrl_d.count = '0;
           if (!seq_busy_i) begin
             unique case (step.kind)
-              StepCopy: ctrl_d.state = StCopy;
-              StepOne, StepMove, StepScalar, StepZero: begin
+              StepKindCopy: ctrl_d.state = StCopy;
+              StepKindOne, StepKindMove, StepKindScalar, StepKindZero: begin
                 ctrl_d.state = StStream;
-                ctrl_d.accumulator = 1'b1;
+                ctrl_d.all_zero = 1'b1;
               end
-              StepCompare: begin
-                ctrl_d.state = StCompare;
-                ctrl_d.equal_plain = 1'b1;
-                ctrl_d.equal_shifted = 1'b1;
-                ctrl_d.carry = 1'b0;
-              end
-              StepCall: ctrl_d.state = StCall;
-              StepFail: ctrl_d.step = ctrl_q.step + 1'b1;
-              default:  ctrl_d.state = StFinish;
+              StepKindCall: ctrl_d.state = StCall;
+              StepKindFail: ctrl_d.step = ctrl_q.step + 1'b1;
+              default: ctrl_d.state = StFinish;
             endcase
           end
         end
 
         StCopy: begin
           if (copy_done) begin
-            if (step.flag == FlagPoint) begin
-              ctrl_d.point_bad = ctrl_q.point_bad || !copy_less;
-            end else if (step.flag == FlagSignature) begin
-              ctrl_d.signature_bad = ctrl_q.signature_bad || !copy_less || !copy_nonzero;
-            end
+            unique case (step.flag)
+              StepFlagPoint: ctrl_d.point_bad = ctrl_q.point_bad || !copy_less;
+              StepFlagSignature: begin
+                ctrl_d.signature_bad = ctrl_q.signature_bad || !copy_less || !copy_nonzero;
+              end
+              StepFlagOrder: begin
+                ctrl_d.order_below_field = (ctrl_q.words_n < ctrl_q.words_p) ||
+                    ((ctrl_q.words_n == ctrl_q.words_p) && copy_less);
+              end
+              default: ;
+            endcase
             ctrl_d.state = StStep;
             ctrl_d.step  = ctrl_q.step + 1'b1;
           end
@@ -1068,29 +789,13 @@ module ipk_proto
 
         StStream: begin
           ctrl_d.count = ctrl_q.count + 1'b1;
-          if (stream_data && step.kind == StepZero) begin
-            ctrl_d.accumulator = ctrl_q.accumulator && chunk_zero;
+          if (stream_data && step.kind == StepKindZero) begin
+            ctrl_d.all_zero = ctrl_q.all_zero && chunk_zero;
           end
-          if (ctrl_q.count == count_t'(step_chunks)) begin
+          if (stream_last) begin
             ctrl_d.state = StStep;
             ctrl_d.step  = ctrl_q.step + 1'b1;
             ctrl_d.count = '0;
-          end
-        end
-
-        StCompare: begin
-          ctrl_d.count = ctrl_q.count + 1'b1;
-          if (compare_slot == 2'd2) begin
-            ctrl_d.equal_plain = ctrl_q.equal_plain && (compare_x_q == compare_r_q);
-            ctrl_d.equal_shifted = ctrl_q.equal_shifted &&
-                (compare_x_q == compare_sum[WordBits-1:0]);
-            ctrl_d.carry = compare_sum[WordBits];
-            ctrl_d.count = {2'b00, compare_index + 4'd1, 2'd0};
-            if (compare_index == compare_words - 1'b1) begin
-              ctrl_d.state = StStep;
-              ctrl_d.step  = ctrl_q.step + 1'b1;
-              ctrl_d.count = '0;
-            end
           end
         end
 
@@ -1107,6 +812,8 @@ module ipk_proto
           end
         end
 
+        // A check closes in the cycle after the routine's done, which the sequencer raises only
+        // after the routine's last compare flags are out
         StSettle: begin
           ctrl_d.count = ctrl_q.count + 1'b1;
           if (ctrl_q.count == count_t'(SettleCycles - 1)) begin
@@ -1127,7 +834,7 @@ module ipk_proto
         end
 
         StDone: begin
-          if (done_ready_i && !ctrl_q.queued_killed) begin
+          if (done_ready_i) begin
             ctrl_d.state  = StIdle;
             ctrl_d.killed = 1'b0;
           end
@@ -1138,13 +845,6 @@ module ipk_proto
           ctrl_d.count = '0;
         end
       endcase
-    end
-
-    // A killed queued job reports done without running, after the running job's done
-    if (ctrl_q.queued_killed && ctrl_q.state == StIdle && done_ready_i) begin
-      ctrl_d.queued = dispatch_take;
-      ctrl_d.queued_killed = 1'b0;
-      ctrl_d.state = StIdle;
     end
   end
 
@@ -1160,8 +860,25 @@ module ipk_proto
 
   assign parity_error_o = (^ctrl_q != ctrl_parity_q);
 
-  // Status at the end of a job
+  // Zeroize. The register file is also cleared at job start, because its words are not reset.
+  assign seq_abort_o = finish_edge;
+  assign mul_zeroize_o = finish_edge;
+  assign zeroize_o = finish_edge || ((ctrl_q.state == StFinish) && (ctrl_q.count != '0)) ||
+      (ctrl_q.state == StHeader && ctrl_q.count == '0);
+  assign scalar_clear = (ctrl_q.state == StFinish);
+  assign chk_clear_o = (ctrl_q.state == StIdle) && ctrl_q.queued && !ctrl_q.queued_killed;
+
+  // Verification needs neither key slots nor entropy
+  logic unused_secret_ports;
+  assign unused_secret_ports = ^{key_req_ready_i, key_rsp_valid_i, key_rsp_i, rng_valid_i, rng_i,
+                                 entropy_fail_i};
+  assign key_req_valid_o = 1'b0;
+  assign key_req_o = '0;
+  assign rng_ready_o = 1'b0;
+
+  // Scheduler handshakes
   status_e final_status;
+
   always_comb begin
     if (ctrl_q.killed) begin
       final_status = ctrl_q.kill_status;
@@ -1172,24 +889,6 @@ module ipk_proto
     end
   end
 
-  // Outputs
-  assign chk_clear_o = (ctrl_q.state == StIdle) && ctrl_q.queued && !ctrl_q.queued_killed;
-  assign seq_abort_o = finish_edge;
-  assign mul_zeroize_o = finish_edge;
-
-  // The register file is also cleared at job start, because its words are not reset
-  assign zeroize_o = finish_edge || ((ctrl_q.state == StFinish) && (ctrl_q.count != '0)) ||
-      (ctrl_q.state == StHeader && ctrl_q.count == '0);
-  assign scalar_clear = (ctrl_q.state == StFinish);
-
-  // Verification needs neither key slots nor entropy
-  logic unused_secret_ports;
-  assign unused_secret_ports = ^{key_req_ready_i, key_rsp_valid_i, key_rsp_i, rng_valid_i, rng_i,
-                                 entropy_fail_i};
-  assign key_req_valid_o = 1'b0;
-  assign key_req_o = '0;
-  assign rng_ready_o = 1'b0;
-
   assign dispatch_ready_o = !ctrl_q.queued;
   assign kill_ready_o = 1'b1;
   assign release_ready_o = 1'b1;
@@ -1199,15 +898,13 @@ module ipk_proto
     done_valid_o = 1'b0;
     done_o = '0;
     if (ctrl_q.state == StDone) begin
-      done_valid_o = 1'b1;
-      done_o.bank = ctrl_q.bank;
+      done_valid_o  = 1'b1;
+      done_o.bank   = ctrl_q.bank;
       done_o.status = final_status;
-      done_o.result_words = '0;
     end else if (ctrl_q.state == StIdle && ctrl_q.queued_killed) begin
-      done_valid_o = 1'b1;
-      done_o.bank = ctrl_q.queued_bank;
+      done_valid_o  = 1'b1;
+      done_o.bank   = ctrl_q.queued_bank;
       done_o.status = ctrl_q.queued_kill_status;
-      done_o.result_words = '0;
     end
   end
 
@@ -1220,8 +917,8 @@ module ipk_proto
       done_o
   ))
   else $error("done withdrawn before it was taken");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) call_valid_o && !call_ready_i |=>
-                   call_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) call_valid_o && !call_ready_i &&
+                   !abort_job |=> call_valid_o && $stable(
       call_o
   ))
   else $error("call withdrawn before it was taken");
@@ -1231,6 +928,8 @@ module ipk_proto
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o && done_o.status != StatusOk
                    |-> done_o.result_words == '0)
   else $error("result words reported for a failed job");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_take |-> !ctrl_q.queued)
+  else $error("dispatch while a job is queued");
 `endif
 
 endmodule
