@@ -181,7 +181,7 @@ r25 to r27     x3, y3, z3   temporaries of the point routines
 r28 to r31     s0 to s3     scalar and mod-n arguments
 =============  ===========  ================================================================
 
-Registers r0 to r5 are written by ipk_proto at curve set-up and never by microcode. The inversion uses r6 to r27 (``inv_acc`` is r6, ``inv_in`` is r7, and its table of x^0 to x^15 is r12 to r27), so the joint-multiplication points are loaded after the inversion.
+Registers r0 to r5 are written by ipk_proto at curve set-up and never by microcode. The inversion uses r6 to r8 and r12 to r27 (``inv_acc`` is r6, ``inv_in`` is r7, and its table of x^0 to x^15 is r12 to r27), so the joint-multiplication points are loaded after the inversion, while r9 to r11 and s3 survive it.
 
 Routines
 --------
@@ -198,13 +198,14 @@ Number  Routine             Operation                                    Bound  
 6       RtMove              x2, y2, z2 = x1, y1, z1                                                  none
 7       RtPointAdd          first point += second point                                              r9 to r17, r25 to r27
 8       RtPointDbl          first point = 2 first point                                              r9 to r17, r25 to r27
-9       RtInvP              inv_acc = inv_in^-1 mod p                    windows of p - 2            r6 to r27
-10      RtInvN              inv_acc = inv_in^-1 mod n                    windows of n - 2            r6 to r27
-11      RtVerifyScalars     from plain e, r, s in s0, s1, s2:            windows of n - 2            r6 to r27
+9       RtInvP              inv_acc = inv_in^-1 mod p                    windows of p - 2            r8, r12 to r27
+10      RtInvN              inv_acc = inv_in^-1 mod n                    windows of n - 2            r8, r12 to r27
+11      RtVerifyScalars     from plain e, r, s in s0, s1, s2:            windows of n - 2            r6 to r8, r12 to r27
                             s0 = e w, s1 = r w, s2 = w, all plain
 12      RtJointMul          first point = u1 G + u2 Q                    bit length of n             r6 to r17, r22 to r27
 13      RtOnCurveP          compare Y^2 Z with X^3 + a X Z^2 + b Z^3                                 t0 to t4
 14      RtCompareX          compare X with (r + j n) Z                   largest j with j n < p      t0 to t3
+15      RtLadderPrime       first point = k times the first point        slot count                  r9 to r23, r25 to r30
 63      RtSelfTest          sequencer self-test                          any                         t0 to t2, s0 to s3
 ======  ==================  ===========================================  ==========================  =============
 
@@ -213,6 +214,8 @@ The point routines use the complete projective formulas of Renes, Costello and B
 The inversion raises the input to p - 2 (or n - 2) with fixed 4-bit windows. It first builds the table x^0 to x^15, then squares four times and multiplies by the table entry that the window selects, taking the window from ipk_proto's exponent bits (``ExponentP`` or ``ExponentN``). The bound is the number of windows, ceil(bitlen / 4), and leading zero windows only square the Montgomery one. The exponent depends on the curve only, so the inversion may run in a secret call, for instance on the signing nonce.
 
 The joint multiplication first forms W = G + Q, then for every bit i of u1 and u2 from the top doubles the accumulator and adds G, Q or W by a public branch on the bit pair. It starts from the point at infinity.
+
+The prime ladder keeps the last sum L and the last double D of its two points and never swaps them. Each slot doubles L or D, chosen by a masked select on k_i XOR k_(i+1) (scalar mode ``ScalarLadder``), and adds L and D, so both bit values write the same registers in the same cycles. It starts with L = P and D = O, which stands for k_L = 0 above the top bit, and after the last slot it selects L when k_0 is set. The call bound is the slot count (bitlen(h n) + 64 for a blinded scalar), and counter 0 counts the slots from bound - 1 down to 0. The point comes in x1, y1, z1, already randomized by ipk_proto, and the result replaces it. For now the slot calls the doubling and then the addition, with moves between them, so the two do not overlap.
 
 Compare results
 ---------------
@@ -269,6 +272,7 @@ RtVerifyScalars     7,061
 RtJointMul          64,267    random u1 and u2
 RtOnCurveP          95
 RtCompareX          79
+RtLadderPrime       77,839    256 slots, about 304 cycles a slot
 ==================  ========  ==========================================
 
 RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cycles, which leaves about 8,500 cycles of the 80,000-cycle P-256 verification for staging, conversions, the result checks and DMA. The general-a formulas keep the published order and take 265 (addition) and 274 (doubling) cycles on secp256k1.
@@ -276,4 +280,4 @@ RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cy
 Not yet written
 ---------------
 
-The binary-curve routines (Lopez-Dahab ladder slot, y-recovery, Itoh-Tsujii inversion and the binary joint multiplication), the prime-curve ladder, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.
+The binary-curve routines (Lopez-Dahab ladder slot, y-recovery, Itoh-Tsujii inversion and the binary joint multiplication), the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.

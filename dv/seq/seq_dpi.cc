@@ -33,7 +33,7 @@ enum Reg {
 enum Routine {
   RtToMontP = 0, RtFromMontP = 1, RtToMontN = 2, RtFromMontN = 3, RtMulP = 4, RtMulN = 5,
   RtMove = 6, RtPointAdd = 7, RtPointDbl = 8, RtInvP = 9, RtInvN = 10,
-  RtVerifyScalars = 11, RtJointMul = 12, RtOnCurveP = 13, RtCompareX = 14, RtSelfTest = 63,
+  RtVerifyScalars = 11, RtJointMul = 12, RtOnCurveP = 13, RtCompareX = 14, RtLadderPrime = 15, RtSelfTest = 63,
 };
 
 struct BnCtx {
@@ -561,6 +561,28 @@ int tb_case(const char* kind) {
     g_expect_valid = !BN_is_zero(z.b) && bn_eq(x_mod_n, r_in);
     g_flag_check = 2;
     g_routine = RtCompareX;
+  } else if (k.rfind("ladder", 0) == 0) {
+    // ladder (random k), ladder_one, ladder_last (n - 1), ladder_short (long run of leading zeros)
+    Bn x, y, key = rand_below(n);
+    random_point(x, y);
+    if (k == "ladder_one") BN_one(key.b);
+    if (k == "ladder_last") BN_sub(key.b, n.b, Bn(1).b);
+    if (k == "ladder_short") BN_rand(key.b, 20, BN_RAND_TOP_ONE, BN_RAND_BOTTOM_ANY);
+    load_projective(kX1, kY1, kZ1, x, y, false);
+    g_bound = BN_num_bits(n.b);
+    g_secret = 1;
+    g_flags = a_is_minus3();
+    Bn share;
+    BN_priv_rand(share.b, g_bound + 1, BN_RAND_TOP_ANY, BN_RAND_BOTTOM_ANY);
+    g_scalar_share0 = share;
+    BN_GF2m_add(g_scalar_share1.b, key.b, share.b);
+    EC_POINT* pt = make_point(x, y);
+    EC_POINT* res = EC_POINT_new(g_curve.group);
+    EC_POINT_mul(g_curve.group, res, nullptr, pt, key.b, ctx());
+    set_expected_point(res);
+    EC_POINT_free(pt);
+    EC_POINT_free(res);
+    g_routine = RtLadderPrime;
   } else if (k == "selftest" || k == "selftest_flag") {
     // Semantics of RtSelfTest, written from its description in ucode/selftest.uc
     g_bound = 12;

@@ -678,7 +678,8 @@ module tb_seq;
   endtask
 
   // A routine run in secret mode on two random inputs must leave the same control trace
-  task automatic trace_secret(input string curve_name, input string kind);
+  task automatic trace_secret(input string curve_name, input string kind,
+                              input string second_kind = "");
     bit finished;
     longint unsigned hash_first;
     longint cycles_first;
@@ -690,7 +691,7 @@ module tb_seq;
       int bound;
       int flags;
       bit [767:0] value;
-      routine = tb_case(kind);
+      routine = tb_case((run == 1 && second_kind != "") ? second_kind : kind);
       tb_call_params(secret, bound, flags);
       for (int r = 0; r < Registers; r++) begin
         tb_get_input(r, value);
@@ -794,6 +795,9 @@ module tb_seq;
     foreach (check_cases[i]) begin
       test_case("prime256v1", check_cases[i]);
     end
+    test_case("prime256v1", "ladder");
+    test_case("prime256v1", "ladder_last");
+    trace_secret("prime256v1", "ladder");
 `else
     // Conversions, products, moves
     foreach (basic_cases[i]) begin
@@ -850,6 +854,16 @@ module tb_seq;
       test_case("secp224r1", check_cases[i]);
       test_case("secp256k1", check_cases[i]);
     end
+
+    // Prime ladder
+    foreach (ladder_cases[i]) begin
+      test_case("prime256v1", ladder_cases[i]);
+      test_case("secp224r1", ladder_cases[i]);
+    end
+    test_case("secp256k1", "ladder");
+    trace_secret("prime256v1", "ladder");
+    trace_secret("prime256v1", "ladder", "ladder_short");
+    trace_secret("prime256v1", "ladder_one", "ladder_last");
 `endif
 
     check(hazard_errors == 0, $sformatf("no operand hazards (%0d)", hazard_errors));
@@ -861,6 +875,7 @@ module tb_seq;
   end
 
   string basic_cases[] = '{"tomontp", "frommontp", "tomontn", "frommontn", "mulp", "muln", "move"};
+  string ladder_cases[] = '{"ladder", "ladder_one", "ladder_last", "ladder_short"};
   string check_cases[] = '{
       "oncurve",
       "oncurve_affine",
