@@ -271,7 +271,7 @@ seven-word odd modulus are made up by the testbench.
    :widths: 26, 74
 
    "test-mul-prime", "Prime fields of 2 to 9 words and their orders: operands 0, 1 and p - 1 in every pair, random products with random gaps, plain products, lone latency and stream interval"
-   "test-mul-binary", "Fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and three made-up trinomials, one of them x^233 + x^159 + 1) and their orders, x^232 times x^232 on B-233 against the model and against x^231 + x^146 + x^72"
+   "test-mul-binary", "Fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and four made-up trinomials, among them x^233 + x^159 + 1 and x^575 + x^260 + 1, whose low part takes two fold rows per digit) and their orders, x^232 times x^232 on B-233 against the model and against x^231 + x^146 + x^72"
    "test-mul-binary-mont", "Carry-less Montgomery on B-233's polynomial, x^233 + x^159 + 1, x^193 + x^150 + 1 and one polynomial per word count, trinomials and pentanomials"
    "test-mul-throughput", "P-256 and B-233 latency and interval against the targets with secret mode off and on, field and order products interleaved back to back, a 3,000-cycle secret-mode stretch with random traffic that must issue a row in every cycle"
    "test-mul-control", "Plain products on P-256, B-233 and P-521, zeroize at several points of a product (no result afterwards, every data register zero, correct products after), reset at several points (set-up in the first cycle after reset), equal cycle traces for different operand values and seeds, and a soak of 150 mixed products on each of five fields with secret mode toggling and random zeroize pulses"

@@ -263,6 +263,9 @@ class Harness {
 
   void Finish() {
     top_->final();
+#if VM_COVERAGE
+    context_->coveragep()->write("coverage.dat");
+#endif
     std::printf("%d passed, %d failed\n", checks_passed, checks_failed);
     std::exit(checks_failed ? 1 : 0);
   }
@@ -626,7 +629,11 @@ void GroupBinary(Harness &h, mulref::Random &random) {
     int m, k3;
   };
   // The last one breaks 3 (m - k3) >= m - 1, which the fast path does not need
-  const Poly polys[] = {{"x^330+x^127+1", 330, 127}, {"x^480+x^161+1", 480, 161}, {"x^233+x^159+1", 233, 159}};
+  // x^575 + x^260 + 1 has a low part of two chunks, so each digit takes two fold rows
+  const Poly polys[] = {{"x^330+x^127+1", 330, 127},
+                        {"x^480+x^161+1", 480, 161},
+                        {"x^233+x^159+1", 233, 159},
+                        {"x^575+x^260+1", 575, 260}};
   for (const Poly &poly : polys) {
     Field field;
     mulref::PolynomialField(poly.name, poly.m, poly.k3, 0, 0, mulref::kBinaryFast, &field);

@@ -4,8 +4,8 @@
 // carry-save step and one wide add. The difference is kept when it does not
 // borrow (integer Montgomery only), the words above the element are masked,
 // and the result is parked in its context's slot. The emitter sends one
-// 256-bit chunk a cycle from the slots, older result first. Both sums are
-// formed for every product, so the timing never shows whether the
+// 256-bit chunk a cycle from the slots, in the order the results arrived.
+// Both sums are formed for every product, so the timing never shows whether the
 // subtraction was taken.
 module ipk_mul_out
   import ipk_pkg::*;
@@ -99,7 +99,6 @@ module ipk_mul_out
   product_t slot_product[NumContexts];
   operand_t slot_data[NumContexts];
   word_t slot_carry[NumContexts];
-  context_t older;
 
   // Emitter
   logic active;
@@ -112,10 +111,10 @@ module ipk_mul_out
 
   always_comb begin
     emitting = active || slot_valid[0] || slot_valid[1];
+    // Results arrive at least a cycle apart and the emitter starts at once,
+    // so two waiting slots only occur while one of them is being sent
     if (active) begin
       current = active_slot;
-    end else if (slot_valid[0] && slot_valid[1]) begin
-      current = older;
     end else begin
       current = slot_valid[1] ? context_t'(1) : context_t'(0);
     end
@@ -128,7 +127,6 @@ module ipk_mul_out
       for (int unsigned x = 0; x < NumContexts; x++) begin
         slot_valid[x] <= 1'b0;
       end
-      older <= '0;
       active <= 1'b0;
       active_slot <= '0;
       beat <= '0;
@@ -136,7 +134,6 @@ module ipk_mul_out
       for (int unsigned x = 0; x < NumContexts; x++) begin
         slot_valid[x] <= 1'b0;
       end
-      older <= '0;
       active <= 1'b0;
       active_slot <= '0;
       beat <= '0;
@@ -154,11 +151,6 @@ module ipk_mul_out
       end
       if (resolve_valid) begin
         slot_valid[resolve_context] <= 1'b1;
-        if (slot_valid[~resolve_context] && !(final_beat && current == ~resolve_context)) begin
-          older <= ~resolve_context;
-        end else begin
-          older <= resolve_context;
-        end
       end
     end
   end
@@ -191,6 +183,9 @@ module ipk_mul_out
   end
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid[0] && slot_valid[1] |-> active)
+  else $error("two results waiting while the emitter is idle");
+
   // A context has at most one result waiting
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resolve_valid |-> !slot_valid[resolve_context] || (final_beat && current == resolve_context))
