@@ -177,6 +177,12 @@ example, the term for x^74 shifts by m - k3 = 159. Operand bit 117 (spread bit
 234) moves down by 79 to position 38, and because 159 is odd it lands on spread
 bit 2 x 38 - 1 = 75, which is 234 - 159.
 
+After two folds the part above x^m has degree at most 2 k3 - m - 2, which is
+below 191 for every polynomial that the rule allows. The last fold therefore
+extracts that part once with a right shift by m and shifts it left by 0, k1,
+k2 and k3. The two shifts are in series, but they are narrow, and the second
+stage has time for them.
+
 The fold outputs are cut to the degree bounds at m = 576 and m - k3 = 192, the
 smallest gap that the rule allows there:
 
@@ -192,7 +198,7 @@ smallest gap that the rule allows there:
    * - fold 2
      - 767
      - 1, registered
-   * - fold 3
+   * - fold 3, on a high part of 191 bits
      - 576
      - 2
 
@@ -206,9 +212,10 @@ the latency and issue rate of every other operation. Whether both stages close
 at 12.5 ns at the slow corner is shown by the synthesis timing report
 (``make synth``), not by the tests.
 
-The shift amounts m, m - k1, m - k2 and m - k3, the two term enables and a
-576-bit mask of the bits below x^m are decoded into registers at curve set-up,
-so no subtraction or comparison sits in the squarer's path.
+The shift amounts m, m - k1, m - k2 and m - k3, the degrees k1 to k3, the two
+term enables and a 576-bit mask of the bits below x^m are decoded into
+registers at curve set-up, so no subtraction or comparison sits in the
+squarer's path.
 
 Curve set-up
 ------------

@@ -59,6 +59,7 @@ module ipk_alu
   logic configured;
   value_t low_mask;
   degree_t shift[4];
+  degree_t term_degree[4];
   logic [3:0] term_enable;
 
   ipk_alu_setup #(
@@ -80,6 +81,7 @@ module ipk_alu
       .fast_binary_o(fast_binary),
       .low_mask_o   (low_mask),
       .shift_o      (shift),
+      .term_degree_o(term_degree),
       .term_enable_o(term_enable)
   );
 
@@ -265,6 +267,7 @@ module ipk_alu
       .operand_i    (square_operand),
       .low_mask_i   (low_mask),
       .shift_i      (shift),
+      .term_degree_i(term_degree),
       .term_enable_i(term_enable),
       .square_o     (square)
   );

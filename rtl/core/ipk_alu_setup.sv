@@ -21,6 +21,7 @@ module ipk_alu_setup
     output logic                    fast_binary_o,
     output logic         [Bits-1:0] low_mask_o,
     output degree_t                 shift_o      [4],
+    output degree_t                 term_degree_o[4],
     output logic         [     3:0] term_enable_o
 );
 
@@ -69,7 +70,7 @@ module ipk_alu_setup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decoding <= 1'b0;
-      configured_o  <= 1'b0;
+      configured_o <= 1'b0;
     end else if (cfg_valid_i) begin
       decoding <= (cfg_i.sel == CfgStart);
       if (cfg_i.sel != CfgSeed) begin
@@ -77,7 +78,7 @@ module ipk_alu_setup
       end
     end else if (decoding) begin
       decoding <= 1'b0;
-      configured_o  <= 1'b1;
+      configured_o <= 1'b1;
     end
   end
 
@@ -90,6 +91,7 @@ module ipk_alu_setup
       fast_binary_o <= 1'b0;
       low_mask_o <= '0;
       shift_o <= '{default: '0};
+      term_degree_o <= '{default: '0};
       term_enable_o <= '0;
     end else if (decoding) begin
       chunks_p_o <= chunks_of(mode.words_p);
@@ -110,6 +112,10 @@ module ipk_alu_setup
       shift_o[1] <= mode.m - mode.k1;
       shift_o[2] <= mode.m - mode.k2;
       shift_o[3] <= mode.m - mode.k3;
+      term_degree_o[0] <= '0;
+      term_degree_o[1] <= mode.k1;
+      term_degree_o[2] <= mode.k2;
+      term_degree_o[3] <= mode.k3;
       term_enable_o <= {1'b1, mode.pentanomial, mode.pentanomial, 1'b1};
     end
   end

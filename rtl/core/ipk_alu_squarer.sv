@@ -16,6 +16,7 @@ module ipk_alu_squarer
     input  logic    [Bits-1:0] operand_i,
     input  logic    [Bits-1:0] low_mask_i,
     input  degree_t            shift_i      [4],
+    input  degree_t            term_degree_i[4],
     input  logic    [     3:0] term_enable_i,
     output logic    [Bits-1:0] square_o
 );
@@ -26,6 +27,7 @@ module ipk_alu_squarer
   localparam int unsigned SpreadBits = 2 * Bits - 1;
   localparam int unsigned Fold1Bits = SpreadBits - MinGap;
   localparam int unsigned Fold2Bits = Fold1Bits - MinGap;
+  localparam int unsigned HighBits = Fold2Bits - Bits;
 
   localparam int unsigned LowBits = (Bits + 1) / 2;
   localparam int unsigned HalfBits = (Fold1Bits + 1) / 2;
@@ -100,15 +102,18 @@ module ipk_alu_squarer
     end
   end
 
-  // Second stage
-  ipk_alu_fold #(
+  // Second stage. After two folds the part above x^m has fewer than
+  // HighBits bits, so the last fold shifts only that part.
+  ipk_alu_fold_narrow #(
       .InBits  (Fold2Bits),
+      .HighBits(HighBits),
       .OutBits (Bits),
       .MaskBits(Bits)
   ) u_fold3 (
       .value_i      (stage),
       .low_mask_i   (low_mask_i),
-      .shift_i      (shift_i),
+      .degree_i     (shift_i[0]),
+      .term_degree_i(term_degree_i),
       .term_enable_i(term_enable_i),
       .value_o      (square_o)
   );
