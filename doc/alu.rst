@@ -178,7 +178,7 @@ example, the term for x^74 shifts by m - k3 = 159. Operand bit 117 (spread bit
 bit 2 x 38 - 1 = 75, which is 234 - 159.
 
 After two folds the part above x^m has degree at most 2 k3 - m - 2, which is
-below 191 for every polynomial that the rule allows. The last fold therefore
+at most 190 for every polynomial that the rule allows. The last fold therefore
 extracts that part once with a right shift by m and shifts it left by 0, k1,
 k2 and k3. The two shifts are in series, but they are narrow, and the second
 stage has time for them.
