@@ -15,6 +15,7 @@ rtl/core/ipk_mul_out.sv
 rtl/core/ipk_mul.sv
 rtl/core/ipk_alu_setup.sv
 rtl/core/ipk_alu_fold.sv
+rtl/core/ipk_alu_fold_narrow.sv
 rtl/core/ipk_alu_squarer.sv
 rtl/core/ipk_alu.sv
 rtl/core/ipk_chk.sv

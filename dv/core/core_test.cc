@@ -270,9 +270,16 @@ class Harness {
     return true;
   }
 
-  void FlipProtoParity() {
-    auto& bit = top_->rootp->tb_core__DOT__u_core__DOT__u_proto__DOT__ctrl_parity_q;
-    bit = !bit;
+  // Parity bits of the controller, the sequencer's program counter and the check unit
+  void FlipParity(int site) {
+    auto* root = top_->rootp;
+    if (site == 0) {
+      root->tb_core__DOT__u_core__DOT__u_proto__DOT__ctrl_parity_q ^= 1;
+    } else if (site == 1) {
+      root->tb_core__DOT__u_core__DOT__u_seq__DOT__pc_parity_q ^= 1;
+    } else {
+      root->tb_core__DOT__u_core__DOT__u_chk__DOT__state_parity_q ^= 1;
+    }
   }
 
   uint64_t cycle() const { return cycle_; }
@@ -540,16 +547,18 @@ void RunFaults(Harness& h, const Curve& c) {
   Signed sig = SignRandom(c, 32);
   Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
 
-  // A parity flip of the controller state in the middle of the joint multiplication
-  for (uint64_t when : {40ull, 5000ull, 30000ull}) {
+  // Parity flips during set-up, the scalar inversion and the joint multiplication
+  const char* sites[] = {"controller", "sequencer", "check unit"};
+  const std::pair<int, uint64_t> flips[] = {{0, 40}, {0, 5000}, {0, 30000}, {1, 20000}, {2, 9000}};
+  for (const auto& [site, when] : flips) {
     int bank = g_bank;
     g_bank ^= 1;
     h.Stage(bank, job);
     h.Dispatch(bank);
-    Outcome out = h.WaitDone([&](uint64_t cycle) {
-      if (cycle == when) h.FlipProtoParity();
+    Outcome out = h.WaitDone([&, site = site, when = when](uint64_t cycle) {
+      if (cycle == when) h.FlipParity(site);
     });
-    std::string tag = "parity flip at cycle " + std::to_string(when);
+    std::string tag = std::string(sites[site]) + " parity flip at cycle " + std::to_string(when);
     printf("%s: status 0x%02x\n", tag.c_str(), out.status);
     Check(out.status == kFault, tag + " gives FAULT");
     Check(out.result_words == 0, tag + " writes no result");
@@ -584,6 +593,36 @@ void RunKill(Harness& h, const Curve& c) {
   Check(h.WaitBankFree(bank), "bank free after kill and release");
 }
 
+// A kill of the queued job leaves the running one alone and reports the queued bank after it
+void RunQueuedKill(Harness& h, const Curve& c) {
+  Signed sig = SignRandom(c, 32);
+  Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
+  int first = g_bank;
+  int second = first ^ 1;
+  h.Stage(first, job);
+  h.Dispatch(first);
+  h.Stage(second, job);
+  h.Dispatch(second);
+  auto* top = h.top();
+  top->kill_valid_i = 1;
+  top->kill_bank_i = second;
+  top->kill_status_i = kAborted;
+  h.Tick();
+  top->kill_valid_i = 0;
+  Outcome running = h.WaitDone([](uint64_t) {});
+  int running_bank = top->done_bank_o;
+  Outcome queued = h.WaitDone([](uint64_t) {});
+  printf("queued kill: running job 0x%02x, queued job 0x%02x after %llu cycles\n",
+         running.status, queued.status, (unsigned long long)queued.cycles);
+  Check(running.status == kOk, "running job unaffected by the queued kill");
+  Check(queued.status == kAborted, "killed queued job reports the kill status");
+  Check(queued.cycles < 10, "killed queued job reports right after the running one");
+  (void)running_bank;
+  h.Release(first);
+  h.Release(second);
+  Check(h.WaitBankFree(first) && h.WaitBankFree(second), "both banks free after the kill");
+}
+
 void RunUnbuilt(Harness& h, const Curve& c) {
   Signed sig = SignRandom(c, 32);
   Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
@@ -603,19 +642,26 @@ int main(int argc, char** argv) {
   h.Reset();
   Check(h.top()->bank_free_o == 3, "both banks free after the reset clear");
 
-  uint64_t p256_cycles = 0;
-  uint64_t p224_cycles = 0;
-  RunCurve(h, *p256, "P-256", {32, 20, 66}, &p256_cycles);
-  RunCurve(h, *p224, "P-224", {32, 48}, &p224_cycles);
-  RunFaults(h, *p256);
-  RunKill(h, *p256);
-  RunUnbuilt(h, *p256);
+  // The suite is split in two parts, so that two runs share one build
+  std::string part = Verilated::commandArgsPlusMatch("part=");
+  if (part == "+part=p256") {
+    uint64_t cycles = 0;
+    RunCurve(h, *p256, "P-256", {32, 20, 66}, &cycles);
+    printf("P-256 verification, dispatch to done: %llu cycles (target 80000 per job with DMA)\n",
+           (unsigned long long)cycles);
+    Check(cycles > 0 && cycles < 80000, "P-256 verification within 80000 cycles");
+  } else if (part == "+part=p224") {
+    uint64_t cycles = 0;
+    RunCurve(h, *p224, "P-224", {32, 48}, &cycles);
+    printf("P-224 verification, dispatch to done: %llu cycles\n", (unsigned long long)cycles);
+    RunFaults(h, *p256);
+    RunKill(h, *p256);
+    RunQueuedKill(h, *p256);
+    RunUnbuilt(h, *p256);
+  } else {
+    Check(false, "part given as +part=p256 or +part=p224");
+  }
 
-  printf("P-256 verification, dispatch to done: %llu cycles (target 80000 per job with DMA)\n",
-         (unsigned long long)p256_cycles);
-  printf("P-224 verification, dispatch to done: %llu cycles\n",
-         (unsigned long long)p224_cycles);
-  Check(p256_cycles > 0 && p256_cycles < 80000, "P-256 verification within 80000 cycles");
   printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }
