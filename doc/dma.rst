@@ -17,8 +17,11 @@ reaches the client in order and commands finish in the order they were given.
 Because the row is reserved before the address goes out, ``m_axi_rready`` is
 always high and a slow client never stalls the interconnect.
 
-The write engine issues AW as soon as a burst is split and streams the
-client's data onto W with WLAST at each burst end. Every write uses AWID 0, so
+The write engine issues AW as soon as a burst is split. The client's data goes
+into a 32-beat buffer, and a burst starts on W only when all of its beats are
+in the buffer, so ``m_axi_wvalid`` never drops inside a burst however the
+client paces its data. The buffer holds two full bursts, so the next burst
+fills while the current one drains. Every write uses AWID 0, so
 responses return in burst order and a queue of burst records finds each
 command's last response. At most eight write bursts wait for a response.
 

@@ -618,6 +618,7 @@ module tb_ipk_dma;
   write_burst_t write_bursts[$];
   write_beat_t write_beats[$];
   write_response_t write_responses[$];
+  bit w_in_burst = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -627,6 +628,7 @@ module tb_ipk_dma;
       write_bursts.delete();
       write_beats.delete();
       write_responses.delete();
+      w_in_burst = 1'b0;
     end else begin
       if (awvalid && awready) begin
         check(awsize == 3'd3 && awburst == 2'b01, "AW size and burst type");
@@ -642,8 +644,11 @@ module tb_ipk_dma;
       end
       awready <= chance(awready_percent);
 
+      // Once a burst has started on W, WVALID stays high until its last beat
+      if (w_in_burst) check(wvalid, "WVALID held inside a burst");
       if (wvalid && wready) begin
         write_beats.push_back('{data: wdata, strb: wstrb, last: wlast});
+        w_in_burst = !wlast;
       end
       wready <= chance(wready_percent);
 

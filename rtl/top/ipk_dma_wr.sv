@@ -41,6 +41,8 @@ module ipk_dma_wr
 );
 
   localparam int unsigned Outstanding = 8;
+  localparam int unsigned WriteBufferBeats = 2 * DmaBurstBeats;
+  localparam int unsigned BurstCountBits = $clog2(WriteBufferBeats + 1);
 
   typedef struct packed {
     logic [DmaWordsBits-1:0] beats;
@@ -63,7 +65,7 @@ module ipk_dma_wr
   logic active;
   logic [$clog2(Outstanding+1)-1:0] unused_route_count;
   logic [$clog2(Outstanding+1)-1:0] unused_track_count;
-  logic [1:0] unused_wdata_count;
+  logic [$clog2(WriteBufferBeats+1)-1:0] unused_wdata_count;
   logic [1:0] unused_rsp_count;
   logic unused_bresp_low;
 
@@ -150,21 +152,49 @@ module ipk_dma_wr
 
   assign beat_in = '{data: data_i.data, last: route_final};
 
+  // A burst starts on W only once all its beats are buffered, so WVALID never drops inside
+  // a burst however the client paces its data
+  logic beat_pushed;
+  logic beat_valid;
+  logic beat_sent;
+  logic in_burst;
+  logic [BurstCountBits-1:0] full_bursts;
+
+  assign beat_pushed = take && !route.discard;
+  assign beat_sent = m_axi_wvalid && m_axi_wready;
+  assign m_axi_wvalid = beat_valid && (in_burst || full_bursts != '0);
+
   ipk_fifo #(
       .entry_t(beat_t),
-      .Depth  (2)
+      .Depth  (WriteBufferBeats)
   ) u_wdata (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(take && !route.discard),
+      .push_valid_i(beat_pushed),
       .push_ready_o(beat_ready),
       .push_data_i (beat_in),
-      .pop_valid_o (m_axi_wvalid),
-      .pop_ready_i (m_axi_wready),
+      .pop_valid_o (beat_valid),
+      .pop_ready_i (beat_sent),
       .pop_data_o  (beat_out),
       .count_o     (unused_wdata_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_burst <= 1'b0;
+      full_bursts <= '0;
+    end else begin
+      if (beat_sent) begin
+        in_burst <= !beat_out.last;
+      end
+      if ((beat_pushed && route_final) && !(beat_sent && beat_out.last)) begin
+        full_bursts <= full_bursts + 1'b1;
+      end else if (!(beat_pushed && route_final) && (beat_sent && beat_out.last)) begin
+        full_bursts <= full_bursts - 1'b1;
+      end
+    end
+  end
 
   assign m_axi_wdata = beat_out.data;
   assign m_axi_wlast = beat_out.last;
@@ -249,6 +279,9 @@ module ipk_dma_wr
   );
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_axi_wvalid && m_axi_wready && !m_axi_wlast |=> m_axi_wvalid)
+  else $error("dma WVALID dropped inside a burst");
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid && m_axi_bready |-> m_axi_bid == '0)
   else $error("dma write response with an unknown ID");
   assert property (@(posedge clk_i) disable iff (!rst_ni) take && !route.discard
