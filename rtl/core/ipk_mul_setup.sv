@@ -28,7 +28,12 @@ module ipk_mul_setup
   curve_mode_t mode;
   elem_t field_modulus;
   elem_t order_modulus;
-  derived_t derived;
+  word_t field_inverse;
+  word_t order_inverse;
+  word_t poly_inverse;
+  logic [MaxDigits-1:0] table_wait;
+  digit_index_t table_digits;
+  chunk_index_t table_chunks;
   logic busy;
   logic [StepBits-1:0] step;
 
@@ -125,30 +130,40 @@ module ipk_mul_setup
     end
   end
 
+  // Fold table, which steers the row sequencer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_wait   <= '0;
+      table_digits <= '0;
+      table_chunks <= '0;
+    end else if (cfg_valid_i && cfg_i.sel == CfgStart) begin
+      table_wait   <= fold_wait;
+      table_digits <= digits;
+      table_chunks <= fold_chunks;
+    end
+  end
+
   // Bit-serial inverses. The integer ones keep p y = -1 and the carry-less
   // one keeps f y = 1 on the bits done so far.
   always_ff @(posedge clk_i) begin
     if (cfg_valid_i && cfg_i.sel == CfgStart) begin
-      derived.field_inverse <= word_t'(1);
-      derived.order_inverse <= word_t'(1);
-      derived.poly_inverse <= word_t'(1);
+      field_inverse <= word_t'(1);
+      order_inverse <= word_t'(1);
+      poly_inverse  <= word_t'(1);
       field_partial <= field_modulus[WordBits-1:0];
       order_partial <= order_modulus[WordBits-1:0];
-      poly_partial <= poly_word0;
-      derived.fold_wait <= fold_wait;
-      derived.digits <= digits;
-      derived.fold_chunks <= fold_chunks;
+      poly_partial  <= poly_word0;
     end else if (busy) begin
       if (!field_partial[step]) begin
-        derived.field_inverse[step] <= 1'b1;
+        field_inverse[step] <= 1'b1;
         field_partial <= field_partial + (field_modulus[WordBits-1:0] << step);
       end
       if (!order_partial[step]) begin
-        derived.order_inverse[step] <= 1'b1;
+        order_inverse[step] <= 1'b1;
         order_partial <= order_partial + (order_modulus[WordBits-1:0] << step);
       end
       if (poly_partial[step]) begin
-        derived.poly_inverse[step] <= 1'b1;
+        poly_inverse[step] <= 1'b1;
         poly_partial <= poly_partial ^ (poly_word0 << step);
       end
     end
@@ -158,7 +173,14 @@ module ipk_mul_setup
   assign mode_o = mode;
   assign field_modulus_o = field_modulus;
   assign order_modulus_o = order_modulus;
-  assign derived_o = derived;
+  assign derived_o = '{
+          field_inverse: field_inverse,
+          order_inverse: order_inverse,
+          poly_inverse: poly_inverse,
+          digits: table_digits,
+          fold_chunks: table_chunks,
+          fold_wait: table_wait
+      };
   assign seed_valid_o = cfg_valid_i && cfg_i.sel == CfgSeed;
   assign seed_o = cfg_i.data;
 
