@@ -817,12 +817,21 @@ module tb_ipk_dma;
     read_queue.push_back(make_command(14, 64'hfff8, 2, 12));
     read_queue.push_back(make_command(1, window_size[1], 1, 13));
     read_queue.push_back(make_command(1, 4, 2, 10));
-    write_queue.push_back(make_command(1, window_size[1] - 8 * 16, 16, 1));
-    write_queue.push_back(make_command(1, window_size[1] - 8 * 15, 16, 2));
+    write_queue.push_back(make_command(8, window_size[8] - 8 * 16, 16, 1));
+    write_queue.push_back(make_command(8, window_size[8] - 8 * 15, 16, 2));
     write_queue.push_back(make_command(14, 64'hfff0, 4, 3));
     write_queue.push_back(make_command(15, 0, 3, 4));
     write_queue.push_back(make_command(1, window_size[1] / 2, 0, 5));
     wait_idle("window edges");
+
+    // Bus errors on the first beat and on the last beat only
+    read_queue.push_back(make_command(2, 64'h540, 8, 1));
+    read_queue.push_back(make_command(2, 64'h540 - 8 * 7, 8, 2));
+    read_queue.push_back(make_command(3, 64'ha80 - 8 * 20, 21, 3));
+    write_queue.push_back(make_command(2, 64'ha540, 4, 1));
+    write_queue.push_back(make_command(2, 64'ha540 - 8 * 3, 4, 2));
+    write_queue.push_back(make_command(3, 64'haa80 - 8 * 20, 21, 3));
+    wait_idle("errors on edge beats");
 
     // Eight outstanding reads and back-to-back addresses
     arready_percent = 100;
