@@ -4,4 +4,5 @@ rtl/core/ipk_proto_stage.sv
 rtl/core/ipk_proto_copy.sv
 rtl/core/ipk_proto_scalar.sv
 rtl/core/ipk_proto_steps.sv
+rtl/core/ipk_proto_setup.sv
 rtl/core/ipk_proto.sv

@@ -116,21 +116,6 @@ module ipk_proto
   localparam int unsigned CountBits = 8;
   localparam int unsigned SettleCycles = 1;
   localparam int unsigned ZeroizeCycles = 24;
-  localparam int unsigned ConstItems = 8;
-
-  // Dummy-row seed of a public job. The multiplier never runs in secret mode during a
-  // verification, so the seed is only there to leave its generator in a defined state.
-  localparam word_t PublicSeed = 64'h9e37_79b9_7f4a_7c15;
-
-  // Curve constants in the register file, as the microcode expects them
-  localparam rf_addr_t RegOneP = 5'd0;
-  localparam rf_addr_t RegA = 5'd1;
-  localparam rf_addr_t RegB = 5'd2;
-  localparam rf_addr_t RegB3 = 5'd3;
-  localparam rf_addr_t RegR2P = 5'd4;
-  localparam rf_addr_t RegR2N = 5'd5;
-  localparam rf_addr_t RegZ2 = 5'd11;
-  localparam rf_addr_t RegS3 = 5'd31;
 
   typedef logic [StepBits-1:0] step_index_t;
   typedef logic [CountBits-1:0] count_t;
@@ -139,9 +124,7 @@ module ipk_proto
   typedef enum logic [3:0] {
     StIdle,
     StHeader,
-    StConfig,
-    StConst,
-    StConfigWait,
+    StSetup,
     StStep,
     StCopy,
     StStream,
@@ -171,8 +154,6 @@ module ipk_proto
     word_count_t words_n;
     word_count_t digest_words;
     word_t       header;
-    bit_length_t bits_p;
-    bit_length_t bits_n;
     logic        point_bad;
     logic        signature_bad;
     logic        order_below_field;
@@ -181,9 +162,12 @@ module ipk_proto
   } ctrl_t;
 
   ctrl_t ctrl_q, ctrl_d;
-  logic  ctrl_parity_q;
+  logic ctrl_parity_q;
   step_t step;
   word_t ram_rdata;
+  bit_length_t bits_p;
+  bit_length_t bits_n;
+  logic abort_job;
 
   ipk_proto_steps #(
       .step_t  (step_t),
@@ -208,8 +192,8 @@ module ipk_proto
   assign chunks_p = (ctrl_q.words_p + word_count_t'(3)) >> 2;
   assign chunks_n = (ctrl_q.words_n + word_count_t'(3)) >> 2;
   assign step_chunks = step.order ? chunks_n : chunks_p;
-  assign digest_shift = (ctrl_q.digest_bits > 16'(ctrl_q.bits_n)) ?
-      bit_length_t'(ctrl_q.digest_bits - 16'(ctrl_q.bits_n)) : '0;
+  assign digest_shift = (ctrl_q.digest_bits > 16'(bits_n)) ?
+      bit_length_t'(ctrl_q.digest_bits - 16'(bits_n)) : '0;
 
   always_comb begin
     unique case (step.operand)
@@ -383,126 +367,47 @@ module ipk_proto
       (ctrl_q.op != OpNop) && (!supported || !header_ok);
   assign header_fail_status = !supported ? StatusBadDescriptor : StatusCurveInvalid;
 
-  // Bit length of an element from its word count and top word
-  function automatic bit_length_t element_bits(word_count_t words, word_t top);
-    bit_length_t length;
-    length = bit_length_t'({words - 1'b1, 6'd0});
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      if (top[i]) begin
-        length = bit_length_t'({words - 1'b1, 6'd0}) + bit_length_t'(i + 1);
-      end
-    end
-    return length;
-  endfunction
+  // Curve set-up
+  logic setup_start;
+  logic setup_done;
+  logic setup_parity_error;
+  logic setup_ram_valid;
+  stage_addr_t setup_ram_addr;
+  logic setup_wr_valid;
+  rf_wr_t setup_wr;
 
-  // Configuration sequence: mode, p, n, seed, start. Words of p and n are read from the
-  // staged table one cycle before they go out on the bus, and count holds {phase, word, slot}.
-  typedef enum logic [2:0] {
-    ConfigMode,
-    ConfigP,
-    ConfigN,
-    ConfigSeed,
-    ConfigStart
-  } config_phase_e;
-
-  config_phase_e config_phase;
-  word_count_t config_word;
-  logic config_read;
-
-  assign config_phase = config_phase_e'(ctrl_q.count[7:5]);
-  assign config_word  = ctrl_q.count[4:1];
-  assign config_read  = !ctrl_q.count[0];
-
-  always_comb begin
-    cfg_valid_o = 1'b0;
-    cfg_o = '0;
-    if (ctrl_q.state == StConfig) begin
-      unique case (config_phase)
-        ConfigMode: begin
-          cfg_valid_o = 1'b1;
-          cfg_o.sel   = CfgMode;
-          cfg_o.data  = word_t'(rom_mode_i);
-        end
-        ConfigP: begin
-          cfg_valid_o = !config_read;
-          cfg_o.sel   = CfgModP;
-          cfg_o.index = config_word;
-          cfg_o.data  = ram_rdata;
-        end
-        ConfigN: begin
-          cfg_valid_o = !config_read;
-          cfg_o.sel   = CfgModN;
-          cfg_o.index = config_word;
-          cfg_o.data  = ram_rdata;
-        end
-        ConfigSeed: begin
-          cfg_valid_o = 1'b1;
-          cfg_o.sel   = CfgSeed;
-          cfg_o.data  = PublicSeed;
-        end
-        default: begin
-          cfg_valid_o = 1'b1;
-          cfg_o.sel   = CfgStart;
-        end
-      endcase
-    end
-  end
-
-  // Constants from the curve ROM, one word a cycle. G is parked in z2 and s3 because the
-  // inversion inside RtVerifyScalars uses gx and gy for its window table.
-  curve_item_e const_item;
-  rf_addr_t const_register;
-  logic const_order;
-  logic [2:0] const_index;
-  word_count_t const_word;
-  logic const_last;
-
-  assign const_index = ctrl_q.count[6:4];
-  assign const_word  = ctrl_q.count[3:0];
-
-  always_comb begin
-    const_order = 1'b0;
-    unique case (const_index)
-      3'd0: begin
-        const_item = CurveItemOneP;
-        const_register = RegOneP;
-      end
-      3'd1: begin
-        const_item = CurveItemAMont;
-        const_register = RegA;
-      end
-      3'd2: begin
-        const_item = CurveItemBMont;
-        const_register = RegB;
-      end
-      3'd3: begin
-        const_item = CurveItemB3Mont;
-        const_register = RegB3;
-      end
-      3'd4: begin
-        const_item = CurveItemR2P;
-        const_register = RegR2P;
-      end
-      3'd5: begin
-        const_item = CurveItemR2N;
-        const_register = RegR2N;
-        const_order = 1'b1;
-      end
-      3'd6: begin
-        const_item = CurveItemGxMont;
-        const_register = RegZ2;
-      end
-      default: begin
-        const_item = CurveItemGyMont;
-        const_register = RegS3;
-      end
-    endcase
-  end
-
-  assign const_last  = const_word == (const_order ? ctrl_q.words_n : ctrl_q.words_p) - 1'b1;
+  assign setup_start = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(4)) &&
+      (ctrl_q.op != OpNop) && supported && header_ok && !abort_job;
   assign rom_curve_o = ctrl_q.curve;
-  assign rom_item_o  = const_item;
-  assign rom_word_o  = const_word;
+
+  ipk_proto_setup #(
+      .cfg_t  (cfg_t),
+      .rf_wr_t(rf_wr_t)
+  ) u_setup (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (setup_start),
+      .abort_i       (ctrl_q.state == StFinish),
+      .words_p_i     (ctrl_q.words_p),
+      .words_n_i     (ctrl_q.words_n),
+      .mode_i        (rom_mode_i),
+      .done_o        (setup_done),
+      .bits_p_o      (bits_p),
+      .bits_n_o      (bits_n),
+      .parity_error_o(setup_parity_error),
+      .ram_valid_o   (setup_ram_valid),
+      .ram_addr_o    (setup_ram_addr),
+      .ram_rdata_i   (ram_rdata),
+      .rom_item_o    (rom_item_o),
+      .rom_word_o    (rom_word_o),
+      .rom_word_i    (rom_word_i),
+      .rf_wr_valid_o (setup_wr_valid),
+      .rf_wr_o       (setup_wr),
+      .cfg_valid_o   (cfg_valid_o),
+      .cfg_o         (cfg_o),
+      .mul_cfg_busy_i(mul_cfg_busy_i),
+      .alu_cfg_busy_i(alu_cfg_busy_i)
+  );
 
   // Register file stream steps: move, scalar load, zero test, constant one
   logic stream_reads;
@@ -539,21 +444,11 @@ module ipk_proto
           default: core_ram_addr = StageCurveAddr;
         endcase
       end
-      StConfig: begin
-        if (config_read && config_phase == ConfigP) begin
-          core_ram_valid = 1'b1;
-          core_ram_addr  = address_p + stage_addr_t'(config_word);
-        end else if (config_read && config_phase == ConfigN) begin
-          core_ram_valid = 1'b1;
-          core_ram_addr  = address_n + stage_addr_t'(config_word);
-        end
-      end
-      StConst: begin
-        host_wr_valid_o = 1'b1;
-        host_wr_o.addr = const_register;
-        host_wr_o.chunk = chunk_index_t'(const_word >> 2);
-        host_wr_o.word_enable = ChunkWords'(1) << const_word[1:0];
-        host_wr_o.data = {ChunkWords{rom_word_i}};
+      StSetup: begin
+        core_ram_valid  = setup_ram_valid;
+        core_ram_addr   = setup_ram_addr;
+        host_wr_valid_o = setup_wr_valid;
+        host_wr_o       = setup_wr;
       end
       StCopy: begin
         core_ram_valid  = copy_ram_valid;
@@ -590,9 +485,9 @@ module ipk_proto
 
   always_comb begin
     unique case (step.bound)
-      StepBoundWindowsP: call_bound = loop_count_t'((ctrl_q.bits_p + bit_length_t'(3)) >> 2);
-      StepBoundWindowsN: call_bound = loop_count_t'((ctrl_q.bits_n + bit_length_t'(3)) >> 2);
-      StepBoundBitsN: call_bound = loop_count_t'(ctrl_q.bits_n);
+      StepBoundWindowsP: call_bound = loop_count_t'((bits_p + bit_length_t'(3)) >> 2);
+      StepBoundWindowsN: call_bound = loop_count_t'((bits_n + bit_length_t'(3)) >> 2);
+      StepBoundBitsN: call_bound = loop_count_t'(bits_n);
       StepBoundCompare: call_bound = loop_count_t'(ctrl_q.order_below_field);
       default: call_bound = '0;
     endcase
@@ -633,7 +528,6 @@ module ipk_proto
   // withdraw a held request, and a result in flight would reach a register no longer busy.
   logic units_quiet;
   logic finish_edge;
-  logic abort_job;
 
   assign units_quiet = !mul_req_valid_i && !alu_req_valid_i;
   assign finish_edge = (ctrl_q.state == StFinish) && (ctrl_q.count == '0) && units_quiet;
@@ -701,52 +595,13 @@ module ipk_proto
             if (ctrl_q.op == OpNop || !supported || !header_ok) begin
               ctrl_d.state = StFinish;
             end else begin
-              ctrl_d.state = StConfig;
+              ctrl_d.state = StSetup;
             end
           end
         end
 
-        StConfig: begin
-          ctrl_d.count = ctrl_q.count + 1'b1;
-          unique case (config_phase)
-            ConfigMode, ConfigSeed: begin
-              ctrl_d.count = {3'(config_phase) + 3'd1, 5'd0};
-            end
-            ConfigP: begin
-              if (!config_read && config_word == ctrl_q.words_p - 1'b1) begin
-                ctrl_d.bits_p = element_bits(ctrl_q.words_p, ram_rdata);
-                ctrl_d.count  = {3'(ConfigN), 5'd0};
-              end
-            end
-            ConfigN: begin
-              if (!config_read && config_word == ctrl_q.words_n - 1'b1) begin
-                ctrl_d.bits_n = element_bits(ctrl_q.words_n, ram_rdata);
-                ctrl_d.count  = {3'(ConfigSeed), 5'd0};
-              end
-            end
-            default: begin
-              ctrl_d.state = StConst;
-              ctrl_d.count = '0;
-            end
-          endcase
-        end
-
-        StConst: begin
-          ctrl_d.count = ctrl_q.count + 1'b1;
-          if (const_last) begin
-            ctrl_d.count = {1'b0, const_index + 3'd1, 4'd0};
-            if (const_index == 3'(ConstItems - 1)) begin
-              ctrl_d.state = StConfigWait;
-              ctrl_d.count = '0;
-            end
-          end
-        end
-
-        // The units raise their busy in the cycle after CfgStart at the latest
-        StConfigWait: begin
-          if (ctrl_q.count < count_t'(2)) begin
-            ctrl_d.count = ctrl_q.count + 1'b1;
-          end else if (!mul_cfg_busy_i && !alu_cfg_busy_i) begin
+        StSetup: begin
+          if (setup_done) begin
             ctrl_d.state = StStep;
             ctrl_d.step  = '0;
             ctrl_d.count = '0;
@@ -858,7 +713,7 @@ module ipk_proto
     end
   end
 
-  assign parity_error_o = (^ctrl_q != ctrl_parity_q);
+  assign parity_error_o = (^ctrl_q != ctrl_parity_q) || setup_parity_error;
 
   // Zeroize. The register file is also cleared at job start, because its words are not reset.
   assign seq_abort_o = finish_edge;

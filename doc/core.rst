@@ -1,0 +1,216 @@
+Core and job controller
+=======================
+
+A core (``ipk_core``) runs one job at a time. It groups the job controller
+``ipk_proto``, the sequencer ``ipk_seq``, the multiplier ``ipk_mul``, the ALU
+``ipk_alu``, the register file ``ipk_rf``, the check unit ``ipk_chk`` and the
+curve ROM, and holds no logic of its own. ipk_sched stages a job into one of the
+two banks of the core's staging RAM and dispatches it. ipk_proto reads the job,
+sets up the curve, runs the operation as a fixed list of steps, zeroizes the
+core and reports done with the status. The staging layout and the handshake
+with ipk_sched are described in the staging document.
+
+Job flow
+--------
+
+A job goes through these phases in order:
+
+#. Header. The job word, the size word and the curve table header are read
+   from the bank.
+#. Curve set-up. ``ipk_proto_setup`` writes the curve mode, the words of p and
+   n, the dummy-row seed and the start command on the set-up bus, which the
+   multiplier, the ALU, the check unit and the scalar register all listen to.
+   It then copies the derived constants of the curve from the curve ROM into
+   the register file and waits until the multiplier and the ALU have dropped
+   their busy.
+#. Steps. The step table (``ipk_proto_steps``) lists the operation's steps.
+   A step copies an operand from the bank into the register file, moves a
+   register, loads the scalar register, tests a register for zero, raises a
+   status from a range flag, or calls a microcode routine.
+#. Finish. The sequencer is aborted and the multiplier, the ALU, the register
+   file and the scalar register are zeroized (see `Zeroize`_).
+#. Done. ipk_proto presents done with the bank, the status and the number of
+   result words, and busy falls when done is taken.
+
+The step list depends only on the operation, and every loop bound on the
+curve, so the order of steps is public. A verification branches on its public
+scalar bits inside ``RtJointMul``, and its length depends on them.
+
+Curve set-up
+~~~~~~~~~~~~
+
+Words of p and n come from the staged table, and the curve mode comes from the
+curve ROM. The seed of a verification is a fixed constant because the
+multiplier never runs in secret mode during one. The constants go where the
+microcode expects them:
+
+.. csv-table:: Registers written at set-up
+   :header: "Register", "Contents"
+   :widths: 12, 40
+
+   "r0", "R mod p"
+   "r1", "a R mod p"
+   "r2", "b R mod p"
+   "r3", "3 b R mod p"
+   "r4", "R^2 mod p"
+   "r5", "R^2 mod n"
+   "r11 (z2)", "Gx R mod p, moved to gx before the joint multiplication"
+   "r31 (s3)", "Gy R mod p, moved to gy before the joint multiplication"
+
+G is parked in z2 and s3 because the inversion inside ``RtVerifyScalars``
+builds its window table in r12 to r27, which include gx and gy.
+
+The bit lengths of p and n are taken from their top words while they pass.
+They give the routine bounds: ceil(bitlen(p) / 4) and ceil(bitlen(n) / 4)
+windows for the inversions, and bitlen(n) bits for the joint multiplication.
+
+ECDSA verification
+------------------
+
+This is the operation built so far, on P-256 and P-224.
+
+.. csv-table:: Verification steps
+   :header: "Step", "Action", "Status if it fails"
+   :widths: 6, 60, 18
+
+   "0", "Copy the digest into s0, keeping its leftmost bitlen(n) bits", ""
+   "1 to 2", "Copy r into s1 and s and into s2, each checked to lie in [1, n - 1]", "held for step 11"
+   "3 to 4", "Copy Qx into x1 and Qy into y1, each checked to lie below p", "held for step 6"
+   "5", "z1 = 1", ""
+   "6", "Report a Q coordinate out of range", "POINT_INVALID"
+   "7", "``RtToMontP``", ""
+   "8", "``RtOnCurveP`` on Q", "POINT_INVALID"
+   "9 to 10", "Keep Q in x2 and y2", ""
+   "11", "Report r or s out of range", "SIG_INVALID"
+   "12", "``RtVerifyScalars``: u1 in s0, u2 in s1", ""
+   "13 to 14", "Load u1 and u2 into the scalar register", ""
+   "15 to 18", "Move Q to qx and qy, and G to gx and gy", ""
+   "19", "``RtJointMul``", ""
+   "20", "Z of the result is zero", "SIG_INVALID"
+   "21", "``RtOnCurveP`` on the result", "FAULT"
+   "22 to 23", "Copy r into s1 and n into s2, and note whether n is below p", ""
+   "24", "``RtCompareX``: X against (r + j n) Z", "SIG_INVALID"
+
+The steps run in the order of the status checks in the interface
+specification, so the first failing check gives the status. Range checks are
+made while the operand streams into the register file: each word is read
+together with the matching word of n or p from the staged table, and a compare
+from the least significant word up gives the result after the last word. The
+digest is taken through a funnel shift on the same word stream. For a digest
+of D bits and bitlen(n) = L with D > L, word j of e is made of bits
+64 j + D - L upwards of the digest, so a 528-bit digest on P-256 is shifted
+right by 272 bits.
+
+The compare bound is the largest j with j n below p. It is 1 when n is below p
+and 0 otherwise, which is exact for cofactor 1 because p is then below 2 n.
+
+Operations and curves not built yet
+-----------------------------------
+
+ECDSA signing, ECDH, key generation, key load and point multiplication, binary
+curves (B-233 and B-283) and loaded curve tables are not built in the core
+yet. A job with any of them ends with BAD_DESCRIPTOR and writes nothing, and
+the interface specification's results for them are not met. The key-slot and
+entropy ports of the core are in place and held idle. A NOP that reaches a core
+ends with OK.
+
+Checks and faults
+-----------------
+
+ipk_chk turns the ALU's compare flags into check results. For each routine
+call that compares, ipk_proto arms a check with its predicate and its failure
+status when the call is accepted, and closes it in the cycle after the call's
+done. The sequencer raises done only after the routine's last compare flags are
+out.
+
+.. csv-table:: Check predicates
+   :header: "Predicate", "Passes when"
+   :widths: 14, 60
+
+   "CheckEqual", "every compare of the call is equal (on-curve checks)"
+   "CheckCompare", "the first compare is not zero (Z), and X equals r Z or, for some j, r is below p - j n and X equals (r + j n) Z"
+
+A check that sees no compare, and compare flags with no armed check, give FAULT,
+because then the step list and the microcode disagree.
+
+FAULT also comes from a parity error in the state of ipk_proto (its controller
+and set-up sequencer), of ipk_seq (PC, return stack, loop counters, call state)
+or of ipk_chk itself. Whatever the cause, the first failing status sticks until
+the next job starts. The controller sees it in the next cycle, stops the job
+and goes to the finish phase. No result is written by a failed job.
+
+ipk_sched can end a job early with kill. A kill for the running bank stops it
+and reports the kill's status. A kill for a queued bank reports done for that
+bank right after the running job's done, without running it. A kill after the
+job's done has been presented is ignored.
+
+Zeroize
+-------
+
+Every job ends with the same finish phase, whatever its status. The sequencer
+abort, the multiplier zeroize and the first cycle of the register file and ALU
+zeroize happen on one clock edge, and that edge is placed in a cycle in which
+neither unit has a request pending. A zeroize drops the units' ready, so an
+abort in any other cycle would withdraw a request that the unit is holding,
+and a result still in flight could reach a register the sequencer no longer
+tracks. Register file, ALU and scalar register then stay in zeroize for 24
+cycles, which covers every result still in flight. The register file is
+cleared at job start as well, because its flops are not reset.
+
+The staging bank is cleared by ipk_proto after ipk_sched releases it, in
+cycles that the running job does not use the port, and both banks are cleared
+after reset before bank_free rises.
+
+Ports
+-----
+
+.. csv-table:: Ports of ipk_core
+   :header: "Port", "Dir", "Type", "Description"
+   :widths: 22, 6, 16, 50
+
+   "clk_i", "in", "logic", "Clock"
+   "rst_ni", "in", "logic", "Reset, active low"
+   "stage_wr_valid_i, stage_wr_ready_o, stage_wr_i", "", "stage_wr_t", "Scheduler write into a bank"
+   "stage_rd_valid_i, stage_rd_ready_o, stage_rd_i", "", "stage_rd_req_t", "Scheduler read of a bank"
+   "stage_rd_data_valid_o, stage_rd_data_o", "out", "stage_rd_data_t", "Read data, one cycle after the read"
+   "bank_free_o", "out", "logic [1:0]", "Bank cleared and holding no job"
+   "dispatch_valid_i, dispatch_ready_o, dispatch_i", "", "dispatch_cmd_t", "Run the job staged in a bank, accepted while no job is queued"
+   "kill_valid_i, kill_ready_o, kill_i", "", "dispatch_kill_t", "End the job of a bank with a status, always ready"
+   "done_valid_o, done_ready_i, done_o", "", "core_done_t", "Job of a bank finished"
+   "release_valid_i, release_ready_o, release_bank_i", "", "logic", "Clear a bank, always ready"
+   "busy_o", "out", "logic", "A job is running or waiting for its done to be taken"
+   "key_req_valid_o, key_req_ready_i, key_req_o", "", "key_req_t", "Key slot requests, held idle"
+   "key_rsp_valid_i, key_rsp_i", "in", "key_rsp_t", "Key slot data, unused so far"
+   "rng_valid_i, rng_ready_o, rng_i", "", "rng_rsp_t", "Random words, ready held low so far"
+   "entropy_fail_i", "in", "logic", "Entropy failure level, unused so far"
+   "row_issue_o, row_dummy_o", "out", "logic", "Multiplier row issued, and dummy row, for activity tests"
+
+Measured results
+----------------
+
+``make test-core-p256`` measures a P-256 verification of an OpenSSL signature
+with a 256-bit digest at 73,508 cycles from dispatch to done, against the
+80,000 cycles that the requirements allow for a whole job including DMA.
+``make test-core-p224`` measures a P-224 verification at 65,012 cycles. The
+plan's estimate for P-256 was about 57,000 cycles. The joint multiplication's
+length depends on the public scalars, so other signatures differ by about
+two thousand cycles.
+
+Tests
+-----
+
+``test-core-p256`` and ``test-core-p224`` share one build of a C++ harness
+around ipk_core. The harness stages each job through the staging port with
+curve parameters read from OpenSSL at run time, dispatches it, and checks the
+status against OpenSSL's ``ECDSA_do_verify`` on the same values, or, for a Q
+that OpenSSL cannot hold, against the range and curve rules of the interface
+specification. Keys, nonces and digests come from a seeded generator. After
+every job it checks that the register file and the scalar register read zero,
+releases the bank and checks that it comes back free and cleared. The cases
+are valid and tampered signatures with digests of 160 to 528 bits, r and s at
+0, 1, n - 1, n and 2^(64 wn) - 1, Q with a coordinate of p or more, off the
+curve and (0, 0), and the two sums at infinity (Q = G with e = 1, r = n - 1,
+s = 1, and r = -e/d). The second part adds parity flips in ipk_proto, ipk_seq
+and ipk_chk during set-up, the inversion and the joint multiplication, each
+giving FAULT with no result and a zeroized core, a kill of the running job and
+of a queued job, and an operation that is not built.

@@ -1,0 +1,306 @@
+// Curve set-up of one core.
+// We send the curve mode, p, n, the dummy-row seed and the start command over the set-up
+// bus, reading p and n from the staged table, then copy the derived constants of the ROM
+// curve into the register file one word a cycle, and wait until the multiplier and the ALU
+// have finished their own set-up. The bit lengths of p and n are kept for the loop bounds.
+module ipk_proto_setup
+  import ipk_pkg::*;
+#(
+    parameter type cfg_t   = ipk_pkg::cfg_wr_t,
+    parameter type rf_wr_t = ipk_pkg::rf_wr_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                         start_i,
+    input  logic                         abort_i,
+    input  word_count_t                  words_p_i,
+    input  word_count_t                  words_n_i,
+    input  curve_mode_t                  mode_i,
+    output logic                         done_o,
+    output logic        [DegreeBits-1:0] bits_p_o,
+    output logic        [DegreeBits-1:0] bits_n_o,
+    output logic                         parity_error_o,
+
+    // Staged table reads, data one cycle after the request
+    output logic        ram_valid_o,
+    output stage_addr_t ram_addr_o,
+    input  word_t       ram_rdata_i,
+
+    // Curve ROM and register file
+    output curve_item_e rom_item_o,
+    output word_count_t rom_word_o,
+    input  word_t       rom_word_i,
+    output logic        rf_wr_valid_o,
+    output rf_wr_t      rf_wr_o,
+
+    // Set-up bus
+    output logic cfg_valid_o,
+    output cfg_t cfg_o,
+    input  logic mul_cfg_busy_i,
+    input  logic alu_cfg_busy_i
+);
+
+  localparam int unsigned CountBits = 8;
+  localparam int unsigned ConstItems = 8;
+
+  // Dummy-row seed of a public job. The multiplier never runs in secret mode during a
+  // verification, so the seed only leaves its generator in a defined state.
+  localparam word_t PublicSeed = 64'h9e37_79b9_7f4a_7c15;
+
+  // Curve constants in the register file, as the microcode expects them. G is parked in z2
+  // and s3 because the inversion inside RtVerifyScalars uses gx and gy for its window table.
+  localparam rf_addr_t RegOneP = 5'd0;
+  localparam rf_addr_t RegA = 5'd1;
+  localparam rf_addr_t RegB = 5'd2;
+  localparam rf_addr_t RegB3 = 5'd3;
+  localparam rf_addr_t RegR2P = 5'd4;
+  localparam rf_addr_t RegR2N = 5'd5;
+  localparam rf_addr_t RegZ2 = 5'd11;
+  localparam rf_addr_t RegS3 = 5'd31;
+
+  typedef logic [CountBits-1:0] count_t;
+  typedef logic [DegreeBits-1:0] bit_length_t;
+
+  typedef enum logic [1:0] {
+    SetupIdle,
+    SetupConfig,
+    SetupConst,
+    SetupWait
+  } setup_state_e;
+
+  typedef enum logic [2:0] {
+    ConfigMode,
+    ConfigP,
+    ConfigN,
+    ConfigSeed,
+    ConfigStart
+  } config_phase_e;
+
+  // Set-up state, covered by one parity bit
+  typedef struct packed {
+    setup_state_e state;
+    count_t       count;
+    logic         done;
+    bit_length_t  bits_p;
+    bit_length_t  bits_n;
+  } setup_t;
+
+  setup_t setup_q, setup_d;
+  logic setup_parity_q;
+
+  stage_addr_t address_p;
+  stage_addr_t address_n;
+
+  assign address_p = StageCurveAddr + stage_addr_t'(1);
+  assign address_n = address_p + stage_addr_t'(words_p_i) * stage_addr_t'(5);
+
+  // Bit length of an element from its word count and top word
+  function automatic bit_length_t element_bits(word_count_t words, word_t top);
+    bit_length_t length;
+    length = bit_length_t'({words - 1'b1, 6'd0});
+    for (int unsigned i = 0; i < WordBits; i++) begin
+      if (top[i]) begin
+        length = bit_length_t'({words - 1'b1, 6'd0}) + bit_length_t'(i + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  // Bus sequence. Words of p and n are read one cycle before they go out, and count holds
+  // {phase, word, read slot}.
+  config_phase_e config_phase;
+  word_count_t config_word;
+  logic config_read;
+
+  assign config_phase = config_phase_e'(setup_q.count[7:5]);
+  assign config_word  = setup_q.count[4:1];
+  assign config_read  = !setup_q.count[0];
+
+  always_comb begin
+    cfg_valid_o = 1'b0;
+    cfg_o = '0;
+    ram_valid_o = 1'b0;
+    ram_addr_o = '0;
+    if (setup_q.state == SetupConfig) begin
+      unique case (config_phase)
+        ConfigMode: begin
+          cfg_valid_o = 1'b1;
+          cfg_o.sel   = CfgMode;
+          cfg_o.data  = word_t'(mode_i);
+        end
+        ConfigP: begin
+          cfg_valid_o = !config_read;
+          cfg_o.sel   = CfgModP;
+          cfg_o.index = config_word;
+          cfg_o.data  = ram_rdata_i;
+          ram_valid_o = config_read;
+          ram_addr_o  = address_p + stage_addr_t'(config_word);
+        end
+        ConfigN: begin
+          cfg_valid_o = !config_read;
+          cfg_o.sel   = CfgModN;
+          cfg_o.index = config_word;
+          cfg_o.data  = ram_rdata_i;
+          ram_valid_o = config_read;
+          ram_addr_o  = address_n + stage_addr_t'(config_word);
+        end
+        ConfigSeed: begin
+          cfg_valid_o = 1'b1;
+          cfg_o.sel   = CfgSeed;
+          cfg_o.data  = PublicSeed;
+        end
+        default: begin
+          cfg_valid_o = 1'b1;
+          cfg_o.sel   = CfgStart;
+        end
+      endcase
+    end
+  end
+
+  // Constants from the curve ROM, count holds {item, word}
+  rf_addr_t const_register;
+  logic const_order;
+  logic [2:0] const_index;
+  word_count_t const_word;
+  logic const_last;
+
+  assign const_index = setup_q.count[6:4];
+  assign const_word  = setup_q.count[3:0];
+
+  always_comb begin
+    const_order = 1'b0;
+    unique case (const_index)
+      3'd0: begin
+        rom_item_o = CurveItemOneP;
+        const_register = RegOneP;
+      end
+      3'd1: begin
+        rom_item_o = CurveItemAMont;
+        const_register = RegA;
+      end
+      3'd2: begin
+        rom_item_o = CurveItemBMont;
+        const_register = RegB;
+      end
+      3'd3: begin
+        rom_item_o = CurveItemB3Mont;
+        const_register = RegB3;
+      end
+      3'd4: begin
+        rom_item_o = CurveItemR2P;
+        const_register = RegR2P;
+      end
+      3'd5: begin
+        rom_item_o = CurveItemR2N;
+        const_register = RegR2N;
+        const_order = 1'b1;
+      end
+      3'd6: begin
+        rom_item_o = CurveItemGxMont;
+        const_register = RegZ2;
+      end
+      default: begin
+        rom_item_o = CurveItemGyMont;
+        const_register = RegS3;
+      end
+    endcase
+  end
+
+  assign const_last = const_word == (const_order ? words_n_i : words_p_i) - 1'b1;
+  assign rom_word_o = const_word;
+  assign rf_wr_valid_o = (setup_q.state == SetupConst);
+  assign rf_wr_o.addr = const_register;
+  assign rf_wr_o.chunk = chunk_index_t'(const_word >> 2);
+  assign rf_wr_o.word_enable = ChunkWords'(1) << const_word[1:0];
+  assign rf_wr_o.data = {ChunkWords{rom_word_i}};
+
+  // Sequence
+  always_comb begin
+    setup_d = setup_q;
+    setup_d.done = 1'b0;
+
+    if (abort_i) begin
+      setup_d.state = SetupIdle;
+    end else begin
+      unique case (setup_q.state)
+        SetupIdle: begin
+          if (start_i) begin
+            setup_d.state = SetupConfig;
+            setup_d.count = '0;
+          end
+        end
+
+        SetupConfig: begin
+          setup_d.count = setup_q.count + 1'b1;
+          unique case (config_phase)
+            ConfigMode, ConfigSeed: begin
+              setup_d.count = {3'(config_phase) + 3'd1, 5'd0};
+            end
+            ConfigP: begin
+              if (!config_read && config_word == words_p_i - 1'b1) begin
+                setup_d.bits_p = element_bits(words_p_i, ram_rdata_i);
+                setup_d.count  = {3'(ConfigN), 5'd0};
+              end
+            end
+            ConfigN: begin
+              if (!config_read && config_word == words_n_i - 1'b1) begin
+                setup_d.bits_n = element_bits(words_n_i, ram_rdata_i);
+                setup_d.count  = {3'(ConfigSeed), 5'd0};
+              end
+            end
+            default: begin
+              setup_d.state = SetupConst;
+              setup_d.count = '0;
+            end
+          endcase
+        end
+
+        SetupConst: begin
+          setup_d.count = setup_q.count + 1'b1;
+          if (const_last) begin
+            setup_d.count = {1'b0, const_index + 3'd1, 4'd0};
+            if (const_index == 3'(ConstItems - 1)) begin
+              setup_d.state = SetupWait;
+              setup_d.count = '0;
+            end
+          end
+        end
+
+        // The units raise their busy in the cycle after CfgStart at the latest
+        default: begin
+          if (setup_q.count < count_t'(2)) begin
+            setup_d.count = setup_q.count + 1'b1;
+          end else if (!mul_cfg_busy_i && !alu_cfg_busy_i) begin
+            setup_d.state = SetupIdle;
+            setup_d.done  = 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_q <= '0;
+      setup_parity_q <= 1'b0;
+    end else begin
+      setup_q <= setup_d;
+      setup_parity_q <= ^setup_d;
+    end
+  end
+
+  assign done_o = setup_q.done;
+  assign bits_p_o = setup_q.bits_p;
+  assign bits_n_o = setup_q.bits_n;
+  assign parity_error_o = (^setup_q != setup_parity_q);
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> setup_q.state == SetupIdle)
+  else $error("curve set-up started while running");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> words_p_i >= 4'd2 &&
+                   words_n_i >= 4'd2 && 32'(words_p_i) <= MaxWords && 32'(words_n_i) <= MaxWords)
+  else $error("curve set-up with word counts out of range");
+`endif
+
+endmodule
