@@ -6,10 +6,20 @@
 
 namespace ipk {
 
+// Thrown when a test cannot go on, so a dead design fails in seconds rather than hours
+struct TestAbort {
+  std::string reason;
+  int passed;
+  int failed;
+};
+
 class Checker {
  public:
   // A probe checker counts failures that a test provokes on purpose, without printing them
   bool echo = true;
+
+  // Past this many failures the test stops
+  int max_failures = 200;
 
   bool check(bool condition, const std::string& what) {
     if (condition) {
@@ -17,11 +27,14 @@ class Checker {
     } else {
       ++failed_;
       if (echo) std::printf("FAIL %s\n", what.c_str());
+      if (failed_ >= max_failures) abort("too many failures");
     }
     return condition;
   }
 
   void note(const std::string& text) const { std::printf("     %s\n", text.c_str()); }
+
+  [[noreturn]] void abort(const std::string& reason) { throw TestAbort{reason, passed_, failed_ + 1}; }
 
   int passed() const { return passed_; }
   int failed() const { return failed_; }

@@ -1,4 +1,4 @@
-// Status codes and the few rules the interface leaves open, kept together
+// Status codes, and the rules the model takes where the interface leaves a point open
 #pragma once
 
 #include <cstdint>
@@ -28,10 +28,6 @@ namespace spec {
 // A NOP must have CURVE 0 like every other unused field, because the descriptor
 // table lists CURVE without an exception for NOP.
 constexpr bool kNopNeedsCurveZero = true;
-
-// A descriptor whose own read fails is counted against the ring like any other
-// fetched job and is completed with TAG 0, INDEX of the ring slot and BUS_ERROR.
-constexpr uint32_t kFailedFetchTag = 0;
 
 }  // namespace spec
 }  // namespace ipk

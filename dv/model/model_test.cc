@@ -464,11 +464,16 @@ void test_jobs(Checker& checker);
 
 int main() {
   Checker checker;
-  test_curves(checker);
-  test_verify_openssl(checker);
-  test_sum_at_infinity(checker);
-  test_verify_ranges(checker);
-  test_point_mul(checker);
-  test_jobs(checker);
+  try {
+    test_curves(checker);
+    test_verify_openssl(checker);
+    test_sum_at_infinity(checker);
+    test_verify_ranges(checker);
+    test_point_mul(checker);
+    test_jobs(checker);
+  } catch (const TestAbort& stop) {
+    std::printf("FAIL test stopped: %s\n%d passed, %d failed\n", stop.reason.c_str(), stop.passed, stop.failed);
+    return 1;
+  }
   return checker.finish();
 }

@@ -35,6 +35,9 @@ struct JobEntry {
   uint64_t sentinel = 0;
 };
 
+// A descriptor whose fetch fails is completed with TAG 0 and BUS_ERROR
+constexpr uint32_t kFailedFetchTag = 0;
+
 template <class Top>
 class Engine {
  public:
@@ -105,7 +108,7 @@ class Engine {
 
     if (h_.memory.read_fails(address, 8)) {
       job.prediction.status = Status::kBusError;
-      job.expected_tag = spec::kFailedFetchTag;
+      job.expected_tag = kFailedFetchTag;
     } else {
       // Result area starts as a sentinel so anything written by a failed job is seen
       uint64_t results = result_length(descriptor);

@@ -3,7 +3,6 @@
 
 #include <cstdint>
 
-#include "ipk_check.h"
 #include "ipk_random.h"
 #include "sim_clock.h"
 
@@ -12,7 +11,7 @@ namespace ipk {
 template <class Top>
 class EntropySource : public Component<Top> {
  public:
-  EntropySource(Checker& checker, uint64_t seed) : checker_(checker), random_(seed) {}
+  explicit EntropySource(uint64_t seed) : random_(seed) {}
 
   double valid_rate = 0.6;
   bool health_fail = false;
@@ -40,7 +39,6 @@ class EntropySource : public Component<Top> {
   void reset() override { offered_ = false; }
 
  private:
-  Checker& checker_;
   Random random_;
   bool offered_ = false;
   uint32_t word_ = 0;

@@ -127,7 +127,7 @@ class Harness {
   Harness(int argc, char** argv, uint64_t seed)
       : scanner(checker),
         bus(memory, checker, seed ^ 0x6d656d),
-        entropy(checker, seed ^ 0x656e74),
+        entropy(seed ^ 0x656e74),
         registers(checker, scanner, seed ^ 0x726567) {
     seed_ = seed;
     context_.commandArgs(argc, argv);
@@ -219,15 +219,20 @@ class Harness {
     return checker.check(done(), "time-out after " + std::to_string(limit) + " cycles: " + what);
   }
 
+  // A register port that stops answering ends the test
   void write(uint16_t address, uint32_t data, uint8_t strobe = 0xf) {
     registers.start_write(address, data, strobe);
-    wait_until([this] { return !registers.write_open(); }, kRegisterTimeout, "register write");
+    if (!wait_until([this] { return !registers.write_open(); }, kRegisterTimeout, "register write")) {
+      checker.abort("register write to " + std::to_string(address) + " not answered");
+    }
     checker.check(registers.write_response() == 0, "register write answers OKAY");
   }
 
   uint32_t read(uint16_t address) {
     registers.start_read(address);
-    wait_until([this] { return !registers.read_open(); }, kRegisterTimeout, "register read");
+    if (!wait_until([this] { return !registers.read_open(); }, kRegisterTimeout, "register read")) {
+      checker.abort("register read of " + std::to_string(address) + " not answered");
+    }
     return registers.read_data();
   }
 

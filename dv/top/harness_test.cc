@@ -146,12 +146,17 @@ void test_entropy_and_scanner(Loop& h, Checker& checker) {
 int main(int argc, char** argv) {
   Checker checker;
   Loop h(argc, argv, kSeed);
-  h.reset();
-  test_registers(h, checker);
-  test_memory(h, checker);
-  test_reset_mid_traffic(h, checker);
-  test_entropy_and_scanner(h, checker);
-  test_protocol_checks(checker, argc, argv);
+  try {
+    h.reset();
+    test_registers(h, checker);
+    test_memory(h, checker);
+    test_reset_mid_traffic(h, checker);
+    test_entropy_and_scanner(h, checker);
+    test_protocol_checks(checker, argc, argv);
+  } catch (const TestAbort& stop) {
+    std::printf("FAIL test stopped: %s\n%d passed, %d failed\n", stop.reason.c_str(), stop.passed, stop.failed);
+    return 1;
+  }
   checker.check(h.checker.failed() == 0, "no protocol or port check failed in the harness run (" +
                                              std::to_string(h.checker.passed()) + " checks)");
   std::printf("     harness run: %llu cycles\n", static_cast<unsigned long long>(h.cycle()));

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <string>
 #include <unordered_set>
 
@@ -27,7 +28,7 @@ class KeyScanner {
   void register_read(uint16_t address, uint32_t data) {
     ++reads_;
     if (windows32_.count(data) && data != 0 && data != 0xffffffffu) {
-      checker_.check(false, "key bits on register read data at 0x" + std::to_string(address));
+      checker_.check(false, "key bits on register read data at " + hex(address));
       ++hits_;
     }
   }
@@ -35,7 +36,7 @@ class KeyScanner {
   void dma_write(uint64_t address, uint64_t data) {
     ++beats_;
     if (windows64_.count(data)) {
-      checker_.check(false, "key bits on DMA write data at address " + std::to_string(address));
+      checker_.check(false, "key bits on DMA write data at " + hex(address));
       ++hits_;
     }
   }
@@ -46,6 +47,12 @@ class KeyScanner {
   uint64_t hits() const { return hits_; }
 
  private:
+  static std::string hex(uint64_t value) {
+    char text[24];
+    std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+    return text;
+  }
+
   static uint64_t window(const Words& words, int offset, int width) {
     int index = offset / 64;
     int shift = offset % 64;

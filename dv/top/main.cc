@@ -48,5 +48,10 @@ int main(int argc, char** argv) {
     return 1;
   }
   std::printf("test %s, seed %llu\n", options.test.c_str(), static_cast<unsigned long long>(options.seed));
-  return test->second(argc, argv, options);
+  try {
+    return test->second(argc, argv, options);
+  } catch (const ipk::TestAbort& stop) {
+    std::printf("FAIL test stopped: %s\n%d passed, %d failed\n", stop.reason.c_str(), stop.passed, stop.failed);
+    return 1;
+  }
 }

@@ -1,5 +1,4 @@
-// Stand-in for ipk_top built on the reference model, used only to run the top-level tests
-// against something before the RTL exists. It says nothing about the design.
+// Stand-in for ipk_top built on the reference model, to exercise the testbench before the RTL exists
 #pragma once
 
 #include <array>

@@ -108,7 +108,9 @@ int test_reset(int argc, char** argv, const Options& options) {
   h.reset();
   bench.engine.forget_all();
   bench.standard_setup(2, 2);
-  checker.check(h.read(IPK_STATUS) & IPK_STATUS_SWEEP, "sweep still running when the key load is queued");
+  // Whether the sweep still runs here depends on its speed, which the interface leaves open
+  bool sweeping = h.read(IPK_STATUS) & IPK_STATUS_SWEEP;
+  checker.note(sweeping ? "key load queued while the reset sweep runs" : "reset sweep already over when the key load was queued");
   const Curve& p256 = bench.curve(kCurveP256);
   Bn key = bench.random.nonzero_below(p256.order());
   bench.engine.submit(0, bench.key_load(0, kCurveP256, 6, key, IPK_DESC_FLAG_USAGE_SIGN));

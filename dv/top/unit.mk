@@ -83,6 +83,7 @@ TOP_TESTS := \
   test-top-no-key-leak:no-key-leak:110 \
   test-top-verify-cycles:verify-cycles:111
 
+TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
 TOP_SIM := $(TOP_BUILD)/obj/Vipk_top_tests
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
@@ -96,7 +97,7 @@ ifneq ($(wildcard rtl/ipk_top.f),)
 TESTS += $(TOP_TEST_TARGETS)
 
 # Built once for every top-level test, which then run in parallel
-$(TOP_SIM): rtl/ipk_top.f $(shell cat rtl/ipk_top.f 2>/dev/null) $(TOP_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
+$(TOP_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique \
 	  -Irtl rtl/lint/waivers.vlt -f rtl/ipk_top.f --top-module ipk_top \
@@ -106,7 +107,7 @@ $(TOP_SIM): rtl/ipk_top.f $(shell cat rtl/ipk_top.f 2>/dev/null) $(TOP_SOURCES) 
 	  $(TOP_SOURCES)
 
 # A second model with every variable public, for the activity trace and the control-trace hash
-$(TOP_TRACE_SIM): rtl/ipk_top.f $(shell cat rtl/ipk_top.f 2>/dev/null) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
+$(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique --public-flat-rw \
 	  -Irtl rtl/lint/waivers.vlt -f rtl/ipk_top.f --top-module ipk_top \
