@@ -1,5 +1,7 @@
 rtl/ipk_pkg.sv
 rtl/core/ipk_mul_pkg.sv
+rtl/core/ipk_mul_adder.sv
+rtl/core/ipk_mul_word.sv
 rtl/core/ipk_mul_setup.sv
 rtl/core/ipk_mul_lfsr.sv
 rtl/core/ipk_mul_row.sv

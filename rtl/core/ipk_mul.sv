@@ -142,18 +142,22 @@ module ipk_mul
     end else begin
       incoming_inverse = derived.field_inverse;
     end
-    if (incoming.carryless) begin
-      incoming_word = clmul_low(req_i.a[WordBits-1:0], req_i.b[WordBits-1:0]);
-    end else begin
-      incoming_word = req_i.a[WordBits-1:0] * req_i.b[WordBits-1:0];
-    end
-    if (first_carryless) begin
-      first_quotient = clmul_low(first_word, first_inverse);
-    end else begin
-      first_quotient = first_word * first_inverse;
-    end
     first_start = accept && !receiving && incoming.prog == ProgMont;
   end
+
+  ipk_mul_word u_first_word (
+      .a_i        (req_i.a[WordBits-1:0]),
+      .b_i        (req_i.b[WordBits-1:0]),
+      .carryless_i(incoming.carryless),
+      .product_o  (incoming_word)
+  );
+
+  ipk_mul_word u_first_quotient (
+      .a_i        (first_word),
+      .b_i        (first_inverse),
+      .carryless_i(first_carryless),
+      .product_o  (first_quotient)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

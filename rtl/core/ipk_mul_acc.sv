@@ -94,6 +94,7 @@ module ipk_mul_acc
   word_t resolve_sum;
   word_t resolve_carry;
   word_t resolved;
+  word_t resolve_total;
 
   always_comb begin
     low_nonzero  = |next_sum[WordBits-1:0] || |next_carry[WordBits-1:0];
@@ -113,9 +114,18 @@ module ipk_mul_acc
     if (carryless) begin
       resolved = word_sum ^ row_lookahead_i;
     end else begin
-      resolved = resolve_sum + resolve_carry;
+      resolved = resolve_total;
     end
   end
+
+  ipk_mul_adder #(
+      .Width(WordBits)
+  ) u_resolve (
+      .a_i    (resolve_sum),
+      .b_i    (resolve_carry),
+      .carry_i(1'b0),
+      .sum_o  (resolve_total)
+  );
 
   // Register banks. Zeroize wins over any row in the same cycle.
   acc_t  written_sum;
@@ -170,9 +180,13 @@ module ipk_mul_acc
     assign carry_in_o[x] = carry_in[x];
     // The multiply by the modulus constant follows the register, so the
     // reduction row that reads the digit in its issue stage carries it
-    assign quotient_o[x] = digit_carryless[x] ? clmul_low(
-        digit_word[x], digit_inverse[x]
-    ) : digit_word[x] * digit_inverse[x];
+    ipk_mul_word u_quotient (
+        .a_i        (digit_word[x]),
+        .b_i        (digit_inverse[x]),
+        .carryless_i(digit_carryless[x]),
+        .product_o  (quotient_o[x])
+    );
+
     assign high_o[x] = high[x];
   end
 

@@ -54,18 +54,33 @@ module ipk_mul_out
 
   assign product = drain_tag_i.info;
 
+  ipk_mul_adder #(
+      .Width(WideBits)
+  ) u_resolve (
+      .a_i    (sum_wide),
+      .b_i    (carry_wide),
+      .carry_i(drain_carry_in_i),
+      .sum_o  (resolved)
+  );
+
+  ipk_mul_adder #(
+      .Width(WideBits)
+  ) u_difference (
+      .a_i    (step_sum),
+      .b_i    (step_carry),
+      .carry_i(1'b1),
+      .sum_o  (difference)
+  );
+
   always_comb begin
     sum_wide = wide_t'(drain_sum_i);
     carry_wide = wide_t'(drain_carry_i);
     inverted = ~((product.mod_sel == ModOrder) ? wide_t'(order_modulus_i) : wide_t'(field_modulus_i));
 
-    resolved = sum_wide + carry_wide + wide_t'(drain_carry_in_i);
-
     // S + C + carry - M as S + C + ~M + carry + 1
     step_sum = sum_wide ^ carry_wide ^ inverted;
     step_carry = (sum_wide & carry_wide) | (sum_wide & inverted) | (carry_wide & inverted);
     step_carry = {step_carry[WideBits-2:0], drain_carry_in_i};
-    difference = step_sum + step_carry + wide_t'(1);
 
     for (int unsigned b = 0; b < ResultBits; b++) begin
       degree_mask[b] = (b < 32'(m_i));

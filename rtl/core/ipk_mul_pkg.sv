@@ -73,16 +73,4 @@ package ipk_mul_pkg;
     logic [MaxDigits-1:0] fold_wait;
   } derived_t;
 
-  // Low word of a carry-less product
-  function automatic word_t clmul_low(word_t a, word_t b);
-    word_t product;
-    product = '0;
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      if (b[i]) begin
-        product = product ^ (a << i);
-      end
-    end
-    return product;
-  endfunction
-
 endpackage

@@ -126,13 +126,12 @@ module ipk_mul_row
   // Lookahead low word
   word_t lookahead;
 
-  always_comb begin
-    if (stage1_carryless) begin
-      lookahead = clmul_low(stage1_lookahead_a, stage1_lookahead_b);
-    end else begin
-      lookahead = stage1_lookahead_a * stage1_lookahead_b;
-    end
-  end
+  ipk_mul_word u_lookahead (
+      .a_i        (stage1_lookahead_a),
+      .b_i        (stage1_lookahead_b),
+      .carryless_i(stage1_carryless),
+      .product_o  (lookahead)
+  );
 
   // Compression register
   logic stage2_valid;

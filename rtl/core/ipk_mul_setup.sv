@@ -143,6 +143,28 @@ module ipk_mul_setup
     end
   end
 
+  // Running products of the integer loops
+  word_t field_next;
+  word_t order_next;
+
+  ipk_mul_adder #(
+      .Width(WordBits)
+  ) u_field_step (
+      .a_i    (field_partial),
+      .b_i    (field_modulus[WordBits-1:0] << step),
+      .carry_i(1'b0),
+      .sum_o  (field_next)
+  );
+
+  ipk_mul_adder #(
+      .Width(WordBits)
+  ) u_order_step (
+      .a_i    (order_partial),
+      .b_i    (order_modulus[WordBits-1:0] << step),
+      .carry_i(1'b0),
+      .sum_o  (order_next)
+  );
+
   // Bit-serial inverses. The integer ones keep p y = -1 and the carry-less
   // one keeps f y = 1 on the bits done so far.
   always_ff @(posedge clk_i) begin
@@ -156,11 +178,11 @@ module ipk_mul_setup
     end else if (busy) begin
       if (!field_partial[step]) begin
         field_inverse[step] <= 1'b1;
-        field_partial <= field_partial + (field_modulus[WordBits-1:0] << step);
+        field_partial <= field_next;
       end
       if (!order_partial[step]) begin
         order_inverse[step] <= 1'b1;
-        order_partial <= order_partial + (order_modulus[WordBits-1:0] << step);
+        order_partial <= order_next;
       end
       if (poly_partial[step]) begin
         poly_inverse[step] <= 1'b1;
