@@ -6,6 +6,8 @@ rtl/core/ipk_ucode_rom.sv
 rtl/core/ipk_seq.sv
 rtl/core/ipk_rf.sv
 rtl/core/ipk_mul_pkg.sv
+rtl/core/ipk_mul_adder.sv
+rtl/core/ipk_mul_word.sv
 rtl/core/ipk_mul_setup.sv
 rtl/core/ipk_mul_lfsr.sv
 rtl/core/ipk_mul_row.sv

@@ -6,3 +6,4 @@ public_flat_rd -module "ipk_proto_scalar" -var "share0_q"
 public_flat_rd -module "ipk_proto_scalar" -var "share1_q"
 public_flat_rw -module "ipk_seq" -var "pc_parity_q"
 public_flat_rw -module "ipk_chk" -var "state_parity_q"
+public_flat_rw -module "ipk_proto_stage" -var "bank_parity_q"

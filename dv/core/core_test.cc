@@ -277,8 +277,10 @@ class Harness {
       root->tb_core__DOT__u_core__DOT__u_proto__DOT__ctrl_parity_q ^= 1;
     } else if (site == 1) {
       root->tb_core__DOT__u_core__DOT__u_seq__DOT__pc_parity_q ^= 1;
-    } else {
+    } else if (site == 2) {
       root->tb_core__DOT__u_core__DOT__u_chk__DOT__state_parity_q ^= 1;
+    } else {
+      root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_stage__DOT__bank_parity_q ^= 1;
     }
   }
 
@@ -565,6 +567,22 @@ void RunFaults(Harness& h, const Curve& c) {
     Check(h.CoreZeroized(), tag + " zeroizes the core");
     h.Release(bank);
     Check(h.WaitBankFree(bank), tag + " bank free after release");
+  }
+
+  // A flip of the bank state parity while the core is idle fails the next job
+  {
+    h.FlipParity(3);
+    h.Tick();
+    int bank = g_bank;
+    g_bank ^= 1;
+    h.Stage(bank, job);
+    h.Dispatch(bank);
+    Outcome out = h.WaitDone([](uint64_t) {});
+    printf("bank state parity flip while idle: next job status 0x%02x\n", out.status);
+    Check(out.status == kFault, "parity flip while idle gives FAULT on the next job");
+    Check(h.CoreZeroized(), "parity flip while idle zeroizes the core");
+    h.Release(bank);
+    Check(h.WaitBankFree(bank), "bank free after the idle fault");
   }
 
   // The next job runs normally

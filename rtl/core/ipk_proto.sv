@@ -159,6 +159,8 @@ module ipk_proto
     logic        order_below_field;
     logic        all_zero;
     logic        a_minus_3;
+    logic        fault_pending;
+    status_e     done_status;
   } ctrl_t;
 
   ctrl_t ctrl_q, ctrl_d;
@@ -216,6 +218,8 @@ module ipk_proto
   copy_cmd_t copy_cmd;
   logic copy_start;
   logic copy_busy;
+  logic copy_parity_error;
+  logic stage_parity_error;
   logic copy_done;
   logic copy_less;
   logic copy_nonzero;
@@ -262,19 +266,20 @@ module ipk_proto
       .cmd_t  (copy_cmd_t),
       .rf_wr_t(rf_wr_t)
   ) u_copy (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (copy_start),
-      .cmd_i        (copy_cmd),
-      .busy_o       (copy_busy),
-      .done_o       (copy_done),
-      .less_o       (copy_less),
-      .nonzero_o    (copy_nonzero),
-      .ram_valid_o  (copy_ram_valid),
-      .ram_addr_o   (copy_ram_addr),
-      .ram_rdata_i  (ram_rdata),
-      .rf_wr_valid_o(copy_wr_valid),
-      .rf_wr_o      (copy_wr)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (copy_start),
+      .cmd_i         (copy_cmd),
+      .busy_o        (copy_busy),
+      .parity_error_o(copy_parity_error),
+      .done_o        (copy_done),
+      .less_o        (copy_less),
+      .nonzero_o     (copy_nonzero),
+      .ram_valid_o   (copy_ram_valid),
+      .ram_addr_o    (copy_ram_addr),
+      .ram_rdata_i   (ram_rdata),
+      .rf_wr_valid_o (copy_wr_valid),
+      .rf_wr_o       (copy_wr)
   );
 
   // Staging RAM
@@ -314,7 +319,8 @@ module ipk_proto
       .core_bank_i          (ctrl_q.bank),
       .core_addr_i          (core_ram_addr),
       .core_wdata_i         ('0),
-      .core_rdata_o         (ram_rdata)
+      .core_rdata_o         (ram_rdata),
+      .parity_error_o       (stage_parity_error)
   );
 
   // Scalar register
@@ -518,10 +524,23 @@ module ipk_proto
     end else if (stream_last && step.kind == StepKindZero) begin
       step_fail = ctrl_q.all_zero && chunk_zero;
     end
-  end
+  end  // A parity error while no job runs is reported by the next job, because the check unit
+  // is cleared at job start
+  logic pending_report;
 
-  assign fail_valid_o  = step_fail || header_fail;
-  assign fail_status_o = header_fail ? header_fail_status : step.status;
+  assign pending_report = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(1)) &&
+      ctrl_q.fault_pending;
+  assign fail_valid_o = step_fail || header_fail || pending_report;
+
+  always_comb begin
+    if (pending_report) begin
+      fail_status_o = StatusFault;
+    end else if (header_fail) begin
+      fail_status_o = header_fail_status;
+    end else begin
+      fail_status_o = step.status;
+    end
+  end
 
   // The sequencer is stopped and the units are cleared on one edge, in a cycle with no unit
   // request pending. A zeroize drops the units' ready, so in any other cycle the abort would
@@ -534,11 +553,34 @@ module ipk_proto
   assign abort_job = (chk_error_i || ctrl_q.killed) &&
       !(ctrl_q.state inside {StIdle, StFinish, StDone});
   assign copy_start = (ctrl_q.state == StStep) && (step.kind == StepKindCopy) && !seq_busy_i &&
-      !abort_job;
+      !abort_job;  // Status of a finished job
+  status_e final_status;
+
+  always_comb begin
+    if (ctrl_q.killed) begin
+      final_status = ctrl_q.kill_status;
+    end else if (chk_error_i) begin
+      final_status = chk_status_i;
+    end else begin
+      final_status = StatusOk;
+    end
+  end
+
+  // Parity of the controller, the set-up sequencer, the copy engine and the bank states
+  logic parity_any;
+
+  assign parity_any = (^ctrl_q != ctrl_parity_q) || setup_parity_error || copy_parity_error ||
+      stage_parity_error;
 
   // Controller
   always_comb begin
     ctrl_d = ctrl_q;
+
+    if (parity_any && (ctrl_q.state inside {StIdle, StDone})) begin
+      ctrl_d.fault_pending = 1'b1;
+    end else if (pending_report) begin
+      ctrl_d.fault_pending = 1'b0;
+    end
 
     // Queue and kill bookkeeping
     if (dispatch_take) begin
@@ -685,6 +727,7 @@ module ipk_proto
           if (ctrl_q.count == count_t'(ZeroizeCycles - 1)) begin
             ctrl_d.state = StDone;
             ctrl_d.count = '0;
+            ctrl_d.done_status = final_status;
           end
         end
 
@@ -712,8 +755,7 @@ module ipk_proto
       ctrl_parity_q <= ^ctrl_d;
     end
   end
-
-  assign parity_error_o = (^ctrl_q != ctrl_parity_q) || setup_parity_error;
+  assign parity_error_o = parity_any;
 
   // Zeroize. The register file is also cleared at job start, because its words are not reset.
   assign seq_abort_o = finish_edge;
@@ -731,19 +773,6 @@ module ipk_proto
   assign key_req_o = '0;
   assign rng_ready_o = 1'b0;
 
-  // Scheduler handshakes
-  status_e final_status;
-
-  always_comb begin
-    if (ctrl_q.killed) begin
-      final_status = ctrl_q.kill_status;
-    end else if (chk_error_i) begin
-      final_status = chk_status_i;
-    end else begin
-      final_status = StatusOk;
-    end
-  end
-
   assign dispatch_ready_o = !ctrl_q.queued;
   assign kill_ready_o = 1'b1;
   assign release_ready_o = 1'b1;
@@ -755,7 +784,7 @@ module ipk_proto
     if (ctrl_q.state == StDone) begin
       done_valid_o  = 1'b1;
       done_o.bank   = ctrl_q.bank;
-      done_o.status = final_status;
+      done_o.status = ctrl_q.done_status;
     end else if (ctrl_q.state == StIdle && ctrl_q.queued_killed) begin
       done_valid_o  = 1'b1;
       done_o.bank   = ctrl_q.queued_bank;

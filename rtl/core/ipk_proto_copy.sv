@@ -15,6 +15,7 @@ module ipk_proto_copy
     input  logic start_i,
     input  cmd_t cmd_i,
     output logic busy_o,
+    output logic parity_error_o,
     output logic done_o,
     output logic less_o,
     output logic nonzero_o,
@@ -97,6 +98,22 @@ module ipk_proto_copy
 
   assign out_word  = shifted;
   assign out_index = word_count_t'(pair - 1'b1);
+
+  // The command, the slot counter and busy carry one parity bit, recomputed on every change
+  logic control_parity_q;
+
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_parity_q <= 1'b0;
+    end else if (start_i) begin
+      control_parity_q <= ^{cmd_i, 1'b1, slot_t'(0)};
+    end else if (busy_q) begin
+      control_parity_q <= ^{cmd_q, slot_q != last_slot, slot_q + 1'b1};
+    end
+  end
+
+  assign parity_error_o = ^{cmd_q, busy_q, slot_q, control_parity_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

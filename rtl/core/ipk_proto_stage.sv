@@ -37,7 +37,9 @@ module ipk_proto_stage
     input  logic        core_bank_i,
     input  stage_addr_t core_addr_i,
     input  word_t       core_wdata_i,
-    output word_t       core_rdata_o
+    output word_t       core_rdata_o,
+
+    output logic parity_error_o
 );
 
   localparam int unsigned RamAddrBits = $clog2(Cfg.staging_words);
@@ -103,33 +105,53 @@ module ipk_proto_stage
       .rdata_o (ram_rdata)
   );
 
-  // Bank states
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_q <= '0;
-      clear_q <= '1;
-      clear_addr_q <= '0;
-      clear_bank_q <= 1'b0;
-      read_grant_q <= 1'b0;
-    end else begin
-      read_grant_q <= read_grant;
-      if (clear_grant) begin
-        clear_addr_q <= clear_addr_q + 1'b1;
-        clear_bank_q <= clear_bank;
-        if (clear_addr_q == '1) begin
-          clear_q[clear_bank] <= 1'b0;
-          free_q[clear_bank]  <= 1'b1;
-        end
-      end
-      if (dispatch_i) begin
-        free_q[dispatch_bank_i] <= 1'b0;
-      end
-      if (release_i) begin
-        clear_q[release_bank_i] <= 1'b1;
-        free_q[release_bank_i]  <= 1'b0;
+  // Bank states, covered by one parity bit
+  typedef struct packed {
+    logic [1:0]  free;
+    logic [1:0]  clear;
+    stage_addr_t clear_addr;
+    logic        clear_bank;
+  } bank_state_t;
+
+  bank_state_t bank_q, bank_d;
+  logic bank_parity_q;
+
+  always_comb begin
+    bank_d = bank_q;
+    if (clear_grant) begin
+      bank_d.clear_addr = clear_addr_q + 1'b1;
+      bank_d.clear_bank = clear_bank;
+      if (clear_addr_q == '1) begin
+        bank_d.clear[clear_bank] = 1'b0;
+        bank_d.free[clear_bank]  = 1'b1;
       end
     end
+    if (dispatch_i) begin
+      bank_d.free[dispatch_bank_i] = 1'b0;
+    end
+    if (release_i) begin
+      bank_d.clear[release_bank_i] = 1'b1;
+      bank_d.free[release_bank_i]  = 1'b0;
+    end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= '{free: '0, clear: '1, clear_addr: '0, clear_bank: 1'b0};
+      bank_parity_q <= 1'b0;
+      read_grant_q <= 1'b0;
+    end else begin
+      bank_q <= bank_d;
+      bank_parity_q <= ^bank_d;
+      read_grant_q <= read_grant;
+    end
+  end
+
+  assign free_q = bank_q.free;
+  assign clear_q = bank_q.clear;
+  assign clear_addr_q = bank_q.clear_addr;
+  assign clear_bank_q = bank_q.clear_bank;
+  assign parity_error_o = (^bank_q != bank_parity_q);
 
   assign bank_free_o = free_q;
   assign stage_rd_data_valid_o = read_grant_q;
