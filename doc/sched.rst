@@ -24,7 +24,8 @@ Job flow
 #. The front end claims a free bank, preferring a core with both banks free,
    writes the job word, streams the curve table (from the curve ROM or from
    memory) and the operand block into the bank, and hands the job to the
-   table entry of that bank.
+   table entry of that bank. ROM table words pass through a holding register,
+   so the ROM lookup and the stage write are in separate cycles.
 #. The dispatcher scans the table one entry a cycle. A staged entry is
    dispatched when no older staged job of its ring is waiting and its key-slot
    rules allow it. It writes the size word, which carries the slot's generation
@@ -98,8 +99,10 @@ Abort, ring reset and ring error
 
 An abort ends every job of the ring whose status is not final with ABORTED.
 Staged entries are finished in place, dispatched entries get a kill, and the
-job in the front end is finished at its next step, after any read it has in
-flight has drained. Entries that are done or writing keep their status, so a
+job in the front end is finished at its next step. A read command that the
+front end has offered to ipk_dma is always issued and drained to its last
+beat first, because ipk_dma returns the data of all commands in one stream and
+a beat left behind would be taken as the start of the next command. Entries that are done or writing keep their status, so a
 result write in progress completes with OK. ABORTING stays set until the ring
 has no fetched job left without a record.
 
@@ -127,6 +130,10 @@ and weights and checks every grant against a model of the arbitration rules,
 and in runs where every ring of one level always requests it checks that each
 ring's share of the grants stays within one round of WEIGHT over the sum of the
 weights.
+
+``make test-sched-units`` runs the same phases with the real ipk_dma in front
+of an AXI memory model and the real ipk_keys, whose slots the core model reads,
+writes, commits and wipes through the key store's core ports.
 
 ``make test-sched`` runs ipk_sched against testbench models of the bus manager
 with memory and error injection, the key store and four cores with random run

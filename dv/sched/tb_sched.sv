@@ -163,6 +163,196 @@ module tb_sched;
     return '0;
   endfunction
 
+`ifdef IPK_SCHED_REAL_UNITS
+  // Real bus manager in front of an AXI memory with random gaps and error injection
+  int unsigned ready_percent;
+  dma_cmd_t read_log[$];
+  dma_cmd_t write_log[$];
+
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [3:0] m_axi_awid;
+  logic [39:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [63:0] m_axi_wdata;
+  logic [7:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_arid;
+  logic [39:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [3:0] m_axi_rid;
+  logic [63:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  ipk_dma u_dma (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .windows_i      (windows),
+      .rd_cmd_valid_i (rd_cmd_valid),
+      .rd_cmd_ready_o (rd_cmd_ready),
+      .rd_cmd_i       (rd_cmd),
+      .rd_data_valid_o(rd_data_valid),
+      .rd_data_ready_i(rd_data_ready),
+      .rd_data_o      (rd_data),
+      .wr_cmd_valid_i (wr_cmd_valid),
+      .wr_cmd_ready_o (wr_cmd_ready),
+      .wr_cmd_i       (wr_cmd),
+      .wr_data_valid_i(wr_data_valid),
+      .wr_data_ready_o(wr_data_ready),
+      .wr_data_i      (wr_data),
+      .wr_rsp_valid_o (wr_rsp_valid),
+      .wr_rsp_ready_i (wr_rsp_ready),
+      .wr_rsp_o       (wr_rsp),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast)
+  );
+
+  typedef struct {
+    logic [3:0] id;
+    axi_addr_t  addr;
+    int         beats;
+  } burst_t;
+
+  burst_t ar_queue[$];
+  burst_t aw_queue[$];
+  logic [3:0] b_id_queue[$];
+  logic b_error_queue[$];
+  int unsigned r_beat;
+  int unsigned w_beat;
+  logic w_failed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_queue.delete();
+      aw_queue.delete();
+      b_id_queue.delete();
+      b_error_queue.delete();
+      r_beat   = 0;
+      w_beat   = 0;
+      w_failed = 1'b0;
+      m_axi_rvalid <= 1'b0;
+      m_axi_bvalid <= 1'b0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        check(m_axi_arsize == 3'd3 && m_axi_arburst == 2'b01, "read burst INCR of 8 bytes");
+        ar_queue.push_back('{m_axi_arid, m_axi_araddr, int'(m_axi_arlen) + 1});
+        read_log.push_back('{addr: m_axi_araddr, words: DmaWordsBits'(int'(m_axi_arlen) + 1),
+                           context_id: '0, tag: '0});
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        check(m_axi_awsize == 3'd3 && m_axi_awburst == 2'b01, "write burst INCR of 8 bytes");
+        aw_queue.push_back('{m_axi_awid, m_axi_awaddr, int'(m_axi_awlen) + 1});
+        write_log.push_back('{addr: m_axi_awaddr, words: DmaWordsBits'(int'(m_axi_awlen) + 1),
+                            context_id: '0, tag: '0});
+      end
+
+      // Read beats, bursts in order
+      if (m_axi_rvalid && m_axi_rready) begin
+        r_beat++;
+        if (r_beat == ar_queue[0].beats) begin
+          void'(ar_queue.pop_front());
+          r_beat = 0;
+        end
+      end
+      if (!m_axi_rvalid || m_axi_rready) begin
+        if (ar_queue.size() != 0 && ($urandom % 100) < ready_percent) begin
+          axi_addr_t addr;
+          addr = ar_queue[0].addr + axi_addr_t'(8 * r_beat);
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid <= ar_queue[0].id;
+          m_axi_rdata <= mem_read(addr);
+          m_axi_rresp <= read_error.exists(addr[39:3]) ? 2'b10 : 2'b00;
+          m_axi_rlast <= r_beat + 1 == ar_queue[0].beats;
+        end else begin
+          m_axi_rvalid <= 1'b0;
+        end
+      end
+
+      // Write beats
+      if (m_axi_wvalid && m_axi_wready) begin
+        axi_addr_t addr;
+        addr = aw_queue[0].addr + axi_addr_t'(8 * w_beat);
+        check(m_axi_wstrb == 8'hff, "full write strobes");
+        if (write_error.exists(addr[39:3])) w_failed = 1'b1;
+        else memory[addr[39:3]] = m_axi_wdata;
+        w_beat++;
+        check(m_axi_wlast == (w_beat == aw_queue[0].beats), "wlast on the last beat");
+        if (w_beat == aw_queue[0].beats) begin
+          b_id_queue.push_back(aw_queue[0].id);
+          b_error_queue.push_back(w_failed);
+          void'(aw_queue.pop_front());
+          w_beat   = 0;
+          w_failed = 1'b0;
+        end
+      end
+      if (!m_axi_bvalid || m_axi_bready) begin
+        if (b_id_queue.size() != 0 && ($urandom % 100) < ready_percent) begin
+          m_axi_bvalid <= 1'b1;
+          m_axi_bid <= b_id_queue.pop_front();
+          m_axi_bresp <= b_error_queue.pop_front() ? 2'b10 : 2'b00;
+        end else begin
+          m_axi_bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    m_axi_arready = ($urandom % 100) < ready_percent;
+    m_axi_awready = ($urandom % 100) < ready_percent;
+    m_axi_wready  = aw_queue.size() != 0 && ($urandom % 100) < ready_percent;
+  end
+`else
   // Bus manager model: commands complete in order, random gaps, error injection by address
   int unsigned ready_percent;
   dma_cmd_t read_queue[$];
@@ -259,6 +449,7 @@ module tb_sched;
     wr_cmd_ready  = ($urandom % 100) < ready_percent;
     wr_data_ready = write_queue.size() != 0 && ($urandom % 100) < ready_percent;
   end
+`endif
 
   // Reference ROM tables, read item by item from a separate curve ROM instance and laid out
   // in the memory format of a loaded curve
@@ -375,6 +566,14 @@ module tb_sched;
   logic running_bank[NumCores];
   int unsigned run_left[NumCores];
   logic done_pending[NumCores];
+  logic hold_done[NumCores];
+
+`ifndef IPK_SCHED_REAL_UNITS
+  // Key traffic is instantaneous in the key store model
+  function automatic logic key_idle(int core);
+    return 1'b1;
+  endfunction
+`endif
   core_done_t done_data[NumCores];
   int unsigned max_run;
   int unsigned min_run;
@@ -434,6 +633,27 @@ module tb_sched;
     for (int i = 0; i < words; i++) begin
       bank_mem[core][bank][105+i] = result_word(operand_xor, i, job_word.op);
     end
+`ifdef IPK_SCHED_REAL_UNITS
+    // A reader fails if any of its slot reads was refused or stale
+    if (key_read_fail[core] && status == StatusOk) begin
+      status = StatusKeyPolicy;
+      words  = 0;
+    end
+    // A writer stores its key and commits it, or wipes the slot, before it reports done
+    if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
+      if (status == StatusOk) begin
+        for (int word = 0; word < KeyWords; word++) begin
+          key_todo[core].push_back(key_request(KeyWrite, job_word, size_word, word));
+        end
+        key_todo[core].push_back(key_request(KeyCommit, job_word, size_word, 0));
+      end else begin
+        key_todo[core].push_back(key_request(KeyWipe, job_word, size_word, 0));
+      end
+    end
+    bank_state[core][bank] = BankDone;
+    hold_done[core] = 1'b1;
+    done_data[core] = '{bank: bank, status: status, result_words: result_words_t'(words)};
+`else
     if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
       if (key_meta[job_word.slot].pending) begin
         key_meta[job_word.slot].pending <= 1'b0;
@@ -445,7 +665,71 @@ module tb_sched;
     bank_state[core][bank] = BankDone;
     done_pending[core] = 1'b1;
     done_data[core] = '{bank: bank, status: status, result_words: result_words_t'(words)};
+`endif
   endtask
+
+`ifdef IPK_SCHED_REAL_UNITS
+  // Slot traffic of each core model
+  key_req_t key_todo[NumCores][$];
+  int unsigned key_reads_out[NumCores];
+  key_op_e key_sent[NumCores][$];
+  int unsigned key_write_denied = 0;
+  logic key_read_fail[NumCores];
+
+  function automatic key_req_t key_request(key_op_e op, stage_job_word_t job_word,
+                                           stage_size_word_t size_word, int word);
+    key_req_t request;
+    request = '0;
+    request.op = op;
+    request.slot = job_word.slot;
+    request.word = word_count_t'(word);
+    request.context_id = job_word.context_id;
+    request.curve = job_word.curve;
+    request.usage = (job_word.op == OpEcdh) ? 2'b10 : 2'b01;
+    request.generation = size_word.key_generation;
+    request.data = {$urandom, $urandom};
+    return request;
+  endfunction
+
+  function automatic logic key_idle(int core);
+    return key_todo[core].size() == 0 && key_reads_out[core] == 0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        key_todo[core].delete();
+        key_sent[core].delete();
+        key_reads_out[core] = 0;
+        key_read_fail[core] = 1'b0;
+      end
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (key_req_valid[core] && key_req_ready[core]) begin
+          key_sent[core].push_back(key_todo[core].pop_front().op);
+          key_reads_out[core]++;
+        end
+        // Every request gets one answer, two cycles later
+        if (key_rsp_valid[core]) begin
+          key_op_e op;
+          op = key_sent[core].pop_front();
+          key_reads_out[core]--;
+          if (op == KeyRead && (key_rsp[core].denied || key_rsp[core].stale)) begin
+            key_read_fail[core] = 1'b1;
+          end
+          if (op == KeyWrite || op == KeyCommit) key_write_denied += int'(key_rsp[core].denied);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int core = 0; core < NumCores; core++) begin
+      key_req_valid[core] = key_todo[core].size() != 0;
+      key_req[core] = key_todo[core].size() != 0 ? key_todo[core][0] : '0;
+    end
+  end
+`endif
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,6 +741,7 @@ module tb_sched;
         queued_valid[core] = 1'b0;
         running_valid[core] = 1'b0;
         done_pending[core] = 1'b0;
+        hold_done[core] = 1'b0;
         idle_since[core] = 0;
         stage_rd_data_valid[core] <= 1'b0;
       end
@@ -492,6 +777,11 @@ module tb_sched;
             job_word = bank_mem[core][bank][0];
             if (queued_valid[core] && queued_bank[core] == bank) queued_valid[core] = 1'b0;
             if (running_valid[core] && running_bank[core] == bank) running_valid[core] = 1'b0;
+`ifdef IPK_SCHED_REAL_UNITS
+            if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
+              key_todo[core].push_back(key_request(KeyWipe, job_word, bank_mem[core][bank][1], 0));
+            end
+`else
             if ((job_word.op == OpKeyGen || job_word.op == OpKeyLoad) &&
                 key_meta[job_word.slot].pending) begin
               key_meta[job_word.slot].pending <= 1'b0;
@@ -499,6 +789,7 @@ module tb_sched;
               key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
               writer_live[job_word.slot] = 1'b0;
             end
+`endif
             check(!done_pending[core], "kill with a done already waiting");
             bank_state[core][bank] = BankDone;
             done_pending[core] = 1'b1;
@@ -510,8 +801,12 @@ module tb_sched;
           done_pending[core] = 1'b0;
         end
 
-        if (running_valid[core] && !done_pending[core]) begin
-          if (run_left[core] == 0) begin
+        if (hold_done[core] && key_idle(core)) begin
+          hold_done[core] = 1'b0;
+          done_pending[core] = 1'b1;
+        end
+        if (running_valid[core] && !done_pending[core] && !hold_done[core]) begin
+          if (run_left[core] == 0 && key_idle(core)) begin
             running_valid[core] = 1'b0;
             finish_job(core, running_bank[core], StatusOk);
           end else begin
@@ -520,12 +815,26 @@ module tb_sched;
         end
 
         // A queued job starts right after the previous done has been transferred
-        if (!running_valid[core] && !done_pending[core] && queued_valid[core]) begin
+        if (!running_valid[core] && !done_pending[core] && !hold_done[core] && queued_valid[core])
+        begin
           if (idle_since[core] > start_gap_max) start_gap_max = idle_since[core];
           running_valid[core] = 1'b1;
           running_bank[core] = queued_bank[core];
           queued_valid[core] = 1'b0;
           bank_state[core][running_bank[core]] = BankRunning;
+`ifdef IPK_SCHED_REAL_UNITS
+          begin
+            stage_job_word_t job_word;
+            job_word = bank_mem[core][running_bank[core]][0];
+            key_read_fail[core] = 1'b0;
+            if ((job_word.op == OpEcdsaSign || job_word.op == OpEcdh) && job_word.flags[0]) begin
+              for (int word = 0; word < KeyWords; word++) begin
+                key_todo[core].push_back(
+                    key_request(KeyRead, job_word, bank_mem[core][running_bank[core]][1], word));
+              end
+            end
+          end
+`endif
           run_left[core] = min_run + $urandom % max_run;
         end
         if (running_valid[core] || !queued_valid[core]) idle_since[core] = 0;
@@ -555,7 +864,7 @@ module tb_sched;
     for (int core = 0; core < NumCores; core++) begin
       stage_wr_ready[core] = ($urandom % 100) < 70;
       stage_rd_ready[core] = ($urandom % 100) < 70;
-      kill_ready[core] = !done_pending[core] && ($urandom % 100) < 70;
+      kill_ready[core] = !done_pending[core] && !hold_done[core] && ($urandom % 100) < 70;
       release_ready[core] = ($urandom % 100) < 70;
       dispatch_ready[core] = !queued_valid[core];
       busy[core] = running_valid[core];
@@ -566,6 +875,39 @@ module tb_sched;
     end
   end
 
+`ifdef IPK_SCHED_REAL_UNITS
+  // Real key store; the core model reads, writes, commits and wipes through its core ports
+  logic [NumCores-1:0] key_req_valid;
+  logic [NumCores-1:0] key_req_ready;
+  key_req_t [NumCores-1:0] key_req;
+  logic [NumCores-1:0] key_rsp_valid;
+  key_rsp_t [NumCores-1:0] key_rsp;
+  int unsigned sched_wipes;
+
+  ipk_keys u_keys (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .req_valid_i       (key_req_valid),
+      .req_ready_o       (key_req_ready),
+      .req_i             (key_req),
+      .rsp_valid_o       (key_rsp_valid),
+      .rsp_o             (key_rsp),
+      .reserve_valid_i   (key_reserve_valid),
+      .reserve_ready_o   (key_reserve_ready),
+      .reserve_i         (key_reserve),
+      .grant_valid_o     (key_grant_valid),
+      .grant_denied_o    (key_grant_denied),
+      .grant_generation_o(key_grant_generation),
+      .zeroize_valid_i   (key_zeroize_valid),
+      .zeroize_i         (key_zeroize),
+      .meta_o            (key_meta),
+      .sweep_o           (key_sweep)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && key_reserve_valid && key_reserve_ready && key_reserve.wipe) sched_wipes++;
+  end
+`else
   // Key store model, with the writer that reserved each slot
   logic writer_live[NumSlots];
   int unsigned writer_core[NumSlots];
@@ -615,6 +957,7 @@ module tb_sched;
   end
 
   always @(negedge clk) key_reserve_ready = ($urandom % 100) < 60;
+`endif
 
   // Interrupt pulses per ring
   int unsigned irq_count[NumRings];
@@ -959,8 +1302,10 @@ module tb_sched;
     dispatch_count = 0;
     consume = 1'b1;
     next_tag = 32'h1000_0001;
+`ifndef IPK_SCHED_REAL_UNITS
     key_sweep = 1'b0;
-    key_meta = '0;
+    key_meta  = '0;
+`endif
     key_zeroize = '0;
     windows = '0;
     for (int context_id = 0; context_id < NumContexts; context_id++) operand_cursor[context_id] = 0;
@@ -1057,8 +1402,21 @@ module tb_sched;
       foreach (err_log[i]) begin
         if (err_log[i].status == StatusBusError) begin
           bus_errors++;
+`ifdef IPK_SCHED_REAL_UNITS
+          // The bus manager names the start of the failing burst
+          begin
+            logic near;
+            near = 1'b0;
+            foreach (read_error[word])
+            if (word >= err_log[i].addr[39:3] && word < err_log[i].addr[39:3] + 16) near = 1'b1;
+            foreach (write_error[word])
+            if (word >= err_log[i].addr[39:3] && word < err_log[i].addr[39:3] + 16) near = 1'b1;
+            check(near, "captured address starts the failing burst");
+          end
+`else
           check(read_error.exists(err_log[i].addr[39:3]) || write_error.exists(err_log[i].addr[39:3]
                 ), "captured address is the failing one");
+`endif
         end
       end
       check(bus_errors == 2, "both bus errors captured");
@@ -1094,6 +1452,8 @@ module tb_sched;
       submit(7, (job % 2) ? OpPointMul : OpEcdsaSign, CurveP256, 1'b0, 0, StatusOk, StatusOk, 0,
              1'b0, 1'b0, 1'b1);
     end
+    // Slow bus responses make the abort likely to meet a read command still waiting
+    ready_percent = 25;
     repeat (1500) @(negedge clk);
     ring_abort[7] = 1'b1;
     ring_cfg[7].enable = 1'b0;
@@ -1103,6 +1463,7 @@ module tb_sched;
     check(ring_state[7].aborting, "ABORTING while fetched jobs remain");
     wait_idle(100000, "abort");
     check(!ring_state[7].aborting, "ABORTING clears");
+    ready_percent = 70;
     check_records("abort");
     begin
       int aborted;
@@ -1136,6 +1497,7 @@ module tb_sched;
       submit(11, (job % 2) ? OpEcdh : OpPointMul, (job % 3) ? CurveP224 : CurveLoaded, 1'b0, 0,
              StatusOk, StatusOk, 0, 1'b0, 1'b0, 1'b1);
     end
+    ready_percent = 25;
     repeat (1500) @(negedge clk);
     write_log.delete();
     ring_reset[11] = 1'b1;
@@ -1143,6 +1505,7 @@ module tb_sched;
     ring_reset[11] = 1'b0;
     check(ring_state[11].resetting, "RESETTING while jobs remain");
     wait_idle(100000, "ring reset in flight");
+    ready_percent = 70;
     check(
         !ring_state[11].resetting && ring_state[11].head == 0 &&
           ring_state[11].cq_tail == 0 && !ring_state[11].busy,
@@ -1208,6 +1571,7 @@ module tb_sched;
     repeat (400) @(negedge clk);
     key_zeroize = '{all: 1'b0, slot: 5'd5};
     key_zeroize_valid = 1'b1;
+`ifndef IPK_SCHED_REAL_UNITS
     key_meta[5] = '{
         valid: 1'b0,
         pending: 1'b0,
@@ -1216,6 +1580,7 @@ module tb_sched;
         usage: '0,
         generation: key_meta[5].generation + 1'b1
     };
+`endif
     @(negedge clk);
     key_zeroize_valid = 1'b0;
     wait_idle(40000, "zeroize");
@@ -1249,6 +1614,9 @@ module tb_sched;
     check_all_seen("after reset");
 
     check(staged_checks > 50, $sformatf("%0d staged banks checked", staged_checks));
+`ifdef IPK_SCHED_REAL_UNITS
+    check(key_write_denied == 0, "every key write and commit of a reserved writer accepted");
+`endif
     $display("%0d passed, %0d failed", checks - errors, errors);
     $finish;
   end

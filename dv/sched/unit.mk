@@ -23,3 +23,19 @@ test-sched-arb:
 	  && $(BUILD)/sched/arb/Vtb_sched_arb +verilator+rand+reset+2 >> $(BUILD)/results/$@.log 2>&1 \
 	  && grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/results/$@.log \
 	  && touch $(BUILD)/results/$@.pass || (tail -20 $(BUILD)/results/$@.log; false)
+
+# The same phases with the real bus manager, an AXI memory and the real key store
+TESTS += test-sched-units
+
+SCHED_UNITS_RTL := $(SCHED_RTL) rtl/common/ipk_ram_1p.sv rtl/common/ipk_ram_2p.sv \
+  rtl/top/ipk_dma_split.sv rtl/top/ipk_dma_rd.sv rtl/top/ipk_dma_wr.sv rtl/top/ipk_dma.sv \
+  rtl/top/ipk_keys_sweep.sv rtl/top/ipk_keys.sv
+
+test-sched-units:
+	@mkdir -p $(BUILD)/sched $(BUILD)/results
+	@$(VERILATOR) --binary -j 4 --assert --timing -Wall -Wno-fatal -Irtl --x-initial unique \
+	  +define+IPK_SCHED_REAL_UNITS -Mdir $(BUILD)/sched/units $(SCHED_UNITS_RTL) dv/sched/tb_sched.sv \
+	  --top-module tb_sched > $(BUILD)/results/$@.log 2>&1 \
+	  && $(BUILD)/sched/units/Vtb_sched +verilator+rand+reset+2 >> $(BUILD)/results/$@.log 2>&1 \
+	  && grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/results/$@.log \
+	  && touch $(BUILD)/results/$@.pass || (tail -20 $(BUILD)/results/$@.log; false)

@@ -115,6 +115,13 @@ module ipk_sched_front
   dma_words_t result_words_q;
   axi_addr_t operand_addr_q;
   axi_addr_t curve_addr_q;
+  logic header_inside;
+  stage_addr_t rom_fetch_q;
+  logic rom_hold_valid_q;
+  word_t rom_hold_q;
+  dma_words_t rom_length;
+  logic rom_take;
+  logic rom_load;
 
   // Window test, [base, limit) in 41 bits
   function automatic logic in_window(window_t window, axi_addr_t addr, wide_addr_t bytes);
@@ -359,9 +366,9 @@ module ipk_sched_front
         stage_wr_o.data = job_word;
       end
       FrCurveRom: begin
-        stage_valid_o   = !abort_q && !discard_q;
+        stage_valid_o   = rom_hold_valid_q && !abort_q && !discard_q;
         stage_wr_o.addr = StageCurveAddr + count_q;
-        stage_wr_o.data = rom_data_i;
+        stage_wr_o.data = rom_hold_q;
       end
       FrTableData, FrOperandData: begin
         stage_valid_o = rd_data_valid_i && !rd_data_i.error && !data_error_q && !abort_q &&
@@ -375,7 +382,37 @@ module ipk_sched_front
   end
 
   assign rom_curve_o = (state_q == FrDecode) ? curve_id_e'(curve_code) : job_q.curve;
-  assign rom_index_o = count_q;
+  assign rom_index_o = rom_fetch_q;
+
+  // ROM table words pass through a holding register, so the table lookup and the stage
+  // write to the core sit in separate cycles
+
+  assign rom_length = curve_binary_q ? dma_words_t'(2) + (wp << 2) + wn :
+      dma_words_t'(2) + (wp << 2) + wp + wn;
+  assign rom_take = state_q == FrCurveRom && stage_valid_o && stage_ready_i;
+  assign rom_load = state_q == FrCurveRom && (!rom_hold_valid_q || rom_take) &&
+      dma_words_t'(rom_fetch_q) < rom_length;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rom_fetch_q <= '0;
+      rom_hold_valid_q <= 1'b0;
+    end else if (state_q != FrCurveRom) begin
+      rom_fetch_q <= '0;
+      rom_hold_valid_q <= 1'b0;
+    end else if (rom_load) begin
+      rom_fetch_q <= rom_fetch_q + 1'b1;
+      rom_hold_valid_q <= 1'b1;
+    end else if (rom_take) begin
+      rom_hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rom_load) begin
+      rom_hold_q <= rom_data_i;
+    end
+  end
 
   // Read commands
   always_comb begin
@@ -389,7 +426,7 @@ module ipk_sched_front
         rd_cmd_o.words = dma_words_t'(DescWords);
       end
       FrHeaderCmd: begin
-        rd_cmd_valid_o = 1'b1;
+        rd_cmd_valid_o = header_inside;
         rd_cmd_o.addr  = curve_addr_q;
         rd_cmd_o.words = dma_words_t'(1);
       end
@@ -433,6 +470,7 @@ module ipk_sched_front
   logic operand_inside;
   logic result_inside;
 
+  assign header_inside = in_window(window_q, curve_addr_q, word_bytes(dma_words_t'(1)));
   assign table_inside = table_words_q == '0 || in_window(
       window_q, curve_addr_q, word_bytes(table_words_q)
   );
@@ -586,10 +624,10 @@ module ipk_sched_front
           end
         end
 
+        // A read command, once offered, is issued and drained whatever happens to the job,
+        // so no beat of it can be taken for the next command
         FrHeaderCmd: begin
-          if (stopped) begin
-            state_q <= FrFinish;
-          end else if (!in_window(window_q, curve_addr_q, word_bytes(dma_words_t'(1)))) begin
+          if (!header_inside) begin
             job_q.status <= StatusBounds;
             job_q.err_addr <= curve_addr_q;
             state_q <= FrFinish;
@@ -648,17 +686,20 @@ module ipk_sched_front
             count_q <= '0;
             data_error_q <= 1'b0;
             data_bounds_q <= 1'b0;
-            state_q <= loaded_q ? FrTableCmd : FrCurveRom;
+            if (abort_q || discard_q) begin
+              state_q <= FrFinish;
+            end else begin
+              state_q <= loaded_q ? FrTableCmd : FrCurveRom;
+            end
           end
         end
 
         FrCurveRom: begin
           if (abort_q || discard_q) begin
             state_q <= FrFinish;
-          end else if (stage_ready_i) begin
+          end else if (rom_take) begin
             count_q <= count_q + 1'b1;
-            if (dma_words_t'(count_q) + 1'b1 == (curve_binary_q ?
-                dma_words_t'(2) + (wp << 2) + wn : dma_words_t'(2) + (wp << 2) + wp + wn)) begin
+            if (dma_words_t'(count_q) + 1'b1 == rom_length) begin
               count_q <= '0;
               state_q <= operand_words_q == '0 ? FrFinish : FrOperandCmd;
             end
@@ -666,9 +707,7 @@ module ipk_sched_front
         end
 
         FrTableCmd, FrOperandCmd: begin
-          if (stopped) begin
-            state_q <= FrFinish;
-          end else if (rd_cmd_ready_i) begin
+          if (rd_cmd_ready_i) begin
             state_q <= state_q == FrTableCmd ? FrTableData : FrOperandData;
           end
         end
@@ -688,7 +727,8 @@ module ipk_sched_front
               job_q.status <= (data_bounds_q || rd_data_i.bounds) ? StatusBounds : StatusBusError;
               job_q.err_addr <= error_addr;
               state_q <= FrFinish;
-            end else if (state_q == FrTableData && operand_words_q != '0) begin
+            end else if (state_q == FrTableData && operand_words_q != '0 && !abort_q &&
+                         !discard_q && !hit_abort && !hit_discard) begin
               state_q <= FrOperandCmd;
             end else begin
               state_q <= FrFinish;
@@ -713,7 +753,22 @@ module ipk_sched_front
   assign unused_inputs = ^{rd_data_i.tag, cfg_q.ring_priority, cfg_q.weight, cfg_q.enable,
                            cfg_q.tail, cfg_q.cq_head};
 
+  // Beats still owed by the bus manager
+  logic [DmaWordsBits+1:0] beats_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_owed_q <= '0;
+    end else begin
+      beats_owed_q <= beats_owed_q +
+          ((rd_cmd_valid_o && rd_cmd_ready_i) ? (DmaWordsBits + 2)'(rd_cmd_o.words) : '0) -
+          (DmaWordsBits + 2)'(data_beat);
+    end
+  end
+
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == FrIdle |-> beats_owed_q == '0)
+  else $error("front end idle with read beats still owed");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(
       rd_cmd_o
   ))

@@ -81,6 +81,34 @@ module ipk_top
       .rst_no(rst_n)
   );
 
+  // Port handshakes are gated with the released reset, so no port can take or offer a
+  // transfer before every unit behind it has left reset, whatever its flops held at power-up
+  logic unit_s_axil_awready;
+  logic unit_s_axil_wready;
+  logic unit_s_axil_arready;
+  logic unit_s_axil_bvalid;
+  logic unit_s_axil_rvalid;
+  logic unit_m_axi_awvalid;
+  logic unit_m_axi_wvalid;
+  logic unit_m_axi_arvalid;
+  logic unit_m_axi_bready;
+  logic unit_m_axi_rready;
+  logic unit_ent_ready;
+  logic unit_irq;
+
+  assign s_axil_awready = unit_s_axil_awready && rst_n;
+  assign s_axil_wready = unit_s_axil_wready && rst_n;
+  assign s_axil_arready = unit_s_axil_arready && rst_n;
+  assign s_axil_bvalid = unit_s_axil_bvalid && rst_n;
+  assign s_axil_rvalid = unit_s_axil_rvalid && rst_n;
+  assign m_axi_awvalid = unit_m_axi_awvalid && rst_n;
+  assign m_axi_wvalid = unit_m_axi_wvalid && rst_n;
+  assign m_axi_arvalid = unit_m_axi_arvalid && rst_n;
+  assign m_axi_bready = unit_m_axi_bready && rst_n;
+  assign m_axi_rready = unit_m_axi_rready && rst_n;
+  assign ent_ready_o = unit_ent_ready && rst_n;
+  assign irq_o = unit_irq && rst_n;
+
   // Host to scheduler and key slots
   logic fetch_enable;
   ring_cfg_t [Cfg.num_rings-1:0] ring_cfg;
@@ -106,21 +134,21 @@ module ipk_top
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .s_axil_awvalid     (s_axil_awvalid),
-      .s_axil_awready     (s_axil_awready),
+      .s_axil_awready     (unit_s_axil_awready),
       .s_axil_awaddr      (s_axil_awaddr),
       .s_axil_awprot      (s_axil_awprot),
       .s_axil_wvalid      (s_axil_wvalid),
-      .s_axil_wready      (s_axil_wready),
+      .s_axil_wready      (unit_s_axil_wready),
       .s_axil_wdata       (s_axil_wdata),
       .s_axil_wstrb       (s_axil_wstrb),
-      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bvalid      (unit_s_axil_bvalid),
       .s_axil_bready      (s_axil_bready),
       .s_axil_bresp       (s_axil_bresp),
       .s_axil_arvalid     (s_axil_arvalid),
-      .s_axil_arready     (s_axil_arready),
+      .s_axil_arready     (unit_s_axil_arready),
       .s_axil_araddr      (s_axil_araddr),
       .s_axil_arprot      (s_axil_arprot),
-      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rvalid      (unit_s_axil_rvalid),
       .s_axil_rready      (s_axil_rready),
       .s_axil_rdata       (s_axil_rdata),
       .s_axil_rresp       (s_axil_rresp),
@@ -141,7 +169,7 @@ module ipk_top
       .key_meta_i         (key_meta),
       .key_sweep_i        (key_sweep),
       .ent_fail_i         (entropy_fail),
-      .irq_o              (irq_o)
+      .irq_o              (unit_irq)
   );
 
   // Scheduler to bus manager
@@ -182,7 +210,7 @@ module ipk_top
       .wr_rsp_valid_o (wr_rsp_valid),
       .wr_rsp_ready_i (wr_rsp_ready),
       .wr_rsp_o       (wr_rsp),
-      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awvalid  (unit_m_axi_awvalid),
       .m_axi_awready  (m_axi_awready),
       .m_axi_awid     (m_axi_awid),
       .m_axi_awaddr   (m_axi_awaddr),
@@ -191,16 +219,16 @@ module ipk_top
       .m_axi_awburst  (m_axi_awburst),
       .m_axi_awcache  (m_axi_awcache),
       .m_axi_awprot   (m_axi_awprot),
-      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wvalid   (unit_m_axi_wvalid),
       .m_axi_wready   (m_axi_wready),
       .m_axi_wdata    (m_axi_wdata),
       .m_axi_wstrb    (m_axi_wstrb),
       .m_axi_wlast    (m_axi_wlast),
       .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
+      .m_axi_bready   (unit_m_axi_bready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
-      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arvalid  (unit_m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
       .m_axi_arid     (m_axi_arid),
       .m_axi_araddr   (m_axi_araddr),
@@ -210,7 +238,7 @@ module ipk_top
       .m_axi_arcache  (m_axi_arcache),
       .m_axi_arprot   (m_axi_arprot),
       .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready),
+      .m_axi_rready   (unit_m_axi_rready),
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
@@ -355,7 +383,7 @@ module ipk_top
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .ent_valid_i      (ent_valid_i),
-      .ent_ready_o      (ent_ready_o),
+      .ent_ready_o      (unit_ent_ready),
       .ent_data_i       (ent_data_i),
       .ent_health_fail_i(ent_health_fail_i),
       .rng_valid_o      (rng_valid),
