@@ -36,6 +36,11 @@ because they sit on the four-cycle loop, and between two rows of the same kind
 the older product wins. When no context offers a row, the row idles, or in
 secret mode it takes a dummy row.
 
+Every carry-propagate add in the unit is a Kogge-Stone adder and every
+64 x 64 multiply is a carry-save tree with one such add, written out in the
+RTL, so the carry depth does not depend on how synthesis maps an add
+operator.
+
 A finished product is resolved in the cycle after its last row has been added.
 The resolve and the subtraction of the modulus run side by side (one
 carry-save step and one wide add each), and the result is parked in its
