@@ -275,11 +275,22 @@ class Engine {
     if (status == Status::kOk && prediction.predictable) {
       checker_.check(record.result_words == prediction.result_words, where + ": RESULT_WORDS");
       if (prediction.status == Status::kOk && length) {
-        // A signing job from a generated slot is checked once the slot's Q has been seen
-        if (prediction.check == ResultCheck::kNone && d.opcode == IPK_OP_ECDSA_SIGN &&
-            (d.flags & Descriptor::kKeyInSlot) && slots[d.slot].q_known) {
+        // Jobs on a generated slot are checked once the slot's Q has been seen: a signature
+        // against Q, and ECDH with a peer t G as x(t Q)
+        bool in_slot = (d.flags & Descriptor::kKeyInSlot) && slots[d.slot].q_known;
+        if (prediction.check == ResultCheck::kNone && in_slot && d.opcode == IPK_OP_ECDSA_SIGN) {
           prediction.public_key = slots[d.slot].q;
           prediction.check = ResultCheck::kSignature;
+        }
+        if (prediction.check == ResultCheck::kNone && in_slot && d.opcode == IPK_OP_ECDH && prediction.curve) {
+          int wp = prediction.curve->field_words();
+          Bn peer_x = Bn::from_words(h_.memory.get(d.operand_addr, wp));
+          auto log = peer_logs.find(peer_x.hex());
+          if (log != peer_logs.end()) {
+            Affine shared = prediction.curve->mul(log->second, slots[d.slot].q);
+            prediction.result = shared.x.words(wp);
+            prediction.check = ResultCheck::kExact;
+          }
         }
         std::string why;
         bool good = check_result(prediction, h_.memory.get(d.result_addr, length), &slots, why);

@@ -15,6 +15,11 @@ int test_abort(int argc, char** argv, const Options& options);
 int test_result_order(int argc, char** argv, const Options& options);
 int test_bounds_bus(int argc, char** argv, const Options& options);
 int test_irq(int argc, char** argv, const Options& options);
+int test_kp(int argc, char** argv, const Options& options);
+int test_kp_thesis(int argc, char** argv, const Options& options);
+int test_sign(int argc, char** argv, const Options& options);
+int test_ecdh(int argc, char** argv, const Options& options);
+int test_keygen_sign(int argc, char** argv, const Options& options);
 int test_no_key_leak(int argc, char** argv, const Options& options);
 int test_verify_cycles(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
@@ -36,6 +41,11 @@ int main(int argc, char** argv) {
       {"irq", ipk::test_irq},
       {"no-key-leak", ipk::test_no_key_leak},
       {"verify-cycles", ipk::test_verify_cycles},
+      {"kp", ipk::test_kp},
+      {"kp-thesis", ipk::test_kp_thesis},
+      {"sign", ipk::test_sign},
+      {"ecdh", ipk::test_ecdh},
+      {"keygen-sign", ipk::test_keygen_sign},
   };
 
 #ifdef IPK_TRACE_BUILD

@@ -394,7 +394,10 @@ class ModelTop : public TopPorts {
       Job& job = jobs_[i];
       if (!job.arrived && job.stage != Stage::kDone) blocked[job.ring] = true;
       if (job.stage == Stage::kStaged && !job.predicted) {
-        if (blocked[job.ring]) continue;
+        if (blocked[job.ring] || waits_for_writer(i)) {
+          blocked[job.ring] = true;
+          continue;
+        }
         predict(job);
         if (job.status == Status::kAborted) {
           record(static_cast<int>(i));
@@ -428,6 +431,19 @@ class ModelTop : public TopPorts {
         finish(static_cast<int>(i));
       }
     }
+  }
+
+  // A slot stays PENDING until its writer is done, and its readers wait
+  bool waits_for_writer(size_t index) const {
+    const Descriptor& d = jobs_[index].descriptor;
+    bool reader = (d.opcode == IPK_OP_ECDSA_SIGN || d.opcode == IPK_OP_ECDH) && (d.flags & Descriptor::kKeyInSlot);
+    if (!reader) return false;
+    for (size_t i = 0; i < index; ++i) {
+      const Job& other = jobs_[i];
+      bool writer = other.descriptor.opcode == IPK_OP_KEY_GEN || other.descriptor.opcode == IPK_OP_KEY_LOAD;
+      if (writer && other.descriptor.slot == d.slot && other.stage != Stage::kDone) return true;
+    }
+    return false;
   }
 
   void finish(int index) {

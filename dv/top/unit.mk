@@ -34,7 +34,8 @@ test-top-harness: $(TOP_BUILD)/harness/harness_test
 # testbench's own plumbing (register driver, bus model, scoreboard) and nothing of the design.
 # trace-hash needs a Verilator model for its activity trace, so it is left out here.
 TESTS += test-top-standin
-STANDIN_TESTS := verify verify-ranges sum-infinity random-mix irq no-key-leak verify-cycles abort reset result-order bounds-bus
+STANDIN_TESTS := verify verify-ranges sum-infinity random-mix irq no-key-leak verify-cycles abort reset result-order \
+  bounds-bus kp kp-thesis sign ecdh keygen-sign
 
 STANDIN_OBJECTS := $(patsubst dv/top/%.cc,$(TOP_BUILD)/standin/%.o,dv/top/main.cc $(wildcard dv/top/test_*.cc))
 
@@ -81,7 +82,12 @@ TOP_TESTS := \
   test-top-bounds-bus:bounds-bus:108 \
   test-top-irq:irq:109 \
   test-top-no-key-leak:no-key-leak:110 \
-  test-top-verify-cycles:verify-cycles:111
+  test-top-verify-cycles:verify-cycles:111 \
+  test-top-kp:kp:113 \
+  test-top-kp-thesis:kp-thesis:114 \
+  test-top-sign:sign:115 \
+  test-top-ecdh:ecdh:116 \
+  test-top-keygen-sign:keygen-sign:117
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
