@@ -1,0 +1,11 @@
+TESTS += test-chk
+
+test-chk:
+	@mkdir -p $(BUILD)/chk $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	@$(VERILATOR) --binary --assert --timing -Wall -Irtl --x-initial unique \
+	  -Mdir $(BUILD)/chk/obj rtl/lint/waivers.vlt -f rtl/ipk_chk.f dv/chk/tb_chk.sv \
+	  --top-module tb_chk > $(BUILD)/results/$@.log 2>&1 \
+	  && $(BUILD)/chk/obj/Vtb_chk +verilator+rand+reset+2 +verilator+seed+7 \
+	  >> $(BUILD)/results/$@.log 2>&1 \
+	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
