@@ -133,11 +133,15 @@ out.
 A check that sees no compare, and compare flags with no armed check, give FAULT,
 because then the step list and the microcode disagree.
 
-FAULT also comes from a parity error in the state of ipk_proto (its controller
-and set-up sequencer), of ipk_seq (PC, return stack, loop counters, call state)
-or of ipk_chk itself. Whatever the cause, the first failing status sticks until
-the next job starts. The controller sees it in the next cycle, stops the job
-and goes to the finish phase. No result is written by a failed job.
+FAULT also comes from a parity error in the state of ipk_proto (its controller,
+set-up sequencer, copy engine and bank states), of ipk_seq (PC, return stack,
+loop counters, call state) or of ipk_chk itself. Whatever the cause, the first
+failing status sticks until the next job starts. The controller sees it in the
+next cycle, stops the job and goes to the finish phase. No result is written by
+a failed job. A parity error while no job runs, or while done waits to be
+taken, cannot fail that job any more, so it is kept and ends the next job with
+FAULT. The status presented with done is held in the controller and does not
+change while done waits.
 
 ipk_sched can end a job early with kill. A kill for the running bank stops it
 and reports the kill's status. A kill for a queued bank reports done for that
@@ -199,6 +203,11 @@ two thousand cycles.
 Tests
 -----
 
+``test-chk`` drives the check unit alone: every predicate, the signature
+compare sequence with zero to three pairs, a check that sees no compare,
+compare flags with no check armed, the first status sticking, and reset in the
+middle of a check.
+
 ``test-core-p256`` and ``test-core-p224`` share one build of a C++ harness
 around ipk_core. The harness stages each job through the staging port with
 curve parameters read from OpenSSL at run time, dispatches it, and checks the
@@ -212,5 +221,6 @@ are valid and tampered signatures with digests of 160 to 528 bits, r and s at
 curve and (0, 0), and the two sums at infinity (Q = G with e = 1, r = n - 1,
 s = 1, and r = -e/d). The second part adds parity flips in ipk_proto, ipk_seq
 and ipk_chk during set-up, the inversion and the joint multiplication, each
-giving FAULT with no result and a zeroized core, a kill of the running job and
-of a queued job, and an operation that is not built.
+giving FAULT with no result and a zeroized core, a flip of the bank state
+parity while the core is idle, a kill of the running job and of a queued job,
+and an operation that is not built.
