@@ -226,10 +226,9 @@ figures with secret mode on and gets the same numbers.
 
 The targets are a four-word prime interval of 8 cycles and lone latencies of
 about 22 cycles (four-word prime) and about 14 cycles (B-233). The interval
-(8.0) and the prime latency (19) are met. In the steady state the two
-contexts' reduction rows sit on alternating even cycles and each context's
-multiplicand rows fill the odd cycle after its own reduction row, so every row
-slot is used. The B-233 latency is 16, two cycles over. The fold chain of B-233
+(8.0) and the prime latency (19) are met. In the steady state every row slot
+is used (128 rows in the 128 cycles of the measured P-256 stretch), with the
+two contexts' reduction rows four cycles apart each and interleaved. The B-233 latency is 16, two cycles over. The fold chain of B-233
 is three four-cycle steps long (the multiplicand rows, digit 3, then digits 1
 and 0), and the first row, the resolve and the first result beat each take
 one more cycle. For five words and more the interval is the row count, 2 w c.
@@ -255,7 +254,7 @@ derived constants) stays, and products are accepted again in the next cycle.
 A zeroized LFSR restarts from zero, which is a valid state of the XNOR form.
 
 The asynchronous reset clears the control state (contexts, pipeline valid
-bits, result slots, set-up mode and busy flag). Data registers are not reset.
+bits, result slots, set-up mode, fold table and busy flag). Data registers are not reset.
 Every product is lost, and the curve must be set up again before the next
 product.
 
@@ -282,8 +281,9 @@ seven-word odd modulus are made up by the testbench.
    "test-mul-control", "Plain products on P-256, B-233 and P-521, zeroize at several points of a product (no result afterwards, every data register zero, correct products after), reset at several points (set-up in the first cycle after reset), equal cycle traces for different operand values and seeds, and a soak of 150 mixed products on each of five fields with secret mode toggling and random zeroize pulses"
 
 The RTL carries assertions for the request handshake, for results only with a
-product in flight, for dummy rows never reaching an accumulator, for a row
-in every secret-mode cycle, for beat order, for set-up writes during products, for
-result-slot overruns, and for the retired Montgomery word being 0 or 2^64.
+product in flight, for dummy rows never reaching an accumulator, for a row in
+every secret-mode cycle, for beat order, for set-up writes during products,
+for polynomials outside their mode, for result-slot overruns, and for the
+retired Montgomery word being 0 or 2^64.
 ``test-mul-throughput`` fails on the missed B-233 latency and is listed in the
 known issues.
