@@ -221,8 +221,9 @@ Each entry is the latency in cycles, then the interval in cycles. The prime
 column was measured by ``make test-mul-prime``, the binary fast column by
 ``make test-mul-binary`` and the carry-less Montgomery column by
 ``make test-mul-binary-mont``. Mod-n products take the prime figures of the
-order's word count. ``make test-mul-throughput`` repeats the P-256 and B-233
-figures with secret mode on and gets the same numbers.
+order's word count. ``make test-mul-throughput`` and ``make test-mul-latency``
+repeat the P-256 and B-233 figures with secret mode on and get the same
+numbers.
 
 The targets are a four-word prime interval of 8 cycles and lone latencies of
 about 22 cycles (four-word prime) and about 14 cycles (B-233). The interval
@@ -277,7 +278,8 @@ seven-word odd modulus are made up by the testbench.
    "test-mul-prime", "Prime fields of 2 to 9 words and their orders: operands 0, 1 and p - 1 in every pair, random products with random gaps, plain products, lone latency and stream interval"
    "test-mul-binary", "Fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and four made-up trinomials, among them x^233 + x^159 + 1 and x^575 + x^260 + 1, whose low part takes two fold rows per digit) and their orders, x^232 times x^232 on B-233 against the model and against x^231 + x^146 + x^72"
    "test-mul-binary-mont", "Carry-less Montgomery on B-233's polynomial, x^233 + x^159 + 1, x^193 + x^150 + 1 and one polynomial per word count, trinomials and pentanomials"
-   "test-mul-throughput", "P-256 and B-233 latency and interval against the targets with secret mode off and on, field and order products interleaved back to back, a 3,000-cycle secret-mode stretch with random traffic that must issue a row in every cycle"
+   "test-mul-throughput", "P-256 interval against its target with secret mode off and on, field and order products interleaved back to back on P-256 and B-233, a 3,000-cycle secret-mode stretch with random traffic that must issue a row in every cycle"
+   "test-mul-latency", "Lone P-256 and B-233 latency against the targets, secret mode off and on"
    "test-mul-control", "Plain products on P-256, B-233 and P-521, zeroize at several points of a product (no result afterwards, every data register zero, correct products after), reset at several points (set-up in the first cycle after reset), equal cycle traces for different operand values and seeds, and a soak of 150 mixed products on each of five fields with secret mode toggling and random zeroize pulses"
 
 The RTL carries assertions for the request handshake, for results only with a
@@ -285,5 +287,5 @@ product in flight, for dummy rows never reaching an accumulator, for a row in
 every secret-mode cycle, for beat order, for set-up writes during products,
 for polynomials outside their mode, for result-slot overruns, and for the
 retired Montgomery word being 0 or 2^64.
-``test-mul-throughput`` fails on the missed B-233 latency and is listed in the
+``test-mul-latency`` fails on the missed B-233 latency and is listed in the
 known issues.

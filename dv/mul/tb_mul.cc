@@ -682,6 +682,7 @@ void GroupBinaryMont(Harness &h, mulref::Random &random) {
 
 void GroupControl(Harness &h, mulref::Random &random);
 void GroupThroughput(Harness &h, mulref::Random &random);
+void GroupLatency(Harness &h, mulref::Random &random);
 
 // Data registers read through the model's internal names (Verilator 5)
 template <std::size_t N>
@@ -756,6 +757,8 @@ int main(int argc, char **argv) {
     GroupBinaryMont(h, random);
   } else if (group == "throughput") {
     GroupThroughput(h, random);
+  } else if (group == "latency") {
+    GroupLatency(h, random);
   } else if (group == "control") {
     GroupControl(h, random);
   } else {
@@ -977,14 +980,9 @@ void GroupControl(Harness &h, mulref::Random &random) {
   mulref::FreeField(&p521);
 }
 
-// Interleaved streams in and out of secret mode, with the stated issue
-// interval and latency targets
-void GroupThroughput(Harness &h, mulref::Random &random) {
-  Field p256 = Curve("prime256v1");
-  Field b233 = Curve("sect233r1");
-  if (!p256.p || !b233.p) return;
-
-  // Lone latency and stream interval, secret mode off and on
+// Lone latency and stream interval on P-256 and B-233, secret mode off and
+// on, checked against the stated latency or interval targets
+void RunTargets(Harness &h, mulref::Random &random, Field &p256, Field &b233, bool latency) {
   struct Target {
     Field *field;
     FieldMode mode;
@@ -1005,10 +1003,33 @@ void GroupThroughput(Harness &h, mulref::Random &random) {
                   static_cast<unsigned long long>(t.latency), m.interval);
       if (t.interval > 0) std::printf(" (target %.2f)", t.interval);
       std::printf("\n");
-      Expect(m.latency <= t.latency, t.field->name + ": lone latency within the target");
-      if (t.interval > 0) Expect(m.interval <= t.interval, t.field->name + ": stream interval within the target");
+      if (latency) {
+        Expect(m.latency <= t.latency, t.field->name + ": lone latency within the target");
+      } else if (t.interval > 0) {
+        Expect(m.interval <= t.interval, t.field->name + ": stream interval within the target");
+      }
     }
   }
+}
+
+void GroupLatency(Harness &h, mulref::Random &random) {
+  Field p256 = Curve("prime256v1");
+  Field b233 = Curve("sect233r1");
+  if (!p256.p || !b233.p) return;
+  RunTargets(h, random, p256, b233, true);
+  PrintMeasures();
+  mulref::FreeField(&p256);
+  mulref::FreeField(&b233);
+}
+
+// Interleaved streams in and out of secret mode, with the stated issue
+// interval target
+void GroupThroughput(Harness &h, mulref::Random &random) {
+  Field p256 = Curve("prime256v1");
+  Field b233 = Curve("sect233r1");
+  if (!p256.p || !b233.p) return;
+
+  RunTargets(h, random, p256, b233, false);
 
   // Field and order products interleaved back to back, binary with integer
   for (auto *field : {&p256, &b233}) {

@@ -3,7 +3,7 @@ MUL_DIR := $(BUILD)/mul
 MUL_SIM := $(MUL_DIR)/obj/Vipk_mul
 MUL_RTL := $(shell cat rtl/ipk_mul.f)
 MUL_TB := dv/mul/tb_mul.cc dv/mul/mul_model.cc
-MUL_TESTS := test-mul-prime test-mul-binary test-mul-binary-mont test-mul-throughput test-mul-control
+MUL_TESTS := test-mul-prime test-mul-binary test-mul-binary-mont test-mul-throughput test-mul-latency test-mul-control
 
 TESTS += $(MUL_TESTS)
 
