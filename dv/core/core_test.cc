@@ -668,6 +668,23 @@ int main(int argc, char** argv) {
     printf("P-256 verification, dispatch to done: %llu cycles (target 80000 per job with DMA)\n",
            (unsigned long long)cycles);
     Check(cycles > 0 && cycles < 80000, "P-256 verification within 80000 cycles");
+  } else if (part == "+part=worst") {
+    // u1 = e / s and u2 = r / s with s = 1 and e = r = 2^255 - 1, so every bit pair below the
+    // top one is 3 and the joint multiplication adds in 255 of its 256 slots
+    BnPtr value = NewBn(), one = NewBn();
+    BN_set_bit(value.get(), 255);
+    BN_sub_word(value.get(), 1);
+    BN_one(one.get());
+    std::vector<unsigned char> digest(32);
+    BN_bn2binpad(value.get(), digest.data(), digest.size());
+    Signed key = SignRandom(*p256, 32);
+    uint64_t cycles = 0;
+    VerifyCase(h, *p256, "P-256 worst case, 255 additions", digest, value.get(), one.get(),
+               key.qx.get(), key.qy.get(), &cycles);
+    printf("P-256 verification, worst case, dispatch to done: %llu cycles (target 80000 per "
+           "job with DMA)\n",
+           (unsigned long long)cycles);
+    Check(cycles > 0 && cycles < 80000, "P-256 worst-case verification within 80000 cycles");
   } else if (part == "+part=p224") {
     uint64_t cycles = 0;
     RunCurve(h, *p224, "P-224", {32, 48}, &cycles);
@@ -677,7 +694,7 @@ int main(int argc, char** argv) {
     RunQueuedKill(h, *p256);
     RunUnbuilt(h, *p256);
   } else {
-    Check(false, "part given as +part=p256 or +part=p224");
+    Check(false, "part given as +part=p256, +part=p224 or +part=worst");
   }
 
   printf("%d passed, %d failed\n", g_passed, g_failed);

@@ -1,4 +1,4 @@
-TESTS += test-core-p256 test-core-p224
+TESTS += test-core-p256 test-core-p224 test-core-worst
 
 # The EC_KEY calls are deprecated in OpenSSL 3 but still the shortest route to ECDSA_do_verify
 CORE_CFLAGS := -O2 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
@@ -7,7 +7,7 @@ CORE_SIM := $(BUILD)/core/obj/Vtb_core
 CORE_SOURCES := $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core_test.cc \
   dv/core/core.vlt rtl/lint/waivers.vlt
 
-# Both parts run on one build
+# Every part runs on one build
 $(CORE_SIM): $(CORE_SOURCES)
 	@mkdir -p $(BUILD)/core $(BUILD)/results
 	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique \
@@ -16,7 +16,7 @@ $(CORE_SIM): $(CORE_SOURCES)
 	  dv/core/core_test.cc --top-module tb_core -j $(JOBS) > $(BUILD)/core/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/core/build.log; false)
 
-test-core-p256 test-core-p224: test-core-%: $(CORE_SIM)
+test-core-p256 test-core-p224 test-core-worst: test-core-%: $(CORE_SIM)
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
 	@$(CORE_SIM) +verilator+rand+reset+2 +verilator+seed+7 +part=$* \
