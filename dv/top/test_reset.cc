@@ -69,7 +69,14 @@ int test_reset(int argc, char** argv, const Options& options) {
     bench.engine.forget_all();
     bench.standard_setup(2, 4);
     start_traffic(bench);
-    h.idle(bench.random.below(20000));
+
+    // First round at a random cycle, second in the cycle the first result or record beat is written
+    if (round == 0) {
+      h.idle(bench.random.below(20000));
+    } else {
+      size_t beats = h.bus.beats.size();
+      h.wait_until([&] { return h.bus.beats.size() > beats; }, 2000000, when + ": a write beat to reset on");
+    }
 
     // Reset between edges, in the middle of traffic
     h.assert_reset();
