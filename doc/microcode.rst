@@ -206,10 +206,13 @@ Number  Routine             Operation                                    Bound  
 13      RtOnCurveP          compare Y^2 Z with X^3 + a X Z^2 + b Z^3                                 t0 to t4
 14      RtCompareX          compare X with (r + j n) Z                   largest j with j n < p      t0 to t3
 15      RtLadderPrime       first point = k times the first point        slot count                  r9 to r23, r25 to r30
+16      RtLadderBinary      x1, z1 = kP and x2, z2 = (k + 1)P, x only    slot count                  r9 to r24
 63      RtSelfTest          sequencer self-test                          any                         t0 to t2, s0 to s3
 ======  ==================  ===========================================  ==========================  =============
 
 The point routines use the complete projective formulas of Renes, Costello and Batina (Complete addition formulas for prime order elliptic curves, algorithms 1, 3, 4 and 6), so no input needs a special case. The point at infinity is (0 : Y : 0) with any nonzero Y, and a sum at infinity comes out in that form. The a = -3 versions are reordered so that the products of one dependency level issue back to back while ALU steps fill the multiplier's latency. Their results are written straight into x1, y1, z1 once every read of the inputs has issued.
+
+The binary ladder is the Lopez-Dahab ladder in X and Z only, with the same sum and double registers and the same masked select as the prime ladder. The sum of the two points uses the affine x of P as their difference, which holds because the two ladder points always differ by P. A slot has six products, five squarings and three XORs. P comes as its affine x in x1 and a nonzero randomizer in z1 (1 when not randomized), and y1 is kept for the y-recovery. kP is left in x1, z1 and (k + 1)P in x2, z2.
 
 The inversion raises the input to p - 2 (or n - 2) with fixed 4-bit windows. It first builds the table x^0 to x^15, then squares four times and multiplies by the table entry that the window selects, taking the window from ipk_proto's exponent bits (``ExponentP`` or ``ExponentN``). The bound is the number of windows, ceil(bitlen / 4), and leading zero windows only square the Montgomery one. The exponent depends on the curve only, so the inversion may run in a secret call, for instance on the signing nonce.
 
@@ -275,9 +278,11 @@ RtCompareX          79
 RtLadderPrime       77,839    256 slots, about 304 cycles a slot
 ==================  ========  ==========================================
 
+On B-233 RtLadderBinary took 14,007 cycles for 233 slots, about 60 cycles a slot. The slot is issued in dependency order without the software pipelining of the next slot's b Z^4 product, so it misses the 48-cycle target of the specification.
+
 RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cycles, which leaves about 8,500 cycles of the 80,000-cycle P-256 verification for staging, conversions, the result checks and DMA. The general-a formulas keep the published order and take 265 (addition) and 274 (doubling) cycles on secp256k1.
 
 Not yet written
 ---------------
 
-The binary-curve routines (Lopez-Dahab ladder slot, y-recovery, Itoh-Tsujii inversion and the binary joint multiplication), the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.
+The binary y-recovery with its k = n - 1 case, the Itoh-Tsujii inversion, the binary joint multiplication, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.

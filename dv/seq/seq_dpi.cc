@@ -33,7 +33,7 @@ enum Reg {
 enum Routine {
   RtToMontP = 0, RtFromMontP = 1, RtToMontN = 2, RtFromMontN = 3, RtMulP = 4, RtMulN = 5,
   RtMove = 6, RtPointAdd = 7, RtPointDbl = 8, RtInvP = 9, RtInvN = 10,
-  RtVerifyScalars = 11, RtJointMul = 12, RtOnCurveP = 13, RtCompareX = 14, RtLadderPrime = 15, RtSelfTest = 63,
+  RtVerifyScalars = 11, RtJointMul = 12, RtOnCurveP = 13, RtCompareX = 14, RtLadderPrime = 15, RtLadderBinary = 16, RtSelfTest = 63,
 };
 
 struct BnCtx {
@@ -85,6 +85,9 @@ bool g_check_point = false;
 std::vector<int> g_flags_seen;
 int g_flag_check = 0;  // 1 on-curve, 2 signature compare
 bool g_expect_valid = false;
+bool g_check_xonly = false;
+Bn g_xonly[2];
+bool g_xonly_infinity[2];
 Bn g_point_x, g_point_y;
 
 // Vector conversion, 32-bit little-endian limbs
@@ -110,9 +113,25 @@ void from_bn(const Bn& in, svBitVecVal* v) {
   }
 }
 
+// Test data comes from the seeded generator, so every run sees the same values
+Bn rand_bits(int bits, bool top = false) {
+  Bn r;
+  BN_zero(r.b);
+  for (int i = 0; i < bits; i += 64) {
+    uint64_t word = g_rng();
+    for (int j = 0; j < 64 && i + j < bits; j++) {
+      if (word >> j & 1) BN_set_bit(r.b, i + j);
+    }
+  }
+  if (top && bits > 0) BN_set_bit(r.b, bits - 1);
+  return r;
+}
+
 Bn rand_below(const Bn& m) {
   Bn r;
-  BN_priv_rand_range(r.b, m.b);
+  do {
+    r = rand_bits(BN_num_bits(m.b));
+  } while (BN_cmp(r.b, m.b) >= 0);
   return r;
 }
 
@@ -216,6 +235,7 @@ void clear_case() {
   g_expect.clear();
   g_flags_seen.clear();
   g_flag_check = 0;
+  g_check_xonly = false;
   g_check_point = false;
   g_expect_infinity = false;
   g_secret = 0;
@@ -264,10 +284,10 @@ int tb_curve(const char* name, int* words_p, int* words_n, int* binary) {
   if (!g_curve.binary) BN_mod_inverse(g_curve.rp_inv.b, g_curve.rp.b, g_curve.p.b, ctx());
   BN_mod_inverse(g_curve.rn_inv.b, g_curve.rn.b, g_curve.n.b, ctx());
   if (g_curve.binary) {
+    // Exponents from the top, ending in 0 and then -1
     int arr[8];
     int count = BN_GF2m_poly2arr(g_curve.p.b, arr, 8);
     g_curve.poly.assign(arr, arr + count);
-    g_curve.poly.push_back(-1);
   }
   *words_p = g_curve.words_p;
   *words_n = g_curve.words_n;
@@ -282,7 +302,7 @@ void tb_curve_poly(int* m, int* k1, int* k2, int* k3, int* pentanomial) {
   const std::vector<int>& t = g_curve.poly;
   *m = t[0];
   *k3 = t[1];
-  if (t.size() == 6) {
+  if (t.size() == 6 && t[5] == -1) {
     *k2 = t[2];
     *k1 = t[3];
     *pentanomial = 1;
@@ -461,7 +481,7 @@ int tb_case(const char* kind) {
     g_bound = inversion_windows(m);
   } else if (k == "verify_scalars") {
     Bn e, r, s, w;
-    BN_priv_rand(e.b, BN_num_bits(n.b), BN_RAND_TOP_ANY, BN_RAND_BOTTOM_ANY);
+    e = rand_bits(BN_num_bits(n.b));
     r = rand_below(n);
     s = rand_below(n);
     if (BN_is_zero(s.b)) BN_one(s.b);
@@ -561,19 +581,56 @@ int tb_case(const char* kind) {
     g_expect_valid = !BN_is_zero(z.b) && bn_eq(x_mod_n, r_in);
     g_flag_check = 2;
     g_routine = RtCompareX;
+  } else if (k.rfind("bladder", 0) == 0) {
+    // bladder (random k), bladder_one, bladder_last (n - 1), bladder_short
+    Bn x, y, key = rand_below(n);
+    random_point(x, y);
+    if (k == "bladder_one") BN_one(key.b);
+    if (k == "bladder_last") BN_sub(key.b, n.b, Bn(1).b);
+    if (k == "bladder_short") key = rand_bits(20, true);
+    Bn lambda;
+    do {
+      lambda = rand_bits(BN_num_bits(p.b) - 1);
+    } while (BN_is_zero(lambda.b));
+    g_in[kX1] = x;
+    g_in[kY1] = y;
+    g_in[kZ1] = lambda;
+    g_in_set[kX1] = g_in_set[kY1] = g_in_set[kZ1] = true;
+    g_bound = BN_num_bits(n.b);
+    g_secret = 1;
+    Bn share;
+    share = rand_bits(g_bound + 1);
+    g_scalar_share0 = share;
+    BN_GF2m_add(g_scalar_share1.b, key.b, share.b);
+    EC_POINT* pt = make_point(x, y);
+    EC_POINT* res = EC_POINT_new(g_curve.group);
+    for (int j = 0; j < 2; j++) {
+      Bn scalar = key;
+      if (j) BN_add_word(scalar.b, 1);
+      EC_POINT_mul(g_curve.group, res, nullptr, pt, scalar.b, ctx());
+      g_xonly_infinity[j] = EC_POINT_is_at_infinity(g_curve.group, res);
+      if (!g_xonly_infinity[j]) {
+        Bn ry;
+        EC_POINT_get_affine_coordinates(g_curve.group, res, g_xonly[j].b, ry.b, ctx());
+      }
+    }
+    EC_POINT_free(pt);
+    EC_POINT_free(res);
+    g_check_xonly = true;
+    g_routine = RtLadderBinary;
   } else if (k.rfind("ladder", 0) == 0) {
     // ladder (random k), ladder_one, ladder_last (n - 1), ladder_short (long run of leading zeros)
     Bn x, y, key = rand_below(n);
     random_point(x, y);
     if (k == "ladder_one") BN_one(key.b);
     if (k == "ladder_last") BN_sub(key.b, n.b, Bn(1).b);
-    if (k == "ladder_short") BN_rand(key.b, 20, BN_RAND_TOP_ONE, BN_RAND_BOTTOM_ANY);
+    if (k == "ladder_short") key = rand_bits(20, true);
     load_projective(kX1, kY1, kZ1, x, y, false);
     g_bound = BN_num_bits(n.b);
     g_secret = 1;
     g_flags = a_is_minus3();
     Bn share;
-    BN_priv_rand(share.b, g_bound + 1, BN_RAND_TOP_ANY, BN_RAND_BOTTOM_ANY);
+    share = rand_bits(g_bound + 1);
     g_scalar_share0 = share;
     BN_GF2m_add(g_scalar_share1.b, key.b, share.b);
     EC_POINT* pt = make_point(x, y);
@@ -589,8 +646,8 @@ int tb_case(const char* kind) {
     g_secret = 1;
     g_flags = k == "selftest_flag";
     Bn key;
-    BN_priv_rand(key.b, g_bound + 1, BN_RAND_TOP_ANY, BN_RAND_BOTTOM_ANY);
-    BN_priv_rand(g_scalar_share0.b, g_bound + 1, BN_RAND_TOP_ANY, BN_RAND_BOTTOM_ANY);
+    key = rand_bits(g_bound + 1);
+    g_scalar_share0 = rand_bits(g_bound + 1);
     BN_GF2m_add(g_scalar_share1.b, key.b, g_scalar_share0.b);
     Bn s0 = rand_below(p), s1 = rand_below(p), s2 = rand_below(p);
     g_in[kS0] = s0;
@@ -676,6 +733,26 @@ int tb_check() {
       std::printf("ERROR %s on %s: verdict %d, expected %d\n", g_case.c_str(),
                   g_curve.name.c_str(), valid, g_expect_valid);
       errors++;
+    }
+  }
+  // x-only results: X / Z of kP in x1, z1 and of (k + 1)P in x2, z2
+  if (g_check_xonly) {
+    for (int j = 0; j < 2; j++) {
+      const Bn& X = g_out[j ? kX2 : kX1];
+      const Bn& Z = g_out[j ? kZ2 : kZ1];
+      bool ok;
+      if (g_xonly_infinity[j]) {
+        ok = BN_is_zero(Z.b) && !BN_is_zero(X.b);
+      } else {
+        Bn zx;
+        BN_GF2m_mod_mul_arr(zx.b, Z.b, g_xonly[j].b, g_curve.poly.data(), ctx());
+        ok = !BN_is_zero(Z.b) && bn_eq(zx, X);
+      }
+      if (!ok) {
+        std::printf("ERROR %s on %s: x of (k + %d)P wrong, X = %s, Z = %s\n", g_case.c_str(),
+                    g_curve.name.c_str(), j, hex(X).c_str(), hex(Z).c_str());
+        errors++;
+      }
     }
   }
   if (g_check_point) {

@@ -203,7 +203,7 @@ module tb_seq;
       .rsp_valid_o(mul_rsp_valid),
       .rsp_o      (mul_rsp),
       .secret_i   (mul_secret),
-      .zeroize_i  (1'b0),
+      .zeroize_i  (abort),
       .row_issue_o(row_issue),
       .row_dummy_o(row_dummy)
   );
@@ -221,8 +221,103 @@ module tb_seq;
       .rsp_o        (alu_rsp),
       .flags_valid_o(alu_flags_valid),
       .flags_o      (alu_flags),
-      .zeroize_i    (1'b0)
+      .zeroize_i    (abort)
   );
+
+  // Shadow check of every real unit result against the DPI arithmetic, to tell a unit's
+  // error from a microcode error
+  import "DPI-C" function void tb_mul(
+    input int mod_sel,
+    input bit [767:0] a,
+    input bit [767:0] b,
+    output bit [767:0] out
+  );
+  import "DPI-C" function void tb_alu(
+    input int op,
+    input int mod_sel,
+    input int select,
+    input bit [767:0] a,
+    input bit [767:0] b,
+    output bit [767:0] out,
+    output bit [767:0] out2
+  );
+
+  bit [767:0] shadow_mul_a;
+  bit [767:0] shadow_mul_b;
+  bit [767:0] shadow_alu_a;
+  bit [767:0] shadow_alu_b;
+  bit [767:0] shadow_expect[Registers];
+  string shadow_what[Registers];
+  bit [767:0] shadow_mul_got;
+  bit [767:0] shadow_alu_got;
+  int shadow_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && mul_req_valid && mul_req_ready) begin
+      shadow_mul_a[mul_req.chunk*ChunkBits+:ChunkBits] = mul_req.a;
+      shadow_mul_b[mul_req.chunk*ChunkBits+:ChunkBits] = mul_req.b;
+      if (mul_req.last) begin
+        bit [767:0] a;
+        bit [767:0] b;
+        a = shadow_mul_a;
+        b = shadow_mul_b;
+        for (int c = int'(mul_req.chunk) + 1; c < 3; c++) begin
+          a[c*ChunkBits+:ChunkBits] = '0;
+          b[c*ChunkBits+:ChunkBits] = '0;
+        end
+        tb_mul(int'(mul_req.mod_sel), a, b, shadow_expect[mul_req.dst]);
+        shadow_what[mul_req.dst] =
+            $sformatf("product (mod %0d) of %h and %h", mul_req.mod_sel, a, b);
+      end
+    end
+    if (rst_n && alu_req_valid && alu_req_ready) begin
+      shadow_alu_a[alu_req.chunk*ChunkBits+:ChunkBits] = alu_req.a;
+      shadow_alu_b[alu_req.chunk*ChunkBits+:ChunkBits] = alu_req.b;
+      if (alu_req.last && alu_req.op != AluCmp) begin
+        bit [767:0] a;
+        bit [767:0] b;
+        bit [767:0] out2;
+        a = shadow_alu_a;
+        b = shadow_alu_b;
+        for (int c = int'(alu_req.chunk) + 1; c < 3; c++) begin
+          a[c*ChunkBits+:ChunkBits] = '0;
+          b[c*ChunkBits+:ChunkBits] = '0;
+        end
+        tb_alu(int'(alu_req.op), int'(alu_req.mod_sel), int'(alu_req.share0 ^ alu_req.share1), a, b,
+               shadow_expect[alu_req.dst], out2);
+        shadow_what[alu_req.dst] =
+            $sformatf("ALU op %0d (mod %0d) of %h and %h", alu_req.op, alu_req.mod_sel, a, b);
+        if (alu_req.op == AluSwap) begin
+          shadow_expect[alu_req.dst2] = out2;
+          shadow_what[alu_req.dst2]   = shadow_what[alu_req.dst];
+        end
+      end
+    end
+    if (rst_n && mul_rsp_valid) begin
+      shadow_mul_got[mul_rsp.chunk*ChunkBits+:ChunkBits] = mul_rsp.data;
+      if (mul_rsp.last) begin
+        for (int c = int'(mul_rsp.chunk) + 1; c < 3; c++)
+        shadow_mul_got[c*ChunkBits+:ChunkBits] = '0;
+        if (shadow_mul_got != shadow_expect[mul_rsp.dst] && shadow_errors < 3) begin
+          shadow_errors++;
+          $display("unit error: r%0d = %h from %s, expected %h", mul_rsp.dst, shadow_mul_got,
+                   shadow_what[mul_rsp.dst], shadow_expect[mul_rsp.dst]);
+        end
+      end
+    end
+    if (rst_n && alu_rsp_valid) begin
+      shadow_alu_got[alu_rsp.chunk*ChunkBits+:ChunkBits] = alu_rsp.data;
+      if (alu_rsp.last) begin
+        for (int c = int'(alu_rsp.chunk) + 1; c < 3; c++)
+        shadow_alu_got[c*ChunkBits+:ChunkBits] = '0;
+        if (shadow_alu_got != shadow_expect[alu_rsp.dst] && shadow_errors < 3) begin
+          shadow_errors++;
+          $display("unit error: r%0d = %h from %s, expected %h", alu_rsp.dst, shadow_alu_got,
+                   shadow_what[alu_rsp.dst], shadow_expect[alu_rsp.dst]);
+        end
+      end
+    end
+  end
 
   assign unused_unit_outputs = ^{row_issue, row_dummy, mul_latency, mul_spacing, call_cycle};
 `else
@@ -311,7 +406,8 @@ module tb_seq;
       if (mul_accept_last) next[mul_req.dst] = 1'b1;
       if (alu_accept_last && alu_req.op != AluCmp) next[alu_req.dst] = 1'b1;
       if (alu_accept_last && alu_req.op == AluSwap) next[alu_req.dst2] = 1'b1;
-      pending <= next;
+      // Units are zeroized with an abort, and what they held never returns
+      pending <= abort ? '0 : next;
     end
   end
 
@@ -340,7 +436,7 @@ module tb_seq;
       if (mul_secret != expect_secret) begin
         secret_errors++;
       end
-      if (fault && (mul_req_valid || alu_req_valid)) begin
+      if (fault && ((mul_req_valid && mul_req_ready) || (alu_req_valid && alu_req_ready))) begin
         issue_after_fault++;
       end
     end
@@ -638,8 +734,9 @@ module tb_seq;
       @(negedge clk);
       if (done) done_seen++;
     end
-    check(issue_after_fault == 0 && done_seen == 0 && fault && busy, $sformatf(
-          "parity fault %0d stops issue", target));
+    // Only the beat already offered to a unit when the fault came may still be taken
+    check(issue_after_fault <= 1 && done_seen == 0 && fault && busy, $sformatf(
+          "parity fault %0d stops issue (%0d beats taken after it)", target, issue_after_fault));
     drain_and_abort();
     check(!fault && !busy, $sformatf("abort clears parity fault %0d", target));
     test_case("prime256v1", "mulp");
@@ -712,6 +809,39 @@ module tb_seq;
         ));
   endtask
 
+  // Abort in the middle of a call with products in flight
+  task automatic abort_mid_call();
+    int routine;
+    int secret;
+    int bound;
+    int flags;
+    bit [767:0] value;
+    set_curve("prime256v1");
+    routine = tb_case("joint");
+    tb_call_params(secret, bound, flags);
+    for (int r = 0; r < Registers; r++) begin
+      tb_get_input(r, value);
+      write_register(r, value);
+    end
+    call.routine = seq_routine_e'(routine);
+    call.secret = 1'b0;
+    call.bound = loop_count_t'(bound);
+    call.flags = flags[CallFlagBits-1:0];
+    expect_secret = 1'b0;
+    call_valid = 1'b1;
+    @(negedge clk);
+    call_valid = 1'b0;
+    repeat (537) @(negedge clk);
+    check(busy, "call still running before the abort");
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    check(!busy && !fault && call_ready, "abort returns to idle at once");
+    repeat (100) @(negedge clk);
+    test_case("prime256v1", "mulp");
+    test_case("prime256v1", "add");
+  endtask
+
   // A secret call of a routine that branches on public bits must fault
   task automatic misuse();
     bit finished;
@@ -759,6 +889,7 @@ module tb_seq;
 `ifdef SEQ_REAL_UNITS
     cfg_valid = 1'b0;
     cfg = '0;
+    shadow_errors = 0;
 `endif
     curve_mode = '0;
     rst_n = 1'b0;
@@ -781,6 +912,7 @@ module tb_seq;
     inject(0);
     inject(3);
     misuse();
+    abort_mid_call();
     foreach (point_cases[i]) begin
       test_case("prime256v1", point_cases[i]);
       test_case("secp256k1", point_cases[i]);
@@ -798,6 +930,11 @@ module tb_seq;
     test_case("prime256v1", "ladder");
     test_case("prime256v1", "ladder_last");
     trace_secret("prime256v1", "ladder");
+    test_case("sect233r1", "bladder");
+    test_case("sect233r1", "bladder_last");
+    test_case("sect283r1", "bladder");
+    test_case("sect163r2", "bladder");
+    trace_secret("sect233r1", "bladder", "bladder_short");
 `else
     // Conversions, products, moves
     foreach (basic_cases[i]) begin
@@ -823,6 +960,7 @@ module tb_seq;
       inject(target);
     end
     misuse();
+    abort_mid_call();
 
     // Point formulas
     foreach (point_cases[i]) begin
@@ -864,8 +1002,23 @@ module tb_seq;
     trace_secret("prime256v1", "ladder");
     trace_secret("prime256v1", "ladder", "ladder_short");
     trace_secret("prime256v1", "ladder_one", "ladder_last");
+
+    // Binary ladder
+    foreach (bladder_cases[i]) begin
+      test_case("sect233r1", bladder_cases[i]);
+      test_case("sect283r1", bladder_cases[i]);
+    end
+    test_case("sect233k1", "bladder");
+    test_case("sect163r2", "bladder");
+    test_case("sect571r1", "bladder");
+    trace_secret("sect233r1", "bladder", "bladder_short");
+    trace_secret("sect283r1", "bladder_one", "bladder_last");
 `endif
 
+`ifdef SEQ_REAL_UNITS
+    check(shadow_errors == 0, $sformatf("unit results equal the DPI arithmetic (%0d)", shadow_errors
+          ));
+`endif
     check(hazard_errors == 0, $sformatf("no operand hazards (%0d)", hazard_errors));
     check(stall_cycles > 0, $sformatf("scoreboard stalls seen (%0d cycles)", stall_cycles));
     check(secret_errors == 0, $sformatf(
@@ -875,6 +1028,7 @@ module tb_seq;
   end
 
   string basic_cases[] = '{"tomontp", "frommontp", "tomontn", "frommontn", "mulp", "muln", "move"};
+  string bladder_cases[] = '{"bladder", "bladder_one", "bladder_last", "bladder_short"};
   string ladder_cases[] = '{"ladder", "ladder_one", "ladder_last", "ladder_short"};
   string check_cases[] = '{
       "oncurve",

@@ -597,6 +597,9 @@ module ipk_seq
         scalar_settling_q <= scalar_settling_d;
         o_valid_q <= o_valid_d;
         o_q <= o_d;
+      end else if (o_valid_q && !freeze) begin
+        // A fault stops new beats, but the beat already offered to a unit stays until taken
+        o_valid_q <= 1'b0;
       end
     end
   end
@@ -662,7 +665,7 @@ module ipk_seq
   assign secret_select = (o_q.opcode == OpcSel) || (o_q.opcode == OpcSwap);
   assign imm_chunk = (o_q.chunk == '0) ? chunk_t'(o_q.imm) : '0;
 
-  assign mul_req_valid_o = o_valid_q && o_q.to_mul && !fault_q;
+  assign mul_req_valid_o = o_valid_q && o_q.to_mul;
   assign mul_req_o.mod_sel = o_q.mod_sel;
   assign mul_req_o.plain = 1'b0;
   assign mul_req_o.dst = o_q.dst;
@@ -686,7 +689,7 @@ module ipk_seq
     endcase
   end
 
-  assign alu_req_valid_o = o_valid_q && !o_q.to_mul && !fault_q;
+  assign alu_req_valid_o = o_valid_q && !o_q.to_mul;
   assign alu_req_o.mod_sel = o_q.mod_sel;
   assign alu_req_o.dst = o_q.dst;
   assign alu_req_o.dst2 = o_q.dst2;
@@ -714,21 +717,35 @@ module ipk_seq
   else $error("register file access by ipk_proto while a call runs");
   assert property (@(posedge clk_i) disable iff (!rst_ni) call_valid_i && call_ready_o |-> entry_valid)
   else $error("call of a routine with no entry");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_req_valid_o && !mul_req_ready_i
+  // An abort drops the offered beat, and ipk_proto zeroizes the units with it
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) mul_req_valid_o && !mul_req_ready_i
                    |=> mul_req_valid_o && $stable(
       mul_req_o
   ))
   else $error("multiplier request changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alu_req_valid_o && !alu_req_ready_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) alu_req_valid_o && !alu_req_ready_i
                    |=> alu_req_valid_o && $stable(
       alu_req_o
   ))
   else $error("ALU request changed while stalled");
+  // Results of an aborted call may still arrive until the next call starts
+  logic after_abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_abort_q <= 1'b0;
+    end else if (abort_i) begin
+      after_abort_q <= 1'b1;
+    end else if (call_valid_i && call_ready_o) begin
+      after_abort_q <= 1'b0;
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) mul_rsp_valid_i && mul_rsp_i.last
-                   |-> busy_q[mul_rsp_i.dst])
+                   |-> busy_q[mul_rsp_i.dst] || after_abort_q)
   else $error("multiplier result for a register that is not busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) alu_rsp_valid_i && alu_rsp_i.last
-                   |-> busy_q[alu_rsp_i.dst])
+                   |-> busy_q[alu_rsp_i.dst] || after_abort_q)
   else $error("ALU result for a register that is not busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> busy_q == '0)
   else $error("call finished with results outstanding");
