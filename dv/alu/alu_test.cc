@@ -585,6 +585,8 @@ class Bench {
         top_->req_dst2_i = r.dst2;
         top_->req_chunk_i = k;
         top_->req_last_i = 0;
+        top_->req_share0_i = r.share0;
+        top_->req_share1_i = r.share1;
         put_chunk(top_->req_a_i, r.a, k);
         put_chunk(top_->req_b_i, r.b, k);
         if (step_cycle(true)) break;
@@ -613,26 +615,29 @@ class Bench {
   }
 
  private:
+  // Payloads are don't-care while their valid is low, so drive noise there
   void idle() {
     top_->zeroize_i = 0;
     top_->cfg_valid_i = 0;
-    top_->cfg_sel_i = 0;
-    top_->cfg_index_i = 0;
-    top_->cfg_data_i = 0;
+    top_->cfg_sel_i = noise_.below(5);
+    top_->cfg_index_i = noise_.below(16);
+    top_->cfg_data_i = noise_.next();
     top_->req_valid_i = 0;
-    top_->req_op_i = 0;
-    top_->req_mod_sel_i = 0;
-    top_->req_dst_i = 0;
-    top_->req_dst2_i = 0;
-    top_->req_chunk_i = 0;
-    top_->req_last_i = 0;
-    top_->req_share0_i = 0;
-    top_->req_share1_i = 0;
+    top_->req_op_i = noise_.below(9);
+    top_->req_mod_sel_i = noise_.below(2);
+    top_->req_dst_i = noise_.below(32);
+    top_->req_dst2_i = noise_.below(32);
+    top_->req_chunk_i = noise_.below(3);
+    top_->req_last_i = noise_.below(2);
+    top_->req_share0_i = noise_.below(2);
+    top_->req_share1_i = noise_.below(2);
     for (int i = 0; i < 8; i++) {
-      top_->req_a_i[i] = 0;
-      top_->req_b_i[i] = 0;
+      top_->req_a_i[i] = static_cast<uint32_t>(noise_.next());
+      top_->req_b_i[i] = static_cast<uint32_t>(noise_.next());
     }
   }
+
+  Random noise_{0x1d1e5eedull};
 
   static void put_chunk(VlWide<8>& dst, const Words& w, unsigned chunk) {
     for (int i = 0; i < kChunkWords; i++) {
