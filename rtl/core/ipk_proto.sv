@@ -160,6 +160,7 @@ module ipk_proto
     logic        all_zero;
     logic        a_minus_3;
     logic        fault_pending;
+    logic [5:0]  quiet_wait;
     status_e     done_status;
   } ctrl_t;
 
@@ -540,16 +541,17 @@ module ipk_proto
     end else begin
       fail_status_o = step.status;
     end
-  end
-
-  // The sequencer is stopped and the units are cleared on one edge, in a cycle with no unit
+  end  // The sequencer is stopped and the units are cleared on one edge, in a cycle with no unit
   // request pending. A zeroize drops the units' ready, so in any other cycle the abort would
   // withdraw a held request, and a result in flight would reach a register no longer busy.
+  // Every routine leaves such a cycle within a few products, and after 63 cycles we stop
+  // anyway, so that a stuck unit cannot hold the core.
   logic units_quiet;
   logic finish_edge;
 
   assign units_quiet = !mul_req_valid_i && !alu_req_valid_i;
-  assign finish_edge = (ctrl_q.state == StFinish) && (ctrl_q.count == '0) && units_quiet;
+  assign finish_edge = (ctrl_q.state == StFinish) && (ctrl_q.count == '0) &&
+      (units_quiet || ctrl_q.quiet_wait == '1);
   assign abort_job = (chk_error_i || ctrl_q.killed) &&
       !(ctrl_q.state inside {StIdle, StFinish, StDone});
   assign copy_start = (ctrl_q.state == StStep) && (step.kind == StepKindCopy) && !seq_busy_i &&
@@ -719,10 +721,12 @@ module ipk_proto
             ctrl_d.count = '0;
           end
         end
-
         StFinish: begin
-          if (ctrl_q.count != '0 || units_quiet) begin
+          if (ctrl_q.count != '0 || finish_edge) begin
             ctrl_d.count = ctrl_q.count + 1'b1;
+            ctrl_d.quiet_wait = '0;
+          end else begin
+            ctrl_d.quiet_wait = ctrl_q.quiet_wait + 1'b1;
           end
           if (ctrl_q.count == count_t'(ZeroizeCycles - 1)) begin
             ctrl_d.state = StDone;
