@@ -132,7 +132,7 @@ Code  Mode          ipk_proto answers with
 0     ScalarBit     the two shares of scalar bit i
 1     ScalarLadder  the shares of bit i XOR bit i+1, formed share by share
 2     PublicPair    public bits {u2_i, u1_i} of the joint multiplication
-3     ExponentP     bits 4i+3 to 4i of p - 2
+3     ExponentP     bits 4i+3 to 4i of p - 2, or of 2^m - 2 on a binary field
 4     ExponentN     bits 4i+3 to 4i of n - 2
 ====  ============  ============================================================
 
@@ -148,7 +148,7 @@ Calling convention
 
 A routine runs from its entry to ``END``. Inside it, shared code is reached with ``CALL`` and left with ``RET``. The return stack holds four addresses, and a fifth ``CALL`` or a ``RET`` on an empty stack is a fault. There are four loop counters (``c0`` to ``c3``), all cleared at the start of a call. Counter 0 also drives the scalar index, so a routine that reads scalar bits keeps its bit loop in ``c0``. A loop that counts from ``bound - 1`` down to 0 is written as
 
-.. code-block:: none
+.. code-block:: text
 
        setc    c0, bound-1
    top:
@@ -198,7 +198,7 @@ Number  Routine             Operation                                    Bound  
 6       RtMove              x2, y2, z2 = x1, y1, z1                                                  none
 7       RtPointAdd          first point += second point                                              r9 to r17, r25 to r27
 8       RtPointDbl          first point = 2 first point                                              r9 to r17, r25 to r27
-9       RtInvP              inv_acc = inv_in^-1 mod p                    windows of p - 2            r8, r12 to r27
+9       RtInvP              inv_acc = inv_in^-1 mod p, or in GF(2^m)     windows of the exponent     r8, r12 to r27
 10      RtInvN              inv_acc = inv_in^-1 mod n                    windows of n - 2            r8, r12 to r27
 11      RtVerifyScalars     from plain e, r, s in s0, s1, s2:            windows of n - 2            r6 to r8, r12 to r27
                             s0 = e w, s1 = r w, s2 = w, all plain
@@ -214,7 +214,7 @@ The point routines use the complete projective formulas of Renes, Costello and B
 
 The binary ladder is the Lopez-Dahab ladder in X and Z only, with the same sum and double registers and the same masked select as the prime ladder. The sum of the two points uses the affine x of P as their difference, which holds because the two ladder points always differ by P. A slot has six products, five squarings and three XORs. P comes as its affine x in x1 and a nonzero randomizer in z1 (1 when not randomized), and y1 is kept for the y-recovery. kP is left in x1, z1 and (k + 1)P in x2, z2.
 
-The inversion raises the input to p - 2 (or n - 2) with fixed 4-bit windows. It first builds the table x^0 to x^15, then squares four times and multiplies by the table entry that the window selects, taking the window from ipk_proto's exponent bits (``ExponentP`` or ``ExponentN``). The bound is the number of windows, ceil(bitlen / 4), and leading zero windows only square the Montgomery one. The exponent depends on the curve only, so the inversion may run in a secret call, for instance on the signing nonce.
+The inversion raises the input to p - 2 (or n - 2, or 2^m - 2 in GF(2^m)) with fixed 4-bit windows. On a binary field the squarings go to the ALU's squarer, and ``ExponentP`` must deliver the bits of 2^m - 2. It first builds the table x^0 to x^15, then squares four times and multiplies by the table entry that the window selects, taking the window from ipk_proto's exponent bits (``ExponentP`` or ``ExponentN``). The bound is the number of windows, ceil(bitlen / 4), and leading zero windows only square the Montgomery one. The exponent depends on the curve only, so the inversion may run in a secret call, for instance on the signing nonce.
 
 The joint multiplication first forms W = G + Q, then for every bit i of u1 and u2 from the top doubles the accumulator and adds G, Q or W by a public branch on the bit pair. It starts from the point at infinity.
 
@@ -238,14 +238,14 @@ In a call with the secret flag set, ``mul_secret_o`` is high from the cycle afte
 Faults
 ------
 
-The PC, every return-stack entry, the stack pointer, every loop counter and the call state (state, secret flag, bound, flags, scalar mode, chunk counts, field type) carry one even-parity bit each, written with the register and checked in every cycle, idle or not. Every fetched instruction is checked against its own parity bit. An illegal opcode, a nonzero reserved field, a return-stack overflow or underflow and the misuse of public bits in a secret call are faults too. A fault stops issue at once and holds ``fault_o`` until ``abort_i``. Results already in the units still arrive, so ipk_proto zeroizes the core before it starts another call.
+The PC, every return-stack entry, the stack pointer, every loop counter and the call state (state, secret flag, bound, flags, scalar mode, chunk counts, field type) carry one even-parity bit each, written with the register and checked in every cycle, idle or not. Every fetched instruction is checked against its own parity bit. An illegal opcode, a nonzero reserved field, a return-stack overflow or underflow and the misuse of public bits in a secret call are faults too. A fault stops issue at once and holds ``fault_o`` until ``abort_i``. Only a chunk that was already offered to a unit stays offered until the unit takes it, because a request must not be withdrawn. Results already in the units still arrive, so ipk_proto zeroizes the units together with ``abort_i`` before it starts another call. ``abort_i`` drops an offered chunk, which is safe only with that zeroize.
 
 Assembler
 ---------
 
 ``scripts/ucasm`` reads the sources in order, resolves labels across files, and writes the ROM table. ``make ucode`` regenerates the committed ROM, and ``make test-seq-ucode`` checks that the committed ROM equals a fresh assembly. A source line holds one instruction, an optional label and an optional comment after ``;``.
 
-.. code-block:: none
+.. code-block:: text
 
    .equ    t0 r12                  ; register or constant name
    .routine RtMulN                 ; entry of a routine in seq_routine_e
@@ -285,4 +285,4 @@ RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cy
 Not yet written
 ---------------
 
-The binary y-recovery with its k = n - 1 case, the Itoh-Tsujii inversion, the binary joint multiplication, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.
+The binary y-recovery with its k = n - 1 case, an Itoh-Tsujii chain in place of the windowed binary inversion, the binary joint multiplication, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.

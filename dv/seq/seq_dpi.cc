@@ -382,8 +382,15 @@ void tb_scalar(int mode, int index, int* share0, int* share1, int* public_bits) 
       break;
     case 3:
     case 4: {
+      // p - 2, n - 2, or 2^m - 2 on a binary field
       Bn e;
-      BN_sub(e.b, (mode == 3 ? g_curve.p : g_curve.n).b, Bn(2).b);
+      if (mode == 3 && g_curve.binary) {
+        BN_zero(e.b);
+        BN_set_bit(e.b, g_curve.poly[0]);
+        BN_sub_word(e.b, 2);
+      } else {
+        BN_sub(e.b, (mode == 3 ? g_curve.p : g_curve.n).b, Bn(2).b);
+      }
       for (int j = 0; j < 4; j++) *public_bits |= bit(e, 4 * index + j) << j;
       break;
     }
@@ -466,6 +473,15 @@ int tb_case(const char* kind) {
     EC_POINT_free(p2);
     EC_POINT_free(res);
     g_flags = a_is_minus3();
+  } else if (k == "invb") {
+    Bn x = rand_bits(g_curve.poly[0]), inv;
+    if (BN_is_zero(x.b)) BN_one(x.b);
+    BN_GF2m_mod_inv_arr(inv.b, x.b, g_curve.poly.data(), ctx());
+    g_in[kInvIn] = x;
+    g_in_set[kInvIn] = true;
+    g_expect[kInvAcc] = inv;
+    g_routine = RtInvP;
+    g_bound = (g_curve.poly[0] + 3) / 4;
   } else if (k == "invp" || k == "invn") {
     bool field = k == "invp";
     const Bn& m = field ? p : n;

@@ -935,6 +935,8 @@ module tb_seq;
     test_case("sect283r1", "bladder");
     test_case("sect163r2", "bladder");
     trace_secret("sect233r1", "bladder", "bladder_short");
+    test_case("sect233r1", "invb");
+    test_case("sect283r1", "invb");
 `else
     // Conversions, products, moves
     foreach (basic_cases[i]) begin
@@ -1013,6 +1015,11 @@ module tb_seq;
     test_case("sect571r1", "bladder");
     trace_secret("sect233r1", "bladder", "bladder_short");
     trace_secret("sect283r1", "bladder_one", "bladder_last");
+    test_case("sect233r1", "invb");
+    test_case("sect283r1", "invb");
+    test_case("sect163r2", "invb");
+    test_case("sect571r1", "invb");
+    trace_secret("sect233r1", "invb");
 `endif
 
 `ifdef SEQ_REAL_UNITS
