@@ -234,6 +234,17 @@ is three four-cycle steps long (the multiplicand rows, digit 3, then digits 1
 and 0), and the first row, the resolve and the first result beat each take
 one more cycle. For five words and more the interval is the row count, 2 w c.
 
+Closure at 12.5 ns has not been checked with ``make synth``. A quick mapping
+of single modules onto the SG13G2 slow-corner cells, with buffering but
+without wires, suggests that the accumulate stage fits and that a 64 x 64
+word multiply does not fit one cycle on its own. The row stages could not be
+judged this way, because their unbuffered register fanout dominated. The
+multiply concerns four places: the multiply by the modulus constant in the
+issue stage of a reduction row, the lookahead multiply in stage 2 and the two
+first-digit multiplies. A radix-4 Booth word multiplier, or one more stage in
+the reduction loop (five cycles instead of four, which lowers the
+throughput), are the ways out.
+
 Secret mode
 -----------
 

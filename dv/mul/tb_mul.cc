@@ -550,6 +550,7 @@ void RunField(Harness &h, const Field &field, FieldMode mode, mulref::Random &ra
     BN_free(x);
     BN_free(y);
   }
+  // MUL_TRACE_ISSUE=<field name> prints the issue pattern of this stream
   h.trace_issue = std::getenv("MUL_TRACE_ISSUE") && field.name == std::getenv("MUL_TRACE_ISSUE");
   for (auto &p : stream) h.Send(p.get());
   h.Drain();
