@@ -157,9 +157,12 @@ zeroize happen on one clock edge, and that edge is placed in a cycle in which
 neither unit has a request pending. A zeroize drops the units' ready, so an
 abort in any other cycle would withdraw a request that the unit is holding,
 and a result still in flight could reach a register the sequencer no longer
-tracks. Register file, ALU and scalar register then stay in zeroize for 24
-cycles, which covers every result still in flight. The register file is
-cleared at job start as well, because its flops are not reset.
+tracks. Such a cycle comes within a few products in every routine, and after 63
+cycles of waiting the edge is taken anyway, so that a stuck unit cannot hold the
+core. Register file, ALU and scalar register then stay in zeroize for 24
+cycles, which covers every result still in flight. The register file holds data
+flops without reset, so it is also cleared at the start of every job and for 24
+cycles after reset, before the first job can start.
 
 The staging bank is cleared by ipk_proto after ipk_sched releases it, in
 cycles that the running job does not use the port, and both banks are cleared
@@ -227,4 +230,5 @@ s = 1, and r = -e/d). The second part adds parity flips in ipk_proto, ipk_seq
 and ipk_chk during set-up, the inversion and the joint multiplication, each
 giving FAULT with no result and a zeroized core, a flip of the bank state
 parity while the core is idle, a kill of the running job and of a queued job,
-and an operation that is not built.
+a reset in the middle of the joint multiplication with a stage write in the
+first cycle after it, and an operation that is not built.

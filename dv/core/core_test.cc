@@ -641,6 +641,46 @@ void RunQueuedKill(Harness& h, const Curve& c) {
   Check(h.WaitBankFree(first) && h.WaitBankFree(second), "both banks free after the kill");
 }
 
+// Reset in the middle of the joint multiplication, a stage write in the first cycle after it,
+// and a normal job once the banks are clear again
+void RunResetMidJob(Harness& h, const Curve& c) {
+  Signed sig = SignRandom(c, 32);
+  Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
+  auto* top = h.top();
+  h.Stage(0, job);
+  h.Dispatch(0);
+  for (int i = 0; i < 20000; i++) h.Tick();
+  Check(top->busy_o, "job running before the reset");
+  top->rst_ni = 0;
+  h.Idle();
+  for (int i = 0; i < 3; i++) h.Tick();
+  top->rst_ni = 1;
+
+  top->stage_wr_valid_i = 1;
+  top->stage_wr_bank_i = 1;
+  top->stage_wr_addr_i = 7;
+  top->stage_wr_data_i = 0x5a5a5a5a5a5a5a5aull;
+  top->eval();
+  Check(!top->stage_wr_ready_o, "stage write held off in the first cycle after reset");
+  Check(!top->done_valid_o && !top->busy_o, "no done and no job after reset");
+  Check(top->bank_free_o == 0, "no bank free before the reset clear");
+  int waited = 0;
+  while (!top->stage_wr_ready_o && waited < 1000) {
+    h.Tick();
+    top->eval();
+    waited++;
+  }
+  h.Tick();
+  top->stage_wr_valid_i = 0;
+  Check(waited < 1000, "stage write accepted after the reset clear");
+  Check(h.WaitBankFree(0) && h.WaitBankFree(1), "both banks free after reset");
+  Check(h.StageRead(1, 7) == 0x5a5a5a5a5a5a5a5aull, "stage write after reset landed");
+  Check(h.CoreZeroized(), "register file and scalar register zeroized after reset");
+  g_bank = 0;
+  VerifyCase(h, c, "valid signature after a reset", sig.digest, sig.r.get(), sig.s.get(),
+             sig.qx.get(), sig.qy.get());
+}
+
 void RunUnbuilt(Harness& h, const Curve& c) {
   Signed sig = SignRandom(c, 32);
   Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
@@ -692,6 +732,7 @@ int main(int argc, char** argv) {
     RunFaults(h, *p256);
     RunKill(h, *p256);
     RunQueuedKill(h, *p256);
+    RunResetMidJob(h, *p256);
     RunUnbuilt(h, *p256);
   } else {
     Check(false, "part given as +part=p256, +part=p224 or +part=worst");

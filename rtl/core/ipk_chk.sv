@@ -65,7 +65,9 @@ module ipk_chk
   logic close_failed;
   logic parity_error;
   logic raise;
-  status_e raise_status;  // Signature compare sequence
+  status_e raise_status;
+
+  // Signature compare sequence
   logic compare_result;
 
   always_comb begin

@@ -161,6 +161,7 @@ module ipk_proto
     logic        a_minus_3;
     logic        fault_pending;
     logic [5:0]  quiet_wait;
+    logic        reset_cleared;
     status_e     done_status;
   } ctrl_t;
 
@@ -525,7 +526,9 @@ module ipk_proto
     end else if (stream_last && step.kind == StepKindZero) begin
       step_fail = ctrl_q.all_zero && chunk_zero;
     end
-  end  // A parity error while no job runs is reported by the next job, because the check unit
+  end
+
+  // A parity error while no job runs is reported by the next job, because the check unit
   // is cleared at job start
   logic pending_report;
 
@@ -541,13 +544,18 @@ module ipk_proto
     end else begin
       fail_status_o = step.status;
     end
-  end  // The sequencer is stopped and the units are cleared on one edge, in a cycle with no unit
+  end
+
+  // The sequencer is stopped and the units are cleared on one edge, in a cycle with no unit
   // request pending. A zeroize drops the units' ready, so in any other cycle the abort would
   // withdraw a held request, and a result in flight would reach a register no longer busy.
   // Every routine leaves such a cycle within a few products, and after 63 cycles we stop
   // anyway, so that a stuck unit cannot hold the core.
   logic units_quiet;
   logic finish_edge;
+  logic post_reset;
+
+  assign post_reset = (ctrl_q.state == StIdle) && !ctrl_q.reset_cleared;
 
   assign units_quiet = !mul_req_valid_i && !alu_req_valid_i;
   assign finish_edge = (ctrl_q.state == StFinish) && (ctrl_q.count == '0) &&
@@ -555,7 +563,9 @@ module ipk_proto
   assign abort_job = (chk_error_i || ctrl_q.killed) &&
       !(ctrl_q.state inside {StIdle, StFinish, StDone});
   assign copy_start = (ctrl_q.state == StStep) && (step.kind == StepKindCopy) && !seq_busy_i &&
-      !abort_job;  // Status of a finished job
+      !abort_job;
+
+  // Status of a finished job
   status_e final_status;
 
   always_comb begin
@@ -605,8 +615,16 @@ module ipk_proto
       ctrl_d.count = '0;
     end else begin
       unique case (ctrl_q.state)
+        // After reset the datapath is cleared once before the first job, because the register
+        // file and the unit pipelines hold data flops without reset
         StIdle: begin
-          if (ctrl_q.queued && !ctrl_q.queued_killed) begin
+          if (!ctrl_q.reset_cleared) begin
+            ctrl_d.count = ctrl_q.count + 1'b1;
+            if (ctrl_q.count == count_t'(ZeroizeCycles - 1)) begin
+              ctrl_d.reset_cleared = 1'b1;
+              ctrl_d.count = '0;
+            end
+          end else if (ctrl_q.queued && !ctrl_q.queued_killed) begin
             ctrl_d.queued = dispatch_take;
             ctrl_d.bank = ctrl_q.queued_bank;
             ctrl_d.killed = 1'b0;
@@ -763,11 +781,13 @@ module ipk_proto
 
   // Zeroize. The register file is also cleared at job start, because its words are not reset.
   assign seq_abort_o = finish_edge;
-  assign mul_zeroize_o = finish_edge;
-  assign zeroize_o = finish_edge || ((ctrl_q.state == StFinish) && (ctrl_q.count != '0)) ||
+  assign mul_zeroize_o = finish_edge || (post_reset && ctrl_q.count == '0);
+  assign zeroize_o = finish_edge || post_reset ||
+      ((ctrl_q.state == StFinish) && (ctrl_q.count != '0)) ||
       (ctrl_q.state == StHeader && ctrl_q.count == '0);
   assign scalar_clear = (ctrl_q.state == StFinish);
-  assign chk_clear_o = (ctrl_q.state == StIdle) && ctrl_q.queued && !ctrl_q.queued_killed;
+  assign chk_clear_o = (ctrl_q.state == StIdle) && ctrl_q.reset_cleared && ctrl_q.queued &&
+      !ctrl_q.queued_killed;
 
   // Verification needs neither key slots nor entropy
   logic unused_secret_ports;
