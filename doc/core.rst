@@ -215,6 +215,11 @@ compare sequence with zero to three pairs, a check that sees no compare,
 compare flags with no check armed, the first status sticking, and reset in the
 middle of a check.
 
+``test-proto-scalar`` drives the scalar register alone: exponent windows of
+p - 2 and n - 2 against the same subtraction done in the testbench (with moduli
+whose low words borrow), secret loads in two shares read bit by bit and in
+ladder mode, public pairs, and the clear.
+
 ``test-core-p256`` and ``test-core-p224`` share one build of a C++ harness
 around ipk_core. The harness stages each job through the staging port with
 curve parameters read from OpenSSL at run time, dispatches it, and checks the

@@ -1,4 +1,4 @@
-TESTS += test-core-p256 test-core-p224 test-core-worst
+TESTS += test-core-p256 test-core-p224 test-core-worst test-proto-scalar
 
 # The EC_KEY calls are deprecated in OpenSSL 3 but still the shortest route to ECDSA_do_verify
 CORE_CFLAGS := -O2 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
@@ -21,4 +21,14 @@ test-core-p256 test-core-p224 test-core-worst: test-core-%: $(CORE_SIM)
 	@rm -f $(BUILD)/results/$@.pass
 	@$(CORE_SIM) +verilator+rand+reset+2 +verilator+seed+7 +part=$* \
 	  > $(BUILD)/results/$@.log 2>&1 \
+	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
+
+test-proto-scalar:
+	@mkdir -p $(BUILD)/core $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	@$(VERILATOR) --binary --assert --timing -Wall -Irtl --x-initial unique \
+	  -Mdir $(BUILD)/core/scalar rtl/lint/waivers.vlt rtl/ipk_pkg.sv rtl/core/ipk_proto_scalar.sv \
+	  dv/core/tb_proto_scalar.sv --top-module tb_proto_scalar > $(BUILD)/results/$@.log 2>&1 \
+	  && $(BUILD)/core/scalar/Vtb_proto_scalar +verilator+rand+reset+2 +verilator+seed+7 \
+	  >> $(BUILD)/results/$@.log 2>&1 \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
