@@ -61,8 +61,9 @@ G is parked in z2 and s3 because the inversion inside ``RtVerifyScalars``
 builds its window table in r12 to r27, which include gx and gy.
 
 The bit lengths of p and n are taken from their top words while they pass.
-They give the routine bounds: ceil(bitlen(p) / 4) and ceil(bitlen(n) / 4)
-windows for the inversions, and bitlen(n) bits for the joint multiplication.
+They give the routine bounds: ceil(bitlen(n) / 4) windows of n - 2 for the
+inversion of s, and bitlen(n) bits for the joint multiplication. The scalar
+register forms p - 2 and n - 2 from the same bus words for the inversions.
 
 ECDSA verification
 ------------------
@@ -74,7 +75,7 @@ This is the operation built so far, on P-256 and P-224.
    :widths: 6, 60, 18
 
    "0", "Copy the digest into s0, keeping its leftmost bitlen(n) bits", ""
-   "1 to 2", "Copy r into s1 and s and into s2, each checked to lie in [1, n - 1]", "held for step 11"
+   "1 to 2", "Copy r into s1 and s into s2, each checked to lie in [1, n - 1]", "held for step 11"
    "3 to 4", "Copy Qx into x1 and Qy into y1, each checked to lie below p", "held for step 6"
    "5", "z1 = 1", ""
    "6", "Report a Q coordinate out of range", "POINT_INVALID"
@@ -220,7 +221,7 @@ p - 2 and n - 2 against the same subtraction done in the testbench (with moduli
 whose low words borrow), secret loads in two shares read bit by bit and in
 ladder mode, public pairs, and the clear.
 
-``test-core-p256`` and ``test-core-p224`` share one build of a C++ harness
+``test-core-p256``, ``test-core-p224`` and ``test-core-worst`` share one build of a C++ harness
 around ipk_core. The harness stages each job through the staging port with
 curve parameters read from OpenSSL at run time, dispatches it, and checks the
 status against OpenSSL's ``ECDSA_do_verify`` on the same values, or, for a Q
@@ -229,7 +230,7 @@ specification. Keys, nonces and digests come from a seeded generator. After
 every job it checks that the register file and the scalar register read zero,
 releases the bank and checks that it comes back free and cleared. The cases
 are valid and tampered signatures with digests of 160 to 528 bits, r and s at
-0, 1, n - 1, n and 2^(64 wn) - 1, Q with a coordinate of p or more, off the
+0, n and 2^(64 wn) - 1, r at 1, s at n - 1, Q with a coordinate of p or more, off the
 curve and (0, 0), and the two sums at infinity (Q = G with e = 1, r = n - 1,
 s = 1, and r = -e/d). The second part adds parity flips in ipk_proto, ipk_seq
 and ipk_chk during set-up, the inversion and the joint multiplication, each
