@@ -266,9 +266,11 @@ derived constants) stays, and products are accepted again in the next cycle.
 A zeroized LFSR restarts from zero, which is a valid state of the XNOR form.
 
 The asynchronous reset clears the control state (contexts, pipeline valid
-bits, result slots, set-up mode, fold table and busy flag). Data registers are not reset.
-Every product is lost, and the curve must be set up again before the next
-product.
+bits, result slots, set-up mode, fold table and busy flag). Data registers are
+not reset. Every product is lost, and the curve must be set up again before
+the next product. While reset is asserted and up to the first clock edge after
+it, ``req_ready_o``, ``rsp_valid_o`` and ``row_issue_o`` are low, also in
+secret mode. Set-up writes are taken from the first cycle after reset.
 
 Verification
 ------------

@@ -132,9 +132,17 @@ class Harness {
   void Reset() {
     top_->rst_ni = 0;
     top_->eval();
-    for (int i = 0; i < 3; i++) Cycle();
+    for (int i = 0; i < 3; i++) {
+      top_->secret_i = secret_;
+      top_->eval();
+      Expect(!top_->req_ready_o && !top_->rsp_valid_o && !top_->row_issue_o,
+             "no beat taken, no result and no row while in reset");
+      Cycle();
+    }
     top_->rst_ni = 1;
     top_->eval();
+    first_after_reset_ = true;
+    Expect(!top_->req_ready_o && !top_->row_issue_o, "no beat taken and no row before the first edge after reset");
     DropInFlight();
   }
 
@@ -326,10 +334,12 @@ class Harness {
                   root->ipk_mul__DOT__cand_valid[1], top_->rsp_valid_o,
                   top_->rsp_valid_o && GetBits(&top_->rsp_o[0], kRspLast, 1) ? " last" : "");
     }
-    if (top_->secret_i) {
+    // The unit starts with the first clock edge after reset
+    if (top_->secret_i && !first_after_reset_) {
       secret_cycles++;
       if (!top_->row_issue_o) idle_secret_cycles++;
     }
+    first_after_reset_ = false;
     if (top_->row_issue_o) {
       if (top_->row_dummy_o) {
         dummy_rows++;
@@ -414,6 +424,7 @@ class Harness {
   std::map<int, Words> partial_;
   int beat_ = 0;
   bool tagged_ = false;
+  bool first_after_reset_ = false;
   int gap_left_ = -1;
   int next_tag_ = 0;
   FieldMode mode_ = mulref::kPrime;

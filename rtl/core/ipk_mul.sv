@@ -86,6 +86,18 @@ module ipk_mul
     end
   end
 
+  // Out of reset from the first clock edge after reset ends, so that no beat
+  // is taken and no row is reported while the unit is held in reset
+  logic running;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
   // Operand receive
   logic receiving;
   context_t receive_context;
@@ -97,7 +109,7 @@ module ipk_mul
 
   always_comb begin
     target = receiving ? receive_context : (context_free[0] ? context_t'(0) : context_t'(1));
-    req_ready_o = !setup_busy && (receiving || context_free[0] || context_free[1]);
+    req_ready_o = running && !setup_busy && (receiving || context_free[0] || context_free[1]);
     accept = req_valid_i && req_ready_o;
     for (int unsigned x = 0; x < NumContexts; x++) begin
       load_valid[x] = accept && target == context_t'(x);
@@ -305,7 +317,7 @@ module ipk_mul
     for (int unsigned x = 0; x < NumContexts; x++) begin
       grant[x] = real_row && pick == context_t'(x);
     end
-    issue_valid = real_row || secret_i;
+    issue_valid = real_row || (secret_i && running);
     if (real_row) begin
       issue_tag = cand_tag[pick];
       issue_digit = cand_digit[pick];
@@ -417,7 +429,7 @@ module ipk_mul
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> outstanding != '0)
   else $error("result without a product in flight");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) secret_i |-> row_issue_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) secret_i && running |-> row_issue_o)
   else $error("idle row cycle in secret mode");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid && row_tag.dummy |->
