@@ -207,12 +207,15 @@ Number  Routine             Operation                                    Bound  
 14      RtCompareX          compare X with (r + j n) Z                   largest j with j n < p      t0 to t3
 15      RtLadderPrime       first point = k times the first point        slot count                  r9 to r23, r25 to r30
 16      RtLadderBinary      x1, z1 = kP and x2, z2 = (k + 1)P, x only    slot count                  r9 to r24
+17      RtYRecovery         x1, y1 = kP affine, after RtLadderBinary     windows of 2^m - 2          r9, r10, r12 to r27, s2, s3
 63      RtSelfTest          sequencer self-test                          any                         t0 to t2, s0 to s3
 ======  ==================  ===========================================  ==========================  =============
 
 The point routines use the complete projective formulas of Renes, Costello and Batina (Complete addition formulas for prime order elliptic curves, algorithms 1, 3, 4 and 6), so no input needs a special case. The point at infinity is (0 : Y : 0) with any nonzero Y, and a sum at infinity comes out in that form. The a = -3 versions are reordered so that the products of one dependency level issue back to back while ALU steps fill the multiplier's latency. Their results are written straight into x1, y1, z1 once every read of the inputs has issued.
 
 The binary ladder is the Lopez-Dahab ladder in X and Z only, with the same sum and double registers and the same masked select as the prime ladder. The sum of the two points uses the affine x of P as their difference, which holds because the two ladder points always differ by P. A slot has six products, five squarings and three XORs. P comes as its affine x in x1 and a nonzero randomizer in z1 (1 when not randomized), and y1 is kept for the y-recovery. kP is left in x1, z1 and (k + 1)P in x2, z2.
+
+The y-recovery takes the ladder's output as it stands (the affine x of P is still in r24 and its y in y1) and returns kP in affine form with one inversion of x Z1 Z2, by the formula of Lopez and Dahab (Fast multiplication on elliptic curves over GF(2^m) without precomputation). When k = n - 1, (k + 1)P is the point at infinity, Z2 is zero and the formula fails. That case is not handled yet.
 
 The inversion raises the input to p - 2 (or n - 2, or 2^m - 2 in GF(2^m)) with fixed 4-bit windows. On a binary field the squarings go to the ALU's squarer, and ``ExponentP`` must deliver the bits of 2^m - 2. It first builds the table x^0 to x^15, then squares four times and multiplies by the table entry that the window selects, taking the window from ipk_proto's exponent bits (``ExponentP`` or ``ExponentN``). The bound is the number of windows, ceil(bitlen / 4), and leading zero windows only square the Montgomery one. The exponent depends on the curve only, so the inversion may run in a secret call, for instance on the signing nonce.
 
@@ -285,4 +288,4 @@ RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cy
 Not yet written
 ---------------
 
-The binary y-recovery with its k = n - 1 case, an Itoh-Tsujii chain in place of the windowed binary inversion, the binary joint multiplication, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.
+The k = n - 1 case of the binary y-recovery, an Itoh-Tsujii chain in place of the windowed binary inversion, the binary joint multiplication, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.

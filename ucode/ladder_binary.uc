@@ -46,3 +46,33 @@ binary_slot:
     sel     x2, bx_l, bx_d
     sel     z2, bz_l, bz_d
     end
+
+; y-recovery after the binary ladder (Lopez and Dahab): from kP in x1, z1, (k + 1)P in
+; x2, z2, the affine x of P in b_px and its y in y1, leave kP affine in x1, y1 with
+; z1 = 1. The call bound is the number of windows of 2^m - 2. x1 is inv_acc, so the
+; affine x waits in t1 until the inverse has had its last use. k = n - 1, where
+; (k + 1)P is the point at infinity, is not handled yet.
+.routine RtYRecovery
+    mov     s2, b_px
+    mov     s3, y1
+    mul     t0, b_px, z1
+    mul     t1, b_px, z2
+    mul     t2, z1, z2
+    sqr     t3, b_px
+    xor     t3, t3, y1
+    xor     t0, x1, t0
+    xor     t4, x2, t1
+    mul     inv_in, b_px, t2
+    mul     r10, x1, t1
+    mul     t3, t3, t2
+    mul     t0, t0, t4
+    xor     r9, t0, t3
+    call    inv_b
+    mul     t1, r10, inv_acc
+    xor     t0, s2, t1
+    mul     t0, t0, r9
+    mul     t0, t0, inv_acc
+    mov     x1, t1
+    xor     y1, t0, s3
+    ldi     z1, 1
+    end

@@ -33,7 +33,7 @@ enum Reg {
 enum Routine {
   RtToMontP = 0, RtFromMontP = 1, RtToMontN = 2, RtFromMontN = 3, RtMulP = 4, RtMulN = 5,
   RtMove = 6, RtPointAdd = 7, RtPointDbl = 8, RtInvP = 9, RtInvN = 10,
-  RtVerifyScalars = 11, RtJointMul = 12, RtOnCurveP = 13, RtCompareX = 14, RtLadderPrime = 15, RtLadderBinary = 16, RtSelfTest = 63,
+  RtVerifyScalars = 11, RtJointMul = 12, RtOnCurveP = 13, RtCompareX = 14, RtLadderPrime = 15, RtLadderBinary = 16, RtYRecovery = 17, RtSelfTest = 63,
 };
 
 struct BnCtx {
@@ -473,6 +473,39 @@ int tb_case(const char* kind) {
     EC_POINT_free(p2);
     EC_POINT_free(res);
     g_flags = a_is_minus3();
+  } else if (k == "yrec") {
+    // Ladder output for a random k: kP and (k + 1)P with random Z, and P
+    Bn x, y, key = rand_below(n), z[2];
+    if (BN_cmp(key.b, Bn(2).b) < 0) BN_set_word(key.b, 2);
+    BN_sub_word(key.b, 1);
+    random_point(x, y);
+    EC_POINT* pt = make_point(x, y);
+    EC_POINT* res = EC_POINT_new(g_curve.group);
+    for (int j = 0; j < 2; j++) {
+      Bn scalar = key, rx, ry;
+      if (j) BN_add_word(scalar.b, 1);
+      EC_POINT_mul(g_curve.group, res, nullptr, pt, scalar.b, ctx());
+      EC_POINT_get_affine_coordinates(g_curve.group, res, rx.b, ry.b, ctx());
+      do {
+        z[j] = rand_bits(g_curve.poly[0]);
+      } while (BN_is_zero(z[j].b));
+      Bn xz;
+      BN_GF2m_mod_mul_arr(xz.b, rx.b, z[j].b, g_curve.poly.data(), ctx());
+      g_in[j ? kX2 : kX1] = xz;
+      g_in[j ? kZ2 : kZ1] = z[j];
+      if (!j) {
+        g_expect[kX1] = rx;
+        g_expect[kY1] = ry;
+        g_expect[kZ1] = Bn(1);
+      }
+    }
+    g_in[24] = x;
+    g_in[kY1] = y;
+    g_in_set[kX1] = g_in_set[kZ1] = g_in_set[kX2] = g_in_set[kZ2] = g_in_set[kY1] = true;
+    EC_POINT_free(pt);
+    EC_POINT_free(res);
+    g_routine = RtYRecovery;
+    g_bound = (g_curve.poly[0] + 3) / 4;
   } else if (k == "invb") {
     Bn x = rand_bits(g_curve.poly[0]), inv;
     if (BN_is_zero(x.b)) BN_one(x.b);

@@ -937,6 +937,8 @@ module tb_seq;
     trace_secret("sect233r1", "bladder", "bladder_short");
     test_case("sect233r1", "invb");
     test_case("sect283r1", "invb");
+    test_case("sect233r1", "yrec");
+    test_case("sect283r1", "yrec");
 `else
     // Conversions, products, moves
     foreach (basic_cases[i]) begin
@@ -1020,6 +1022,11 @@ module tb_seq;
     test_case("sect163r2", "invb");
     test_case("sect571r1", "invb");
     trace_secret("sect233r1", "invb");
+    test_case("sect233r1", "yrec");
+    test_case("sect283r1", "yrec");
+    test_case("sect163r2", "yrec");
+    test_case("sect571r1", "yrec");
+    trace_secret("sect233r1", "yrec");
 `endif
 
 `ifdef SEQ_REAL_UNITS
