@@ -4,7 +4,8 @@
 // carry-save step and one wide add. The difference is kept when it does not
 // borrow (integer Montgomery only), the words above the element are masked,
 // and the result is parked in its context's slot. The emitter sends one
-// 256-bit chunk a cycle from the slots, in the order the results arrived.
+// 256-bit chunk a cycle, in the order the results arrived, and an idle
+// emitter starts in the cycle the result is formed.
 // Both sums are formed for every product, so the timing never shows whether the
 // subtraction was taken.
 module ipk_mul_out
@@ -115,26 +116,40 @@ module ipk_mul_out
   operand_t slot_data[NumContexts];
   word_t slot_carry[NumContexts];
 
-  // Emitter
+  // Emitter. An idle emitter sends the first beat of a result in the cycle
+  // the result is formed, straight from the canonical step.
   logic active;
   context_t active_slot;
   chunk_index_t beat;
   logic emitting;
+  logic direct;
   context_t current;
   chunk_index_t current_beat;
+  chunk_index_t current_chunks;
+  rf_addr_t current_dst;
+  chunk_t current_data;
+  word_t current_carry;
   logic final_beat;
 
   always_comb begin
-    emitting = active || slot_valid[0] || slot_valid[1];
+    direct   = !active && !slot_valid[0] && !slot_valid[1] && resolve_valid;
+    emitting = active || slot_valid[0] || slot_valid[1] || direct;
     // Results arrive at least a cycle apart and the emitter starts at once,
     // so two waiting slots only occur while one of them is being sent
     if (active) begin
       current = active_slot;
+    end else if (direct) begin
+      current = resolve_context;
     end else begin
       current = slot_valid[1] ? context_t'(1) : context_t'(0);
     end
     current_beat = active ? beat : '0;
-    final_beat   = emitting && current_beat == slot_product[current].chunks - 1'b1;
+    current_chunks = direct ? product.chunks : slot_product[current].chunks;
+    current_dst = direct ? product.dst : slot_product[current].dst;
+    current_data = direct ? final_data[ChunkBits-1:0] :
+        slot_data[current][current_beat*ChunkBits+:ChunkBits];
+    current_carry = direct ? final_carry : slot_carry[current];
+    final_beat = emitting && current_beat == current_chunks - 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,7 +179,8 @@ module ipk_mul_out
           beat <= current_beat + 1'b1;
         end
       end
-      if (resolve_valid) begin
+      // A one-beat result sent directly never occupies its slot
+      if (resolve_valid && !(direct && final_beat)) begin
         slot_valid[resolve_context] <= 1'b1;
       end
     end
@@ -190,11 +206,11 @@ module ipk_mul_out
     end
     rsp_valid_o = emitting;
     rsp_o = '0;
-    rsp_o.dst = slot_product[current].dst;
+    rsp_o.dst = current_dst;
     rsp_o.chunk = current_beat;
     rsp_o.last = final_beat;
-    rsp_o.data = slot_data[current][current_beat*ChunkBits+:ChunkBits];
-    rsp_o.carry_word = final_beat ? slot_carry[current] : '0;
+    rsp_o.data = current_data;
+    rsp_o.carry_word = final_beat ? current_carry : '0;
   end
 
 `ifndef SYNTHESIS
