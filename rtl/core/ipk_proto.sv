@@ -809,7 +809,7 @@ module ipk_proto
       done_valid_o  = 1'b1;
       done_o.bank   = ctrl_q.bank;
       done_o.status = ctrl_q.done_status;
-    end else if (ctrl_q.state == StIdle && ctrl_q.queued_killed) begin
+    end else if (ctrl_q.state == StIdle && ctrl_q.reset_cleared && ctrl_q.queued_killed) begin
       done_valid_o  = 1'b1;
       done_o.bank   = ctrl_q.queued_bank;
       done_o.status = ctrl_q.queued_kill_status;
