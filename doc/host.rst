@@ -21,9 +21,9 @@ both ready in the same cycle they alternate, so neither channel can starve the
 other. Responses stay in their registers until ``bready`` or ``rready`` is
 seen, which gives full back-pressure on B and R.
 
-Every ready is low while the block is in reset and in the first cycle after
-``rst_ni`` rises at this unit, because a flop that resets to 0 gates them. The
-first access is therefore accepted on the second rising edge after release.
+Every ready is gated with the unit's reset input, which comes from the reset
+synchronizer, so no transfer is taken in reset and an access offered in the
+first cycle after release is taken at the end of that cycle.
 Responses are always OKAY. A read of an unmapped address returns 0, and a write
 with a partial strobe, a write to a read-only register and a write to an
 unmapped address are ignored.

@@ -394,7 +394,7 @@ module tb_host;
     arvalid = 1'b1;
     araddr  = 16'h000;
     rready  = 1'b1;
-    #1 check(!arready, "no read accepted in the release cycle");
+    #1 check(arready, "read taken in the first cycle after release");
     forever begin
       @(negedge clk);
       if (arready) break;
@@ -681,7 +681,7 @@ module tb_host;
     wdata   = 32'h0000_0001;
     wstrb   = 4'hf;
     bready  = 1'b1;
-    #1 check(!awready && !wready, "no write accepted in the release cycle");
+    #1 check(awready && wready, "write taken in the first cycle after release");
     forever begin
       @(negedge clk);
       if (awready && wready) break;

@@ -36,17 +36,6 @@ module ipk_host_axil
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
 
-  // Ready only after reset has been released for one cycle
-  logic active_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
   // Request holding registers
   logic aw_held_q;
   logic w_held_q;
@@ -62,9 +51,11 @@ module ipk_host_axil
   logic read_ready;
   logic last_was_read_q;
 
-  assign awready_o = active_q && !aw_held_q;
-  assign wready_o = active_q && !w_held_q;
-  assign arready_o = active_q && !ar_held_q;
+  // Ready is gated with the reset itself, so nothing is taken in reset and an access is
+  // taken in the first cycle after release
+  assign awready_o = rst_ni && !aw_held_q;
+  assign wready_o = rst_ni && !w_held_q;
+  assign arready_o = rst_ni && !ar_held_q;
 
   assign write_ready = aw_held_q && w_held_q && !bvalid_o;
   assign read_ready = ar_held_q && !rvalid_o;
