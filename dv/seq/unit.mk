@@ -19,6 +19,8 @@ test-seq-ucode:
 	  tail -1 $(BUILD)/results/$@.log | grep -q "^1 passed" && touch $(BUILD)/results/$@.pass \
 	  || (tail -20 $(BUILD)/results/$@.log; false)
 
+# -Wno-fatal: the testbench's clocked processes use blocking assignments and DPI calls,
+# which -Wall reports. The design itself passes make lint-ipk_seq.
 test-seq:
 	@mkdir -p $(SEQ_BUILD) $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
