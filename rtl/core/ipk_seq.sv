@@ -514,7 +514,7 @@ module ipk_seq
     end
   end
 
-  // The unused top state code reads as an idle core, and the parity check catches it
+  // Control state with its parity
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       call_q <= '0;
