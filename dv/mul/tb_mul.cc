@@ -115,6 +115,7 @@ class Harness {
     // Assertion failures are counted here and end the run with the summary line
     context_->fatalOnError(false);
     context_->errorLimit(1000000);
+    trace_issue = std::getenv("MUL_TRACE_ISSUE") && std::string(std::getenv("MUL_TRACE_ISSUE")) == "all";
     top_->clk_i = 0;
     top_->rst_ni = 1;
     Idle();
@@ -327,11 +328,11 @@ class Harness {
     if (!top_->rst_ni) return;
     if (trace_issue) {
       auto *root = top_->rootp;
-      std::printf("ISSUE %llu ready=%d accept=%d grant=%d%d cand=%d%d rsp=%d%s\n",
+      std::printf("ISSUE %llu ready=%d accept=%d grant=%d%d cand=%d%d tag=%08x rsp=%d%s\n",
                   static_cast<unsigned long long>(cycle_), top_->req_ready_o,
                   top_->req_valid_i && top_->req_ready_o, root->ipk_mul__DOT__grant[0],
                   root->ipk_mul__DOT__grant[1], root->ipk_mul__DOT__cand_valid[0],
-                  root->ipk_mul__DOT__cand_valid[1], top_->rsp_valid_o,
+                  root->ipk_mul__DOT__cand_valid[1], root->ipk_mul__DOT__issue_tag, top_->rsp_valid_o,
                   top_->rsp_valid_o && GetBits(&top_->rsp_o[0], kRspLast, 1) ? " last" : "");
     }
     // The unit starts with the first clock edge after reset

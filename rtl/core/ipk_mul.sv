@@ -107,8 +107,30 @@ module ipk_mul
   logic load_valid[NumContexts];
   context_t older;
 
+  // An idle context is preferred as target, so that the first row of the
+  // product can go out with its first beat without waiting on the grant
+  logic context_idle[NumContexts];
+  logic any_idle;
+  context_t idle_target;
+  logic first_beat[NumContexts];
+
   always_comb begin
-    target = receiving ? receive_context : (context_free[0] ? context_t'(0) : context_t'(1));
+    any_idle = context_idle[0] || context_idle[1];
+    idle_target = context_idle[0] ? context_t'(0) : context_t'(1);
+    for (int unsigned x = 0; x < NumContexts; x++) begin
+      first_beat[x] = req_valid_i && running && !setup_busy && !receiving && any_idle &&
+          idle_target == context_t'(x);
+    end
+  end
+
+  always_comb begin
+    if (receiving) begin
+      target = receive_context;
+    end else if (any_idle) begin
+      target = idle_target;
+    end else begin
+      target = context_free[0] ? context_t'(0) : context_t'(1);
+    end
     req_ready_o = running && !setup_busy && (receiving || context_free[0] || context_free[1]);
     accept = req_valid_i && req_ready_o;
     for (int unsigned x = 0; x < NumContexts; x++) begin
@@ -244,6 +266,7 @@ module ipk_mul
         .zeroize_i         (zeroize_i),
         .load_valid_i      (load_valid[x]),
         .load_first_i      (!receiving),
+        .first_beat_i      (first_beat[x]),
         .load_req_i        (req_i),
         .load_product_i    (incoming),
         .derived_i         (derived),
@@ -259,6 +282,7 @@ module ipk_mul
         .grant_i           (grant[x]),
         .emit_done_i       (emit_done[x]),
         .free_o            (context_free[x]),
+        .idle_o            (context_idle[x]),
         .cand_valid_o      (cand_valid[x]),
         .cand_chain_o      (cand_chain[x]),
         .cand_digit_o      (cand_digit[x]),

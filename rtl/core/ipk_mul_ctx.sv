@@ -19,6 +19,8 @@ module ipk_mul_ctx
     input  logic     zeroize_i,
     input  logic     load_valid_i,
     input  logic     load_first_i,
+    // The first beat of a product is on the request port for this context
+    input  logic     first_beat_i,
     // Only some fields of these are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  req_t     load_req_i,
@@ -37,6 +39,7 @@ module ipk_mul_ctx
     input  logic     grant_i,
     input  logic     emit_done_i,
     output logic     free_o,
+    output logic     idle_o,
     output logic     cand_valid_o,
     output logic     cand_chain_o,
     output word_t    cand_digit_o,
@@ -131,7 +134,22 @@ module ipk_mul_ctx
     modulus_chunk = chunk_t'(elem_t'(modulus >> (chunk * ChunkBits)));
   end
 
+  // Words of the last chunk above the element are dropped on load
+  chunk_t load_mask;
+  word_count_t load_words;
+  logic [ChunkIndexBits:0] load_beat;
+
+  always_comb begin
+    load_words = load_first_i ? load_product_i.words : product.words;
+    load_beat  = load_first_i ? '0 : beats;
+    for (int unsigned w = 0; w < ChunkWords; w++) begin
+      load_mask[w*WordBits+:WordBits] =
+          (32'(load_beat) * ChunkWords + w < 32'(load_words)) ? '1 : '0;
+    end
+  end
+
   logic ready;
+  logic bypass_granted;
   logic chain;
   logic row_last;
   word_t row_digit;
@@ -208,12 +226,25 @@ module ipk_mul_ctx
         row_last = (digit == '0) && (chunk == last_fold_chunk);
       end
       default: begin
-        ready = 1'b0;
+        // First row straight from the first beat of the next product. A
+        // binary fast product starts with its top word, which is in the
+        // first beat only when the element is one chunk.
+        ready = first_beat_i && (load_product_i.prog != ProgFast || load_product_i.chunks == 1);
+        tag.info = load_product_i;
+        tag.first = 1'b1;
+        tag.multiplicand = 1'b1;
+        row_chunk = load_req_i.b & load_mask;
+        row_digit = load_req_i.a[WordBits-1:0];
+        row_last = load_product_i.prog == ProgPlain && load_product_i.chunks == 1;
+        if (load_product_i.prog == ProgFast) begin
+          tag.offset = offset_t'(load_product_i.words) - 1'b1;
+          row_digit  = load_req_i.a[(32'(load_product_i.words)-1)*WordBits+:WordBits];
+        end
       end
     endcase
 
     tag.last = row_last;
-    if (beats <= beat_needed) begin
+    if (state != StIdle && beats <= beat_needed) begin
       ready = 1'b0;
     end
 
@@ -224,7 +255,9 @@ module ipk_mul_ctx
     end
   end
 
-  assign cand_valid_o = ready && state != StIdle;
+  assign cand_valid_o = ready;
+  assign idle_o = state == StIdle;
+  assign bypass_granted = grant_i && state == StIdle;
   assign cand_chain_o = chain;
   assign cand_digit_o = row_digit;
   assign cand_chunk_o = row_chunk;
@@ -334,6 +367,18 @@ module ipk_mul_ctx
           state <= StFirst;
           digit <= '0;
         end
+
+        // The first row went out with the beat. A grant while the context
+        // is busy belongs to the last row of the previous product instead.
+        if (bypass_granted && load_product_i.prog == ProgFast) begin
+          digit <= digit_index_t'(load_product_i.words) - digit_index_t'(2);
+        end else if (bypass_granted && load_product_i.chunks != 1) begin
+          chunk <= chunk_index_t'(1);
+        end else if (bypass_granted && load_product_i.prog == ProgMont) begin
+          state <= StReduce;
+        end else if (bypass_granted) begin
+          state <= StIdle;
+        end
       end else begin
         if (load_valid_i) begin
           beats <= beats + 1'b1;
@@ -349,20 +394,6 @@ module ipk_mul_ctx
       end else if (emit_done_i) begin
         draining <= 1'b0;
       end
-    end
-  end
-
-  // Words of the last chunk above the element are dropped on load
-  chunk_t load_mask;
-  word_count_t load_words;
-  logic [ChunkIndexBits:0] load_beat;
-
-  always_comb begin
-    load_words = load_first_i ? load_product_i.words : product.words;
-    load_beat  = load_first_i ? '0 : beats;
-    for (int unsigned w = 0; w < ChunkWords; w++) begin
-      load_mask[w*WordBits+:WordBits] =
-          (32'(load_beat) * ChunkWords + w < 32'(load_words)) ? '1 : '0;
     end
   end
 
