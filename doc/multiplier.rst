@@ -41,10 +41,14 @@ Every carry-propagate add in the unit is a Kogge-Stone adder and every
 RTL, so the carry depth does not depend on how synthesis maps an add
 operator.
 
-A finished product is resolved in the cycle after its last row has been added.
-The resolve and the subtraction of the modulus run side by side (one
-carry-save step and one wide add each), and the result is parked in its
-context's result slot. From there the emitter sends one chunk a cycle.
+A product that arrives at an idle context issues its first row in the cycle
+of its first beat, straight from the request port (for a binary fast product
+only when the element is one chunk, because its first row takes the top
+word). A finished product is resolved in the cycle after its last row has
+been added. The resolve and the subtraction of the modulus run side by side
+(one carry-save step and one wide add each), and the result is parked in its
+context's result slot. The emitter sends one chunk a cycle, and an idle
+emitter sends the first chunk in the cycle the result is formed.
 
 Ports
 -----
@@ -208,14 +212,14 @@ always valid at the request port.
    :header: "Words", "Prime", "Binary fast", "Binary Montgomery"
    :widths: 10, 30, 30, 30
 
-   "2", "11, 4.0 (secp128r1)", "15, 5.5 (sect113r1)", "11, 4.0 (x^127 + x^100 + 1)"
-   "3", "15, 6.0 (secp160r1, prime192v1)", "20, 8.0 (sect131r1); 16, 6.5 (sect163k1)", "15, 6.0 (x^191 + x^160 + 1)"
-   "4", "19, 8.0 (P-224, P-256)", "16, 8.0 (B-233); 16, 7.0 (sect193r1); 23, 9.5 (sect239k1)", "19, 8.0 (x^233 + x^159 + 1)"
-   "5", "26, 20.0 (brainpoolP320r1)", "25, 15.0 (B-283)", "26, 20.0 (x^319 + x^300 + 1)"
-   "6", "30, 24.0 (P-384)", "27, 18.0 (x^330 + x^127 + 1)", "30, 24.0 (x^383 + x^350 + 1)"
-   "7", "34, 28.0 (448-bit odd modulus)", "28, 21.0 (sect409k1)", "34, 28.0 (x^447 + x^400 + 1)"
-   "8", "38, 32.0 (brainpoolP512r1)", "31, 24.0 (x^480 + x^161 + 1)", "38, 32.0 (x^511 + x^470 + 1)"
-   "9", "61, 54.0 (P-521)", "45, 36.0 (sect571r1)", "61, 54.0 (x^575 + x^530 + x^20 + x^7 + 1)"
+   "2", "10, 4.0 (secp128r1)", "13, 5.5 (sect113r1)", "10, 4.0 (x^127 + x^100 + 1)"
+   "3", "14, 6.0 (secp160r1, prime192v1)", "18, 8.0 (sect131r1); 14, 6.5 (sect163k1)", "14, 6.0 (x^191 + x^160 + 1)"
+   "4", "18, 8.0 (P-224, P-256)", "14, 8.0 (B-233); 14, 7.0 (sect193r1); 21, 9.5 (sect239k1)", "18, 8.0 (x^233 + x^159 + 1)"
+   "5", "25, 20.0 (brainpoolP320r1)", "24, 15.0 (B-283)", "25, 20.0 (x^319 + x^300 + 1)"
+   "6", "29, 24.0 (P-384)", "26, 18.0 (x^330 + x^127 + 1)", "29, 24.0 (x^383 + x^350 + 1)"
+   "7", "33, 28.0 (448-bit odd modulus)", "27, 21.0 (sect409k1)", "33, 28.0 (x^447 + x^400 + 1)"
+   "8", "37, 32.0 (brainpoolP512r1)", "30, 24.0 (x^480 + x^161 + 1)", "37, 32.0 (x^511 + x^470 + 1)"
+   "9", "60, 54.0 (P-521)", "44, 36.0 (sect571r1)", "60, 54.0 (x^575 + x^530 + x^20 + x^7 + 1)"
 
 Each entry is the latency in cycles, then the interval in cycles. The prime
 column was measured by ``make test-mul-prime``, the binary fast column by
@@ -226,13 +230,13 @@ repeat the P-256 and B-233 figures with secret mode on and get the same
 numbers.
 
 The targets are a four-word prime interval of 8 cycles and lone latencies of
-about 22 cycles (four-word prime) and about 14 cycles (B-233). The interval
-(8.0) and the prime latency (19) are met. In the steady state every row slot
-is used (128 rows in the 128 cycles of the measured P-256 stretch), with the
-two contexts' reduction rows four cycles apart each and interleaved. The B-233 latency is 16, two cycles over. The fold chain of B-233
-is three four-cycle steps long (the multiplicand rows, digit 3, then digits 1
-and 0), and the first row, the resolve and the first result beat each take
-one more cycle. For five words and more the interval is the row count, 2 w c.
+about 22 cycles (four-word prime) and about 14 cycles (B-233). All three are
+met (8.0, 18 and 14). In the steady state every row slot is used (128 rows in
+the 128 cycles of the measured P-256 stretch), with each context's reduction
+rows four cycles apart and the two contexts interleaved. On B-233 the fold
+chain is three four-cycle steps long (the multiplicand rows, digit 3, then
+digits 1 and 0), and the resolve takes one more cycle. For five words and
+more the interval is the row count, 2 w c.
 
 Closure at 12.5 ns has not been checked with ``make synth``. A quick mapping
 of single modules onto the SG13G2 slow-corner cells, with buffering but
@@ -300,5 +304,3 @@ product in flight, for dummy rows never reaching an accumulator, for a row in
 every secret-mode cycle, for beat order, for set-up writes during products,
 for polynomials outside their mode, for result-slot overruns, and for the
 retired Montgomery word being 0 or 2^64.
-``test-mul-latency`` fails on the missed B-233 latency and is listed in the
-known issues.
