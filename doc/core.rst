@@ -235,6 +235,7 @@ curve and (0, 0), and the two sums at infinity (Q = G with e = 1, r = n - 1,
 s = 1, and r = -e/d). The second part adds parity flips in ipk_proto, ipk_seq
 and ipk_chk during set-up, the inversion and the joint multiplication, each
 giving FAULT with no result and a zeroized core, a flip of the bank state
-parity while the core is idle, a kill of the running job and of a queued job,
+parity while the core is idle, a job staged into the other bank while one runs
+and started right after its done, a kill of the running job and of a queued job,
 a reset in the middle of the joint multiplication with a stage write in the
 first cycle after it, and an operation that is not built.

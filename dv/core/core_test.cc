@@ -99,6 +99,7 @@ struct Job {
 
 struct Outcome {
   int status = -1;
+  int bank = -1;
   int result_words = -1;
   uint64_t cycles = 0;
 };
@@ -216,6 +217,7 @@ class Harness {
       top_->eval();
       if (top_->done_valid_o) {
         out.status = top_->done_status_o;
+        out.bank = top_->done_bank_o;
         out.result_words = top_->done_words_o;
         out.cycles = cycle_ - start;
         Tick();
@@ -628,17 +630,49 @@ void RunQueuedKill(Harness& h, const Curve& c) {
   h.Tick();
   top->kill_valid_i = 0;
   Outcome running = h.WaitDone([](uint64_t) {});
-  int running_bank = top->done_bank_o;
   Outcome queued = h.WaitDone([](uint64_t) {});
   printf("queued kill: running job 0x%02x, queued job 0x%02x after %llu cycles\n",
          running.status, queued.status, (unsigned long long)queued.cycles);
-  Check(running.status == kOk, "running job unaffected by the queued kill");
+  Check(running.status == kOk && running.bank == first, "running job unaffected by the queued kill");
+  Check(queued.bank == second, "killed queued job reports its bank");
   Check(queued.status == kAborted, "killed queued job reports the kill status");
   Check(queued.cycles < 10, "killed queued job reports right after the running one");
-  (void)running_bank;
   h.Release(first);
   h.Release(second);
   Check(h.WaitBankFree(first) && h.WaitBankFree(second), "both banks free after the kill");
+}
+
+// The next job is staged into the other bank while one runs, and starts as soon as the
+// running job's done is taken
+void RunBackToBack(Harness& h, const Curve& c) {
+  Signed first_sig = SignRandom(c, 32);
+  Signed second_sig = SignRandom(c, 32);
+  std::vector<unsigned char> tampered = second_sig.digest;
+  tampered[3] ^= 0x01;
+  Job first = MakeJob(c, first_sig.digest, first_sig.r.get(), first_sig.s.get(),
+                      first_sig.qx.get(), first_sig.qy.get());
+  Job second = MakeJob(c, tampered, second_sig.r.get(), second_sig.s.get(), second_sig.qx.get(),
+                       second_sig.qy.get());
+  int expected_second = ExpectedVerify(c, tampered, second_sig.r.get(), second_sig.s.get(),
+                                       second_sig.qx.get(), second_sig.qy.get());
+  int bank = g_bank;
+  h.Stage(bank, first);
+  h.Dispatch(bank);
+  h.Stage(bank ^ 1, second);
+  h.Dispatch(bank ^ 1);
+  Outcome one = h.WaitDone([](uint64_t) {});
+  h.Tick();
+  h.top()->eval();
+  Check(h.top()->busy_o, "queued job starts in the second cycle after the done transfer");
+  Outcome two = h.WaitDone([](uint64_t) {});
+  printf("back to back: first 0x%02x, second 0x%02x (expected 0x%02x), second took %llu cycles\n",
+         one.status, two.status, expected_second, (unsigned long long)two.cycles);
+  Check(one.status == kOk && one.bank == bank, "first job of a back-to-back pair");
+  Check(two.bank == (bank ^ 1), "second job reports its own bank");
+  Check(two.status == expected_second, "second job of a back-to-back pair");
+  h.Release(bank);
+  h.Release(bank ^ 1);
+  Check(h.WaitBankFree(bank) && h.WaitBankFree(bank ^ 1), "both banks free after the pair");
 }
 
 // Reset in the middle of the joint multiplication, a stage write in the first cycle after it,
@@ -732,6 +766,7 @@ int main(int argc, char** argv) {
     RunFaults(h, *p256);
     RunKill(h, *p256);
     RunQueuedKill(h, *p256);
+    RunBackToBack(h, *p224);
     RunResetMidJob(h, *p256);
     RunUnbuilt(h, *p256);
   } else {
