@@ -1,11 +1,8 @@
 // Job status and fault collection of one core.
-// ipk_proto arms one check around each routine call that compares values (the predicate,
-// whether all or any compare must satisfy it, and the status to report otherwise), and we
-// fold the ALU flags of that call into one verdict when ipk_proto closes the check. Parity
-// errors, sequencer faults and protocol errors give FAULT. The first status to fail sticks
-// until the next job clears it. The job's curve mode is kept here under parity as well.
-// The signature compare is the one check with a fixed flag sequence: Z with Z (infinity), X
-// with r Z, then pairs of (r below p - j n, X with (r + j n) Z).
+// ipk_proto arms a check around each routine call that compares (predicate, all or any, and
+// the status to report), and we fold the call's ALU flags into one verdict when it closes
+// the check. Parity errors, sequencer faults and protocol errors give FAULT, and the first
+// failing status sticks until the next job. The job's curve mode is kept here under parity.
 module ipk_chk
   import ipk_pkg::*;
 #(
@@ -67,7 +64,8 @@ module ipk_chk
   logic raise;
   status_e raise_status;
 
-  // Signature compare sequence
+  // Signature compare, the one check with a fixed flag order: Z with Z (infinity), X with
+  // r Z, then pairs of (r below p - j n, X with (r + j n) Z)
   logic compare_result;
 
   always_comb begin
