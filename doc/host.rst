@@ -45,7 +45,7 @@ Ports
    "err_valid_i, err_i", "in", "err_capture_t", "Error capture event"
    "sched_idle_i, core_busy_i", "in", "logic", "STATUS.IDLE and STATUS.CORE_BUSY"
    "windows_o", "out", "dma_window_t [16]", "Context windows, base and exclusive limit"
-   "key_zeroize_valid_o, key_zeroize_o", "out", "key_zeroize_t", "Zeroize one slot or all, one cycle after the KEY_CMD write"
+   "key_zeroize_valid_o, key_zeroize_o", "out", "key_zeroize_t", "Zeroize one slot or all, in the cycle that performs the KEY_CMD write"
    "key_meta_i", "in", "key_meta_t [32]", "Slot metadata for the KEY_META view"
    "key_sweep_i, ent_fail_i", "in", "logic", "STATUS.SWEEP and STATUS.ENT_FAIL"
    "irq_o", "out", "logic", "Registered OR of IRQ_STATUS and IRQ_ENABLE"

@@ -235,16 +235,13 @@ module ipk_host
     end
   end
 
-  // Key commands
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      key_zeroize_valid_o <= 1'b0;
-      key_zeroize_o <= '0;
-    end else begin
-      key_zeroize_valid_o <= write_key_cmd && (wdata[1:0] == KeyCmdSlot || wdata[1:0] == KeyCmdAll);
-      key_zeroize_o.all <= wdata[1:0] == KeyCmdAll;
-      key_zeroize_o.slot <= wdata[12:8];
-    end
+  // Key commands leave in the cycle of the write, so the key store clears the metadata at
+  // the edge that performs it. The request comes from the front end's holding registers.
+  always_comb begin
+    key_zeroize_valid_o = write_key_cmd && (wdata[1:0] == KeyCmdSlot || wdata[1:0] == KeyCmdAll);
+    key_zeroize_o = '0;
+    key_zeroize_o.all = wdata[1:0] == KeyCmdAll;
+    key_zeroize_o.slot = wdata[12:8];
   end
 
   // Ring registers
