@@ -40,7 +40,10 @@ Curve set-up
 ~~~~~~~~~~~~
 
 Words of p and n come from the staged table, and the curve mode comes from the
-curve ROM. The seed of a verification is a fixed constant because the
+curve ROM. While p and n pass, the curve ROM's own words of p and n are compared
+with them, and the staged header with the ROM's header. A header that differs
+gives CURVE_INVALID, and a word of p or n that differs gives FAULT, because
+ipk_sched builds a ROM curve's table from the same ROM. The seed of a verification is a fixed constant because the
 multiplier never runs in secret mode during one. The constants go where the
 microcode expects them:
 
@@ -238,4 +241,5 @@ giving FAULT with no result and a zeroized core, a flip of the bank state
 parity while the core is idle, a job staged into the other bank while one runs
 and started right after its done, a kill of the running job and of a queued job,
 a reset in the middle of the joint multiplication with a stage write in the
-first cycle after it, and an operation that is not built.
+first cycle after it, staged tables whose p or n differs from the ROM, and an
+operation that is not built.

@@ -95,6 +95,7 @@ struct Job {
   int digest_bits = 256;
   Words digest;
   Words r, s, qx, qy;
+  int corrupt_table_word = -1;
 };
 
 struct Outcome {
@@ -186,6 +187,7 @@ class Harness {
     Words n = ToWords(c.n.get(), c.wn);
     table.insert(table.end(), n.begin(), n.end());
     table.push_back(BN_get_word(c.h.get()));
+    if (job.corrupt_table_word >= 0) table[job.corrupt_table_word] ^= 0x20;
     for (size_t i = 0; i < table.size(); i++) StageWrite(bank, kStageCurve + i, table[i]);
     Words operands = job.digest;
     operands.resize(wd, 0);
@@ -715,6 +717,18 @@ void RunResetMidJob(Harness& h, const Curve& c) {
              sig.qx.get(), sig.qy.get());
 }
 
+// A staged ROM table whose p or n differs from the curve ROM is a staging fault
+void RunTableMismatch(Harness& h, const Curve& c) {
+  Signed sig = SignRandom(c, 32);
+  for (int word : {1, 1 + 5 * c.wp + c.wn - 1}) {
+    Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
+    job.corrupt_table_word = word;
+    Outcome out = RunJob(h, job);
+    printf("staged table word %d differs from the ROM: status 0x%02x\n", word, out.status);
+    Check(out.status == kFault, "staged p or n that differs from the ROM gives FAULT");
+  }
+}
+
 void RunUnbuilt(Harness& h, const Curve& c) {
   Signed sig = SignRandom(c, 32);
   Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
@@ -768,6 +782,7 @@ int main(int argc, char** argv) {
     RunQueuedKill(h, *p256);
     RunBackToBack(h, *p224);
     RunResetMidJob(h, *p256);
+    RunTableMismatch(h, *p224);
     RunUnbuilt(h, *p256);
   } else {
     Check(false, "part given as +part=p256, +part=p224 or +part=worst");

@@ -378,6 +378,7 @@ module ipk_proto
   // Curve set-up
   logic setup_start;
   logic setup_done;
+  logic setup_mismatch;
   logic setup_parity_error;
   logic setup_ram_valid;
   stage_addr_t setup_ram_addr;
@@ -400,6 +401,7 @@ module ipk_proto
       .words_n_i     (ctrl_q.words_n),
       .mode_i        (rom_mode_i),
       .done_o        (setup_done),
+      .mismatch_o    (setup_mismatch),
       .bits_p_o      (bits_p),
       .bits_n_o      (bits_n),
       .parity_error_o(setup_parity_error),
@@ -534,10 +536,14 @@ module ipk_proto
 
   assign pending_report = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(1)) &&
       ctrl_q.fault_pending;
-  assign fail_valid_o = step_fail || header_fail || pending_report;
+  // A staged ROM table whose p or n differs from the ROM is a staging fault
+  logic table_fail;
+
+  assign table_fail   = (ctrl_q.state == StSetup) && setup_done && setup_mismatch;
+  assign fail_valid_o = step_fail || header_fail || pending_report || table_fail;
 
   always_comb begin
-    if (pending_report) begin
+    if (pending_report || table_fail) begin
       fail_status_o = StatusFault;
     end else if (header_fail) begin
       fail_status_o = header_fail_status;

@@ -18,6 +18,7 @@ module ipk_proto_setup
     input  word_count_t                  words_n_i,
     input  curve_mode_t                  mode_i,
     output logic                         done_o,
+    output logic                         mismatch_o,
     output logic        [DegreeBits-1:0] bits_p_o,
     output logic        [DegreeBits-1:0] bits_n_o,
     output logic                         parity_error_o,
@@ -82,6 +83,7 @@ module ipk_proto_setup
     setup_state_e state;
     count_t       count;
     logic         done;
+    logic         mismatch;
     bit_length_t  bits_p;
     bit_length_t  bits_n;
   } setup_t;
@@ -159,6 +161,7 @@ module ipk_proto_setup
   end
 
   // Constants from the curve ROM, count holds {item, word}
+  curve_item_e const_item;
   rf_addr_t const_register;
   logic const_order;
   logic [2:0] const_index;
@@ -172,43 +175,51 @@ module ipk_proto_setup
     const_order = 1'b0;
     unique case (const_index)
       3'd0: begin
-        rom_item_o = CurveItemOneP;
+        const_item = CurveItemOneP;
         const_register = RegOneP;
       end
       3'd1: begin
-        rom_item_o = CurveItemAMont;
+        const_item = CurveItemAMont;
         const_register = RegA;
       end
       3'd2: begin
-        rom_item_o = CurveItemBMont;
+        const_item = CurveItemBMont;
         const_register = RegB;
       end
       3'd3: begin
-        rom_item_o = CurveItemB3Mont;
+        const_item = CurveItemB3Mont;
         const_register = RegB3;
       end
       3'd4: begin
-        rom_item_o = CurveItemR2P;
+        const_item = CurveItemR2P;
         const_register = RegR2P;
       end
       3'd5: begin
-        rom_item_o = CurveItemR2N;
+        const_item = CurveItemR2N;
         const_register = RegR2N;
         const_order = 1'b1;
       end
       3'd6: begin
-        rom_item_o = CurveItemGxMont;
+        const_item = CurveItemGxMont;
         const_register = RegZ2;
       end
       default: begin
-        rom_item_o = CurveItemGyMont;
+        const_item = CurveItemGyMont;
         const_register = RegS3;
       end
     endcase
   end
 
   assign const_last = const_word == (const_order ? words_n_i : words_p_i) - 1'b1;
-  assign rom_word_o = const_word;
+  // While p and n go out on the bus, the ROM answers with its own words of p and n, and a
+  // staged table that differs from the ROM is reported, because the two must be equal
+  logic config_compare;
+
+  assign config_compare = (setup_q.state == SetupConfig) && !config_read &&
+      (config_phase inside {ConfigP, ConfigN});
+  assign rom_item_o = (setup_q.state == SetupConfig) ?
+      ((config_phase == ConfigN) ? CurveItemN : CurveItemP) : const_item;
+  assign rom_word_o = (setup_q.state == SetupConfig) ? config_word : const_word;
   assign rf_wr_valid_o = (setup_q.state == SetupConst);
   assign rf_wr_o.addr = const_register;
   assign rf_wr_o.chunk = chunk_index_t'(const_word >> 2);
@@ -228,11 +239,15 @@ module ipk_proto_setup
           if (start_i) begin
             setup_d.state = SetupConfig;
             setup_d.count = '0;
+            setup_d.mismatch = 1'b0;
           end
         end
 
         SetupConfig: begin
           setup_d.count = setup_q.count + 1'b1;
+          if (config_compare && ram_rdata_i != rom_word_i) begin
+            setup_d.mismatch = 1'b1;
+          end
           unique case (config_phase)
             ConfigMode, ConfigSeed: begin
               setup_d.count = {3'(config_phase) + 3'd1, 5'd0};
@@ -291,6 +306,7 @@ module ipk_proto_setup
   end
 
   assign done_o = setup_q.done;
+  assign mismatch_o = setup_q.mismatch;
   assign bits_p_o = setup_q.bits_p;
   assign bits_n_o = setup_q.bits_n;
   assign parity_error_o = (^setup_q != setup_parity_q);
