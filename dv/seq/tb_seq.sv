@@ -870,6 +870,10 @@ module tb_seq;
     run_call(63, secret, bound, flags, finished);
   endtask
 
+`ifdef SEQ_SLOT
+  `include "tb_seq_slot.svh"
+`endif
+
   initial begin
     bit finished;
     passed = 0;
@@ -897,7 +901,9 @@ module tb_seq;
     rst_n = 1'b1;
     @(negedge clk);
 
-`ifdef SEQ_REAL_UNITS
+`ifdef SEQ_SLOT
+    measure_slots("bladder");
+`elsif SEQ_REAL_UNITS
     // A shorter list on the real units, which simulate far slower than the models
     foreach (basic_cases[i]) begin
       test_case("prime256v1", basic_cases[i]);
@@ -1034,7 +1040,10 @@ module tb_seq;
           ));
 `endif
     check(hazard_errors == 0, $sformatf("no operand hazards (%0d)", hazard_errors));
+    // A ladder that meets its slot target need not stall, so the slot build skips this one
+`ifndef SEQ_SLOT
     check(stall_cycles > 0, $sformatf("scoreboard stalls seen (%0d cycles)", stall_cycles));
+`endif
     check(secret_errors == 0, $sformatf(
           "secret flag held exactly in secret calls (%0d)", secret_errors));
     $display("%0d passed, %0d failed", passed, failed);

@@ -1,4 +1,4 @@
-TESTS += test-seq test-seq-units test-seq-ucode
+TESTS += test-seq test-seq-units test-seq-ucode test-seq-b233-slot
 
 SEQ_BUILD := $(BUILD)/seq
 UCODE_SOURCES := ucode/regs.uc $(filter-out ucode/regs.uc,$(sort $(wildcard ucode/*.uc)))
@@ -43,5 +43,19 @@ test-seq-units:
 	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
 	  && $(SEQ_BUILD)/units/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
+	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
+	  && touch $(BUILD)/results/$@.pass || (tail -n 30 $(BUILD)/results/$@.log; false)
+
+# The binary ladder alone on B-233, against the 48-cycle slot and the busy multiplier
+SLOT_BUILD := $(BUILD)/slot
+
+test-seq-b233-slot:
+	@mkdir -p $(SLOT_BUILD) $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl -Idv/seq --x-initial unique \
+	  -DSEQ_REAL_UNITS -DSEQ_SLOT -Mdir $(SLOT_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" -LDFLAGS -lcrypto \
+	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
+	  > $(BUILD)/results/$@.log 2>&1 \
+	  && $(SLOT_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -n 30 $(BUILD)/results/$@.log; false)
