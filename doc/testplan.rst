@@ -16,11 +16,18 @@ model adds random latency and backpressure on every channel, reorders
 responses across IDs, injects SLVERR and DECERR at chosen ranges, and checks
 the rules of the memory port in doc/interface.rst. The transaction-level model
 in dv/model predicts each job's status, result, completion record, ring
-pointers and interrupt status from doc/interface.rst. Where the interface
-leaves an order free, the model accepts every allowed order.
+pointers and interrupt status from doc/interface.rst, and takes the verdict of
+a verification from OpenSSL. Where the interface leaves an order free, the
+model accepts every allowed order. The harness also checks that no port is
+active while the block is in reset.
 
-The State column says whether a test exists in the repository ("exists") or is
-planned only ("plan"). The list is updated as tests land.
+The State column gives one of three states. "passes" means the test is in
+``make test`` and passes. "fails, known issue" means it is in ``make test``,
+fails, and is listed with its reason in dv/known_issues.txt. "plan" means the
+test does not exist yet. Most top-level tests fail for now because point
+multiplication, signing, ECDH, key generation, key load and binary-curve
+verification are not built, and the core ends such jobs with BAD_DESCRIPTOR.
+Prime-curve verification runs end to end.
 
 Unit tests
 ----------
@@ -29,30 +36,42 @@ Unit tests
    :header: "Test", "Drives", "Checks", "Cover points", "State"
    :widths: 16, 28, 32, 24, 7
 
-   "test-fifo", "ipk_fifo with random push and pop, reset in mid-traffic", "Order and contents against a queue model, flags", "full, empty, push and pop at full, reset with data", "exists"
-   "test-rf", "ipk_rf with random traffic on both read and both write ports, zeroize", "Every read against a word model, one-cycle read latency, zeroize", "both ports writing one element, word enables, zeroize under traffic", "exists"
-   "test-seq", "ipk_seq with model units, routines on OpenSSL curves, parity fault injection", "Routine results against OpenSSL, scoreboard stalls, call and return, fault stops issue, issue trace identical for two scalar share values", "each routine, each stall cause, fault in PC, stack and counters", "exists"
-   "test-seq-ucode", "The microcode assembler on the committed sources", "The committed microcode ROM equals the assembler output", "every source file", "exists"
-   "test-model", "The reference model alone", "Model predictions against OpenSSL for signatures valid and tampered, the sum-at-infinity constructions, range and point cases, point multiplication", "each status the model can predict", "exists"
-   "test-regs", "The register header compiled with gcc -Wall -Werror, the package and the staging localparams", "Every offset, field mask and reset value of include/ipk_regs.h, the descriptor and completion layouts, and the opcode, curve and status codes of the header and of ipk_pkg, against the tables of doc/interface.rst and doc/staging.rst", "every table row", "exists"
-   "test-host-regs", "Register block alone, AW before W and W before AW, backpressure on B and R", "Reset value and access type of every register, masks, SIZE and WEIGHT clamps, W1C, unmapped reads, writes to read-only registers, partial strobes ignored, writes ignored while a ring is enabled, busy, aborting or resetting, an access in the first cycle after reset", "every register, every access type, each ignore rule", "plan"
-   "test-dma", "ipk_dma against a memory model with random latency", "INCR size 3, at most 16 beats, no 4 KiB crossing, at most eight reads outstanding, data order per command, SLVERR and DECERR marking, every beat drained after an error, bounds refusal before any address, reset in mid-traffic", "8 reads outstanding, 4 KiB split, error on first and last beat, refusal at both window edges", "plan"
-   "test-keys", "ipk_keys with writer, reader and zeroize requests", "Owner check before PENDING with the slot unchanged on refusal, PENDING ordering, generation check on a zeroize during a read, no grant during a sweep, zeroize merge, reset and an access in the first cycle after reset", "zeroize in every word of a read, zeroize during reset sweep, writer fail wipe", "plan"
-   "test-rng", "ipk_rng with random entropy gaps and health failures", "Buffer discarded on failure, ENT_FAIL clears only after refill, nonces in [1, n - 1] for each ROM curve's n, round-robin service of four cores, backpressure on the entropy port", "failure with full buffer, failure during a draw, rejection of a candidate", "plan"
-   "test-mul-prime", "ipk_mul, random and directed products mod p and mod n, 2 to 9 words, plain mode", "Products against OpenSSL BIGNUM", "each word count, operands 0, 1, p - 1, both moduli", "plan"
-   "test-mul-binary", "ipk_mul, binary products on B-233, B-283 and the polynomials of sect131r1, sect193r1, sect239k1 and sect571r1, x^232 times x^232 on B-233", "Products against our own polynomial code and OpenSSL BN_GF2m_mod_mul", "each polynomial, each digit dependency", "plan"
-   "test-mul-binary-mont", "ipk_mul in FieldBinaryMont on x^233 + x^159 + 1 and other polynomials outside the fast-path rule", "Carry-less Montgomery products against our own polynomial code", "trinomial and pentanomial", "plan"
-   "test-mul-throughput", "ipk_mul with two interleaved product streams, secret mode", "One four-word product every eight cycles, a row issued in every cycle of secret mode, dummy rows never reach a result", "prime and binary interleave, secret on and off", "plan"
-   "test-alu-prime", "ipk_alu, modular add, subtract, double and compare mod p and mod n at 1 to 3 chunks", "Results against OpenSSL BIGNUM", "edge operands, sums exactly p, each word count", "plan"
-   "test-alu-binary", "ipk_alu, XOR and squaring in GF(2^m)", "Results against OpenSSL BN_GF2m_mod_sqr and our own polynomial code", "each ROM polynomial, sect571r1 squaring", "plan"
-   "test-alu-masked", "ipk_alu, masked select and swap from two shares", "Results, and identical timing and control for both select values", "all four share pairs", "plan"
-   "test-alu-zeroize", "ipk_alu zeroize after a job", "No state left after zeroize", "zeroize during an operation", "plan"
-   "test-curve-rom", "The curve ROM generator", "Committed ROM equals a fresh generation from OpenSSL, derived constants checked independently", "each ROM curve, each item", "plan"
-   "test-sched", "ipk_sched with ipk_dma and ipk_keys and a model of four cores with random run times", "Priority and weights, window refusal before any access, SLVERR on operand read and result write, failing completion write, abort in every job state, ring reset, KEY_GEN then ECDSA_SIGN on one slot, reset in mid-traffic", "each bank state at abort, each ring state, every status the scheduler sets", "plan"
-   "test-core-verify", "One core through its staging port, P-256 and P-224 verifications", "Status against OpenSSL for valid and tampered signatures, range and point checks, sum at infinity, cycles of one P-256 verification", "each check step failing", "plan"
-   "test-core-b233-slot", "One core running a B-233 point multiplication", "Every ladder slot takes 48 cycles and the multiplier issues a row in each cycle of the scalar phase", "first, middle and last slot", "plan"
+   "test-fifo", "ipk_fifo of depth 5 with random push, pop and clear, reset in mid-traffic", "Count, flags and head data against a queue model in every cycle, empty during reset", "full, empty, clear, reset with data", "passes"
+   "test-rf", "ipk_rf with every input through a flop, random traffic on both read and both write ports, zeroize and reset", "Every read against a word model, one-cycle read latency, the old value on a read in the writing cycle, word enables, zeroize", "word enables one at a time, zeroize and reset under traffic, a request in the first cycle after reset", "passes"
+   "test-seq", "ipk_seq with model units, routines on OpenSSL prime curves (P-224 to P-521, secp256k1, brainpoolP256r1) and binary curves (sect163r2, B-233, sect233k1, B-283, sect571r1), parity fault injection", "Routine results against OpenSSL, scoreboard stalls, an independent operand hazard monitor, fault stops every unit request, equal control traces for secret runs with new shares, keys and data, a secret call of a routine that branches on public bits faults, abort in the middle of a call", "each routine, five fault targets, secret flag held exactly in secret calls", "passes"
+   "test-seq-units", "The test-seq testbench on the real ipk_rf, ipk_mul and ipk_alu, with a shorter list of routines on P-256, P-384, P-521, secp256k1, sect163r2, B-233 and B-283", "Routine results against OpenSSL, every unit result against the testbench's own arithmetic, equal control traces of secret calls, fault injection, abort in the middle of a call, routine lengths printed", "prime and binary ladders, inversions, joint multiplication, y-recovery", "passes"
+   "test-seq-ucode", "The microcode assembler on the committed sources", "The committed microcode ROM equals the assembler output", "every source file", "passes"
+   "test-seq-b233-slot", "RtLadderBinary on B-233 in secret mode on the real ipk_rf, ipk_mul and ipk_alu, with a slot monitor on the sequencer's loop counter", "Result against OpenSSL, every ladder slot at most 48 cycles, the routine within 48 cycles a slot, a multiplier row issued in every cycle of the ladder", "every slot of one ladder", "fails, known issue"
+   "test-model", "The reference model alone", "Model predictions against OpenSSL and against affine arithmetic written in the test, for signatures valid and tampered, the sum-at-infinity constructions, range and point cases and point multiplication, and the job rules (layouts, check order, bounds, bus errors, key slots)", "each status the model can predict", "passes"
+   "test-regs", "The register header compiled with gcc -Wall -Werror, the package and the staging localparams", "Every offset, field mask and reset value of include/ipk_regs.h, the descriptor and completion layouts, and the opcode, curve and status codes of the header and of ipk_pkg, against the tables of doc/interface.rst and doc/staging.rst", "every table row", "passes"
+   "test-host-regs", "ipk_host alone, with random AW and W order and long backpressure on B and R", "Reset value of every register of every ring and context, random full writes with masks and clamps, partial strobes, read-only and unmapped accesses, W1C, interrupt masking, error capture and re-arm, key commands, the configuration lock, abort and ring reset handling, reset in the middle of a write, an access in the first cycle after reset", "every register, every access type, a completion in the clearing cycle", "passes"
+   "test-dma", "ipk_dma against an AXI memory model with random ready, valid and latency on every channel, read data of different IDs out of order and interleaved, SLVERR and DECERR on fixed lines", "Bursts and data against the testbench's own model of the window and split rules, INCR size 3, at most 16 beats, no 4 KiB crossing, at most eight reads outstanding, error and bounds marking, every handshake low in reset", "both window edges, empty windows, address wrap past 2^40, misaligned and zero-length commands, a window shrinking under a read and a write, eight reads outstanding, errors on the first and last beat, reset in mid-traffic with commands in the first cycle after it", "passes"
+   "test-keys", "ipk_keys with directed sequences, then four random core agents, the scheduler and random zeroizes for 50,000 cycles", "Every answer, grant and the whole metadata view in every cycle against a model of the slot rules, no key data without an answer", "requests in the first cycle after reset waiting for the sweep, refusal of another context with the slot unchanged, reads and writes of a pending slot, writer and scheduler wipes, a zeroize before each of the nine words of a read, zeroize merged into the sweep, reset in mid-traffic", "passes"
+   "test-rng", "ipk_rng with numbered source words, random entropy gaps, health failures of 1 to 40 cycles and four cores", "Every word a core receives is a live pair, no pair is served twice, source order per core, the failure state in every cycle against a refill of 16 source words, fair service of four cores, the entropy port stalls on a full buffer", "60 health failures under random traffic, full buffer, reset in mid-traffic with the source and cores active in the first cycle after it", "passes"
+   "test-mul-prime", "ipk_mul on prime fields and orders of 2 to 9 words (secp128r1 to secp521r1 and a made-up seven-word odd modulus), random products with random gaps, plain products", "Products against OpenSSL BIGNUM, lone latency and stream interval printed", "each word count, operands 0, 1 and p - 1 in every pair, both moduli", "passes"
+   "test-mul-binary", "ipk_mul on fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and four made-up trinomials, x^233 + x^159 + 1 among them) and their orders, x^232 times x^232 on B-233", "Products against OpenSSL BN_GF2m_mod_mul, x^232 times x^232 also against x^231 + x^146 + x^72", "each word count, a low part of two chunks (x^575 + x^260 + 1)", "passes"
+   "test-mul-binary-mont", "ipk_mul in FieldBinaryMont on B-233's polynomial, x^233 + x^159 + 1 and one polynomial per word count", "Carry-less Montgomery products against OpenSSL BN_GF2m_mod_mul with the inverse of x^(64 w)", "trinomials and pentanomials, 2 to 9 words", "passes"
+   "test-mul-throughput", "ipk_mul with field and order products interleaved back to back on P-256 and B-233, and a 3,000-cycle secret-mode stretch with random traffic", "P-256 stream interval against its target with secret mode off and on, a row issued in every secret-mode cycle, dummy rows between real rows and none outside secret mode", "prime and binary interleave, secret mode on and off", "passes"
+   "test-mul-latency", "Lone products on P-256 and B-233, secret mode off and on", "Lone latency against the targets in doc/multiplier.rst", "both fields, secret mode on and off", "passes"
+   "test-mul-control", "ipk_mul with plain products on P-256, B-233 and P-521, zeroize and reset at several points of a product, and 150 mixed products on each of five fields with secret mode toggling and random zeroize pulses", "No result after a zeroize, every data register zero, correct products afterwards, set-up taken in the first cycle after reset, equal cycle traces for other operand values and seeds", "zeroize and reset at several points of a product, secret mode kept across reset", "passes"
+   "test-alu-prime", "ipk_alu, every operation mod p and mod n on prime curves of 2 to 9 words, a made-up seven-word prime and two made-up curves with p and n of different sizes", "Results against OpenSSL BIGNUM, every result beat in the cycle that the latency table predicts, latency and issue interval against the table", "edge operands, sums exactly p, each word count", "passes"
+   "test-alu-binary", "ipk_alu, every operation and squaring on binary curves (sect113r1 to sect571r1, c2tnb359v1) and polynomials at the edge of the fast-path rule of 2 to 9 words, B-233 with stray k1 and k2", "Results against OpenSSL, squares against BN_GF2m_mod_sqr_arr, result beat timing and the latency table", "each polynomial, every single-bit operand squared on the two widest polynomials", "passes"
+   "test-alu-masked", "ipk_alu, one request stream with select and swap run four times with the share pairs (s0, s1), (s0, not s1), (not s0, s1) and (not s0, not s1)", "Results, and ready, result valid, address, chunk, last and flags valid equal in every cycle of the four runs", "all four share pairs", "passes"
+   "test-alu-zeroize", "ipk_alu on P-224, B-233, B-283 and sect571r1, zeroize and reset in the middle of traffic", "Every data register clear after zeroize, no result beat of a dropped request, correct results right after", "zeroize and reset with a request cut between beats", "passes"
+   "test-chk", "ipk_chk alone", "Every predicate, the signature compare sequence with zero to three pairs, a check that sees no compare, compare flags with no check armed, failures from ipk_proto and faults, the first status sticking", "reset in the middle of a check, a check in the first cycles after it", "passes"
+   "test-proto-scalar", "The scalar register of ipk_proto alone", "Exponent windows of p - 2 and n - 2 against the same subtraction in the testbench, secret scalars loaded in two shares and read bit by bit and in ladder mode, public pairs, the clear", "moduli whose low word borrows", "passes"
+   "test-curve-rom", "The curve ROM generator on libcrypto", "The committed ROM equals a fresh generation, every entry against openssl ecparam, derived constants recomputed independently", "each ROM curve, each item, no stray entries", "passes"
+   "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
+   "test-sched-units", "The test-sched phases with the real ipk_dma in front of an AXI memory model and the real ipk_keys", "As test-sched", "as test-sched", "passes"
+   "test-sched-arb", "The ring arbiter with random requests, priorities and weights", "Every grant against a model of the arbitration rules, each ring's share of the grants within one round of its weight over the sum of the weights", "each priority level, every ring of a level always requesting", "passes"
+   "test-core-p256", "One ipk_core through its staging port, P-256 verifications with digests of 160, 256 and 528 bits", "Status against OpenSSL ECDSA_do_verify, or against the range and curve rules for a Q that OpenSSL cannot hold, register file and scalar register zero after every job, bank released and cleared, one P-256 verification within 80,000 cycles from dispatch to done", "valid and tampered signatures, r and s at 0, n and 2^(64 wn) - 1, a coordinate of p or more, Q off the curve and (0, 0), both sums at infinity", "passes"
+   "test-core-p224", "One ipk_core, P-224 verifications with digests of 256 and 384 bits, then fault, kill, back-to-back and reset cases", "Verification status as in test-core-p256, FAULT with no result and a zeroized core for parity flips in ipk_proto, ipk_seq and ipk_chk, kill of the running and of a queued job, the next job started right after a done, stage write held off in the first cycle after reset, FAULT for a staged p or n that differs from the ROM, BAD_DESCRIPTOR for an operation not built", "flips during set-up, the inversion and the joint multiplication, a bank-state parity flip while idle, reset during the joint multiplication", "passes"
+   "test-core-worst", "One ipk_core, a P-256 verification with e = r = 2^255 - 1 and s = 1, so the joint multiplication adds in 255 of 256 slots", "Status against OpenSSL, cycles from dispatch to done within 80,000", "worst-case joint multiplication", "fails, known issue"
    "test-core-sign-mask", "One core signing with a known key, a monitor on the multiplier operands", "No product takes d unmasked, and no product pairs r with d unmasked, and the signature verifies in OpenSSL", "slot key and memory key", "plan"
-   "test-core-fault", "One core with parity faults forced in sequencer and controller state", "FAULT, no result in the result area, core state cleared", "fault in each protected register", "plan"
+   "test-core-fault", "One core with parity faults forced in sequencer and controller state during every operation", "FAULT, no result in the result area, core state cleared", "fault in each protected register", "plan"
+
+Nonce rejection sampling belongs to ipk_proto and is not built, so no test
+checks it yet. test-core-p224 forces parity faults during verification only.
 
 Top-level tests
 ---------------
@@ -61,35 +80,38 @@ Top-level tests
    :header: "Test", "Drives", "Checks", "Cover points", "State"
    :widths: 16, 28, 32, 24, 7
 
-   "test-top-verify", "P-256 and P-224 verifications of OpenSSL signatures, valid and with e, r, s or Q altered, digests shorter and longer than n", "OK or SIG_INVALID as OpenSSL decides, records against the model", "each curve, digest shorter, equal, longer", "plan"
-   "test-top-verify-ranges", "r and s at 0, 1, n - 1 and n, Q off the curve, a coordinate of p or more, the all-zero point, binary x = 0", "SIG_INVALID or POINT_INVALID per the check order", "each value on each ROM curve", "plan"
-   "test-top-sum-infinity", "Q = G, e = 1, r = n - 1, s = 1 on P-256 and the matching B-233 construction", "SIG_INVALID, in agreement with OpenSSL", "prime and binary", "plan"
+   "test-top-harness", "The harness against a C++ stand-in with the ports of ipk_top that loops register and bus traffic back", "Register accesses through random delays, write and read-back bursts, reads over eight IDs answered out of order, SLVERR and DECERR injection, the bus checker reporting a 4 KiB crossing, an unaligned burst and a ninth outstanding read, quiet ports through reset, the key scanner finding an aligned word, a shifted word and a 32-bit piece", "each harness model", "passes"
+   "test-top-standin", "Every top-level test below except test-top-trace-hash, run against a C++ stand-in for ipk_top built on the reference model", "The testbench's own plumbing (register driver, bus model, scoreboard). Nothing of the design is checked.", "each top-level test", "passes"
+   "test-top-activity-trace", "The activity trace on a small probe design with three registers of known activity", "Hamming distance and the set of registers written in every cycle against the test's own copy of the registers, combinational nets left out", "200 cycles", "passes"
+   "test-top-verify", "P-256 and P-224 verifications of OpenSSL signatures from two contexts, valid and with e, r, s or Q altered, digests of 160 bits, of the curve's length and of 384 bits", "OK or SIG_INVALID as OpenSSL decides, every record against the model, all four cores seen busy", "each curve, digest shorter, equal, longer", "passes"
+   "test-top-verify-ranges", "r and s at 0, 1, n - 1 and n, Q off the curve, a coordinate of p (or of degree m) or more, the all-zero point, the binary point with x = 0, on every ROM curve", "SIG_INVALID or POINT_INVALID per the check order, records against the model", "each value on each ROM curve", "fails, known issue"
+   "test-top-sum-infinity", "Q = G, e = 1, r = n - 1, s = 1, and r = -e/d for a random key, on P-256 and B-233", "OpenSSL rejects every case, the model predicts SIG_INVALID, records against the model", "prime and binary", "fails, known issue"
    "test-top-joint-doubling", "Verifications where the joint addition meets equal points (Q = G and chosen u1, u2)", "Status against OpenSSL", "doubling inside the addition on prime and binary curves", "plan"
    "test-top-verify-cofactor", "OpenSSL-signed verifications on loaded sect233k1, secp128r2 and c2pnb208w1, accepted and tampered", "Status against OpenSSL", "x(R) = r + j n for each j", "plan"
-   "test-top-sign", "ECDSA_SIGN on every ROM curve with slot and memory keys, and on loaded curves with memory keys", "Every signature passes OpenSSL verification", "each curve, each key source, redrawn nonce", "plan"
-   "test-top-ecdh", "ECDH on every ROM curve with slot and memory keys, and on loaded curves", "Shared x against OpenSSL ECDH", "each curve, each key source", "plan"
-   "test-top-kp", "POINT_MUL with k at 1, n - 1, n, 0, random values and values with long runs of leading zeros", "kP against OpenSSL, SCALAR_INVALID for 0 and n", "each edge scalar on each ROM curve", "plan"
-   "test-top-kp-thesis", "POINT_MUL with k = 0x2cc on B-233 (SCA Resistant Implementation of the Montgomery kP-Algorithm, section 4.3.1)", "kP against OpenSSL", "small key", "plan"
+   "test-top-sign", "ECDSA_SIGN on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Every signature passes OpenSSL verification", "each ROM curve, each key source", "fails, known issue"
+   "test-top-ecdh", "ECDH on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Shared x against the model's OpenSSL point multiplication", "each ROM curve, each key source", "fails, known issue"
+   "test-top-kp", "POINT_MUL on every ROM curve with k at 1, 2, n - 1, n and 0, a 20-bit scalar and a random one", "kP against the model's OpenSSL point multiplication, SCALAR_INVALID for 0 and n", "each edge scalar on each ROM curve", "fails, known issue"
+   "test-top-kp-thesis", "POINT_MUL with k = 0x2cc and G on B-233 (SCA Resistant Implementation of the Montgomery kP-Algorithm, section 4.3.1)", "kP against OpenSSL", "small key", "fails, known issue"
    "test-top-kp-cofactor", "POINT_MUL and ECDH on B-233 and B-283 points with an order-two component over many seeds, and the point with x = 0", "Results against OpenSSL, POINT_INVALID for x = 0", "both cofactor curves", "plan"
-   "test-top-keygen-sign", "KEY_GEN to a slot and ECDSA_SIGN with that slot back to back in one ring", "The signature verifies in OpenSSL against the returned Q", "sign fetched while the slot is PENDING", "plan"
+   "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "fails, known issue"
    "test-top-key-policy", "Slot use with wrong owner, usage or curve, KEY_GEN and KEY_LOAD on a loaded curve, KEY_IN_SLOT with a loaded curve, a KEY_LOAD from context 2 on a slot of context 1", "KEY_POLICY, slot metadata and a later signature of context 1 unchanged", "each refusal cause", "plan"
    "test-top-key-sweep", "KEY_LOAD in the first cycles after reset, zeroize during a slot read, zeroize with a signing job staged", "The loaded key survives the sweep, KEY_POLICY for the others, no signature or shared secret released", "zeroize against each job state", "plan"
    "test-top-loaded-curves", "Loaded prime curves of 2 to 9 words, binary trinomials and pentanomials on both reduction paths, tables breaking each acceptance rule", "Results against OpenSSL, CURVE_INVALID for each broken rule", "each rule, fast path and FieldBinaryMont", "plan"
    "test-top-curve-switch", "Back-to-back jobs on one core alternating ROM and loaded curves of both field types", "Every result against OpenSSL", "each pair of field types", "plan"
-   "test-top-result-order", "A nine-word signature with s outside the window, SLVERR on the second result burst, abort between result bursts, a failing KEY_GEN, a failing completion write", "BOUNDS with nothing written, BUS_ERROR, OK after abort, slot left empty, ring error with interrupt", "each case", "plan"
-   "test-top-bounds-bus", "Every range of every operation outside the window, SLVERR and DECERR on descriptor, curve header, table body, operand, result and completion accesses", "Status, ERR_INFO capture, nothing written outside the window, ring error cause", "each range, each access kind", "plan"
-   "test-top-abort", "RING_CTRL.ABORT under traffic with jobs waiting, staged, running and writing results", "ABORTED or the job's own status, one record each, RING_HEAD unchanged, ENABLE cleared, untouched descriptors run after re-enable", "abort in each job state", "plan"
+   "test-top-result-order", "A B-283 signature with r inside the window and s outside, a result write across a 4 KiB page with SLVERR on the second page, a failing KEY_LOAD over a valid key, a KEY_GEN meeting an entropy failure, an abort during a result write, a completion write with SLVERR", "BOUNDS with nothing written and the error captured, BUS_ERROR, the slot left empty and a later signer failing, ENTROPY_FAIL with the slot empty, OK after the abort, ring error with its interrupt and no pointer advance, then a ring reset", "each case", "fails, known issue"
+   "test-top-bounds-bus", "DECERR on an operand read, an operand block past the window, a loaded curve (secp128r2) with DECERR on the header, SLVERR in the body and the table past the window, DECERR on a descriptor fetch, a ring outside its context window", "Status, ERR_INFO and ERR_ADDR capture, TAG 0 with BUS_ERROR for a descriptor, ring error cause and nothing fetched for a ring outside its window", "each access kind", "fails, known issue"
+   "test-top-abort", "RING_CTRL.ABORT on one of two rings of P-256 verifications with all four cores busy, and an abort of a ring with nothing fetched", "ABORTED or the job's own status, a record for exactly the descriptors before RING_HEAD, no fetch after the abort, ENABLE cleared, the other ring unaffected, ring 0 continuing from RING_HEAD after re-enable", "abort at a random cycle under traffic, abort with nothing fetched", "passes"
    "test-top-ring-reset", "RING_CTRL.RESET under traffic and from the error state", "No record for discarded jobs, pointers 0, PHASE 1 on the next pass, other rings unaffected", "reset with each job state present", "plan"
-   "test-top-reset", "rst_ni in mid-traffic at random cycles, an access in the first cycle after release", "No port accepts a transfer during reset, no manager valid, reset values read at once, key jobs wait for the sweep, later traffic against the model", "reset during fetch, staging, run, result write and completion write", "plan"
+   "test-top-reset", "rst_ni between edges in the middle of traffic, once at a random cycle and once in the cycle of the first result or record beat, a write and a read in the first cycle after release, a KEY_LOAD right after reset and a signature with it", "Every register at its reset value after power-on and after each reset, the first access taken with the key sweep shown running, no bus traffic until software sets the block up, the loaded slot valid after the sweep, later records against the model", "reset at a random cycle and on a write beat", "fails, known issue"
    "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "plan"
-   "test-top-irq", "Completions with IRQ_ENABLE masks, W1C clears, a clear in the same cycle as a completion", "irq_o follows IRQ_STATUS and IRQ_ENABLE, set wins over clear", "each ring, race cycle", "plan"
+   "test-top-irq", "Completions with IRQ_ENABLE masks and W1C clears, plus unmapped, read-only and partial-strobe accesses and ring configuration clamps", "irq_o follows IRQ_STATUS and IRQ_ENABLE, writing 0 clears nothing, irq_o stays low with every bit masked, the register port's rules for odd accesses", "a masked bit, another ring's enable, two rings with one cleared", "passes"
    "test-top-arbitration", "Rings of several priorities and weights, all kept full", "Strict priority, fetch shares per weight", "each priority level, weights 1 and 15", "plan"
-   "test-top-random-mix", "Random operations over 16 rings and two contexts with four cores busy, backpressure on every channel", "Every record, result, pointer and interrupt against the model", "every opcode with every curve, completion out of ring order", "plan"
-   "test-top-no-key-leak", "Key generation, key load and signing traffic with known or returned keys", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "plan"
-   "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job from its first descriptor read to the write response of its completion record, at most 80,000", "worst job over the run", "plan"
+   "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, loaded-curve verifications and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, completion out of ring order", "fails, known issue"
+   "test-top-no-key-leak", "Key generation, key load, signing and ECDH with slot and memory keys on every ROM curve, every mapped register read again and again while the jobs run", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "fails, known issue"
+   "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job from its first descriptor read to the write response of its completion record, and cycles per job and core over the run, each at most 80,000", "worst job over the run", "fails, known issue"
    "test-top-const-time", "Secret jobs on each ROM curve with different scalars and points and the same entropy words", "Core time identical for every scalar and point of one operation and curve", "each secret operation on each ROM curve", "plan"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "plan"
-   "test-top-trace-hash", "Each secret operation on each ROM curve with 64 random scalars and fixed entropy", "Control-trace hashes equal across the 64 scalars", "each secret operation on each ROM curve", "plan"
+   "test-top-trace-hash", "POINT_MUL of 0x2cc G on B-233 repeated from reset with 64 scalars (1, n - 1 and random ones), the same bus timing and the same entropy words, on a model with every variable public", "Equal run length and equal hashes over the 64 scalars. The hash covers the port handshakes and the AXI addresses, lengths and IDs, and internal variables only when named with +control, which the make target does not do.", "point multiplication on B-233", "fails, known issue"
    "test-top-dom", "Point multiplications on B-233, B-283, P-224 and P-256 with random scalars, activity trace recorded", "Difference-of-means test over the ladder slots, no key candidate at 85% correctness or more", "each ROM curve", "plan"
 
 Side-channel checks
@@ -99,7 +121,11 @@ The control trace of a cycle is the set of control, address, write-enable and
 select signals of every core, that is everything but data. test-top-trace-hash
 hashes the trace of a whole secret job and repeats the job with 64 random
 scalars. The entropy model returns the same words each time, so any difference
-between hashes comes from the scalar, and one difference fails the test.
+between hashes comes from the scalar, and one difference fails the test. Note
+that ``make test-top-trace-hash`` hashes only the port handshakes and the AXI
+addresses, lengths and IDs of ``ipk_top`` for now. Internal signals join the
+hash only when they are named with ``+control=REGEX``, and the make target
+names none, so the control signals inside the cores are not yet covered.
 
 test-top-dom runs the difference-of-means test of SCA Resistant Implementation
 of the Montgomery kP-Algorithm, section 4.2, on the simulated activity trace in
@@ -126,14 +152,25 @@ Cycle targets
    :header: "Target", "Figure", "Measured by", "State"
    :widths: 36, 20, 20, 7
 
-   "P-256 verification per job, DMA included, two contexts, four cores busy", "80,000 cycles at most", "test-top-verify-cycles", "plan"
-   "B-233 ladder slot with the multiplier busy in every cycle", "48 cycles", "test-core-b233-slot", "plan"
+   "P-256 verification per job, DMA included, two contexts, four cores busy", "80,000 cycles at most", "test-top-verify-cycles", "fails, known issue"
+   "B-233 ladder slot with the multiplier busy in every cycle", "48 cycles", "test-seq-b233-slot", "fails, known issue"
    "Secret-scalar operation time independent of scalar and point", "one count per operation and curve", "test-top-const-time", "plan"
    "Difference-of-means key candidates, B-233, B-283, P-224, P-256", "below 85% correctness", "test-top-dom", "plan"
 
 At 80 MHz the first target gives 4,000 P-256 verifications per second from
 four cores. A missed target is a failing check and goes into
 dv/known_issues.txt with its measured figure.
+
+The measured figures are these. ``make test-top-verify-cycles`` measures a
+span of up to 144,107 cycles from a job's first descriptor read to its
+completion response, because a job is fetched into the free staging bank while
+its core still runs the previous job, and a throughput of 71,368 cycles per job
+and core. On the core alone, ``make test-core-p256`` measures 71,339 cycles
+from dispatch to done for one P-256 verification, and ``make test-core-worst``
+measures 80,496 cycles for the case with an addition in 255 of the 256 slots.
+``make test-seq-b233-slot`` measures 13,772 cycles for the 233 slots of a
+B-233 ladder, 59.1 cycles a slot with the longest slot at 68 cycles, while the
+multiplier issues a row in every cycle.
 
 Corner cases
 ------------
@@ -144,12 +181,12 @@ Corner cases
 
    "Scalars 1, n - 1 and n, long runs of leading zeros", "test-top-kp, test-top-const-time"
    "Intermediate doubling inside the joint addition", "test-top-joint-doubling"
-   "Sum at infinity in verification", "test-top-sum-infinity"
-   "Entropy health failure mid-job", "test-top-entropy-fail, test-rng"
+   "Sum at infinity in verification", "test-core-p256, test-core-p224, test-top-sum-infinity"
+   "Entropy health failure mid-job", "test-top-entropy-fail, test-top-result-order, test-rng"
    "Curve change between back-to-back jobs on one core", "test-top-curve-switch"
-   "Abort under traffic", "test-top-abort, test-sched"
-   "Reset under traffic and an access in the first cycle after reset", "test-top-reset, test-host-regs, test-keys, test-dma, test-fifo"
-   "Backpressure on every channel", "test-top-random-mix, test-dma, test-host-regs"
+   "Abort under traffic", "test-top-abort, test-sched, test-sched-units"
+   "Reset under traffic and an access in the first cycle after reset", "test-top-reset, test-host-regs, test-keys, test-dma, test-rng, test-fifo, test-rf, test-mul-control, test-chk, test-core-p224, test-sched"
+   "Backpressure on every channel", "test-top-random-mix, test-dma, test-host-regs, test-sched"
    "Small key 0x2cc on B-233", "test-top-kp-thesis"
    "Every row of the design review", "doc/design_review.rst names the test for each row"
 
