@@ -587,7 +587,10 @@ module tb_seq;
     @(negedge clk);
     cfg_valid = 1'b0;
     @(negedge clk);
-    while (mul_cfg_busy || alu_cfg_busy) @(negedge clk);
+    for (int waited = 0; mul_cfg_busy || alu_cfg_busy; waited++) begin
+      if (waited > 10_000) $fatal(1, "set-up busy never dropped");
+      @(negedge clk);
+    end
   endtask
 `endif
 
@@ -601,12 +604,17 @@ module tb_seq;
     call.bound = loop_count_t'(bound);
     call.flags = flags[CallFlagBits-1:0];
     @(negedge clk);
-    while (!call_ready) @(negedge clk);
+    waited = 0;
+    finished = 1'b0;
+    while (!call_ready && waited < CaseTimeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!call_ready) return;
     call_valid = 1'b1;
     @(negedge clk);
     call_valid = 1'b0;
     waited = 0;
-    finished = 1'b0;
     while (waited < CaseTimeout) begin
       @(negedge clk);
       waited++;

@@ -185,12 +185,26 @@ class Harness {
     ++cycle_;
   }
 
-  // Reset asserts between edges, as an asynchronous reset does
+  // Reset asserts between edges, as an asynchronous reset does. Flops start
+  // from random values and an internal reset net that starts low sees no
+  // edge, so at power-on the block holds random state until the first
+  // rising edge in reset. Assertions are off until that edge has passed.
   void assert_reset() {
     reset_asserted_ = true;
     top_->rst_ni = 0;
     top_->eval();
     for (auto* component : components_) component->reset();
+    if (!powered_on_) {
+      context_.assertOn(false);
+      top_->clk_i = 1;
+      top_->eval();
+      context_.timeInc(1);
+      top_->clk_i = 0;
+      top_->eval();
+      context_.timeInc(1);
+      context_.assertOn(true);
+      powered_on_ = true;
+    }
   }
 
   // The block leaves reset on the second rising edge after rst_ni rises
@@ -257,6 +271,7 @@ class Harness {
   std::vector<Component<Top>*> components_;
   uint64_t cycle_ = 0;
   bool reset_asserted_ = false;
+  bool powered_on_ = false;
   int release_cycles_ = 0;
   int quiet_failures_ = 0;
 };

@@ -112,10 +112,12 @@ $(TOP_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
 	  -LDFLAGS "$(CURDIR)/$(MODEL_LIB) -lcrypto" \
 	  $(TOP_SOURCES)
 
-# A second model with every variable public, for the activity trace and the control-trace hash
+# A second model with every variable public, for the activity trace and the control-trace hash.
+# Public variables cannot be split, so bit-sliced adders show up as UNOPTFLAT; that warning is
+# about simulation speed only and is off in this build.
 $(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique --public-flat-rw \
+	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique --public-flat-rw -Wno-UNOPTFLAT \
 	  -Irtl rtl/lint/waivers.vlt -f rtl/ipk_top.f --top-module ipk_top \
 	  -Mdir $(TOP_BUILD)/trace -o Vipk_top_trace -j $(JOBS) \
 	  -CFLAGS "-DIPK_TRACE_BUILD $(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
