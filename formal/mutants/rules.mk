@@ -1,0 +1,34 @@
+# Equivalence proofs of surviving mutants, each rebuilt from dv/mutants.tsv
+EQY ?= eqy
+SBY ?= sby
+EQUIV := $(BUILD)/equiv
+PROOFS := formal/mutants
+
+.PHONY: mutant-proofs mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older
+
+mutant-proofs: mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older
+
+# Row 5, ipk_keys
+mutant-proof-keys-stale:
+	rm -rf $(EQUIV)/keys_stale
+	$(PROOFS)/mutate 5 $(EQUIV)/keys_stale rtl/common/ipk_ram_1p.sv=$(PROOFS)/ipk_ram_1p_box.sv
+	cp $(PROOFS)/keys_stale.eqy $(EQUIV)/keys_stale/
+	cd $(EQUIV)/keys_stale && $(EQY) -f -j $(JOBS) keys_stale.eqy > eqy.log 2>&1; \
+	  tail -n 3 eqy.log; grep -q 'DONE (PASS, rc=0)' eqy.log
+
+# Row 10, ipk_alu
+mutant-proof-alu-square:
+	rm -rf $(EQUIV)/alu_square
+	$(PROOFS)/mutate 10 $(EQUIV)/alu_square rtl/core/ipk_alu_squarer.sv=$(PROOFS)/ipk_alu_squarer_box.sv
+	cp $(PROOFS)/alu_square.eqy $(PROOFS)/ipk_alu_observed.sv $(EQUIV)/alu_square/
+	cd $(EQUIV)/alu_square && $(EQY) -f -j $(JOBS) alu_square.eqy > eqy.log 2>&1; \
+	  tail -n 3 eqy.log; grep -q 'DONE (PASS, rc=0)' eqy.log
+
+# Row 15, ipk_mul. The reach task must find its cover, so a vacuous proof fails.
+mutant-proof-mul-older:
+	rm -rf $(EQUIV)/mul_older
+	$(PROOFS)/mutate 15 $(EQUIV)/mul_older
+	cp $(PROOFS)/mul_older.sby $(PROOFS)/ipk_mul_older_check.sv $(EQUIV)/mul_older/
+	cd $(EQUIV)/mul_older && $(SBY) -f mul_older.sby > sby.log 2>&1; \
+	  grep 'DONE' sby.log; \
+	  for task in original mutant reach; do grep -q '^PASS' mul_older_$$task/status || exit 1; done
