@@ -663,6 +663,54 @@ module tb_host;
     end
     max_wait = 4;
 
+    // Second write address while the first write waits for its data
+    $display("phase: %s", "Second write address offered while the first write waits for its data");
+    for (int trial = 0; trial < 8; trial++) begin
+      logic [31:0] first_value;
+      logic [31:0] second_value;
+      first_value  = $urandom;
+      second_value = $urandom;
+      @(negedge clk);
+      fork
+        begin
+          awvalid = 1'b1;
+          awaddr  = context_address(10, 0);
+          while (!awready) @(negedge clk);
+          @(negedge clk);
+          awaddr = context_address(11, 0);
+          while (!awready) @(negedge clk);
+          @(negedge clk);
+          awvalid = 1'b0;
+          awaddr  = $urandom;
+        end
+        begin
+          repeat (3 + trial) @(negedge clk);
+          wvalid = 1'b1;
+          wdata  = first_value;
+          wstrb  = 4'hf;
+          while (!wready) @(negedge clk);
+          @(negedge clk);
+          wdata = second_value;
+          while (!wready) @(negedge clk);
+          @(negedge clk);
+          wvalid = 1'b0;
+          wdata  = $urandom;
+        end
+        begin
+          bready = 1'b1;
+          repeat (2) begin
+            while (!bvalid) @(negedge clk);
+            @(negedge clk);
+          end
+          bready = 1'b0;
+        end
+      join
+      model_context[10][0] = first_value & 32'hffff_ffc0;
+      model_context[11][0] = second_value & 32'hffff_ffc0;
+      expect_read(context_address(10, 0), model_context[10][0], "first of two overlapped writes");
+      expect_read(context_address(11, 0), model_context[11][0], "second of two overlapped writes");
+    end
+
     // Reset in mid-traffic, then an access in the first cycle after it
     $display("phase: %s", "Reset in mid-traffic, then an access in the first cycle after it");
     fork
