@@ -606,11 +606,11 @@ module tb_seq;
     @(negedge clk);
     waited = 0;
     finished = 1'b0;
-    while (!call_ready && waited < CaseTimeout) begin
+    while (!call_ready && waited < 10_000) begin
       @(negedge clk);
       waited++;
     end
-    if (!call_ready) return;
+    if (!call_ready) $fatal(1, "sequencer never ready for a call");
     call_valid = 1'b1;
     @(negedge clk);
     call_valid = 1'b0;
