@@ -12,6 +12,7 @@ BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 
 TESTS :=
 include $(sort $(wildcard dv/*/unit.mk))
+include formal/mutants/rules.mk
 
 .PHONY: all lint elab test mutants model synth pnr clean $(TESTS)
 
@@ -41,7 +42,8 @@ test:
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(TESTS)
 	@scripts/summarize $(BUILD)/results dv/known_issues.txt $(TESTS)
 
-mutants:
+# Survivors proved equivalent in dv/mutants_proved.tsv are proved again first
+mutants: mutant-proofs
 	scripts/mutants run
 
 clean:
