@@ -3,6 +3,7 @@ rtl/common/ipk_ram_1p.sv
 rtl/core/ipk_proto_stage.sv
 rtl/core/ipk_proto_copy.sv
 rtl/core/ipk_proto_scalar.sv
+rtl/core/ipk_proto_steps_verify.sv
 rtl/core/ipk_proto_steps.sv
 rtl/core/ipk_proto_setup.sv
 rtl/core/ipk_proto.sv

@@ -173,13 +173,18 @@ module ipk_proto
   bit_length_t bits_n;
   logic abort_job;
 
+  logic steps_supported;
+
   ipk_proto_steps #(
       .step_t  (step_t),
       .StepBits(StepBits)
   ) u_steps (
-      .op_i   (ctrl_q.op),
-      .index_i(ctrl_q.step),
-      .step_o (step)
+      .op_i       (ctrl_q.op),
+      .curve_i    (ctrl_q.curve),
+      .field_i    (rom_mode_i.field_mode),
+      .index_i    (ctrl_q.step),
+      .step_o     (step),
+      .supported_o(steps_supported)
   );
 
   // Curve and operand geometry
@@ -367,8 +372,7 @@ module ipk_proto
                            size_word.key_generation};
 
   // A ROM curve's staged table must carry the ROM's own header and word counts
-  assign supported = (ctrl_q.op == OpEcdsaVerify) &&
-      (ctrl_q.curve == CurveP256 || ctrl_q.curve == CurveP224) && rom_valid_i;
+  assign supported = steps_supported && rom_valid_i;
   assign header_ok = (ctrl_q.header == rom_header_i) &&
       (rom_mode_i.words_p == ctrl_q.words_p) && (rom_mode_i.words_n == ctrl_q.words_n);
   assign header_fail = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(4)) &&

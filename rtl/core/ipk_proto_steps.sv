@@ -1,8 +1,6 @@
-// Step table of ipk_proto.
-// ECDSA verification on a prime curve of cofactor 1 is the one operation built so far. Q is
-// range-checked while it is copied in and checked on the curve, then the scalars, the joint
-// multiplication, the infinity test, the result check and the compare follow. Every other
-// operation reads as a table that ends at once, and the controller reports it.
+// Step tables of ipk_proto, one module per operation family. The table is chosen by the
+// operation and the curve alone, and supported_o tells the controller whether the pair runs
+// on this core at all. An unsupported pair reads as a table that ends at once.
 module ipk_proto_steps
   import ipk_pkg::*;
 #(
@@ -10,180 +8,44 @@ module ipk_proto_steps
     parameter int unsigned StepBits = 5
 ) (
     input  job_op_e                op_i,
+    input  curve_id_e              curve_i,
+    input  field_mode_e            field_i,
     input  logic    [StepBits-1:0] index_i,
-    output step_t                  step_o
+    output step_t                  step_o,
+    output logic                   supported_o
 );
 
-  // Register allocation of the microcode
-  localparam rf_addr_t RegX1 = 5'd6;
-  localparam rf_addr_t RegY1 = 5'd7;
-  localparam rf_addr_t RegZ1 = 5'd8;
-  localparam rf_addr_t RegX2 = 5'd9;
-  localparam rf_addr_t RegY2 = 5'd10;
-  localparam rf_addr_t RegZ2 = 5'd11;
-  localparam rf_addr_t RegGx = 5'd18;
-  localparam rf_addr_t RegGy = 5'd19;
-  localparam rf_addr_t RegQx = 5'd20;
-  localparam rf_addr_t RegQy = 5'd21;
-  localparam rf_addr_t RegS0 = 5'd28;
-  localparam rf_addr_t RegS1 = 5'd29;
-  localparam rf_addr_t RegS2 = 5'd30;
-  localparam rf_addr_t RegS3 = 5'd31;
+  // Operation families
+  step_t step_verify;
 
-  step_t step;
+  ipk_proto_steps_verify #(
+      .step_t  (step_t),
+      .StepBits(StepBits)
+  ) u_verify (
+      .index_i(index_i),
+      .step_o (step_verify)
+  );
 
-  // Verification
+  logic prime_rom;
+  assign prime_rom = (curve_i == CurveP256) || (curve_i == CurveP224);
+
+  logic unused_field;
+  assign unused_field = ^field_i;
+
   always_comb begin
-    step = '0;
-    step.kind = StepKindEnd;
-    step.status = StatusOk;
-    unique case (index_i)
-      StepBits'(0): begin
-        step.kind = StepKindCopy;
-        step.operand = StepOperandDigest;
-        step.dst = RegS0;
-      end
-      StepBits'(1): begin
-        step.kind = StepKindCopy;
-        step.operand = StepOperandR;
-        step.flag = StepFlagSignature;
-        step.dst = RegS1;
-      end
-      StepBits'(2): begin
-        step.kind = StepKindCopy;
-        step.operand = StepOperandS;
-        step.flag = StepFlagSignature;
-        step.dst = RegS2;
-      end
-      StepBits'(3): begin
-        step.kind = StepKindCopy;
-        step.operand = StepOperandQx;
-        step.flag = StepFlagPoint;
-        step.dst = RegX1;
-      end
-      StepBits'(4): begin
-        step.kind = StepKindCopy;
-        step.operand = StepOperandQy;
-        step.flag = StepFlagPoint;
-        step.dst = RegY1;
-      end
-      StepBits'(5): begin
-        step.kind = StepKindOne;
-        step.dst  = RegZ1;
-      end
-      StepBits'(6): begin
-        step.kind   = StepKindFail;
-        step.flag   = StepFlagPoint;
-        step.status = StatusPointInvalid;
-      end
-      StepBits'(7): begin
-        step.kind = StepKindCall;
-        step.routine = RtToMontP;
-      end
-      StepBits'(8): begin
-        step.kind = StepKindCall;
-        step.routine = RtOnCurveP;
-        step.checked = 1'b1;
-        step.check = '{pred: CheckEqual, any: 1'b0, fail_status: StatusPointInvalid};
-      end
-      StepBits'(9): begin
-        step.kind = StepKindMove;
-        step.src  = RegX1;
-        step.dst  = RegX2;
-      end
-      StepBits'(10): begin
-        step.kind = StepKindMove;
-        step.src  = RegY1;
-        step.dst  = RegY2;
-      end
-      StepBits'(11): begin
-        step.kind   = StepKindFail;
-        step.flag   = StepFlagSignature;
-        step.status = StatusSigInvalid;
-      end
-      StepBits'(12): begin
-        step.kind = StepKindCall;
-        step.routine = RtVerifyScalars;
-        step.bound = StepBoundWindowsN;
-      end
-      StepBits'(13): begin
-        step.kind  = StepKindScalar;
-        step.src   = RegS0;
-        step.order = 1'b1;
-        step.bank  = 1'b0;
-      end
-      StepBits'(14): begin
-        step.kind  = StepKindScalar;
-        step.src   = RegS1;
-        step.order = 1'b1;
-        step.bank  = 1'b1;
-      end
-      StepBits'(15): begin
-        step.kind = StepKindMove;
-        step.src  = RegX2;
-        step.dst  = RegQx;
-      end
-      StepBits'(16): begin
-        step.kind = StepKindMove;
-        step.src  = RegY2;
-        step.dst  = RegQy;
-      end
-      StepBits'(17): begin
-        step.kind = StepKindMove;
-        step.src  = RegZ2;
-        step.dst  = RegGx;
-      end
-      StepBits'(18): begin
-        step.kind = StepKindMove;
-        step.src  = RegS3;
-        step.dst  = RegGy;
-      end
-      StepBits'(19): begin
-        step.kind = StepKindCall;
-        step.routine = RtJointMul;
-        step.bound = StepBoundBitsN;
-      end
-      StepBits'(20): begin
-        step.kind = StepKindZero;
-        step.src = RegZ1;
-        step.status = StatusSigInvalid;
-      end
-      StepBits'(21): begin
-        step.kind = StepKindCall;
-        step.routine = RtOnCurveP;
-        step.checked = 1'b1;
-        step.check = '{pred: CheckEqual, any: 1'b0, fail_status: StatusFault};
-      end
-      StepBits'(22): begin
-        step.kind = StepKindCopy;
-        step.operand = StepOperandR;
-        step.dst = RegS1;
-      end
-      StepBits'(23): begin
-        step.kind = StepKindCopy;
-        step.operand = StepOperandN;
-        step.flag = StepFlagOrder;
-        step.dst = RegS2;
-      end
-      StepBits'(24): begin
-        step.kind = StepKindCall;
-        step.routine = RtCompareX;
-        step.bound = StepBoundCompare;
-        step.checked = 1'b1;
-        step.check = '{pred: CheckCompare, any: 1'b0, fail_status: StatusSigInvalid};
+    step_o = '0;
+    step_o.kind = StepKindEnd;
+    supported_o = 1'b0;
+    unique case (op_i)
+      OpEcdsaVerify: begin
+        if (prime_rom) begin
+          step_o = step_verify;
+          supported_o = 1'b1;
+        end
       end
       default: begin
-        step.kind = StepKindEnd;
       end
     endcase
-  end
-
-  always_comb begin
-    step_o = step;
-    if (op_i != OpEcdsaVerify) begin
-      step_o = '0;
-      step_o.kind = StepKindEnd;
-    end
   end
 
 endmodule
