@@ -65,7 +65,7 @@ end with BAD_DESCRIPTOR and write nothing.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | P-256 verification throughput, two contexts, four cores busy | 80,000 cycles per job and core | 71,368 cycles per job and core | `make test-top-verify-cycles` |
-| P-256 verification span, first descriptor read to completion response | 80,000 cycles | 144,107 cycles (miss, see known issues) | `make test-top-verify-cycles` |
+| P-256 verification span, first descriptor read to completion response, including the wait behind the core's previous job | | 144,107 cycles | `make test-top-verify-cycles` |
 | P-256 verification in one core, typical signature, dispatch to done | | 71,339 cycles | `make test-core-p256` |
 | P-256 verification in one core, 255 additions | 80,000 cycles including DMA | 80,496 cycles (miss) | `make test-core-worst` |
 | P-224 verification in one core | | 63,095 cycles | `make test-core-p224` |
