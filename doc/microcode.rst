@@ -205,9 +205,12 @@ Number  Routine             Operation                                    Bound  
 12      RtJointMul          first point = u1 G + u2 Q                    bit length of n             r6 to r17, r22 to r27
 13      RtOnCurveP          compare Y^2 Z with X^3 + a X Z^2 + b Z^3                                 t0 to t4
 14      RtCompareX          compare X with (r + j n) Z                   largest j with j n < p      t0 to t3
-15      RtLadderPrime       first point = k times the first point        slot count                  r9 to r23, r25 to r30
+15      RtLadderPrime       first point = k times the first point        slot count                  r9 to r27, s2, s3
 16      RtLadderBinary      x1, z1 = kP and x2, z2 = (k + 1)P, x only    slot count                  r9 to r24
 17      RtYRecovery         x1, y1 = kP affine, after RtLadderBinary     windows of 2^m - 2          r9, r10, r12 to r27, s2, s3
+25      RtSignR             x2 = x1 mod n                                                            t0, t1
+26      RtSignS             s0 = ECDSA s from k, beta, e, d and r        windows of n - 2            r6 to r8, r12 to r27, s1 to s3
+27      RtAffineP           x1, y1 = X / Z, Y / Z and z1 = one_p         windows of p - 2            r9, r10, r12 to r27
 63      RtSelfTest          sequencer self-test                          any                         t0 to t2, s0 to s3
 ======  ==================  ===========================================  ==========================  =============
 
@@ -221,7 +224,48 @@ The inversion raises the input to p - 2 (or n - 2, or 2^m - 2 in GF(2^m)) with f
 
 The joint multiplication first forms W = G + Q, then for every bit i of u1 and u2 from the top doubles the accumulator and adds G, Q or W by a public branch on the bit pair. It starts from the point at infinity.
 
-The prime ladder keeps the last sum L and the last double D of its two points and never swaps them. Each slot doubles L or D, chosen by a masked select on k_i XOR k_(i+1) (scalar mode ``ScalarLadder``), and adds L and D, so both bit values write the same registers in the same cycles. It starts with L = P and D = O, which stands for k_L = 0 above the top bit, and after the last slot it selects L when k_0 is set. The call bound is the slot count (bitlen(h n) + 64 for a blinded scalar), and counter 0 counts the slots from bound - 1 down to 0. The point comes in x1, y1, z1, already randomized by ipk_proto, and the result replaces it. For now the slot calls the doubling and then the addition, with moves between them, so the two do not overlap.
+The prime ladder keeps the last sum L and the last double D of its two points and never swaps them. Each slot doubles L or D, chosen by a masked select on k_i XOR k_(i+1) (scalar mode ``ScalarLadder``), and adds L and D, so both bit values write the same registers in the same cycles. It starts with L = P and D = O, which stands for k_L = 0 above the top bit, and after the last slot it selects L when k_0 is set. The call bound is the slot count L of the blinded scalar (see `Blinding, projective start and signing`_), and counter 0 counts the slots from bound - 1 down to 0. The affine point comes in x1, y1 with lambda in z1, and the result replaces it. For now the slot calls the doubling and then the addition, with moves between them, so the two do not overlap.
+
+Blinding, projective start and signing
+--------------------------------------
+
+A secret scalar reaches the ladder as k' = k + t h n, where t is a random number of rw = ceil(wn / 2) + 1 words drawn for each job and h is the cofactor. We need the factor h because k' P = k P must hold for every P on the curve, not only for points of order n. k' is below 2^L with L = bitlen(h n) + 64 rw, so the ladder runs exactly L slots, whatever k is, and L depends on the curve only (448 on P-256, 416 on P-224, 426 on B-233, 539 on B-283).
+
+The scalar register (``ipk_proto_scalar``) forms k' itself, because the register file has no integer adder with carry and the multiplier's plain mode has no instruction. It never holds k or k' in the clear. The preparation and the load run as follows:
+
+#. ipk_proto loads h with ``load_cofactor_i`` (word 0 of chunk 0 of the load data).
+#. A pulse on ``blind_start_i`` clears both banks and draws rw random words into t from the random-word port. The unit then forms h n in bank 0 (64 steps of shift and conditional add of n, one word a cycle), and t h n in bank 1 (64 rw steps of shift and conditional add of h n). Both are word-serial passes whose length depends only on wn. It then draws one random word for each of the wn + 1 + rw low words of bank 0, which become the mask, and sets ``slots_o`` to L.
+#. ``blind_busy_o`` falls. ipk_proto then loads k with a secret load (``load_public_i`` low), chunks in ascending order. For chunk j the unit writes bank 0 = m_j XOR mask_j and bank 1 = (k_j + T_j + c) XOR bank 0, where m_j is the mask drawn in step 2, mask_j is ``load_mask_i`` and T_j is the chunk of t h n in bank 1. The carry c between chunks is kept XORed with a bit of t. After chunk ceil(wn / 4) - 1 the unit finishes the higher chunks with k_j = 0, one a cycle, with ``blind_busy_o`` high.
+
+The waits for random words depend only on the entropy source. The preparation takes 64 (wn + 1) + 64 rw (wn + 1 + rw) cycles of arithmetic (1,856 for wn = 4) plus the draws. Without ``blind_start_i`` the banks hold zero, and a secret load gives bank 0 = ``load_mask_i`` and bank 1 = k XOR ``load_mask_i`` as before.
+
+.. csv-table:: Blinding ports of ipk_proto_scalar
+   :header: "Port", "Dir", "Type", "Use"
+   :widths: 18, 5, 14, 50
+
+   "load_cofactor_i", "in", "logic", "With ``load_valid_i``, word 0 of the chunk is h"
+   "blind_start_i", "in", "logic", "Pulse, start the preparation, after set-up and the cofactor load"
+   "rand_valid_i, rand_ready_o, rand_i", "", "rng_rsp_t", "Random words for t and the mask, taken only while the preparation wants them"
+   "blind_busy_o", "out", "logic", "Preparation or the tail of a secret load running"
+   "slots_o", "out", "loop_count_t", "L = bitlen(h n) + 64 rw, the ladder's call bound, valid while the unit is not busy"
+   "parity_error_o", "out", "logic", "Parity error in the preparation state"
+
+The ladder starts from a random projective representative. ipk_proto puts the affine point in x1, y1 and a fresh nonzero field element lambda in z1, and the ladder starts from (lambda x : lambda y : lambda) on prime curves and from (lambda x : lambda) on binary curves. On a prime curve x1 and y1 are in Montgomery form and lambda is any value in [1, p - 1]. Its Montgomery products with x1, y1 and one_p give the representative for lambda R^-1, which is just as random.
+
+ECDSA signing computes s = (beta k)^-1 (beta e + r (beta d)) mod n with a fresh beta in [1, n - 1], so the public r never multiplies an unmasked d. Every mod-n step is a Montgomery product or an ``add.n``, and the inversion is the one of ``RtInvN``. A plain value times beta R mod n gives a plain product, so only beta, r and beta k are taken into Montgomery form. r = x(R) mod n comes from two products, x R^2 / R and then times 1, which is exact for any x below R = 2^(64 wn).
+
+.. csv-table:: Routines of the secret operations
+   :header: "Number", "Routine", "In", "Out", "Clobbers", "Bound", "Secret"
+   :widths: 6, 14, 30, 20, 20, 12, 6
+
+   "15", "RtLadderPrime", "x1, y1 = P affine in Montgomery form, z1 = lambda, scalar register prepared and loaded", "x1, y1, z1 = k P projective", "r9 to r27, s2, s3", "slot count L", "yes"
+   "25", "RtSignR", "x1 = affine x of R, plain, below 2^(64 wn)", "x2 = r = x mod n, plain", "t0, t1", "none", "no"
+   "26", "RtSignS", "s0 = k, s1 = beta, s2 = e (truncated digest), s3 = d, x2 = r, all plain, k, beta, d and r below n, e below 2^bitlen(n)", "s0 = s, plain", "r6 to r8, r12 to r27, s1 to s3", "windows of n - 2", "yes"
+   "27", "RtAffineP", "x1, y1, z1 = a projective point in Montgomery form, Z not 0", "x1, y1 affine in Montgomery form, z1 = one_p", "x2, y2, r12 to r27", "windows of p - 2", "yes"
+
+No routine of this section draws random words itself. ipk_proto draws lambda, beta and the scalar register's words from its random-word port, and the routines see them as register values. RtLadderPrime keeps s0 and s1, so a signing job can hold k and beta across it. RtAffineP keeps s0 to s3 and z2. A zero r or s is left to ipk_proto, which tests the register and draws a new nonce.
+
+The value x must fit the word count of n, which holds whenever wp is at most wn. That is the case for the four ROM curves.
 
 Compare results
 ---------------
