@@ -5,4 +5,5 @@ rtl/top/ipk_sched_arb.sv
 rtl/top/ipk_sched_rom.sv
 rtl/top/ipk_sched_front.sv
 rtl/top/ipk_sched_comp.sv
+rtl/top/ipk_sched_ring.sv
 rtl/top/ipk_sched.sv

@@ -25,6 +25,8 @@ rtl/core/ipk_proto_stage.sv
 rtl/core/ipk_proto_copy.sv
 rtl/core/ipk_proto_scalar.sv
 rtl/core/ipk_proto_steps_verify.sv
+rtl/core/ipk_proto_steps_secret_prime.sv
+rtl/core/ipk_proto_random.sv
 rtl/core/ipk_proto_steps.sv
 rtl/core/ipk_proto_setup.sv
 rtl/core/ipk_proto.sv
@@ -44,6 +46,7 @@ rtl/top/ipk_sched_arb.sv
 rtl/top/ipk_sched_rom.sv
 rtl/top/ipk_sched_front.sv
 rtl/top/ipk_sched_comp.sv
+rtl/top/ipk_sched_ring.sv
 rtl/top/ipk_sched.sv
 rtl/common/ipk_reset_sync.sv
 rtl/top/ipk_top.sv

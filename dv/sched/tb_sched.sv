@@ -1170,7 +1170,7 @@ module tb_sched;
     check(idle, {what, ": scheduler idle"});
     if (!idle) begin
       $display("front %0d comp %0d dispatch %0d outstanding %x entries %x head0 %0d tail0 %0d",
-               dut.u_front.state_q, dut.u_comp.state_q, dut.ds_state_q, dut.outstanding_q,
+               dut.u_front.state_q, dut.u_comp.state_q, dut.ds_state_q, dut.u_ring.outstanding_q,
                dut.entry_state_q, ring_state[0].head, ring_cfg[0].tail);
     end
   endtask

@@ -100,7 +100,6 @@ module ipk_sched
   localparam int unsigned CoreBits = (NumCores > 1) ? $clog2(NumCores) : 1;
   localparam int unsigned OutstandingBits = $clog2(NumEntries + 2);
 
-  typedef logic [OutstandingBits-1:0] outstanding_t;
   typedef logic [EntryBits-1:0] entry_t;
 
   typedef enum logic [2:0] {
@@ -124,11 +123,8 @@ module ipk_sched
   ring_index_t [NumRings-1:0] head_q;
   ring_index_t [NumRings-1:0] cq_tail_q;
   logic [NumRings-1:0] phase_q;
-  outstanding_t [NumRings-1:0] outstanding_q;
-  logic [NumRings-1:0] aborting_q;
-  logic [NumRings-1:0] resetting_q;
-  logic [NumRings-1:0] error_q;
-  logic [NumRings-1:0][ErrCauseBits-1:0] err_cause_q;
+  logic [NumRings-1:0] ring_blocked;
+  logic outstanding_any;
 
   // Job table
   entry_state_e [NumEntries-1:0] entry_state_q;
@@ -191,7 +187,6 @@ module ipk_sched
   // Ring events
   logic [NumRings-1:0] abort_event;
   logic [NumRings-1:0] discard_event;
-  logic [NumRings-1:0] ring_mask_match;
 
   function automatic ring_index_t index_mask(logic [RingSizeBits-1:0] size);
     return ring_index_t'((1 << size) - 1);
@@ -210,8 +205,8 @@ module ipk_sched
       bank_open[entry/2][entry%2] = bank_open_flat[entry];
     end
     for (int ring = 0; ring < NumRings; ring++) begin
-      may_fetch[ring] = fetch_enable_i && ring_cfg_i[ring].enable && !error_q[ring] &&
-          !resetting_q[ring] && !aborting_q[ring] && head_q[ring] != ring_cfg_i[ring].tail &&
+      may_fetch[ring] = fetch_enable_i && ring_cfg_i[ring].enable && !ring_blocked[ring] &&
+          head_q[ring] != ring_cfg_i[ring].tail &&
           ((head_q[ring] + 1'b1) & index_mask(ring_cfg_i[ring].size)) != ring_cfg_i[ring].cq_head &&
           bank_open_flat != '0 && !front_busy;
       ring_priority[ring] = ring_cfg_i[ring].ring_priority;
@@ -680,114 +675,38 @@ module ipk_sched
     end
   end
 
-  // Ring state updates
-  always_comb begin
-    abort_event   = '0;
-    discard_event = '0;
-    for (int ring = 0; ring < NumRings; ring++) begin
-      if (ring_abort_i[ring] && !error_q[ring] && !resetting_q[ring]) begin
-        abort_event[ring] = 1'b1;
-      end
-      if (ring_reset_i[ring] && !resetting_q[ring]) begin
-        discard_event[ring] = 1'b1;
-      end
-      ring_mask_match[ring] = (front_ring_fail && front_ring == ring_id_t'(ring)) ||
-          (comp_ring_error && comp_ring == ring_id_t'(ring));
-      if (ring_mask_match[ring]) begin
-        discard_event[ring] = 1'b1;
-      end
-    end
-  end
-
-  logic [NumRings-1:0] ring_quiet;
-
-  always_comb begin
-    for (int ring = 0; ring < NumRings; ring++) begin
-      ring_quiet[ring] = outstanding_q[ring] == '0 &&
-          !(front_busy && front_ring == ring_id_t'(ring));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-      cq_tail_q <= '0;
-      phase_q <= '1;
-      outstanding_q <= '0;
-      aborting_q <= '0;
-      resetting_q <= '0;
-      error_q <= '0;
-      err_cause_q <= '0;
-      ring_irq_o <= '0;
-      ring_reset_done_o <= '0;
-    end else begin
-      ring_irq_o <= '0;
-      ring_reset_done_o <= '0;
-      for (int ring = 0; ring < NumRings; ring++) begin
-        outstanding_t count;
-        count = outstanding_q[ring];
-        if (front_fetch && front_ring == ring_id_t'(ring)) begin
-          head_q[ring] <= (head_q[ring] + 1'b1) & index_mask(ring_cfg_i[ring].size);
-          count = count + 1'b1;
-        end
-        if (comp_retire && comp_retire_ring == ring_id_t'(ring)) begin
-          count = count - 1'b1;
-        end
-        outstanding_q[ring] <= count;
-
-        if (comp_record_done && comp_ring == ring_id_t'(ring)) begin
-          cq_tail_q[ring] <= (cq_tail_q[ring] + 1'b1) & index_mask(ring_cfg_i[ring].size);
-          if (((cq_tail_q[ring] + 1'b1) & index_mask(ring_cfg_i[ring].size)) == '0) begin
-            phase_q[ring] <= !phase_q[ring];
-          end
-          ring_irq_o[ring] <= 1'b1;
-        end
-
-        if (abort_event[ring] && !ring_quiet[ring]) begin
-          aborting_q[ring] <= 1'b1;
-        end else if (aborting_q[ring] && ring_quiet[ring]) begin
-          aborting_q[ring] <= 1'b0;
-        end
-
-        if (front_ring_fail && front_ring == ring_id_t'(ring)) begin
-          error_q[ring] <= 1'b1;
-          err_cause_q[ring] <= ErrCauseBits'(1);
-          ring_irq_o[ring] <= 1'b1;
-        end
-        if (comp_ring_error && comp_ring == ring_id_t'(ring)) begin
-          error_q[ring] <= 1'b1;
-          err_cause_q[ring] <= ErrCauseBits'(2);
-          ring_irq_o[ring] <= 1'b1;
-        end
-
-        if (ring_reset_i[ring] && !resetting_q[ring]) begin
-          resetting_q[ring] <= 1'b1;
-        end else if (resetting_q[ring] && ring_quiet[ring] && count == '0) begin
-          resetting_q[ring] <= 1'b0;
-          aborting_q[ring] <= 1'b0;
-          error_q[ring] <= 1'b0;
-          err_cause_q[ring] <= '0;
-          head_q[ring] <= '0;
-          cq_tail_q[ring] <= '0;
-          phase_q[ring] <= 1'b1;
-          ring_reset_done_o[ring] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int ring = 0; ring < NumRings; ring++) begin
-      ring_state_o[ring] = '0;
-      ring_state_o[ring].head = head_q[ring];
-      ring_state_o[ring].cq_tail = cq_tail_q[ring];
-      ring_state_o[ring].busy = outstanding_q[ring] != '0;
-      ring_state_o[ring].aborting = aborting_q[ring];
-      ring_state_o[ring].resetting = resetting_q[ring];
-      ring_state_o[ring].error = error_q[ring];
-      ring_state_o[ring].err_cause = err_cause_q[ring];
-    end
-  end
+  // Ring state
+  ipk_sched_ring #(
+      .Cfg            (Cfg),
+      .ring_cfg_t     (ring_cfg_t),
+      .ring_state_t   (ring_state_t),
+      .OutstandingBits(OutstandingBits)
+  ) u_ring (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ring_cfg_i        (ring_cfg_i),
+      .ring_abort_i      (ring_abort_i),
+      .ring_reset_i      (ring_reset_i),
+      .ring_state_o      (ring_state_o),
+      .ring_irq_o        (ring_irq_o),
+      .ring_reset_done_o (ring_reset_done_o),
+      .front_busy_i      (front_busy),
+      .front_ring_i      (front_ring),
+      .front_fetch_i     (front_fetch),
+      .front_ring_fail_i (front_ring_fail),
+      .comp_retire_i     (comp_retire),
+      .comp_retire_ring_i(comp_retire_ring),
+      .comp_record_done_i(comp_record_done),
+      .comp_ring_error_i (comp_ring_error),
+      .comp_ring_i       (comp_ring),
+      .head_o            (head_q),
+      .phase_o           (phase_q),
+      .cq_tail_o         (cq_tail_q),
+      .blocked_o         (ring_blocked),
+      .abort_event_o     (abort_event),
+      .discard_event_o   (discard_event),
+      .outstanding_any_o (outstanding_any)
+  );
 
   // Error capture, the lower ring wins when both sources report in one cycle
   err_capture_t front_err;
@@ -806,7 +725,7 @@ module ipk_sched
     end
   end
 
-  assign idle_o = outstanding_q == '0 && !front_busy && !comp_busy;
+  assign idle_o = !outstanding_any && !front_busy && !comp_busy;
   assign core_busy_o = busy_i;
 
   logic unused_signals;
@@ -814,11 +733,6 @@ module ipk_sched
   assign unused_signals = ^{scan_meta, key_zeroize_i, scan_job};
 
 `ifndef SYNTHESIS
-  for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(comp_retire && comp_retire_ring == ring &&
-                                                              outstanding_q[ring] == '0))
-    else $error("job retired on a ring with nothing outstanding");
-  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) front_claim |-> entry_state_q[claim_entry] == EnEmpty)
   else $error("claim of a busy entry");
   assert property (@(posedge clk_i) disable iff (!rst_ni) comp_take |-> entry_state_q[comp_take_entry] == EnDone)
