@@ -154,4 +154,22 @@ Affine Curve::joint(const Bn& u1, const Bn& u2, const Affine& q) const {
   return to_affine(result.get());
 }
 
+Affine Curve::add(const Affine& p, const Affine& q) const {
+  PointPtr left = to_point(p);
+  PointPtr right = to_point(q);
+  PointPtr result(EC_POINT_new(group()));
+  BnCtx ctx;
+  EC_POINT_add(group(), result.get(), left.get(), right.get(), ctx.get());
+  return to_affine(result.get());
+}
+
+bool Curve::order_two_point(Affine& point) const {
+  if (!binary_) return false;
+  BnCtx ctx;
+  point = Affine();
+  point.x = Bn(0);
+  if (!BN_GF2m_mod_sqrt(point.y.get(), b_.get(), field_.get(), ctx.get())) return false;
+  return on_curve(point);
+}
+
 }  // namespace ipk

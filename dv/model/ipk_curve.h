@@ -73,6 +73,10 @@ class Curve {
   Affine mul(const Bn& scalar, const Affine& point) const;
   Affine mul_generator(const Bn& scalar) const;
   Affine joint(const Bn& u1, const Bn& u2, const Affine& q) const;
+  Affine add(const Affine& p, const Affine& q) const;
+
+  // Binary curves: the point (0, sqrt(b)) of order two; false on a prime curve
+  bool order_two_point(Affine& point) const;
 
  private:
   Curve() = default;

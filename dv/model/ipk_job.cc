@@ -575,6 +575,20 @@ Prediction predict_job(const Descriptor& d, const JobSetting& setting) {
   return prediction;
 }
 
+bool predict_entropy_failure(Prediction& prediction, const Descriptor& d, KeySlots& slots) {
+  if (!secret_operation(d.opcode) || !prediction.predictable || prediction.status != Status::kOk) return false;
+  fail(prediction, Status::kEntropyFail);
+  prediction.also.clear();
+  Op op = static_cast<Op>(d.opcode);
+  if (op == Op::kKeyGen || op == Op::kKeyLoad) {
+    // The commit the prediction counted becomes the wipe, one generation either way
+    uint8_t gen = slots[d.slot].gen;
+    slots[d.slot] = KeySlot();
+    slots[d.slot].gen = gen;
+  }
+  return true;
+}
+
 bool check_result(const Prediction& prediction, const std::vector<uint64_t>& written, KeySlots* slots,
                   std::string& why) {
   if (written.size() != prediction.result_words) {

@@ -166,6 +166,11 @@ struct JobSetting {
 // Predicts one job and applies its effect on the key slots, in dispatch order
 Prediction predict_job(const Descriptor& descriptor, const JobSetting& setting);
 
+// Turns the prediction of a dispatched secret job that would end OK into ENTROPY_FAIL, for a
+// health failure known to overlap the job. A writer then wipes its slot. Returns false when
+// the job would not have reached a core with OK in reach, and leaves it unchanged.
+bool predict_entropy_failure(Prediction& prediction, const Descriptor& descriptor, KeySlots& slots);
+
 // Checks a written result block; for a key writer also records Q in the slot
 bool check_result(const Prediction& prediction, const std::vector<uint64_t>& written, KeySlots* slots, std::string& why);
 

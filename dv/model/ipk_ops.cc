@@ -96,6 +96,21 @@ Outcome predict_ecdh(const Curve& curve, const Bn& private_key, const Affine& pe
   return predict_multiply(curve, private_key, peer, true);
 }
 
+int blinding_words(const Curve& curve) { return (curve.order_words() + 1) / 2 + 1; }
+
+int ladder_slots(const Curve& curve) {
+  Bn hn;
+  BnCtx ctx;
+  BN_mul(hn.get(), curve.cofactor().get(), curve.order().get(), ctx.get());
+  return hn.bits() + 64 * blinding_words(curve);
+}
+
+Bn montgomery_form(const Bn& value, const Bn& modulus, int words) {
+  Bn shifted;
+  BN_lshift(shifted.get(), value.get(), 64 * words);
+  return bn_mod(shifted, modulus);
+}
+
 bool signature_valid(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q) {
   return openssl_verify(curve, digest, digest_bits, r, s, q) == 1;
 }

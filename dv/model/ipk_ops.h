@@ -24,6 +24,13 @@ Outcome predict_verify(const Curve& curve, const Bn& digest, int digest_bits, co
 Outcome predict_point_mul(const Curve& curve, const Bn& scalar, const Affine& point);
 Outcome predict_ecdh(const Curve& curve, const Bn& private_key, const Affine& peer);
 
+// Blinding factor t of rw = ceil(wn / 2) + 1 words, and the ladder length bitlen(h n) + 64 rw
+int blinding_words(const Curve& curve);
+int ladder_slots(const Curve& curve);
+
+// value R mod modulus with R = 2^(64 words), as a mod-n or prime-field operand sits in the multiplier
+Bn montgomery_form(const Bn& value, const Bn& modulus, int words);
+
 // Checks on results that the model cannot predict exactly (fresh nonces and keys)
 bool signature_valid(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q);
 bool public_key_valid(const Curve& curve, const Affine& q);

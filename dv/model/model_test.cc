@@ -458,6 +458,47 @@ void test_point_mul(Checker& checker) {
   }
 }
 
+// Ladder lengths of the interface specification's table, and the order-two points of the binary ROM curves
+void test_blinding(Checker& checker) {
+  const std::pair<const char*, int> table[] = {
+      {"prime256v1", 448}, {"secp224r1", 416}, {"sect233r1", 426}, {"sect283r1", 539}};
+  for (const auto& row : table) {
+    Curve curve = Curve::named(row.first);
+    checker.check(ladder_slots(curve) == row.second,
+                  std::string(row.first) + ": " + std::to_string(ladder_slots(curve)) + " ladder slots");
+  }
+
+  Random random(kSeed + 5);
+  for (const char* name : {"sect233r1", "sect283r1"}) {
+    Curve curve = Curve::named(name);
+    AffineReference reference(curve);
+    std::string tag = std::string(name) + ": ";
+    Affine two;
+    checker.check(curve.order_two_point(two), tag + "order-two point found");
+    checker.check(two.x.is_zero() && curve.on_curve(two) && reference.add(two, two).infinity, tag + "2 T = O");
+    Affine base = curve.mul_generator(random.nonzero_below(curve.order()));
+    Affine mixed = curve.add(base, two);
+    checker.check(same_point(mixed, reference.add(base, two)), tag + "sum through OpenSSL");
+    for (int i = 0; i < 4; ++i) {
+      Bn k = random.nonzero_below(curve.order());
+      Outcome outcome = predict_point_mul(curve, k, mixed);
+      Affine expected = reference.multiply(k, mixed);
+      checker.check(outcome.status == Status::kOk && outcome.result[0] == expected.x && outcome.result[1] == expected.y,
+                    tag + "kP on G-multiple plus T, k " + (BN_is_odd(k.get()) ? "odd" : "even"));
+    }
+    checker.check(predict_point_mul(curve, Bn(1), two).status == Status::kPointInvalid, tag + "T itself refused");
+  }
+  Curve p224 = Curve::named("secp224r1");
+  Affine none;
+  checker.check(!p224.order_two_point(none), "P-224: no order-two point on a prime curve");
+
+  Curve p256 = Curve::named("prime256v1");
+  Bn x = random.nonzero_below(p256.order());
+  Bn form = montgomery_form(x, p256.order(), 4);
+  Bn r_inverse = bn_mod_inverse(montgomery_form(Bn(1), p256.order(), 4), p256.order());
+  checker.check(bn_mod_mul(form, r_inverse, p256.order()) == x, "P-256: Montgomery form times R^-1 mod n gives x");
+}
+
 }  // namespace
 
 void test_jobs(Checker& checker);
@@ -470,6 +511,7 @@ int main() {
     test_sum_at_infinity(checker);
     test_verify_ranges(checker);
     test_point_mul(checker);
+    test_blinding(checker);
     test_jobs(checker);
   } catch (const TestAbort& stop) {
     std::printf("FAIL test stopped: %s\n%d passed, %d failed\n", stop.reason.c_str(), stop.passed, stop.failed);
