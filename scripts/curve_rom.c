@@ -128,6 +128,7 @@ int main(int argc, char **argv) {
         fail("polynomial is neither a trinomial nor a pentanomial");
       }
       words_p = (m + 63) / 64;
+      if (m - k3 < 64 || 3 * (m - k3) < m - 1) fail("ROM polynomial outside the fast reduction path");
     } else {
       words_p = (BN_num_bits(p) + 63) / 64;
     }
@@ -159,6 +160,16 @@ int main(int argc, char **argv) {
       item[15] = neg_inverse(p, ctx);
       BN_free(three);
       BN_free(b3);
+    } else {
+      /* The fast path multiplies without a Montgomery factor, so the field forms are plain */
+      item[7] = fresh();
+      item[8] = fresh();
+      BN_one(item[7]);
+      BN_one(item[8]);
+      item[10] = BN_dup(a);
+      item[11] = BN_dup(b);
+      item[13] = BN_dup(gx);
+      item[14] = BN_dup(gy);
     }
 
     unsigned long long header = (unsigned long long)binary | (unsigned long long)penta << 4 |

@@ -30,6 +30,23 @@ def check(condition, what):
         print(f"FAIL {what}")
 
 
+def gf2_mul(x, y):
+    product = 0
+    while y:
+        if y & 1:
+            product ^= x
+        x <<= 1
+        y >>= 1
+    return product
+
+
+def gf2_mod(x, f):
+    degree = f.bit_length() - 1
+    while x.bit_length() - 1 >= degree:
+        x ^= f << (x.bit_length() - 1 - degree)
+    return x
+
+
 def read_rom(path):
     text = open(path).read()
     words = {}
@@ -134,8 +151,19 @@ def main():
         montgomery = ["CurveItemOneP", "CurveItemR2P", "CurveItemAMont", "CurveItemBMont",
                       "CurveItemB3Mont", "CurveItemGxMont", "CurveItemGyMont", "CurveItemPInv"]
         if binary:
+            # The fast path has no Montgomery factor, so the field forms are the plain values
+            plain = {"CurveItemOneP": 1, "CurveItemR2P": 1, "CurveItemAMont": params["a"],
+                     "CurveItemBMont": params["b"], "CurveItemB3Mont": 0,
+                     "CurveItemGxMont": params["gx"], "CurveItemGyMont": params["gy"],
+                     "CurveItemPInv": 0}
             for key in montgomery:
-                check(item(key) == 0, f"{name} {key} is zero on a binary curve")
+                check(item(key) == plain[key], f"{name} {key} on a binary curve")
+            check(m - expect_k[2] >= 64 and 3 * (m - expect_k[2]) >= m - 1,
+                  f"{name} polynomial on the fast path")
+            gx, gy = params["gx"], params["gy"]
+            left = gf2_mod(gf2_mul(gy, gy) ^ gf2_mul(gx, gy), p)
+            right = gf2_mod(gf2_mul(gf2_mul(gx, gx), gx ^ params["a"]) ^ params["b"], p)
+            check(left == right, f"{name} G on curve")
         else:
             r = pow(2, 64 * words_p, p)
             check(item("CurveItemOneP") == r, f"{name} R mod p")

@@ -2,12 +2,16 @@
 // We send the curve mode, p, n, the dummy-row seed and the start command over the set-up
 // bus, reading p and n from the staged table, then copy the derived constants of the ROM
 // curve into the register file one word a cycle, and wait until the multiplier and the ALU
-// have finished their own set-up. The bit lengths of p and n are kept for the loop bounds.
+// have finished their own set-up. A binary table has no p, so 2^m goes out in its place,
+// which gives the scalar register 2^m - 2 for the field inversion.
 module ipk_proto_setup
   import ipk_pkg::*;
 #(
-    parameter type cfg_t   = ipk_pkg::cfg_wr_t,
-    parameter type rf_wr_t = ipk_pkg::rf_wr_t
+    parameter type cfg_t = ipk_pkg::cfg_wr_t,
+    parameter type rf_wr_t = ipk_pkg::rf_wr_t,
+    // Dummy-row seed of a public job. The multiplier never runs in secret mode during a
+    // verification, so this seed only leaves its generator in a defined state.
+    parameter word_t PublicSeed = 64'h9e37_79b9_7f4a_7c15
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,6 +21,7 @@ module ipk_proto_setup
     input  word_count_t                  words_p_i,
     input  word_count_t                  words_n_i,
     input  curve_mode_t                  mode_i,
+    input  word_t                        seed_i = PublicSeed,
     output logic                         done_o,
     output logic                         mismatch_o,
     output logic        [DegreeBits-1:0] bits_p_o,
@@ -44,10 +49,6 @@ module ipk_proto_setup
 
   localparam int unsigned CountBits = 8;
   localparam int unsigned ConstItems = 8;
-
-  // Dummy-row seed of a public job. The multiplier never runs in secret mode during a
-  // verification, so the seed only leaves its generator in a defined state.
-  localparam word_t PublicSeed = 64'h9e37_79b9_7f4a_7c15;
 
   // Curve constants in the register file, as the microcode expects them. G is parked in z2
   // and s3 because the inversion inside RtVerifyScalars uses gx and gy for its window table.
@@ -93,9 +94,12 @@ module ipk_proto_setup
 
   stage_addr_t address_p;
   stage_addr_t address_n;
+  logic binary;
 
+  assign binary = (mode_i.field_mode != FieldPrime);
   assign address_p = StageCurveAddr + stage_addr_t'(1);
-  assign address_n = address_p + stage_addr_t'(words_p_i) * stage_addr_t'(5);
+  assign address_n = address_p +
+      stage_addr_t'(words_p_i) * (binary ? stage_addr_t'(4) : stage_addr_t'(5));
 
   // Bit length of an element from its word count and top word
   function automatic bit_length_t element_bits(word_count_t words, word_t top);
@@ -119,6 +123,12 @@ module ipk_proto_setup
   assign config_word  = setup_q.count[4:1];
   assign config_read  = !setup_q.count[0];
 
+  // Word of 2^m, sent in place of p on a binary curve
+  word_t field_power;
+
+  assign field_power = (config_word == word_count_t'(mode_i.m >> 6)) ?
+      (word_t'(1) << mode_i.m[5:0]) : '0;
+
   always_comb begin
     cfg_valid_o = 1'b0;
     cfg_o = '0;
@@ -135,8 +145,8 @@ module ipk_proto_setup
           cfg_valid_o = !config_read;
           cfg_o.sel   = CfgModP;
           cfg_o.index = config_word;
-          cfg_o.data  = ram_rdata_i;
-          ram_valid_o = config_read;
+          cfg_o.data  = binary ? field_power : ram_rdata_i;
+          ram_valid_o = config_read && !binary;
           ram_addr_o  = address_p + stage_addr_t'(config_word);
         end
         ConfigN: begin
@@ -150,7 +160,7 @@ module ipk_proto_setup
         ConfigSeed: begin
           cfg_valid_o = 1'b1;
           cfg_o.sel   = CfgSeed;
-          cfg_o.data  = PublicSeed;
+          cfg_o.data  = seed_i;
         end
         default: begin
           cfg_valid_o = 1'b1;
@@ -216,7 +226,7 @@ module ipk_proto_setup
   logic config_compare;
 
   assign config_compare = (setup_q.state == SetupConfig) && !config_read &&
-      (config_phase inside {ConfigP, ConfigN});
+      ((config_phase == ConfigN) || (config_phase == ConfigP && !binary));
   assign rom_item_o = (setup_q.state == SetupConfig) ?
       ((config_phase == ConfigN) ? CurveItemN : CurveItemP) : const_item;
   assign rom_word_o = (setup_q.state == SetupConfig) ? config_word : const_word;
@@ -254,7 +264,7 @@ module ipk_proto_setup
             end
             ConfigP: begin
               if (!config_read && config_word == words_p_i - 1'b1) begin
-                setup_d.bits_p = element_bits(words_p_i, ram_rdata_i);
+                setup_d.bits_p = binary ? mode_i.m : element_bits(words_p_i, ram_rdata_i);
                 setup_d.count  = {3'(ConfigN), 5'd0};
               end
             end

@@ -1,0 +1,425 @@
+// Curve set-up test: staged tables from OpenSSL's curves, constants checked against BIGNUM
+#include <openssl/bn.h>
+#include <openssl/ec.h>
+#include <openssl/objects.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_setup.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kMaxWords = 9;
+constexpr int kCurveAddr = 4;
+constexpr int kTimeout = 400000;
+constexpr uint64_t kSeed = 0x0123456789abcdefull;
+
+enum CurveId { kLoaded = 0, kP256 = 1, kP224 = 2, kB233 = 3, kB283 = 4 };
+enum FieldMode { kPrime = 0, kBinaryFast = 1, kBinaryMont = 2 };
+enum Register { kOneP = 0, kA = 1, kB = 2, kB3 = 3, kR2P = 4, kR2N = 5, kGx = 11, kGy = 31 };
+
+std::unique_ptr<Vtb_setup> top;
+BN_CTX *ctx;
+int passed = 0;
+int failed = 0;
+
+void check(bool condition, const std::string &what) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+void tick() {
+  top->clk_i = 0;
+  top->eval();
+  top->clk_i = 1;
+  top->eval();
+}
+
+using Bn = std::unique_ptr<BIGNUM, decltype(&BN_free)>;
+
+Bn bn() { return Bn(BN_new(), BN_free); }
+
+Bn bn_copy(const BIGNUM *x) { return Bn(BN_dup(x), BN_free); }
+
+uint64_t word_of(const BIGNUM *x, int index) {
+  unsigned char bytes[8 * (kMaxWords + 1)];
+  BN_bn2lebinpad(x, bytes, sizeof bytes);
+  uint64_t word = 0;
+  for (int b = 7; b >= 0; b--) word = word << 8 | bytes[8 * index + b];
+  return word;
+}
+
+Bn power_of_two(int bits) {
+  Bn x = bn();
+  BN_zero(x.get());
+  BN_set_bit(x.get(), bits);
+  return x;
+}
+
+// A curve as the table gives it, with the polynomial split into its exponents
+struct Curve {
+  std::string name;
+  int id = kLoaded;
+  bool binary = false;
+  bool pentanomial = false;
+  int m = 0, k1 = 0, k2 = 0, k3 = 0;
+  int words_p = 0, words_n = 0;
+  Bn p = bn(), a = bn(), b = bn(), gx = bn(), gy = bn(), n = bn(), h = bn();
+
+  bool fast() const { return binary && m - k3 >= 64 && 3 * (m - k3) >= m - 1; }
+  int mode() const { return !binary ? kPrime : fast() ? kBinaryFast : kBinaryMont; }
+};
+
+void load_group(Curve &curve, const EC_GROUP *group) {
+  EC_GROUP_get_curve(group, curve.p.get(), curve.a.get(), curve.b.get(), ctx);
+  EC_POINT_get_affine_coordinates(group, EC_GROUP_get0_generator(group), curve.gx.get(),
+                                  curve.gy.get(), ctx);
+  BN_copy(curve.n.get(), EC_GROUP_get0_order(group));
+  BN_copy(curve.h.get(), EC_GROUP_get0_cofactor(group));
+  curve.binary = EC_GROUP_get_field_type(group) == NID_X9_62_characteristic_two_field;
+  if (curve.binary) {
+    int terms[6];
+    int used = BN_GF2m_poly2arr(curve.p.get(), terms, 6);
+    curve.m = terms[0];
+    curve.k3 = terms[1];
+    if (used == 6) {
+      curve.pentanomial = true;
+      curve.k2 = terms[2];
+      curve.k1 = terms[3];
+    }
+    curve.words_p = (curve.m + 63) / 64;
+  } else {
+    curve.words_p = (BN_num_bits(curve.p.get()) + 63) / 64;
+  }
+  curve.words_n = (BN_num_bits(curve.n.get()) + 63) / 64;
+}
+
+Curve named_curve(const char *name, int id) {
+  Curve curve;
+  curve.name = name;
+  curve.id = id;
+  EC_GROUP *group = EC_GROUP_new_by_curve_name(OBJ_sn2nid(name));
+  if (!group) {
+    std::printf("FAIL OpenSSL has no curve %s\n", name);
+    std::exit(1);
+  }
+  load_group(curve, group);
+  EC_GROUP_free(group);
+  return curve;
+}
+
+uint64_t header_of(const Curve &curve) {
+  return uint64_t(curve.binary) | uint64_t(curve.pentanomial) << 4 |
+         uint64_t(curve.words_p) << 8 | uint64_t(curve.words_n) << 12 |
+         uint64_t(curve.m) << 16 | uint64_t(curve.k1) << 28 | uint64_t(curve.k2) << 40 |
+         uint64_t(curve.k3) << 52;
+}
+
+std::vector<uint64_t> table_of(const Curve &curve) {
+  std::vector<uint64_t> table{header_of(curve)};
+  auto put = [&](const BIGNUM *x, int words) {
+    for (int w = 0; w < words; w++) table.push_back(word_of(x, w));
+  };
+  if (!curve.binary) put(curve.p.get(), curve.words_p);
+  put(curve.a.get(), curve.words_p);
+  put(curve.b.get(), curve.words_p);
+  put(curve.gx.get(), curve.words_p);
+  put(curve.gy.get(), curve.words_p);
+  put(curve.n.get(), curve.words_n);
+  put(curve.h.get(), 1);
+  return table;
+}
+
+// Field arithmetic of the expected values
+struct Field {
+  const Curve &curve;
+  Bn r = bn();
+
+  explicit Field(const Curve &c) : curve(c) {
+    Bn power = power_of_two(64 * curve.words_p);
+    reduce(r.get(), power.get());
+  }
+  void reduce(BIGNUM *out, const BIGNUM *x) const {
+    if (curve.binary) {
+      BN_GF2m_mod(out, x, curve.p.get());
+    } else {
+      BN_nnmod(out, x, curve.p.get(), ctx);
+    }
+  }
+  void mul(BIGNUM *out, const BIGNUM *x, const BIGNUM *y) const {
+    if (curve.binary) {
+      BN_GF2m_mod_mul(out, x, y, curve.p.get(), ctx);
+    } else {
+      BN_mod_mul(out, x, y, curve.p.get(), ctx);
+    }
+  }
+  // Field form of x as the multiplier sees it
+  Bn form(const BIGNUM *x) const {
+    Bn out = bn();
+    if (curve.mode() == kBinaryFast) {
+      reduce(out.get(), x);
+    } else {
+      mul(out.get(), x, r.get());
+    }
+    return out;
+  }
+};
+
+uint64_t clmul_low(uint64_t x, uint64_t y) {
+  uint64_t product = 0;
+  for (int i = 0; i < 64; i++) {
+    if (y >> i & 1) product ^= x << i;
+  }
+  return product;
+}
+
+struct Job {
+  uint64_t cycles = 0;
+  bool done = false;
+};
+
+void reset() {
+  top->rst_ni = 0;
+  tick();
+  tick();
+  top->rst_ni = 1;
+  tick();
+}
+
+void stage(const std::vector<uint64_t> &table) {
+  for (size_t i = 0; i < table.size(); i++) {
+    top->table_write_i = 1;
+    top->table_addr_i = kCurveAddr + i;
+    top->table_data_i = table[i];
+    tick();
+  }
+  top->table_write_i = 0;
+}
+
+Job run(const Curve &curve, const std::vector<uint64_t> &table, int words_p, int words_n) {
+  stage(table);
+  top->rf_clear_i = 1;
+  tick();
+  top->rf_clear_i = 0;
+  top->curve_i = curve.id;
+  top->words_p_i = words_p;
+  top->words_n_i = words_n;
+  top->header_i = table[0];
+  top->seed_i = kSeed;
+  top->start_i = 1;
+  tick();
+  top->start_i = 0;
+  Job job;
+  for (job.cycles = 1; job.cycles < kTimeout; job.cycles++) {
+    top->eval();
+    if (top->done_o) {
+      job.done = true;
+      break;
+    }
+    tick();
+  }
+  tick();
+  return job;
+}
+
+Bn read_register(int reg) {
+  Bn x = bn();
+  BN_zero(x.get());
+  for (int w = kMaxWords - 1; w >= 0; w--) {
+    top->rf_addr_i = reg;
+    top->rf_word_i = w;
+    top->eval();
+    BN_lshift(x.get(), x.get(), 64);
+    Bn word = bn();
+    BN_set_word(word.get(), top->rf_word_o);
+    BN_add(x.get(), x.get(), word.get());
+  }
+  return x;
+}
+
+Bn read_element(bool order) {
+  Bn x = bn();
+  BN_zero(x.get());
+  for (int w = kMaxWords - 1; w >= 0; w--) {
+    top->elem_word_i = w;
+    top->eval();
+    BN_lshift(x.get(), x.get(), 64);
+    Bn word = bn();
+    BN_set_word(word.get(), order ? top->order_modulus_o : top->field_modulus_o);
+    BN_add(x.get(), x.get(), word.get());
+  }
+  return x;
+}
+
+int window_of(int mode, int index) {
+  top->scalar_req_i = mode << 10 | index;
+  tick();
+  top->eval();
+  return top->scalar_rsp_o & 0xf;
+}
+
+void check_register(const Curve &curve, int reg, const BIGNUM *expect, const char *what) {
+  Bn value = read_register(reg);
+  check(BN_cmp(value.get(), expect) == 0, curve.name + " r" + std::to_string(reg) + " " + what);
+}
+
+void check_windows(const Curve &curve, int mode, const BIGNUM *exponent, const char *what) {
+  bool equal = true;
+  for (int i = 0; i < 4 * kMaxWords * 64 / 16; i++) {
+    int expect = 0;
+    for (int b = 0; b < 4; b++) expect |= BN_is_bit_set(exponent, 4 * i + b) << b;
+    equal = equal && window_of(mode, i) == expect;
+  }
+  check(equal, curve.name + " exponent windows of " + what);
+}
+
+// Every constant of a set-up that finished
+void check_setup(const Curve &curve, const Job &job) {
+  check(job.done, curve.name + " set-up finishes");
+  if (!job.done) return;
+  std::printf("%s: set-up %llu cycles\n", curve.name.c_str(), (unsigned long long)job.cycles);
+  check(!top->mismatch_o && !top->invalid_o, curve.name + " table accepted");
+  check(!top->parity_error_o, curve.name + " no parity error");
+  check(top->field_mode_o == curve.mode(), curve.name + " field mode");
+
+  Field field(curve);
+  Bn rn = power_of_two(64 * curve.words_n);
+  BN_nnmod(rn.get(), rn.get(), curve.n.get(), ctx);
+  Bn r2n = bn();
+  BN_mod_mul(r2n.get(), rn.get(), rn.get(), curve.n.get(), ctx);
+  Bn one = bn();
+  BN_one(one.get());
+  Bn zero = bn();
+  BN_zero(zero.get());
+
+  check_register(curve, kOneP, field.form(one.get()).get(), "one");
+  Bn r2p = field.form(field.form(one.get()).get());
+  check_register(curve, kR2P, r2p.get(), "R^2");
+  check_register(curve, kA, field.form(curve.a.get()).get(), "a");
+  check_register(curve, kB, field.form(curve.b.get()).get(), "b");
+  if (curve.binary) {
+    check_register(curve, kB3, zero.get(), "unused");
+  } else {
+    Bn b3 = bn();
+    BN_mod_add(b3.get(), curve.b.get(), curve.b.get(), curve.p.get(), ctx);
+    BN_mod_add(b3.get(), b3.get(), curve.b.get(), curve.p.get(), ctx);
+    check_register(curve, kB3, field.form(b3.get()).get(), "3 b");
+  }
+  check_register(curve, kR2N, r2n.get(), "R^2 mod n");
+  check_register(curve, kGx, field.form(curve.gx.get()).get(), "Gx");
+  check_register(curve, kGy, field.form(curve.gy.get()).get(), "Gy");
+
+  // Bit lengths and exponents
+  int bits_p = curve.binary ? curve.m : BN_num_bits(curve.p.get());
+  check(top->bits_p_o == bits_p, curve.name + " bit length of the field");
+  check(top->bits_n_o == BN_num_bits(curve.n.get()), curve.name + " bit length of n");
+  Bn exponent = bn();
+  if (curve.binary) {
+    exponent = power_of_two(curve.m);
+  } else {
+    BN_copy(exponent.get(), curve.p.get());
+  }
+  BN_sub_word(exponent.get(), 2);
+  check_windows(curve, 3, exponent.get(), curve.binary ? "2^m - 2" : "p - 2");
+  BN_copy(exponent.get(), curve.n.get());
+  BN_sub_word(exponent.get(), 2);
+  check_windows(curve, 4, exponent.get(), "n - 2");
+
+  // Multiplier moduli and inverses
+  Bn modulus = read_element(false);
+  Bn expect_modulus = bn_copy(curve.p.get());
+  if (curve.mode() == kBinaryFast) BN_clear_bit(expect_modulus.get(), curve.m);
+  check(BN_cmp(modulus.get(), expect_modulus.get()) == 0, curve.name + " multiplier field modulus");
+  Bn order = read_element(true);
+  check(BN_cmp(order.get(), curve.n.get()) == 0, curve.name + " multiplier group order");
+  check(top->order_inverse_o * word_of(curve.n.get(), 0) == ~0ull, curve.name + " -n^-1 mod 2^64");
+  if (curve.binary) {
+    check(clmul_low(top->poly_inverse_o, word_of(curve.p.get(), 0)) == 1,
+          curve.name + " polynomial inverse mod x^64");
+  } else {
+    check(top->field_inverse_o * word_of(curve.p.get(), 0) == ~0ull,
+          curve.name + " -p^-1 mod 2^64");
+  }
+  check(top->seed_seen_o && top->seed_o == kSeed, curve.name + " dummy-row seed");
+
+  // ALU squarer controls
+  check(top->alu_configured_o, curve.name + " ALU configured");
+  check(top->alu_binary_o == curve.binary, curve.name + " ALU field type");
+  check(top->alu_fast_o == (curve.mode() == kBinaryFast), curve.name + " ALU fast path");
+  if (curve.binary) {
+    int terms[4] = {0, curve.k1, curve.k2, curve.k3};
+    bool controls = top->alu_low_bits_o == curve.m;
+    for (int t = 0; t < 4; t++) {
+      top->term_i = t;
+      top->eval();
+      if (t == 0 || t == 3 || curve.pentanomial) {
+        controls = controls && top->alu_shift_o == curve.m - terms[t] && top->alu_term_o == terms[t];
+      }
+    }
+    int enable = curve.pentanomial ? 0xf : 0x9;
+    controls = controls && top->alu_term_enable_o == enable;
+    check(controls, curve.name + " squarer shift controls");
+  }
+}
+
+void rom_curves() {
+  const std::pair<const char *, int> names[] = {
+      {"prime256v1", kP256}, {"secp224r1", kP224}, {"sect233r1", kB233}, {"sect283r1", kB283}};
+  for (const auto &[name, id] : names) {
+    Curve curve = named_curve(name, id);
+    Job job = run(curve, table_of(curve), curve.words_p, curve.words_n);
+    check_setup(curve, job);
+  }
+
+  // A staged n that differs from the ROM in one bit
+  for (const auto &[name, id] : {names[0], names[2]}) {
+    Curve curve = named_curve(name, id);
+    std::vector<uint64_t> table = table_of(curve);
+    table[table.size() - 2] ^= 1ull << 40;
+    Job job = run(curve, table, curve.words_p, curve.words_n);
+    check(job.done && top->mismatch_o, curve.name + " staged n differing from the ROM");
+  }
+
+  // Abort in the middle, then a back-to-back set-up on another curve
+  Curve first = named_curve("sect283r1", kB283);
+  stage(table_of(first));
+  top->curve_i = first.id;
+  top->words_p_i = first.words_p;
+  top->words_n_i = first.words_n;
+  top->start_i = 1;
+  tick();
+  top->start_i = 0;
+  for (int i = 0; i < 20; i++) tick();
+  top->abort_i = 1;
+  tick();
+  top->abort_i = 0;
+  for (int i = 0; i < 80; i++) tick();
+  Curve second = named_curve("prime256v1", kP256);
+  check_setup(second, run(second, table_of(second), second.words_p, second.words_n));
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  ctx = BN_CTX_new();
+  top = std::make_unique<Vtb_setup>(context.get());
+  reset();
+  rom_curves();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  top->final();
+  top.reset();
+  BN_CTX_free(ctx);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,23 @@
+TESTS += test-setup
+
+SETUP_CFLAGS := -O2 -std=c++17 $(shell pkg-config --cflags libcrypto)
+SETUP_LIBS := $(shell pkg-config --libs libcrypto)
+SETUP_SIM := $(BUILD)/setup/obj/Vtb_setup
+SETUP_RTL := rtl/ipk_pkg.sv rtl/core/ipk_mul_pkg.sv rtl/core/ipk_mul_adder.sv \
+  rtl/core/ipk_curve_rom.sv rtl/core/ipk_proto_setup.sv rtl/core/ipk_mul_setup.sv \
+  rtl/core/ipk_alu_setup.sv rtl/core/ipk_proto_scalar.sv
+
+$(SETUP_SIM): $(SETUP_RTL) dv/setup/tb_setup.sv dv/setup/setup_test.cc rtl/lint/waivers.vlt
+	@mkdir -p $(BUILD)/setup $(BUILD)/results
+	@$(VERILATOR) --cc --exe --build --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -O2 --x-initial unique \
+	  -Irtl -Mdir $(BUILD)/setup/obj -CFLAGS "$(SETUP_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
+	  rtl/lint/waivers.vlt $(SETUP_RTL) dv/setup/tb_setup.sv dv/setup/setup_test.cc \
+	  --top-module tb_setup -j 2 > $(BUILD)/setup/build.log 2>&1 \
+	  || (tail -30 $(BUILD)/setup/build.log; false)
+
+test-setup: $(SETUP_SIM)
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	@$(SETUP_SIM) +verilator+rand+reset+2 +verilator+seed+7 > $(BUILD)/results/$@.log 2>&1 \
+	  && tail -n 1 $(BUILD)/results/$@.log | grep -q ' 0 failed$$' \
+	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
