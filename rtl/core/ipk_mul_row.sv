@@ -2,9 +2,11 @@
 // The issued row is registered, its 64 partial products are compressed to
 // four vectors in the next stage and to one sum and one carry in the stage
 // after, which feeds the accumulators. Next to it a 64 x 64 multiplier forms
-// the low word of the lookahead pair that a reduction row carries. Every adder is a carry-save adder whose
-// carry is gated in carry-less mode, so the sum vector is then the XOR of
-// the partial products and the carry vector stays zero.
+// the low word of the lookahead pair that a reduction row carries, its tree in
+// the second stage and its last 4:2 step and carry-propagate add in the third.
+// Every adder is a carry-save adder whose carry is gated in carry-less mode, so
+// the sum vector is then the XOR of the partial products and the carry vector
+// stays zero.
 module ipk_mul_row
   import ipk_pkg::*;
   import ipk_mul_pkg::*;
@@ -50,6 +52,27 @@ module ipk_mul_row
     pair_t first;
     first = add3(a, b, c, carryless);
     return add3(first.sum, first.carry, d, carryless);
+  endfunction
+
+  typedef struct packed {
+    word_t sum;
+    word_t carry;
+  } word_pair_t;
+
+  function automatic word_pair_t word_add3(word_t a, word_t b, word_t c, logic carryless);
+    word_pair_t out;
+    out.sum   = a ^ b ^ c;
+    out.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    if (carryless) begin
+      out.carry = '0;
+    end
+    return out;
+  endfunction
+
+  function automatic word_pair_t word_add4(word_t a, word_t b, word_t c, word_t d, logic carryless);
+    word_pair_t first;
+    first = word_add3(a, b, c, carryless);
+    return word_add3(first.sum, first.carry, d, carryless);
   endfunction
 
   // Issue register
@@ -123,21 +146,69 @@ module ipk_mul_row
     end
   end
 
-  // Lookahead low word
-  word_t lookahead;
+  // Lookahead low word, partial products and four 4:2 levels
+  word_t look_partial[WordBits];
+  word_t look_level1[WordBits/2];
+  word_t look_level2[WordBits/4];
+  word_t look_level3[WordBits/8];
+  word_t look_level4[WordBits/16];
+  word_pair_t look_step;
 
-  ipk_mul_word u_lookahead (
-      .a_i        (stage1_lookahead_a),
-      .b_i        (stage1_lookahead_b),
-      .carryless_i(stage1_carryless),
-      .product_o  (lookahead)
-  );
+  always_comb begin
+    for (int unsigned i = 0; i < WordBits; i++) begin
+      look_partial[i] = stage1_lookahead_b[i] ? (stage1_lookahead_a << i) : '0;
+    end
+    for (int unsigned i = 0; i < WordBits / 4; i++) begin
+      look_step = word_add4(
+        look_partial[4*i],
+        look_partial[4*i+1],
+        look_partial[4*i+2],
+        look_partial[4*i+3],
+        stage1_carryless
+      );
+      look_level1[2*i] = look_step.sum;
+      look_level1[2*i+1] = look_step.carry;
+    end
+    for (int unsigned i = 0; i < WordBits / 8; i++) begin
+      look_step = word_add4(
+        look_level1[4*i],
+        look_level1[4*i+1],
+        look_level1[4*i+2],
+        look_level1[4*i+3],
+        stage1_carryless
+      );
+      look_level2[2*i] = look_step.sum;
+      look_level2[2*i+1] = look_step.carry;
+    end
+    for (int unsigned i = 0; i < WordBits / 16; i++) begin
+      look_step = word_add4(
+        look_level2[4*i],
+        look_level2[4*i+1],
+        look_level2[4*i+2],
+        look_level2[4*i+3],
+        stage1_carryless
+      );
+      look_level3[2*i] = look_step.sum;
+      look_level3[2*i+1] = look_step.carry;
+    end
+    for (int unsigned i = 0; i < WordBits / 32; i++) begin
+      look_step = word_add4(
+        look_level3[4*i],
+        look_level3[4*i+1],
+        look_level3[4*i+2],
+        look_level3[4*i+3],
+        stage1_carryless
+      );
+      look_level4[2*i] = look_step.sum;
+      look_level4[2*i+1] = look_step.carry;
+    end
+  end
 
   // Compression register
   logic stage2_valid;
   row_tag_t stage2_tag;
   row_t stage2_vector[FirstOut];
-  word_t stage2_lookahead;
+  word_t stage2_lookahead[FirstOut];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,15 +223,15 @@ module ipk_mul_row
   always_ff @(posedge clk_i) begin
     if (zeroize_i) begin
       stage2_tag <= '0;
-      stage2_lookahead <= '0;
       for (int unsigned i = 0; i < FirstOut; i++) begin
         stage2_vector[i] <= '0;
+        stage2_lookahead[i] <= '0;
       end
     end else if (stage1_valid) begin
       stage2_tag <= stage1_tag;
-      stage2_lookahead <= lookahead;
       for (int unsigned i = 0; i < FirstOut; i++) begin
         stage2_vector[i] <= level4[i];
+        stage2_lookahead[i] <= look_level4[i];
       end
     end
   end
@@ -173,6 +244,28 @@ module ipk_mul_row
       stage2_vector[2],
       stage2_vector[3],
       stage2_tag.info.carryless
+  );
+
+  // Last lookahead 4:2 level and its carry-propagate add
+  word_pair_t look_pair;
+  word_t lookahead;
+
+  assign look_pair = word_add4(
+      stage2_lookahead[0],
+      stage2_lookahead[1],
+      stage2_lookahead[2],
+      stage2_lookahead[3],
+      stage2_tag.info.carryless
+  );
+
+  // In carry-less mode the carry is zero and the add passes the XOR through
+  ipk_mul_adder #(
+      .Width(WordBits)
+  ) u_lookahead (
+      .a_i    (look_pair.sum),
+      .b_i    (look_pair.carry),
+      .carry_i(1'b0),
+      .sum_o  (lookahead)
   );
 
   logic stage3_valid;
@@ -198,7 +291,7 @@ module ipk_mul_row
     end else if (stage2_valid) begin
       stage3_tag <= stage2_tag;
       stage3_pair <= final_pair;
-      stage3_lookahead <= stage2_lookahead;
+      stage3_lookahead <= lookahead;
     end
   end
 
