@@ -16,9 +16,11 @@ int test_no_key_leak(int argc, char** argv, const Options& options) {
   const Curve& b233 = bench.curve(kCurveB233);
   const Curve& b283 = bench.curve(kCurveB283);
 
+  // Each key is watched in plain and in Montgomery form, the form it takes inside a core
   auto secret = [&](const Curve& curve) {
     Bn key = random.nonzero_below(curve.order());
     h.scanner.add_key(key);
+    h.scanner.add_key(montgomery_form(key, curve.order(), curve.order_words()));
     return key;
   };
 
@@ -68,7 +70,7 @@ int test_no_key_leak(int argc, char** argv, const Options& options) {
     engine.collect(1);
   }
   checker.check(engine.pending() == 0, "every key job completed");
-  checker.check(h.scanner.keys() == 6, "six keys under watch");
+  checker.check(h.scanner.keys() == 12, "six keys under watch in two forms each");
   checker.check(h.scanner.beats() > 0 && h.scanner.reads() > 1000, "read data and write data were scanned");
   checker.check(h.scanner.hits() == 0, "no key window found on the buses");
   return bench.finish();

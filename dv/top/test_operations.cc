@@ -13,6 +13,12 @@ int run_all(TopBench& bench, uint64_t limit) {
   return bench.finish();
 }
 
+Bn bit_of(int bit) {
+  Bn value(0);
+  BN_set_bit(value.get(), bit);
+  return value;
+}
+
 }  // namespace
 
 int test_kp(int argc, char** argv, const Options& options) {
@@ -26,7 +32,8 @@ int test_kp(int argc, char** argv, const Options& options) {
     Affine p = curve.mul_generator(bench.random.nonzero_below(n));
     Bn short_scalar = bench.random.bits(20);
     BN_set_bit(short_scalar.get(), 19);
-    for (const Bn& k : {Bn(1), Bn(2), bn_sub(n, Bn(1)), n, Bn(0), short_scalar, bench.random.nonzero_below(n)}) {
+    for (const Bn& k : {Bn(1), Bn(2), bn_sub(n, Bn(1)), n, Bn(0), short_scalar, bit_of(n.bits() - 1),
+                        bench.random.nonzero_below(n)}) {
       bench.engine.submit(ring, bench.point_mul(ring, id, p, k));
       ring ^= 1;
     }
@@ -34,33 +41,84 @@ int test_kp(int argc, char** argv, const Options& options) {
   return run_all(bench, 6000000);
 }
 
+// The worked example of SCA Resistant Implementation of the Montgomery kP-Algorithm, section 4.3.1:
+// k = 0x2cc on B-233 with the point P1 of its section 4.2, and the same key on G
 int test_kp_thesis(int argc, char** argv, const Options& options) {
   TopBench bench(argc, argv, options.seed);
   bench.h.reset();
   bench.standard_setup(2, 2);
   const Curve& b233 = bench.curve(kCurveB233);
-  int job = bench.engine.submit(0, bench.point_mul(0, kCurveB233, b233.generator(), Bn(0x2cc)));
-  bench.h.checker.check(bench.engine.jobs[job].prediction.check == ResultCheck::kExact, "0x2cc G predicted exactly");
-  return run_all(bench, 1000000);
+  Affine p1;
+  p1.x = Bn::from_hex("181856adc1e7df1378491fa736f2d02e8acf1b9425eb2b061ff0e9e8246");
+  p1.y = Bn::from_hex("89fed47b796480499cbaa86d8eb39457c49d5bf345a0757e46e2582de6");
+  bench.h.checker.check(b233.on_curve(p1), "P1 of the thesis lies on B-233");
+  Bn k1 = Bn::from_hex("93919255fd4359f4c2b67dea456ef70a545a9c44d46f7f409f96cb52cc");
+
+  int jobs[] = {bench.engine.submit(0, bench.point_mul(0, kCurveB233, p1, Bn(0x2cc))),
+                bench.engine.submit(1, bench.point_mul(1, kCurveB233, b233.generator(), Bn(0x2cc))),
+                bench.engine.submit(0, bench.point_mul(0, kCurveB233, p1, k1))};
+  for (int job : jobs) {
+    bench.h.checker.check(bench.engine.jobs[job].prediction.check == ResultCheck::kExact, "kP predicted exactly");
+  }
+  return run_all(bench, 1500000);
 }
 
 int test_sign(int argc, char** argv, const Options& options) {
   TopBench bench(argc, argv, options.seed);
   bench.h.reset();
   bench.standard_setup(2, 2);
+  Engine<Top>& engine = bench.engine;
+
+  struct MemorySigner {
+    int job;
+    uint8_t curve;
+    Affine q;
+    Bn digest;
+    int bits;
+  };
+  std::vector<MemorySigner> signers;
   int slot = 0;
   for (uint8_t id : kRomCurves) {
     const Curve& curve = bench.curve(id);
-    int bits = bench.digest_bits(id);
+    int length = bench.digest_bits(id);
+
+    // Digests shorter than n, of its length, and longer (cut to the leftmost bitlen(n) bits)
+    const int lengths[2][2] = {{length, 160}, {384, 521}};
     for (int ring = 0; ring < 2; ++ring) {
       Bn key = bench.random.nonzero_below(curve.order());
-      bench.engine.submit(ring, bench.sign(ring, id, bench.random.bits(bits), bits, key));
-      bench.engine.submit(ring, bench.key_load(ring, id, slot, key, IPK_DESC_FLAG_USAGE_SIGN));
-      bench.engine.submit(ring, bench.sign(ring, id, bench.random.bits(384), 384, Bn(0), slot));
+      for (int bits : lengths[ring]) {
+        Bn digest = bench.random.bits(bits);
+        int job = engine.submit(ring, bench.sign(ring, id, digest, bits, key));
+        signers.push_back({job, id, curve.mul_generator(key), digest, bits});
+      }
+      engine.submit(ring, bench.key_load(ring, id, slot, key, IPK_DESC_FLAG_USAGE_SIGN));
+      engine.submit(ring, bench.sign(ring, id, bench.random.bits(512), 512, Bn(0), slot));
       ++slot;
+
+      // OpenSSL's signature must pass the engine's verification
+      auto c = bench.signed_case(id, ring ? 512 : length);
+      engine.submit(ring, bench.verify(ring, id, c.digest, c.bits, c.signature.r, c.signature.s, c.q));
     }
   }
-  return run_all(bench, 6000000);
+  for (int ring = 0; ring < 2; ++ring) engine.doorbell(ring);
+  engine.wait_all(8000000, 512);
+
+  // Every signature from memory is verified again by the engine itself
+  int returned = 0;
+  for (const MemorySigner& signer : signers) {
+    const JobEntry& job = engine.jobs[signer.job];
+    if (job.record.status != IPK_STATUS_OK) continue;
+    int wn = bench.words_n(signer.curve);
+    std::vector<uint64_t> result = bench.h.memory.get(job.descriptor.result_addr, 2 * wn);
+    Bn r = Bn::from_words(Words(result.begin(), result.begin() + wn));
+    Bn s = Bn::from_words(Words(result.begin() + wn, result.end()));
+    int ring = returned % 2;
+    int check = engine.submit(ring, bench.verify(ring, signer.curve, signer.digest, signer.bits, r, s, signer.q));
+    bench.h.checker.check(engine.jobs[check].prediction.status == Status::kOk, "model accepts the engine's signature");
+    ++returned;
+  }
+  bench.h.checker.check(returned == static_cast<int>(signers.size()), "every memory-key signature returned OK");
+  return run_all(bench, 4000000);
 }
 
 int test_ecdh(int argc, char** argv, const Options& options) {
@@ -78,6 +136,14 @@ int test_ecdh(int argc, char** argv, const Options& options) {
       bench.engine.submit(ring, bench.ecdh(ring, id, peer, Bn(0), slot));
       ++slot;
     }
+
+    // x(d Q) is the same for d and n - d
+    Bn key = bench.random.nonzero_below(curve.order());
+    Affine peer = curve.mul_generator(bench.random.nonzero_below(curve.order()));
+    int plus = bench.engine.submit(0, bench.ecdh(0, id, peer, key));
+    int minus = bench.engine.submit(1, bench.ecdh(1, id, peer, bn_sub(curve.order(), key)));
+    bench.h.checker.check(bench.engine.jobs[plus].prediction.result == bench.engine.jobs[minus].prediction.result,
+                          "model gives one shared x for d and n - d");
   }
   return run_all(bench, 6000000);
 }
@@ -106,8 +172,10 @@ int test_keygen_sign(int argc, char** argv, const Options& options) {
   // Signatures were checked against the returned Q once it was seen; each slot now holds a valid key
   for (int s = 20; s < slot; ++s) {
     uint32_t meta = bench.h.read(IPK_KEY_META(s));
+    bench.h.checker.check(meta == bench.engine.slots[s].meta(), "slot " + std::to_string(s) + " metadata against the model");
     bench.h.checker.check((meta & IPK_KEY_META_VALID) && ((meta & IPK_KEY_META_OWNER_MASK) >> IPK_KEY_META_OWNER_SHIFT) == uint32_t(s % 2),
                           "slot " + std::to_string(s) + " valid and owned by its ring's context");
+    bench.h.checker.check(bench.engine.slots[s].q_known, "slot " + std::to_string(s) + " public key seen and checked");
   }
   return bench.finish();
 }
