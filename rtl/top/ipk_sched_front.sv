@@ -67,7 +67,6 @@ module ipk_sched_front
   localparam int unsigned DescWords = 8;
   localparam int unsigned DescIndexBits = $clog2(DescWords);
   localparam int unsigned ByteLengthBits = AxiAddrBits + 1;
-  localparam int unsigned MaxDigestBits = 576;
 
   typedef logic [DmaWordsBits-1:0] dma_words_t;
   typedef logic [ByteLengthBits-1:0] wide_addr_t;
@@ -134,122 +133,48 @@ module ipk_sched_front
     return wide_addr_t'({words, 3'b000});
   endfunction
 
-  // Descriptor fields
+  // Descriptor fields and checks
   job_op_e opcode;
   logic [7:0] curve_code;
-  logic [7:0] flags;
-  logic [7:0] slot_byte;
-  logic [15:0] digest_bits;
-  word_t operand_addr;
-  word_t result_addr;
-  word_t curve_addr;
-
-  assign opcode = job_op_e'(desc_q[0][7:0]);
-  assign curve_code = desc_q[0][15:8];
-  assign flags = desc_q[0][23:16];
-  assign slot_byte = desc_q[0][31:24];
-  assign digest_bits = desc_q[0][47:32];
-  assign operand_addr = desc_q[2];
-  assign result_addr = desc_q[3];
-  assign curve_addr = desc_q[4];
-
-  // Field check
-  logic op_known;
+  logic [2:0] flags;
+  key_slot_t slot;
+  axi_addr_t operand_addr;
+  axi_addr_t result_addr;
+  axi_addr_t curve_addr;
   logic op_sign_verify;
-  logic op_slot_reader;
   logic op_writer;
   logic slot_named;
-  logic curve_known;
   logic curve_loaded;
   logic fields_bad;
   logic key_policy_bad;
   word_count_t digest_words;
-
-  always_comb begin
-    op_known = desc_q[0][7:0] <= OpPointMul;
-    op_sign_verify = opcode == OpEcdsaSign || opcode == OpEcdsaVerify;
-    op_slot_reader = (opcode == OpEcdsaSign || opcode == OpEcdh) && flags[0];
-    op_writer = opcode == OpKeyGen || opcode == OpKeyLoad;
-    slot_named = op_slot_reader || op_writer;
-    curve_known = curve_code <= CurveB283;
-    curve_loaded = curve_code == CurveLoaded;
-    digest_words = word_count_t'((digest_bits + 16'd63) >> 6);
-
-    fields_bad = !op_known || !curve_known;
-    fields_bad |= desc_q[0][63:48] != '0 || flags[7:3] != '0 || slot_byte[7:5] != '0;
-    fields_bad |= desc_q[1][63:32] != '0 || desc_q[5] != '0 || desc_q[6] != '0 || desc_q[7] != '0;
-    fields_bad |= operand_addr[63:AxiAddrBits] != '0 || operand_addr[2:0] != '0;
-    fields_bad |= result_addr[63:AxiAddrBits] != '0 || result_addr[2:0] != '0;
-    fields_bad |= curve_addr[63:AxiAddrBits] != '0 || curve_addr[2:0] != '0;
-    if (!(opcode == OpEcdsaSign || opcode == OpEcdh)) begin
-      fields_bad |= flags[0];
-    end
-    if (!op_writer) begin
-      fields_bad |= flags[2:1] != '0;
-    end
-    if (!slot_named) begin
-      fields_bad |= slot_byte != '0;
-    end
-    if (op_sign_verify) begin
-      fields_bad |= digest_bits == '0 || digest_bits > 16'(MaxDigestBits);
-    end else begin
-      fields_bad |= digest_bits != '0;
-    end
-    if (!curve_loaded || opcode == OpNop) begin
-      fields_bad |= curve_addr != '0;
-    end
-    if (opcode == OpKeyGen || opcode == OpNop) begin
-      fields_bad |= operand_addr != '0;
-    end
-    if (opcode == OpEcdsaVerify || opcode == OpNop) begin
-      fields_bad |= result_addr != '0;
-    end
-    if (opcode == OpNop) begin
-      fields_bad |= curve_code != '0;
-    end
-
-    key_policy_bad = curve_loaded && slot_named;
-  end
-
-  // Loaded curve header check
-  word_t header;
   logic header_binary;
-  logic header_penta;
   word_count_t header_wp;
   word_count_t header_wn;
-  logic [11:0] header_m;
-  logic [11:0] header_k1;
-  logic [11:0] header_k2;
-  logic [11:0] header_k3;
   logic header_bad;
 
-  assign header = rd_data_i.data;
-  assign header_binary = header[0];
-  assign header_penta = header[4];
-  assign header_wp = header[11:8];
-  assign header_wn = header[15:12];
-  assign header_m = header[27:16];
-  assign header_k1 = header[39:28];
-  assign header_k2 = header[51:40];
-  assign header_k3 = header[63:52];
-
-  always_comb begin
-    header_bad = header[3:1] != '0 || header[7:5] != '0;
-    header_bad |= header_wp < 4'd2 || header_wp > 4'd9 || header_wn < 4'd2 || header_wn > 4'd9;
-    if (header_binary) begin
-      header_bad |= header_m < 12'd128 || header_m > 12'd576;
-      header_bad |= 12'(header_wp) != ((header_m + 12'd63) >> 6);
-      header_bad |= header_k3 == '0 || header_k3 >= header_m;
-      if (header_penta) begin
-        header_bad |= header_k2 >= header_k3 || header_k1 >= header_k2 || header_k1 == '0;
-      end else begin
-        header_bad |= header_k1 != '0 || header_k2 != '0;
-      end
-    end else begin
-      header_bad |= header_penta || header_m != '0 || header_k1 != '0 || header_k2 != '0 ||
-          header_k3 != '0;
-    end
-  end
+  ipk_sched_decode u_decode (
+      .desc_i          (desc_q),
+      .header_i        (rd_data_i.data),
+      .opcode_o        (opcode),
+      .curve_code_o    (curve_code),
+      .flags_o         (flags),
+      .slot_o          (slot),
+      .operand_addr_o  (operand_addr),
+      .result_addr_o   (result_addr),
+      .curve_addr_o    (curve_addr),
+      .op_sign_verify_o(op_sign_verify),
+      .op_writer_o     (op_writer),
+      .slot_named_o    (slot_named),
+      .curve_loaded_o  (curve_loaded),
+      .fields_bad_o    (fields_bad),
+      .key_policy_bad_o(key_policy_bad),
+      .digest_words_o  (digest_words),
+      .header_binary_o (header_binary),
+      .header_wp_o     (header_wp),
+      .header_wn_o     (header_wn),
+      .header_bad_o    (header_bad)
+  );
 
   // Block lengths from the word counts
   dma_words_t wp;
@@ -593,17 +518,17 @@ module ipk_sched_front
           job_q.curve <= curve_id_e'(curve_code);
           job_q.uses_slot <= slot_named;
           job_q.writer <= op_writer;
-          job_q.slot <= slot_byte[KeySlotBits-1:0];
+          job_q.slot <= slot;
           job_q.usage <= flags[2:1];
-          job_q.result_addr <= result_addr[AxiAddrBits-1:0];
+          job_q.result_addr <= result_addr;
           job_q.words_p <= curve_loaded ? '0 : rom_words_p_i;
           job_q.words_n <= curve_loaded ? '0 : rom_words_n_i;
           job_q.digest_words <= op_sign_verify ? digest_words : '0;
           key_in_slot_q <= flags[0];
           loaded_q <= curve_loaded && opcode != OpNop;
           curve_binary_q <= curve_code == CurveB233 || curve_code == CurveB283;
-          operand_addr_q <= operand_addr[AxiAddrBits-1:0];
-          curve_addr_q <= curve_addr[AxiAddrBits-1:0];
+          operand_addr_q <= operand_addr;
+          curve_addr_q <= curve_addr;
           if (job_q.status == StatusOk) begin
             job_q.tag <= desc_q[1][31:0];
           end
