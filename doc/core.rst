@@ -39,34 +39,90 @@ scalar bits inside ``RtJointMul``, and its length depends on them.
 Curve set-up
 ~~~~~~~~~~~~
 
-Words of p and n come from the staged table, and the curve mode comes from the
-curve ROM. While p and n pass, the curve ROM's own words of p and n are compared
-with them, and the staged header with the ROM's header. A header that differs
-gives CURVE_INVALID, and a word of p or n that differs gives FAULT, because
-ipk_sched builds a ROM curve's table from the same ROM. The seed of a verification is a fixed constant because the
-multiplier never runs in secret mode during one. The constants go where the
-microcode expects them:
+Set-up (``ipk_proto_setup``) first writes the set-up bus: the curve mode, the
+words of p and n, the dummy-row seed and the start command. The multiplier
+then loads the field modulus and computes -p^-1 and -n^-1 mod 2^64 (or the
+polynomial's inverse mod x^64) bit-serially in 64 cycles, and builds its fold
+table. The ALU decodes its chunk counts and the squarer's shift controls, and
+the scalar register forms the inversion exponents p - 2 and n - 2 as the words
+pass. A binary table has no p, so 2^m goes out in its place and the scalar
+register forms 2^m - 2. The bit lengths of p (m on a binary curve) and n are
+kept for the routine bounds: ceil(bitlen(n) / 4) windows of n - 2 for an
+inversion mod n, and bitlen(n) bits for the joint multiplication.
+
+The seed input is sampled while the seed goes out, so ipk_proto must hold the
+job's seed from the start of set-up. A verification uses a fixed public seed
+because the multiplier never runs in secret mode during one.
+
+Set-up then fills the curve constants of the register file. They are in the
+form the multiplier works in: Montgomery form with R = 2^(64 wp) on a prime
+field, with R = x^(64 wp) on a binary field in carry-less Montgomery mode, and
+plain on the binary fast path, which has no Montgomery factor.
 
 .. csv-table:: Registers written at set-up
-   :header: "Register", "Contents"
-   :widths: 12, 40
+   :header: "Register", "Prime", "Binary, fast path", "Binary, Montgomery mode"
+   :widths: 12, 20, 20, 20
 
-   "r0", "R mod p"
-   "r1", "a R mod p"
-   "r2", "b R mod p"
-   "r3", "3 b R mod p"
-   "r4", "R^2 mod p"
-   "r5", "R^2 mod n"
-   "r11 (z2)", "Gx R mod p, moved to gx before the joint multiplication"
-   "r31 (s3)", "Gy R mod p, moved to gy before the joint multiplication"
+   "r0", "R mod p", "1", "R mod f"
+   "r1", "a R mod p", "a", "a R mod f"
+   "r2", "b R mod p", "b", "b R mod f"
+   "r3", "3 b R mod p", "0", "0"
+   "r4", "R^2 mod p", "1", "R^2 mod f"
+   "r5", "R^2 mod n", "R^2 mod n", "R^2 mod n"
+   "r11 (z2)", "Gx R mod p", "Gx", "Gx R mod f"
+   "r31 (s3)", "Gy R mod p", "Gy", "Gy R mod f"
 
 G is parked in z2 and s3 because the inversion inside ``RtVerifyScalars``
-builds its window table in r12 to r27, which include gx and gy.
+builds its window table in r12 to r27, which include gx and gy. No binary
+routine reads r3.
 
-The bit lengths of p and n are taken from their top words while they pass.
-They give the routine bounds: ceil(bitlen(n) / 4) windows of n - 2 for the
-inversion of s, and bitlen(n) bits for the joint multiplication. The scalar
-register forms p - 2 and n - 2 from the same bus words for the inversions.
+A ROM curve takes its constants from the curve ROM, one word a cycle, and its
+mode from the ROM as well. The ROM's words of p and n are compared with the
+staged ones while they pass, and the staged header with the ROM's header. A
+header that differs gives CURVE_INVALID and a word of p or n that differs gives
+FAULT, because ipk_sched builds a ROM curve's table from the same ROM.
+
+A loaded curve takes its mode from the staged header. The binary field mode is
+chosen from the polynomial alone: the fast path when m - K3 >= 64 and
+3 (m - K3) >= m - 1, carry-less Montgomery mode otherwise. The constants are
+then derived by a word-serial engine inside set-up, which holds one value Y and
+one modulus M in flops and has a 64-bit adder. It has no multiplier and no
+divide. Each value x R mod p is x doubled 64 wp times mod p. We keep Y in
+[-p, p) with a separate sign, so a doubling is one pass of 2 Y - p when Y is not
+negative and 2 Y + p otherwise, and only the pass that writes Y into the
+register file adds p back to a negative Y. 3 b is b + b + b by the same rule
+before its doublings, R^2 mod p continues from R mod p, and R^2 mod n is 1
+doubled 128 wn times mod n. On a binary field a doubling is a shift by x, folded
+by f when bit m - 1 was set. On the fast path only R^2 mod n needs doublings.
+
+The engine also checks every body rule of the curve table in the interface
+specification while it reads the table (p odd with its top word nonzero and at
+least 128 bits, a, b, Gx and Gy below p or of degree below m, b nonzero, n odd
+with its top word nonzero, h nonzero), and the header rules before the bus is
+written. A table that breaks a rule ends set-up at once with CURVE_INVALID, so
+no step runs. While a is read, the engine notes whether a = p - 3, which selects
+the shorter point formulas (call flag 0) for a loaded prime curve.
+
+The set-up length depends on the word counts and the field class only:
+
+.. csv-table:: Set-up cycles, from start to done (``make test-setup``)
+   :header: "Curve", "Class", "wp, wn", "Cycles"
+   :widths: 18, 22, 10, 10
+
+   "P-256, P-224, B-233 (ROM)", "ROM copy", "4, 4", "84"
+   "B-283 (ROM)", "ROM copy", "5, 5", "88"
+   "secp128r1", "prime", "2, 2", "2,368"
+   "prime256v1", "prime", "4, 4", "9,326"
+   "secp384r1", "prime", "6, 6", "20,892"
+   "secp521r1", "prime", "9, 9", "46,881"
+   "sect131r1, sect163k1", "binary, fast path", "3, 3", "1,232"
+   "sect233k1", "binary, fast path", "4, 4", "2,146"
+   "sect571r1", "binary, fast path", "9, 9", "10,556"
+   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "8,284"
+
+That is about 448 wp^2 + 128 wn^2 cycles on a prime curve, 384 wp^2 +
+128 wn^2 in Montgomery mode and 128 wn^2 on the fast path, plus the table reads
+and register writes.
 
 ECDSA verification
 ------------------

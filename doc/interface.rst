@@ -336,7 +336,8 @@ CURVE_INVALID.
   a, b, Gx and Gy are below p, and b is not 0.
 * Binary: m is 128 to 576 and wp = ceil(m / 64). A trinomial has m > K3 >= 1.
   A pentanomial has m > K3 > K2 > K1 >= 1. a, b, Gx and Gy have degree below m,
-  and b is not 0.
+  and b is not 0. A polynomial off the fast path (below) needs m below 64 wp,
+  because carry-less Montgomery mode holds f in wp words.
 * n is odd and wn = ceil(bitlen(n) / 64), with wn from 2 to 9.
 * h is nonzero. It is one word by construction.
 

@@ -1,6 +1,7 @@
 // Curve set-up test: staged tables from OpenSSL's curves, constants checked against BIGNUM
 #include <openssl/bn.h>
 #include <openssl/ec.h>
+#include <openssl/err.h>
 #include <openssl/objects.h>
 
 #include <cstdint>
@@ -291,6 +292,12 @@ void check_setup(const Curve &curve, const Job &job) {
   check(!top->mismatch_o && !top->invalid_o, curve.name + " table accepted");
   check(!top->parity_error_o, curve.name + " no parity error");
   check(top->field_mode_o == curve.mode(), curve.name + " field mode");
+  if (curve.id == kLoaded && !curve.binary) {
+    Bn minus_3 = bn_copy(curve.p.get());
+    BN_sub_word(minus_3.get(), 3);
+    check(top->a_minus_3_o == (BN_cmp(minus_3.get(), curve.a.get()) == 0),
+          curve.name + " a = p - 3 flag");
+  }
 
   Field field(curve);
   Bn rn = power_of_two(64 * curve.words_n);
@@ -408,6 +415,133 @@ void rom_curves() {
   check_setup(second, run(second, table_of(second), second.words_p, second.words_n));
 }
 
+// y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1). The field is the reciprocal
+// representation of sect233k1's, so the Koblitz group has the same order and cofactor 4.
+Curve montgomery_curve() {
+  Curve reference = named_curve("sect233k1", kLoaded);
+  int terms[] = {233, 159, 0, -1};
+  Bn f = bn(), a = bn(), b = bn(), x = bn();
+  BN_GF2m_arr2poly(terms, f.get());
+  BN_zero(a.get());
+  BN_one(b.get());
+  EC_GROUP *group = EC_GROUP_new_curve_GF2m(f.get(), a.get(), b.get(), ctx);
+  EC_POINT *point = EC_POINT_new(group);
+  for (unsigned long start = 2;; start++) {
+    BN_set_word(x.get(), start);
+    if (EC_POINT_set_compressed_coordinates(group, point, x.get(), 0, ctx)) {
+      EC_POINT_mul(group, point, nullptr, point, reference.h.get(), ctx);
+      if (!EC_POINT_is_at_infinity(group, point)) break;
+    }
+    ERR_clear_error();
+  }
+  EC_POINT *check_point = EC_POINT_new(group);
+  EC_POINT_mul(group, check_point, nullptr, point, reference.n.get(), ctx);
+  check(EC_POINT_is_at_infinity(group, check_point), "x^233 + x^159 + 1 generator of order n");
+  EC_GROUP_set_generator(group, point, reference.n.get(), reference.h.get());
+  Curve curve;
+  curve.name = "x^233+x^159+1";
+  load_group(curve, group);
+  EC_POINT_free(check_point);
+  EC_POINT_free(point);
+  EC_GROUP_free(group);
+  return curve;
+}
+
+void loaded_curves() {
+  const char *names[] = {"secp128r1", "sect131r1", "sect163k1", "sect233k1", "prime256v1",
+                         "secp384r1", "secp521r1", "sect571r1"};
+  for (const char *name : names) {
+    Curve curve = named_curve(name, kLoaded);
+    curve.name = std::string("loaded ") + name;
+    check_setup(curve, run(curve, table_of(curve), curve.words_p, curve.words_n));
+  }
+  Curve mont = montgomery_curve();
+  check(mont.mode() == kBinaryMont, "x^233 + x^159 + 1 is off the fast path");
+  check_setup(mont, run(mont, table_of(mont), mont.words_p, mont.words_n));
+
+  // The length depends on the curve only: secp384r1 with G and with 2 G
+  Curve first = named_curve("secp384r1", kLoaded);
+  first.name = "secp384r1 with G";
+  Job job_g = run(first, table_of(first), first.words_p, first.words_n);
+  check_setup(first, job_g);
+  Curve second = named_curve("secp384r1", kLoaded);
+  second.name = "secp384r1 with 2G";
+  EC_GROUP *group = EC_GROUP_new_by_curve_name(OBJ_sn2nid("secp384r1"));
+  EC_POINT *point = EC_POINT_new(group);
+  EC_POINT_dbl(group, point, EC_GROUP_get0_generator(group), ctx);
+  EC_POINT_get_affine_coordinates(group, point, second.gx.get(), second.gy.get(), ctx);
+  EC_POINT_free(point);
+  EC_GROUP_free(group);
+  Job job_2g = run(second, table_of(second), second.words_p, second.words_n);
+  check_setup(second, job_2g);
+  check(job_g.cycles == job_2g.cycles, "secp384r1 set-up length independent of G");
+}
+
+// Tables that break one acceptance rule each
+void rejected_tables() {
+  struct Case {
+    const char *curve;
+    const char *what;
+    void (*edit)(const Curve &, std::vector<uint64_t> &);
+  };
+  const Case cases[] = {
+      {"secp128r1", "even p", [](const Curve &, std::vector<uint64_t> &t) { t[1] ^= 1; }},
+      {"secp128r1", "p below 2^127",
+       [](const Curve &, std::vector<uint64_t> &t) { t[2] &= ~(1ull << 63); }},
+      {"secp384r1", "a equal to p",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         for (int w = 0; w < c.words_p; w++) t[1 + c.words_p + w] = t[1 + w];
+       }},
+      {"secp384r1", "b zero",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         for (int w = 0; w < c.words_p; w++) t[1 + 2 * c.words_p + w] = 0;
+       }},
+      {"secp521r1", "Gy above p",
+       [](const Curve &c, std::vector<uint64_t> &t) { t[4 * c.words_p + c.words_p] |= 1ull << 9; }},
+      {"secp384r1", "even n",
+       [](const Curve &c, std::vector<uint64_t> &t) { t[1 + 5 * c.words_p] ^= 1; }},
+      {"sect163k1", "cofactor zero", [](const Curve &, std::vector<uint64_t> &t) { t.back() = 0; }},
+      {"sect233k1", "Gx of degree m",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         t[1 + 2 * c.words_p + c.m / 64] |= 1ull << (c.m % 64);
+       }},
+      {"sect571r1", "b zero",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         for (int w = 0; w < c.words_p; w++) t[1 + c.words_p + w] = 0;
+       }},
+      {"sect163k1", "FIELD 2", [](const Curve &, std::vector<uint64_t> &t) { t[0] ^= 3; }},
+      {"sect163k1", "reserved header bit", [](const Curve &, std::vector<uint64_t> &t) {
+         t[0] |= 1ull << 6; }},
+      {"sect163k1", "pentanomial with K2 at K1",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         t[0] = (t[0] & ~(0xfffull << 40)) | uint64_t(c.k1) << 40;
+       }},
+      {"sect131r1", "trinomial header on a pentanomial",
+       [](const Curve &, std::vector<uint64_t> &t) { t[0] &= ~(1ull << 4); }},
+      {"secp128r1", "prime with M set", [](const Curve &, std::vector<uint64_t> &t) {
+         t[0] |= 1ull << 16; }},
+  };
+  for (const Case &entry : cases) {
+    Curve curve = named_curve(entry.curve, kLoaded);
+    std::vector<uint64_t> table = table_of(curve);
+    entry.edit(curve, table);
+    Job job = run(curve, table, curve.words_p, curve.words_n);
+    check(job.done && top->invalid_o, std::string(entry.curve) + " rejected for " + entry.what);
+  }
+
+  // Size word and header disagree on the word count
+  Curve curve = named_curve("secp384r1", kLoaded);
+  Job job = run(curve, table_of(curve), curve.words_p - 1, curve.words_n);
+  check(job.done && top->invalid_o, "secp384r1 rejected for a size word differing from WP");
+
+  // m below 128 with a consistent word count
+  Curve small = named_curve("sect131r1", kLoaded);
+  std::vector<uint64_t> table = table_of(small);
+  table[0] = (table[0] & ~(0xfffull << 16) & ~(0xfull << 8)) | 127ull << 16 | 2ull << 8;
+  job = run(small, table, 2, small.words_n);
+  check(job.done && top->invalid_o, "sect131r1 rejected for m = 127");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -417,6 +551,8 @@ int main(int argc, char **argv) {
   top = std::make_unique<Vtb_setup>(context.get());
   reset();
   rom_curves();
+  loaded_curves();
+  rejected_tables();
   std::printf("%d passed, %d failed\n", passed, failed);
   top->final();
   top.reset();

@@ -6,20 +6,21 @@ module tb_setup
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic        start_i,
-    input  logic        abort_i,
-    input  curve_id_e   curve_i,
-    input  word_count_t words_p_i,
-    input  word_count_t words_n_i,
-    input  word_t       header_i,
-    input  word_t       seed_i,
-    output logic        done_o,
-    output logic        mismatch_o,
-    output logic        invalid_o,
-    output degree_t     bits_p_o,
-    output degree_t     bits_n_o,
-    output logic        parity_error_o,
-    output logic [1:0]  field_mode_o,
+    input  logic              start_i,
+    input  logic              abort_i,
+    input  curve_id_e         curve_i,
+    input  word_count_t       words_p_i,
+    input  word_count_t       words_n_i,
+    input  word_t             header_i,
+    input  word_t             seed_i,
+    output logic              done_o,
+    output logic              mismatch_o,
+    output logic              invalid_o,
+    output logic              a_minus_3_o,
+    output degree_t           bits_p_o,
+    output degree_t           bits_n_o,
+    output logic              parity_error_o,
+    output logic        [1:0] field_mode_o,
 
     // Staged table, one bank
     input logic        table_write_i,
@@ -44,14 +45,14 @@ module tb_setup
     output word_t       seed_o,
 
     // ALU set-up results
-    input  logic [1:0] term_i,
-    output degree_t    alu_shift_o,
-    output degree_t    alu_term_o,
-    output logic [3:0] alu_term_enable_o,
-    output logic       alu_binary_o,
-    output logic       alu_fast_o,
-    output logic       alu_configured_o,
-    output logic [9:0] alu_low_bits_o,
+    input  logic    [1:0] term_i,
+    output degree_t       alu_shift_o,
+    output degree_t       alu_term_o,
+    output logic    [3:0] alu_term_enable_o,
+    output logic          alu_binary_o,
+    output logic          alu_fast_o,
+    output logic          alu_configured_o,
+    output logic    [9:0] alu_low_bits_o,
 
     // Exponent windows of the scalar register
     input  scalar_req_t scalar_req_i,
@@ -98,7 +99,7 @@ module tb_setup
   logic alu_busy;
   logic rf_wr_valid;
   rf_wr_t rf_wr;
-  curve_mode_t setup_mode;
+  field_mode_e setup_field_mode;
 
   ipk_proto_setup u_setup (
       .clk_i         (clk_i),
@@ -108,9 +109,14 @@ module tb_setup
       .words_p_i     (words_p_i),
       .words_n_i     (words_n_i),
       .mode_i        (rom_mode),
+      .loaded_i      (curve_i == CurveLoaded),
+      .header_i      (header_i),
       .seed_i        (seed_i),
       .done_o        (done_o),
       .mismatch_o    (mismatch_o),
+      .invalid_o     (invalid_o),
+      .field_mode_o  (setup_field_mode),
+      .a_minus_3_o   (a_minus_3_o),
       .bits_p_o      (bits_p_o),
       .bits_n_o      (bits_n_o),
       .parity_error_o(parity_error_o),
@@ -128,9 +134,7 @@ module tb_setup
       .alu_cfg_busy_i(alu_busy)
   );
 
-  assign setup_mode = rom_mode;
-  assign field_mode_o = setup_mode.field_mode;
-  assign invalid_o = 1'b0;
+  assign field_mode_o = setup_field_mode;
 
   // Register file
   word_t rf[32][MaxWords];
@@ -259,6 +263,6 @@ module tb_setup
   );
 
   logic unused_header;
-  assign unused_header = ^{header_i, rom_header, rom_valid};
+  assign unused_header = ^{rom_header, rom_valid};
 
 endmodule

@@ -174,6 +174,10 @@ module ipk_proto
   logic abort_job;
 
   logic steps_supported;
+  logic loaded;
+  field_mode_e setup_field_mode;
+
+  assign loaded = (ctrl_q.curve == CurveLoaded);
 
   ipk_proto_steps #(
       .step_t  (step_t),
@@ -181,7 +185,7 @@ module ipk_proto
   ) u_steps (
       .op_i       (ctrl_q.op),
       .curve_i    (ctrl_q.curve),
-      .field_i    (rom_mode_i.field_mode),
+      .field_i    (setup_field_mode),
       .index_i    (ctrl_q.step),
       .step_o     (step),
       .supported_o(steps_supported)
@@ -372,9 +376,9 @@ module ipk_proto
                            size_word.key_generation};
 
   // A ROM curve's staged table must carry the ROM's own header and word counts
-  assign supported = steps_supported && rom_valid_i;
-  assign header_ok = (ctrl_q.header == rom_header_i) &&
-      (rom_mode_i.words_p == ctrl_q.words_p) && (rom_mode_i.words_n == ctrl_q.words_n);
+  assign supported = steps_supported && (rom_valid_i || loaded);
+  assign header_ok = loaded || ((ctrl_q.header == rom_header_i) &&
+      (rom_mode_i.words_p == ctrl_q.words_p) && (rom_mode_i.words_n == ctrl_q.words_n));
   assign header_fail = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(4)) &&
       (ctrl_q.op != OpNop) && (!supported || !header_ok);
   assign header_fail_status = !supported ? StatusBadDescriptor : StatusCurveInvalid;
@@ -383,6 +387,8 @@ module ipk_proto
   logic setup_start;
   logic setup_done;
   logic setup_mismatch;
+  logic setup_invalid;
+  logic setup_a_minus_3;
   logic setup_parity_error;
   logic setup_ram_valid;
   stage_addr_t setup_ram_addr;
@@ -404,8 +410,13 @@ module ipk_proto
       .words_p_i     (ctrl_q.words_p),
       .words_n_i     (ctrl_q.words_n),
       .mode_i        (rom_mode_i),
+      .loaded_i      (loaded),
+      .header_i      (ctrl_q.header),
       .done_o        (setup_done),
       .mismatch_o    (setup_mismatch),
+      .invalid_o     (setup_invalid),
+      .field_mode_o  (setup_field_mode),
+      .a_minus_3_o   (setup_a_minus_3),
       .bits_p_o      (bits_p),
       .bits_n_o      (bits_n),
       .parity_error_o(setup_parity_error),
@@ -540,15 +551,19 @@ module ipk_proto
 
   assign pending_report = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(1)) &&
       ctrl_q.fault_pending;
-  // A staged ROM table whose p or n differs from the ROM is a staging fault
+  // A staged ROM table whose p or n differs from the ROM is a staging fault, and a loaded
+  // table outside the acceptance rules is CURVE_INVALID
   logic table_fail;
 
-  assign table_fail   = (ctrl_q.state == StSetup) && setup_done && setup_mismatch;
+  assign table_fail   = (ctrl_q.state == StSetup) && setup_done &&
+      (setup_mismatch || setup_invalid);
   assign fail_valid_o = step_fail || header_fail || pending_report || table_fail;
 
   always_comb begin
-    if (pending_report || table_fail) begin
+    if (pending_report || (table_fail && setup_mismatch)) begin
       fail_status_o = StatusFault;
+    end else if (table_fail) begin
+      fail_status_o = StatusCurveInvalid;
     end else if (header_fail) begin
       fail_status_o = header_fail_status;
     end else begin
@@ -674,6 +689,9 @@ module ipk_proto
 
         StSetup: begin
           if (setup_done) begin
+            if (loaded) begin
+              ctrl_d.a_minus_3 = setup_a_minus_3;
+            end
             ctrl_d.state = StStep;
             ctrl_d.step  = '0;
             ctrl_d.count = '0;
