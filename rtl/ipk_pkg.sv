@@ -548,7 +548,7 @@ package ipk_pkg;
   } copy_cmd_t;
 
   // Job steps of ipk_proto, one table per operation
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StepKindCopy,
     StepKindOne,
     StepKindFail,
@@ -556,23 +556,36 @@ package ipk_pkg;
     StepKindMove,
     StepKindScalar,
     StepKindZero,
-    StepKindEnd
+    StepKindEnd,
+    StepKindSecret,
+    StepKindRandom,
+    StepKindStore,
+    StepKindKeyWrite,
+    StepKindKeyCommit
   } step_kind_e;
 
-  typedef enum logic [2:0] {
+  // Operands name a place in the operand area or, for stores, in the result area
+  typedef enum logic [3:0] {
     StepOperandDigest,
     StepOperandR,
     StepOperandS,
     StepOperandQx,
     StepOperandQy,
-    StepOperandN
+    StepOperandN,
+    StepOperandPointX,
+    StepOperandPointY,
+    StepOperandScalarFirst,
+    StepOperandScalarAfterPoint,
+    StepOperandResultX,
+    StepOperandResultY
   } step_operand_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StepFlagNone,
     StepFlagPoint,
     StepFlagSignature,
-    StepFlagOrder
+    StepFlagOrder,
+    StepFlagScalar
   } step_flag_e;
 
   typedef enum logic [2:0] {
@@ -580,7 +593,8 @@ package ipk_pkg;
     StepBoundWindowsP,
     StepBoundWindowsN,
     StepBoundBitsN,
-    StepBoundCompare
+    StepBoundCompare,
+    StepBoundSlots
   } step_bound_e;
 
   // Core checks, armed by ipk_proto around a routine call

@@ -24,12 +24,21 @@ enum Status {
   kOk = 0x00,
   kSigInvalid = 0x01,
   kBadDescriptor = 0x02,
+  kKeyPolicy = 0x06,
   kPointInvalid = 0x07,
+  kScalarInvalid = 0x08,
+  kEntropyFail = 0x09,
   kFault = 0x0a,
   kAborted = 0x0b,
 };
 constexpr int kOpVerify = 0x02;
+constexpr int kOpEcdh = 0x03;
+constexpr int kOpKeyGen = 0x04;
+constexpr int kOpKeyLoad = 0x05;
 constexpr int kOpPointMul = 0x06;
+constexpr int kStageResult = 105;
+constexpr int kKeyWrite = 1;
+constexpr int kKeyCommit = 2;
 constexpr int kCurveP256 = 1;
 constexpr int kCurveP224 = 2;
 constexpr int kCurveB233 = 3;
@@ -96,6 +105,24 @@ struct Job {
   Words digest;
   Words r, s, qx, qy;
   int corrupt_table_word = -1;
+  // Operand block of the other operations, staged as it stands
+  bool raw = false;
+  Words operands;
+  int flags = 0;
+  int slot = 0;
+  int context = 0;
+  int key_generation = 0;
+};
+
+// One key slot as the core's key port sees it
+struct KeySlot {
+  Words words = Words(9, 0);
+  int writes = 0;
+  bool committed = false;
+  int context = -1;
+  int curve = -1;
+  int usage = -1;
+  int generation = -1;
 };
 
 struct Outcome {
@@ -120,13 +147,62 @@ class Harness {
     for (int i = 0; i < 400 && top_->bank_free_o != 3; i++) Tick();
   }
 
+  // The random words and the key port are served here in every cycle. Random words are
+  // offered back to back, and a key request is taken at once and answered two cycles later.
   void Tick() {
     top_->clk_i = 0;
+    top_->rng_valid_i = rng_on_;
+    top_->rng_data_i = rng_word_;
+    top_->key_req_ready_i = 1;
     top_->eval();
+    bool rng_take = top_->rng_valid_i && top_->rng_ready_o;
+    bool key_take = top_->key_req_valid_o && top_->key_req_ready_i;
+    if (key_take) TakeKeyRequest();
     top_->clk_i = 1;
     top_->eval();
     cycle_++;
+    if (rng_take) {
+      rng_words_++;
+      rng_word_ = rng_gen_();
+    }
+    key_answer_[0] = key_answer_[1];
+    key_answer_[1] = key_take;
+    top_->key_rsp_valid_i = key_answer_[0];
+    top_->key_rsp_denied_i = 0;
+    top_->key_rsp_stale_i = 0;
+    top_->key_rsp_data_i = 0;
   }
+
+  void TakeKeyRequest() {
+    int slot = top_->key_req_slot_o;
+    KeySlot& k = keys_[slot];
+    k.context = top_->key_req_context_o;
+    k.curve = top_->key_req_curve_o;
+    k.usage = top_->key_req_usage_o;
+    k.generation = top_->key_req_generation_o;
+    if (top_->key_req_op_o == kKeyWrite) {
+      int word = top_->key_req_word_o;
+      if (word < 9) k.words[word] = top_->key_req_data_o;
+      k.writes++;
+    } else if (top_->key_req_op_o == kKeyCommit) {
+      k.committed = true;
+    } else {
+      key_other_++;
+    }
+  }
+
+  KeySlot& key(int slot) { return keys_[slot]; }
+  void ClearKeys() {
+    for (auto& k : keys_) k = KeySlot();
+    key_other_ = 0;
+  }
+  int key_other() const { return key_other_; }
+  void SetRng(bool on) { rng_on_ = on; }
+  void SeedRng(uint64_t seed) {
+    rng_gen_.seed(seed);
+    rng_word_ = rng_gen_();
+  }
+  uint64_t rng_words() const { return rng_words_; }
 
   void Idle() {
     top_->stage_wr_valid_i = 0;
@@ -135,6 +211,11 @@ class Harness {
     top_->kill_valid_i = 0;
     top_->done_ready_i = 0;
     top_->release_valid_i = 0;
+    top_->entropy_fail_i = 0;
+    top_->key_rsp_valid_i = 0;
+    top_->key_rsp_denied_i = 0;
+    top_->key_rsp_stale_i = 0;
+    top_->key_rsp_data_i = 0;
   }
 
   void StageWrite(int bank, int addr, uint64_t data) {
@@ -173,9 +254,12 @@ class Harness {
   void Stage(int bank, const Job& job) {
     const Curve& c = *g_curves.at(job.curve == kCurveB233 ? kCurveP256 : job.curve);
     int wd = (job.digest_bits + 63) / 64;
+    if (job.raw) wd = 0;
     uint64_t job_word = uint64_t(job.op) | uint64_t(job.curve) << 8 |
-                        uint64_t(job.digest_bits) << 48;
-    uint64_t size_word = uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12 | uint64_t(wd) << 16;
+                        uint64_t(job.flags) << 16 | uint64_t(job.slot) << 24 |
+                        uint64_t(job.context) << 32 | uint64_t(job.raw ? 0 : job.digest_bits) << 48;
+    uint64_t size_word = uint64_t(job.key_generation) | uint64_t(c.wp) << 8 |
+                         uint64_t(c.wn) << 12 | uint64_t(wd) << 16;
     StageWrite(bank, 0, job_word);
     StageWrite(bank, 1, size_word);
     Words table;
@@ -194,6 +278,7 @@ class Harness {
     for (const Words* w : {&job.r, &job.s, &job.qx, &job.qy}) {
       operands.insert(operands.end(), w->begin(), w->end());
     }
+    if (job.raw) operands = job.operands;
     for (size_t i = 0; i < operands.size(); i++) StageWrite(bank, kStageOperand + i, operands[i]);
   }
 
@@ -294,6 +379,13 @@ class Harness {
  private:
   std::unique_ptr<Vtb_core> top_;
   uint64_t cycle_ = 0;
+  bool rng_on_ = true;
+  std::mt19937_64 rng_gen_{0x5eed};
+  uint64_t rng_word_ = 0x0123456789abcdefull;
+  uint64_t rng_words_ = 0;
+  bool key_answer_[2] = {false, false};
+  KeySlot keys_[32];
+  int key_other_ = 0;
 };
 
 int g_passed = 0;
@@ -732,9 +824,286 @@ void RunTableMismatch(Harness& h, const Curve& c) {
 void RunUnbuilt(Harness& h, const Curve& c) {
   Signed sig = SignRandom(c, 32);
   Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
-  job.op = kOpPointMul;
+  job.op = 0x07;
   Outcome out = RunJob(h, job);
   Check(out.status == kBadDescriptor, "operation not built gives BAD_DESCRIPTOR");
+}
+
+// Secret-scalar jobs. Expected points come from OpenSSL's EC_POINT_mul on the same values.
+struct SecretOutcome {
+  Outcome out;
+  Words result;
+  bool zeroized = false;
+};
+
+SecretOutcome RunSecret(Harness& h, const Job& job, uint64_t fail_at = 0) {
+  SecretOutcome res;
+  int bank = g_bank;
+  g_bank ^= 1;
+  h.Stage(bank, job);
+  h.Dispatch(bank);
+  auto* top = h.top();
+  res.out = h.WaitDone([&](uint64_t cycle) {
+    if (fail_at != 0) top->entropy_fail_i = (cycle >= fail_at && cycle < fail_at + 3);
+  });
+  top->entropy_fail_i = 0;
+  for (int i = 0; i < res.out.result_words; i++) {
+    res.result.push_back(h.StageRead(bank, kStageResult + i));
+  }
+  res.zeroized = h.CoreZeroized();
+  h.Release(bank);
+  Check(h.WaitBankFree(bank), "bank free after release");
+  return res;
+}
+
+Job SecretJob(const Curve& c, int op, std::vector<const BIGNUM*> values) {
+  Job job;
+  job.op = op;
+  job.curve = c.id;
+  job.raw = true;
+  for (size_t i = 0; i < values.size(); i++) {
+    bool scalar = (i + 1 == values.size()) && op != kOpKeyGen;
+    Words w = ToWords(values[i], scalar ? c.wn : c.wp);
+    job.operands.insert(job.operands.end(), w.begin(), w.end());
+  }
+  return job;
+}
+
+// k P by OpenSSL, or status for a point or scalar the interface specification rejects
+int ExpectedMul(const Curve& c, const BIGNUM* k, const BIGNUM* px, const BIGNUM* py, Words* x,
+                Words* y) {
+  BN_CTX* ctx = BN_CTX_new();
+  EC_POINT* p = EC_POINT_new(c.group);
+  EC_POINT* r = EC_POINT_new(c.group);
+  int status = kOk;
+  if (px && (BN_cmp(px, c.p.get()) >= 0 || BN_cmp(py, c.p.get()) >= 0 ||
+             EC_POINT_set_affine_coordinates(c.group, p, px, py, ctx) != 1 ||
+             EC_POINT_is_on_curve(c.group, p, ctx) != 1)) {
+    status = kPointInvalid;
+  } else if (BN_is_zero(k) || BN_cmp(k, c.n.get()) >= 0) {
+    status = kScalarInvalid;
+  } else {
+    if (px) {
+      EC_POINT_mul(c.group, r, nullptr, p, k, ctx);
+    } else {
+      EC_POINT_mul(c.group, r, k, nullptr, nullptr, ctx);
+    }
+    if (EC_POINT_is_at_infinity(c.group, r)) {
+      status = kPointInvalid;
+    } else {
+      BnPtr rx = NewBn(), ry = NewBn();
+      EC_POINT_get_affine_coordinates(c.group, r, rx.get(), ry.get(), ctx);
+      *x = ToWords(rx.get(), c.wp);
+      *y = ToWords(ry.get(), c.wp);
+    }
+  }
+  EC_POINT_free(p);
+  EC_POINT_free(r);
+  BN_CTX_free(ctx);
+  return status;
+}
+
+void RandomPoint(const Curve& c, BIGNUM* x, BIGNUM* y) {
+  BnPtr k = RandomBelow(c.n.get());
+  EC_POINT* p = EC_POINT_new(c.group);
+  EC_POINT_mul(c.group, p, k.get(), nullptr, nullptr, nullptr);
+  EC_POINT_get_affine_coordinates(c.group, p, x, y, nullptr);
+  EC_POINT_free(p);
+}
+
+std::string Hex(const Words& w) {
+  std::string out;
+  char buf[20];
+  for (size_t i = w.size(); i-- > 0;) {
+    snprintf(buf, sizeof buf, "%016llx", (unsigned long long)w[i]);
+    out += buf;
+  }
+  return out;
+}
+
+// Point multiplication, ECDH and key load share the check of the result against OpenSSL.
+// Every job of one operation on one curve must take the same number of cycles.
+void SecretCase(Harness& h, const Curve& c, const std::string& name, int op, const BIGNUM* k,
+                const BIGNUM* px, const BIGNUM* py, std::map<int, uint64_t>* cycles,
+                int slot = 0) {
+  Words ex, ey;
+  int expected = ExpectedMul(c, k, px, py, &ex, &ey);
+  Job job = op == kOpKeyLoad ? SecretJob(c, op, {k}) : SecretJob(c, op, {px, py, k});
+  job.slot = slot;
+  job.flags = op == kOpKeyLoad ? 0x6 : 0;
+  job.context = 3;
+  job.key_generation = 0x41;
+  h.ClearKeys();
+  SecretOutcome res = RunSecret(h, job);
+  Words expected_result;
+  if (expected == kOk) {
+    expected_result = ex;
+    if (op != kOpEcdh) expected_result.insert(expected_result.end(), ey.begin(), ey.end());
+  }
+  char line[256];
+  snprintf(line, sizeof line, "%s: status 0x%02x, expected 0x%02x, %llu cycles", name.c_str(),
+           res.out.status, expected, (unsigned long long)res.out.cycles);
+  printf("%s\n", line);
+  Check(res.out.status == expected, line);
+  Check(res.out.result_words == int(expected_result.size()), name + ": result word count");
+  Check(res.result == expected_result, name + ": result equals OpenSSL");
+  if (res.result != expected_result && !res.result.empty()) {
+    printf("  got      %s\n  expected %s\n", Hex(res.result).c_str(),
+           Hex(expected_result).c_str());
+  }
+  Check(res.zeroized, name + ": core zeroized");
+  if (op == kOpKeyLoad) {
+    KeySlot& key = h.key(slot);
+    Words d = ToWords(k, c.wn);
+    bool ok = expected == kOk;
+    Check(key.committed == ok, name + ": slot committed only on success");
+    if (ok) {
+      Check(Words(key.words.begin(), key.words.begin() + c.wn) == d, name + ": slot holds d");
+      Check(key.context == 3 && key.curve == c.id && key.usage == 3 && key.generation == 0x41,
+            name + ": slot request carries the job's context, curve, usage and generation");
+    }
+  } else {
+    Check(h.key(slot).writes == 0 && !h.key(slot).committed, name + ": no key slot access");
+  }
+  if (expected == kOk && cycles) {
+    auto it = cycles->find(op);
+    if (it == cycles->end()) {
+      (*cycles)[op] = res.out.cycles;
+    } else {
+      Check(it->second == res.out.cycles, name + ": same cycle count as the first job");
+    }
+  }
+}
+
+void RunSecretCurve(Harness& h, const Curve& c, const char* name) {
+  std::string curve_name = name;
+  std::map<int, uint64_t> cycles;
+  BnPtr px = NewBn(), py = NewBn();
+  RandomPoint(c, px.get(), py.get());
+
+  BnPtr zero = NewBn(), one = NewBn(), two = NewBn(), small = NewBn(), n_minus = NewBn();
+  BnPtr all_ones = NewBn(), short_k = NewBn();
+  BN_zero(zero.get());
+  BN_one(one.get());
+  BN_set_word(two.get(), 2);
+  BN_set_word(small.get(), 0x2cc);
+  BN_sub(n_minus.get(), c.n.get(), one.get());
+  BN_set_bit(all_ones.get(), 64 * c.wn);
+  BN_sub_word(all_ones.get(), 1);
+  BnPtr random_k = RandomBelow(c.n.get());
+  BN_rshift(short_k.get(), random_k.get(), BN_num_bits(c.n.get()) - 100);
+
+  // Point multiplication over scalars of every length, then the rejected inputs
+  const std::pair<const char*, const BIGNUM*> scalars[] = {
+      {"1", one.get()},       {"2", two.get()},           {"0x2cc", small.get()},
+      {"n-1", n_minus.get()}, {"random", random_k.get()}, {"100 bits", short_k.get()}};
+  for (const auto& [label, k] : scalars) {
+    SecretCase(h, c, curve_name + " kP, k = " + label, kOpPointMul, k, px.get(), py.get(),
+               &cycles);
+  }
+  for (const auto& [label, k] : {std::pair<const char*, const BIGNUM*>{"0", zero.get()},
+                                 {"n", c.n.get()},
+                                 {"2^(64wn)-1", all_ones.get()}}) {
+    SecretCase(h, c, curve_name + " kP, k = " + label, kOpPointMul, k, px.get(), py.get(),
+               &cycles);
+  }
+  BnPtr bad = NewBn();
+  BN_copy(bad.get(), c.p.get());
+  SecretCase(h, c, curve_name + " kP, Px = p", kOpPointMul, random_k.get(), bad.get(), py.get(),
+             &cycles);
+  BN_copy(bad.get(), py.get());
+  BN_add_word(bad.get(), 1);
+  SecretCase(h, c, curve_name + " kP, P off the curve", kOpPointMul, random_k.get(), px.get(),
+             bad.get(), &cycles);
+  SecretCase(h, c, curve_name + " kP, P = (0, 0)", kOpPointMul, random_k.get(), zero.get(),
+             zero.get(), &cycles);
+
+  // ECDH with the key from memory
+  BnPtr d = RandomBelow(c.n.get());
+  SecretCase(h, c, curve_name + " ECDH", kOpEcdh, d.get(), px.get(), py.get(), &cycles);
+  SecretCase(h, c, curve_name + " ECDH, d = n", kOpEcdh, c.n.get(), px.get(), py.get(),
+             &cycles);
+  SecretCase(h, c, curve_name + " ECDH, Q off the curve", kOpEcdh, d.get(), px.get(), bad.get(),
+             &cycles);
+
+  // Key load into a slot
+  SecretCase(h, c, curve_name + " key load", kOpKeyLoad, d.get(), nullptr, nullptr, &cycles, 5);
+  SecretCase(h, c, curve_name + " key load, d = 0", kOpKeyLoad, zero.get(), nullptr, nullptr,
+             &cycles, 5);
+
+  // Key generation: the slot gets d in [1, n - 1] and the result is d G
+  for (int run = 0; run < 2; run++) {
+    Job job = SecretJob(c, kOpKeyGen, {});
+    job.slot = 9;
+    job.flags = 0x2;
+    job.context = 1;
+    job.key_generation = 7;
+    h.ClearKeys();
+    h.SeedRng(0xc0ffee + run);
+    SecretOutcome res = RunSecret(h, job);
+    KeySlot& key = h.key(9);
+    BnPtr kd = NewBn();
+    {
+      std::vector<unsigned char> bytes(8 * c.wn);
+      for (int i = 0; i < c.wn; i++) {
+        for (int b = 0; b < 8; b++) bytes[8 * i + b] = (key.words[i] >> (8 * b)) & 0xff;
+      }
+      BN_lebin2bn(bytes.data(), bytes.size(), kd.get());
+    }
+    Words ex, ey;
+    int expected = ExpectedMul(c, kd.get(), nullptr, nullptr, &ex, &ey);
+    ex.insert(ex.end(), ey.begin(), ey.end());
+    std::string tag = curve_name + " key generation " + std::to_string(run);
+    printf("%s: status 0x%02x, %llu cycles\n", tag.c_str(), res.out.status,
+           (unsigned long long)res.out.cycles);
+    Check(res.out.status == kOk, tag + ": OK");
+    Check(expected == kOk, tag + ": slot key in [1, n - 1]");
+    Check(key.writes == c.wn && key.committed, tag + ": key written and committed");
+    Check(key.usage == 1 && key.context == 1 && key.generation == 7, tag + ": slot request fields");
+    Check(res.result == ex, tag + ": result is d G by OpenSSL");
+    Check(res.zeroized, tag + ": core zeroized");
+  }
+
+  // Entropy failure in the middle of a job, and a wait for entropy before it starts
+  {
+    Job job = SecretJob(c, kOpKeyLoad, {d.get()});
+    job.flags = 0x2;
+    job.slot = 2;
+    h.ClearKeys();
+    SecretOutcome res = RunSecret(h, job, 20000);
+    printf("%s entropy failure during key load: status 0x%02x\n", name, res.out.status);
+    Check(res.out.status == kEntropyFail, curve_name + " entropy failure gives ENTROPY_FAIL");
+    Check(res.out.result_words == 0, curve_name + " entropy failure writes no result");
+    Check(res.zeroized, curve_name + " entropy failure zeroizes the core");
+    Check(!h.key(2).committed, curve_name + " entropy failure leaves the slot uncommitted");
+  }
+  {
+    Job job = SecretJob(c, kOpPointMul, {px.get(), py.get(), random_k.get()});
+    int bank = g_bank;
+    g_bank ^= 1;
+    h.Stage(bank, job);
+    h.SetRng(false);
+    h.Dispatch(bank);
+    Outcome out = h.WaitDone([&](uint64_t cycle) {
+      if (cycle == 3000) h.SetRng(true);
+    });
+    Words ex, ey;
+    ExpectedMul(c, random_k.get(), px.get(), py.get(), &ex, &ey);
+    Words got;
+    for (int i = 0; i < out.result_words; i++) got.push_back(h.StageRead(bank, kStageResult + i));
+    ex.insert(ex.end(), ey.begin(), ey.end());
+    printf("%s kP with entropy held back for 3000 cycles: status 0x%02x, %llu cycles\n", name,
+           out.status, (unsigned long long)out.cycles);
+    Check(out.status == kOk && got == ex, curve_name + " kP after a wait for entropy");
+    Check(out.cycles > 3000 && out.cycles - 3000 <= cycles[kOpPointMul],
+          curve_name + " kP waits for entropy and then runs its usual length");
+    h.Release(bank);
+    Check(h.WaitBankFree(bank), "bank free after release");
+  }
+  for (const auto& [op, count] : cycles) {
+    printf("%s operation 0x%02x, dispatch to done: %llu cycles\n", name, op,
+           (unsigned long long)count);
+  }
 }
 
 }  // namespace
@@ -784,8 +1153,12 @@ int main(int argc, char** argv) {
     RunResetMidJob(h, *p256);
     RunTableMismatch(h, *p224);
     RunUnbuilt(h, *p256);
+  } else if (part == "+part=secret-p256") {
+    RunSecretCurve(h, *p256, "P-256");
+  } else if (part == "+part=secret-p224") {
+    RunSecretCurve(h, *p224, "P-224");
   } else {
-    Check(false, "part given as +part=p256, +part=p224 or +part=worst");
+    Check(false, "part given as +part=p256, +part=p224, +part=worst or +part=secret-<curve>");
   }
 
   printf("%d passed, %d failed\n", g_passed, g_failed);

@@ -33,8 +33,25 @@ module tb_core
     input  logic        release_bank_i,
     output logic        busy_o,
     output logic        row_issue_o,
+    output logic        row_dummy_o,
     output logic        key_req_valid_o,
-    output logic        rng_ready_o
+    input  logic        key_req_ready_i,
+    output logic [ 1:0] key_req_op_o,
+    output logic [ 4:0] key_req_slot_o,
+    output logic [ 3:0] key_req_word_o,
+    output logic [ 3:0] key_req_context_o,
+    output logic [ 7:0] key_req_curve_o,
+    output logic [ 1:0] key_req_usage_o,
+    output logic [ 7:0] key_req_generation_o,
+    output logic [63:0] key_req_data_o,
+    input  logic        key_rsp_valid_i,
+    input  logic        key_rsp_denied_i,
+    input  logic        key_rsp_stale_i,
+    input  logic [63:0] key_rsp_data_i,
+    input  logic        rng_valid_i,
+    output logic        rng_ready_o,
+    input  logic [63:0] rng_data_i,
+    input  logic        entropy_fail_i
 );
 
   stage_wr_t stage_wr;
@@ -43,8 +60,22 @@ module tb_core
   dispatch_cmd_t dispatch;
   dispatch_kill_t kill;
   core_done_t done;
-  key_req_t unused_key_req;
-  logic unused_row_dummy;
+  key_req_t key_req;
+  key_rsp_t key_rsp;
+  rng_rsp_t rng;
+
+  assign key_req_op_o = key_req.op;
+  assign key_req_slot_o = key_req.slot;
+  assign key_req_word_o = key_req.word;
+  assign key_req_context_o = key_req.context_id;
+  assign key_req_curve_o = key_req.curve;
+  assign key_req_usage_o = key_req.usage;
+  assign key_req_generation_o = key_req.generation;
+  assign key_req_data_o = key_req.data;
+  assign key_rsp.data = key_rsp_data_i;
+  assign key_rsp.denied = key_rsp_denied_i;
+  assign key_rsp.stale = key_rsp_stale_i;
+  assign rng.data = rng_data_i;
 
   assign stage_wr.bank = stage_wr_bank_i;
   assign stage_wr.addr = stage_wr_addr_i;
@@ -85,16 +116,16 @@ module tb_core
       .release_bank_i       (release_bank_i),
       .busy_o               (busy_o),
       .key_req_valid_o      (key_req_valid_o),
-      .key_req_ready_i      (1'b0),
-      .key_req_o            (unused_key_req),
-      .key_rsp_valid_i      (1'b0),
-      .key_rsp_i            ('0),
-      .rng_valid_i          (1'b0),
+      .key_req_ready_i      (key_req_ready_i),
+      .key_req_o            (key_req),
+      .key_rsp_valid_i      (key_rsp_valid_i),
+      .key_rsp_i            (key_rsp),
+      .rng_valid_i          (rng_valid_i),
       .rng_ready_o          (rng_ready_o),
-      .rng_i                ('0),
-      .entropy_fail_i       (1'b0),
+      .rng_i                (rng),
+      .entropy_fail_i       (entropy_fail_i),
       .row_issue_o          (row_issue_o),
-      .row_dummy_o          (unused_row_dummy)
+      .row_dummy_o          (row_dummy_o)
   );
 
 endmodule

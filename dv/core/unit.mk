@@ -1,4 +1,5 @@
 TESTS += test-core-p256 test-core-p224 test-core-worst test-proto-scalar
+TESTS += test-core-secret-p256 test-core-secret-p224
 
 # The EC_KEY calls are deprecated in OpenSSL 3 but still the shortest route to ECDSA_do_verify
 CORE_CFLAGS := -O2 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
@@ -16,7 +17,8 @@ $(CORE_SIM): $(CORE_SOURCES)
 	  dv/core/core_test.cc --top-module tb_core -j $(JOBS) > $(BUILD)/core/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/core/build.log; false)
 
-test-core-p256 test-core-p224 test-core-worst: test-core-%: $(CORE_SIM)
+test-core-p256 test-core-p224 test-core-worst test-core-secret-p256 test-core-secret-p224: \
+  test-core-%: $(CORE_SIM)
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
 	@$(CORE_SIM) +verilator+rand+reset+2 +verilator+seed+7 +part=$* \

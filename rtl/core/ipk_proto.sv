@@ -131,6 +131,10 @@ module ipk_proto
     StCall,
     StCallWait,
     StSettle,
+    StRandom,
+    StSecret,
+    StStore,
+    StKey,
     StFinish,
     StDone
   } state_e;
@@ -156,6 +160,14 @@ module ipk_proto
     word_t       header;
     logic        point_bad;
     logic        signature_bad;
+    logic        scalar_bad;
+    logic        secret;
+    logic        key_in_slot;
+    key_slot_t   slot;
+    context_id_t context_id;
+    key_usage_t  usage;
+    logic [7:0]  key_generation;
+    logic [1:0]  key_phase;
     logic        order_below_field;
     logic        all_zero;
     logic        a_minus_3;
@@ -163,6 +175,7 @@ module ipk_proto
     logic [5:0]  quiet_wait;
     logic        reset_cleared;
     status_e     done_status;
+    result_words_t result_words;
   } ctrl_t;
 
   ctrl_t ctrl_q, ctrl_d;
@@ -221,6 +234,11 @@ module ipk_proto
       address_operand = StageOperandAddr + stage_addr_t'(ctrl_q.digest_words) +
           stage_addr_t'(ctrl_q.words_n) * stage_addr_t'(2) + stage_addr_t'(ctrl_q.words_p);
       StepOperandN: address_operand = address_n;
+      StepOperandPointY: address_operand = StageOperandAddr + stage_addr_t'(ctrl_q.words_p);
+      StepOperandScalarAfterPoint:
+      address_operand = StageOperandAddr + stage_addr_t'(ctrl_q.words_p) * stage_addr_t'(2);
+      StepOperandResultX: address_operand = StageResultAddr;
+      StepOperandResultY: address_operand = StageResultAddr + stage_addr_t'(ctrl_q.words_p);
       default: address_operand = StageOperandAddr;
     endcase
   end
@@ -255,7 +273,7 @@ module ipk_proto
         copy_cmd.bit_shift = digest_shift[5:0];
         copy_cmd.compare = 1'b0;
       end
-      StepOperandR, StepOperandS: begin
+      StepOperandR, StepOperandS, StepOperandScalarFirst, StepOperandScalarAfterPoint: begin
         copy_cmd.words = ctrl_q.words_n;
         copy_cmd.in_words = ctrl_q.words_n;
         copy_cmd.modulus = address_n;
@@ -295,7 +313,9 @@ module ipk_proto
 
   // Staging RAM
   logic core_ram_valid;
+  logic core_ram_write;
   stage_addr_t core_ram_addr;
+  word_t core_ram_wdata;
   logic dispatch_take;
   logic release_take;
   logic kill_take;
@@ -326,10 +346,10 @@ module ipk_proto
       .release_i            (release_take),
       .release_bank_i       (release_bank_i),
       .core_valid_i         (core_ram_valid),
-      .core_write_i         (1'b0),
+      .core_write_i         (core_ram_write),
       .core_bank_i          (ctrl_q.bank),
       .core_addr_i          (core_ram_addr),
-      .core_wdata_i         ('0),
+      .core_wdata_i         (core_ram_wdata),
       .core_rdata_o         (ram_rdata),
       .parity_error_o       (stage_parity_error)
   );
@@ -337,6 +357,9 @@ module ipk_proto
   // Scalar register
   logic scalar_load;
   logic scalar_clear;
+  logic scalar_chunk_load;
+  chunk_t mask_q;
+  logic [ScalarChunkBits-1:0] scalar_chunk;
 
   ipk_proto_scalar #(
       .cfg_t       (cfg_t),
@@ -349,11 +372,11 @@ module ipk_proto
       .cfg_valid_i  (cfg_valid_o),
       .cfg_i        (cfg_o),
       .load_valid_i (scalar_load),
-      .load_public_i(1'b1),
+      .load_public_i(step.kind != StepKindSecret),
       .load_bank_i  (step.bank),
-      .load_chunk_i (ScalarChunkBits'(ctrl_q.count - 1'b1)),
+      .load_chunk_i (scalar_chunk),
       .load_data_i  (host_rd_data_i),
-      .load_mask_i  ('0),
+      .load_mask_i  (mask_q),
       .scalar_req_i (scalar_req_i),
       .scalar_rsp_o (scalar_rsp_o)
   );
@@ -369,14 +392,13 @@ module ipk_proto
   assign job_word  = stage_job_word_t'(ram_rdata);
   assign size_word = stage_size_word_t'(ram_rdata);
 
-  // Slot, flags, context and key generation belong to operations not built yet
   logic unused_header;
-  assign unused_header = ^{job_word.spare_hi, job_word.context_id, job_word.spare_lo,
-                           job_word.slot, job_word.flags, size_word.spare,
-                           size_word.key_generation};
+  assign unused_header = ^{job_word.spare_hi, job_word.spare_lo, job_word.flags[7:3],
+                           size_word.spare};
 
-  // A ROM curve's staged table must carry the ROM's own header and word counts
-  assign supported = steps_supported && (rom_valid_i || loaded);
+  // A ROM curve's staged table must carry the ROM's own header and word counts. A key in a
+  // slot is read by no step table yet.
+  assign supported = steps_supported && (rom_valid_i || loaded) && !ctrl_q.key_in_slot;
   assign header_ok = loaded || ((ctrl_q.header == rom_header_i) &&
       (rom_mode_i.words_p == ctrl_q.words_p) && (rom_mode_i.words_n == ctrl_q.words_n));
   assign header_fail = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(4)) &&
@@ -449,7 +471,111 @@ module ipk_proto
   assign stream_last = (ctrl_q.state == StStream) && (ctrl_q.count == count_t'(step_chunks));
   assign stream_chunk = chunk_index_t'(ctrl_q.count - 1'b1);
   assign chunk_zero = (host_rd_data_i == '0);
-  assign scalar_load = stream_data && (step.kind == StepKindScalar);
+
+  // Secret scalar load: mask chunk j, then scalar chunk j, loaded as two shares
+  logic secret_last;
+  logic secret_mask_read;
+
+  assign secret_mask_read = !ctrl_q.count[0] && (ctrl_q.count < count_t'({chunks_n, 1'b0}));
+  assign secret_last = (ctrl_q.state == StSecret) && (ctrl_q.count == count_t'({chunks_n, 1'b0}));
+  assign scalar_chunk_load = (ctrl_q.state == StSecret) && !ctrl_q.count[0] &&
+      (ctrl_q.count != '0);
+  assign scalar_load = (stream_data && (step.kind == StepKindScalar)) || scalar_chunk_load;
+  assign scalar_chunk = (ctrl_q.state == StSecret) ?
+      ScalarChunkBits'((ctrl_q.count >> 1) - 1'b1) : ScalarChunkBits'(ctrl_q.count - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+    end else if (ctrl_q.state == StSecret && ctrl_q.count[0]) begin
+      mask_q <= host_rd_data_i;
+    end else if (ctrl_q.state != StSecret) begin
+      mask_q <= '0;
+    end
+  end
+
+  // Result stores, one word a cycle from the register file into the result area
+  word_count_t store_words;
+  logic store_last;
+  word_count_t store_word;
+
+  assign store_words = step.order ? ctrl_q.words_n : ctrl_q.words_p;
+  assign store_last = (ctrl_q.state == StStore) && (ctrl_q.count == count_t'(store_words));
+  assign store_word = word_count_t'(ctrl_q.count - 1'b1);
+
+  // Key slot writes, one word at a time, and the commit
+  word_t key_word_q;
+  logic key_take;
+  logic key_last_word;
+  logic key_settled;
+
+  assign key_req_valid_o = (ctrl_q.state == StKey) && (ctrl_q.key_phase == 2'd2);
+  assign key_take = key_req_valid_o && key_req_ready_i;
+  assign key_last_word = (step.kind == StepKindKeyCommit) ||
+      (ctrl_q.count == count_t'(ctrl_q.words_n) - 1'b1);
+  assign key_settled = (ctrl_q.state == StKey) && (ctrl_q.key_phase == 2'd3) &&
+      (ctrl_q.count == count_t'(3));
+
+  always_comb begin
+    key_req_o = '0;
+    key_req_o.op = (step.kind == StepKindKeyCommit) ? KeyCommit : KeyWrite;
+    key_req_o.slot = ctrl_q.slot;
+    key_req_o.word = word_count_t'(ctrl_q.count);
+    key_req_o.context_id = ctrl_q.context_id;
+    key_req_o.curve = ctrl_q.curve;
+    key_req_o.usage = ctrl_q.usage;
+    key_req_o.generation = ctrl_q.key_generation;
+    key_req_o.data = (step.kind == StepKindKeyCommit) ? '0 : key_word_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_word_q <= '0;
+    end else if (ctrl_q.state == StKey && ctrl_q.key_phase == 2'd1) begin
+      key_word_q <= host_rd_data_i[ctrl_q.count[1:0]*WordBits+:WordBits];
+    end else if (ctrl_q.state != StKey) begin
+      key_word_q <= '0;
+    end
+  end
+
+  // Random fills and scalar draws
+  logic random_start;
+  logic random_busy;
+  logic random_done;
+  logic random_parity_error;
+  logic random_ram_valid;
+  stage_addr_t random_ram_addr;
+  logic random_wr_valid;
+  rf_wr_t random_wr;
+
+  assign random_start = (ctrl_q.state == StStep) && (step.kind == StepKindRandom) &&
+      !seq_busy_i && !abort_job;
+
+  ipk_proto_random #(
+      .rf_wr_t  (rf_wr_t),
+      .rng_rsp_t(rng_rsp_t)
+  ) u_random (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (ctrl_q.state == StFinish),
+      .start_i       (random_start),
+      .words_i       (step.order ? ctrl_q.words_n : ctrl_q.words_p),
+      .sample_i      (step.flag == StepFlagScalar),
+      .bits_i        (step.order ? bits_n : bits_p),
+      .modulus_i     (step.order ? address_n : address_p),
+      .dst_i         (step.dst),
+      .busy_o        (random_busy),
+      .done_o        (random_done),
+      .parity_error_o(random_parity_error),
+      .rng_valid_i   (rng_valid_i),
+      .rng_ready_o   (rng_ready_o),
+      .rng_i         (rng_i),
+      .ram_valid_o   (random_ram_valid),
+      .ram_addr_o    (random_ram_addr),
+      .ram_rdata_i   (ram_rdata),
+      .rf_wr_valid_o (random_wr_valid),
+      .rf_wr_o       (random_wr)
+  );
 
   // Staging and register file accesses
   always_comb begin
@@ -459,6 +585,8 @@ module ipk_proto
     host_rd_o = '0;
     host_wr_valid_o = 1'b0;
     host_wr_o = '0;
+    core_ram_write = 1'b0;
+    core_ram_wdata = '0;
 
     unique case (ctrl_q.state)
       StHeader: begin
@@ -474,6 +602,34 @@ module ipk_proto
         core_ram_addr   = setup_ram_addr;
         host_wr_valid_o = setup_wr_valid;
         host_wr_o       = setup_wr;
+      end
+      StRandom: begin
+        core_ram_valid  = random_ram_valid;
+        core_ram_addr   = random_ram_addr;
+        host_wr_valid_o = random_wr_valid;
+        host_wr_o       = random_wr;
+      end
+      StSecret: begin
+        host_rd_valid_o = !secret_last;
+        host_rd_o.addr  = ctrl_q.count[0] ? step.src : step.dst;
+        host_rd_o.chunk = chunk_index_t'(ctrl_q.count >> 1);
+        if (!ctrl_q.count[0] && !secret_mask_read) begin
+          host_rd_valid_o = 1'b0;
+        end
+      end
+      StStore: begin
+        host_rd_valid_o = !store_last;
+        host_rd_o.addr  = step.src;
+        host_rd_o.chunk = chunk_index_t'(ctrl_q.count >> 2);
+        core_ram_valid  = (ctrl_q.count != '0);
+        core_ram_write  = 1'b1;
+        core_ram_addr   = address_operand + stage_addr_t'(store_word);
+        core_ram_wdata  = host_rd_data_i[store_word[1:0]*WordBits+:WordBits];
+      end
+      StKey: begin
+        host_rd_valid_o = (ctrl_q.key_phase == 2'd0);
+        host_rd_o.addr  = step.src;
+        host_rd_o.chunk = chunk_index_t'(ctrl_q.count >> 2);
       end
       StCopy: begin
         core_ram_valid  = copy_ram_valid;
@@ -514,6 +670,7 @@ module ipk_proto
       StepBoundWindowsN: call_bound = loop_count_t'((bits_n + bit_length_t'(3)) >> 2);
       StepBoundBitsN: call_bound = loop_count_t'(bits_n);
       StepBoundCompare: call_bound = loop_count_t'(ctrl_q.order_below_field);
+      StepBoundSlots: call_bound = loop_count_t'(bits_n);
       default: call_bound = '0;
     endcase
   end
@@ -522,7 +679,7 @@ module ipk_proto
   // The compare bound is the largest j with j n below p, which is 1 or 0 for cofactor 1.
   assign call_valid_o = (ctrl_q.state == StCall);
   assign call_o.routine = step.routine;
-  assign call_o.secret = 1'b0;
+  assign call_o.secret = ctrl_q.secret;
   assign call_o.bound = call_bound;
   assign call_o.flags = CallFlagBits'(ctrl_q.a_minus_3);
   assign check_valid_o = call_valid_o && call_ready_i && step.checked;
@@ -534,7 +691,14 @@ module ipk_proto
   logic flag_failed;
   logic step_fail;
 
-  assign flag_failed = (step.flag == StepFlagPoint) ? ctrl_q.point_bad : ctrl_q.signature_bad;
+  always_comb begin
+    unique case (step.flag)
+      StepFlagPoint: flag_failed = ctrl_q.point_bad;
+      StepFlagSignature: flag_failed = ctrl_q.signature_bad;
+      StepFlagScalar: flag_failed = ctrl_q.scalar_bad;
+      default: flag_failed = 1'b0;
+    endcase
+  end
 
   always_comb begin
     step_fail = 1'b0;
@@ -557,13 +721,27 @@ module ipk_proto
 
   assign table_fail   = (ctrl_q.state == StSetup) && setup_done &&
       (setup_mismatch || setup_invalid);
-  assign fail_valid_o = step_fail || header_fail || pending_report || table_fail;
+
+  // Entropy failure at any time of a secret job, and a refused key slot access
+  logic job_running;
+  logic entropy_fail;
+  logic key_fail;
+
+  assign job_running = !(ctrl_q.state inside {StIdle, StFinish, StDone});
+  assign entropy_fail = job_running && ctrl_q.secret && entropy_fail_i;
+  assign key_fail = job_running && key_rsp_valid_i && (key_rsp_i.denied || key_rsp_i.stale);
+  assign fail_valid_o = step_fail || header_fail || pending_report || table_fail ||
+      entropy_fail || key_fail;
 
   always_comb begin
     if (pending_report || (table_fail && setup_mismatch)) begin
       fail_status_o = StatusFault;
     end else if (table_fail) begin
       fail_status_o = StatusCurveInvalid;
+    end else if (entropy_fail) begin
+      fail_status_o = StatusEntropyFail;
+    end else if (key_fail) begin
+      fail_status_o = StatusKeyPolicy;
     end else if (header_fail) begin
       fail_status_o = header_fail_status;
     end else begin
@@ -590,8 +768,18 @@ module ipk_proto
   assign copy_start = (ctrl_q.state == StStep) && (step.kind == StepKindCopy) && !seq_busy_i &&
       !abort_job;
 
-  // Status of a finished job
+  // Status of a finished job, and its result length
   status_e final_status;
+  result_words_t result_words;
+
+  always_comb begin
+    unique case (ctrl_q.op)
+      OpPointMul, OpKeyLoad, OpKeyGen: result_words = result_words_t'({ctrl_q.words_p, 1'b0});
+      OpEcdh: result_words = result_words_t'(ctrl_q.words_p);
+      OpEcdsaSign: result_words = result_words_t'({ctrl_q.words_n, 1'b0});
+      default: result_words = '0;
+    endcase
+  end
 
   always_comb begin
     if (ctrl_q.killed) begin
@@ -607,7 +795,7 @@ module ipk_proto
   logic parity_any;
 
   assign parity_any = (^ctrl_q != ctrl_parity_q) || setup_parity_error || copy_parity_error ||
-      stage_parity_error;
+      stage_parity_error || random_parity_error;
 
   // Controller
   always_comb begin
@@ -657,6 +845,7 @@ module ipk_proto
             ctrl_d.count = '0;
             ctrl_d.point_bad = 1'b0;
             ctrl_d.signature_bad = 1'b0;
+            ctrl_d.scalar_bad = 1'b0;
           end else if (ctrl_q.queued_killed && done_ready_i) begin
             // A killed queued job reports done without running
             ctrl_d.queued = dispatch_take;
@@ -671,10 +860,17 @@ module ipk_proto
             ctrl_d.curve = job_word.curve;
             ctrl_d.digest_bits = job_word.digest_bits;
             ctrl_d.a_minus_3 = (job_word.curve == CurveP256) || (job_word.curve == CurveP224);
+            ctrl_d.secret = job_word.op inside {OpEcdsaSign, OpEcdh, OpKeyGen, OpKeyLoad,
+                                                OpPointMul};
+            ctrl_d.key_in_slot = job_word.flags[0] && (job_word.op inside {OpEcdsaSign, OpEcdh});
+            ctrl_d.slot = job_word.slot;
+            ctrl_d.context_id = job_word.context_id;
+            ctrl_d.usage = '{ecdh: job_word.flags[2], sign: job_word.flags[1]};
           end else if (ctrl_q.count == count_t'(2)) begin
             ctrl_d.words_p = size_word.words_p;
             ctrl_d.words_n = size_word.words_n;
             ctrl_d.digest_words = size_word.digest_words;
+            ctrl_d.key_generation = size_word.key_generation;
           end else if (ctrl_q.count == count_t'(3)) begin
             ctrl_d.header = ram_rdata;
           end else if (ctrl_q.count == count_t'(4)) begin
@@ -709,6 +905,17 @@ module ipk_proto
               end
               StepKindCall: ctrl_d.state = StCall;
               StepKindFail: ctrl_d.step = ctrl_q.step + 1'b1;
+              StepKindRandom: ctrl_d.state = StRandom;
+              StepKindSecret: ctrl_d.state = StSecret;
+              StepKindStore: ctrl_d.state = StStore;
+              StepKindKeyWrite: begin
+                ctrl_d.state = StKey;
+                ctrl_d.key_phase = 2'd0;
+              end
+              StepKindKeyCommit: begin
+                ctrl_d.state = StKey;
+                ctrl_d.key_phase = 2'd2;
+              end
               default: ctrl_d.state = StFinish;
             endcase
           end
@@ -721,6 +928,7 @@ module ipk_proto
               StepFlagSignature: begin
                 ctrl_d.signature_bad = ctrl_q.signature_bad || !copy_less || !copy_nonzero;
               end
+              StepFlagScalar: ctrl_d.scalar_bad = !copy_less || !copy_nonzero;
               StepFlagOrder: begin
                 ctrl_d.order_below_field = (ctrl_q.words_n < ctrl_q.words_p) ||
                     ((ctrl_q.words_n == ctrl_q.words_p) && copy_less);
@@ -742,6 +950,44 @@ module ipk_proto
             ctrl_d.step  = ctrl_q.step + 1'b1;
             ctrl_d.count = '0;
           end
+        end
+
+        StRandom: begin
+          if (random_done) begin
+            ctrl_d.state = StStep;
+            ctrl_d.step  = ctrl_q.step + 1'b1;
+          end
+        end
+
+        StSecret, StStore: begin
+          ctrl_d.count = ctrl_q.count + 1'b1;
+          if (secret_last || store_last) begin
+            ctrl_d.state = StStep;
+            ctrl_d.step  = ctrl_q.step + 1'b1;
+            ctrl_d.count = '0;
+          end
+        end
+
+        // Each word is read from the register file, held, and offered until taken. After the
+        // last request we wait for its answer, which comes two cycles after the take.
+        StKey: begin
+          unique case (ctrl_q.key_phase)
+            2'd0, 2'd1: ctrl_d.key_phase = ctrl_q.key_phase + 1'b1;
+            2'd2: begin
+              if (key_take) begin
+                ctrl_d.key_phase = key_last_word ? 2'd3 : 2'd0;
+                ctrl_d.count = key_last_word ? '0 : ctrl_q.count + 1'b1;
+              end
+            end
+            default: begin
+              ctrl_d.count = ctrl_q.count + 1'b1;
+              if (key_settled) begin
+                ctrl_d.state = StStep;
+                ctrl_d.step  = ctrl_q.step + 1'b1;
+                ctrl_d.count = '0;
+              end
+            end
+          endcase
         end
 
         StCall: begin
@@ -778,6 +1024,7 @@ module ipk_proto
             ctrl_d.state = StDone;
             ctrl_d.count = '0;
             ctrl_d.done_status = final_status;
+            ctrl_d.result_words = (final_status == StatusOk) ? result_words : '0;
           end
         end
 
@@ -817,13 +1064,8 @@ module ipk_proto
   assign chk_clear_o = (ctrl_q.state == StIdle) && ctrl_q.reset_cleared && ctrl_q.queued &&
       !ctrl_q.queued_killed;
 
-  // Verification needs neither key slots nor entropy
-  logic unused_secret_ports;
-  assign unused_secret_ports = ^{key_req_ready_i, key_rsp_valid_i, key_rsp_i, rng_valid_i, rng_i,
-                                 entropy_fail_i};
-  assign key_req_valid_o = 1'b0;
-  assign key_req_o = '0;
-  assign rng_ready_o = 1'b0;
+  logic unused_key_data;
+  assign unused_key_data = ^key_rsp_i.data;
 
   assign dispatch_ready_o = !ctrl_q.queued;
   assign kill_ready_o = 1'b1;
@@ -837,6 +1079,7 @@ module ipk_proto
       done_valid_o  = 1'b1;
       done_o.bank   = ctrl_q.bank;
       done_o.status = ctrl_q.done_status;
+      done_o.result_words = ctrl_q.result_words;
     end else if (ctrl_q.state == StIdle && ctrl_q.reset_cleared && ctrl_q.queued_killed) begin
       done_valid_o  = 1'b1;
       done_o.bank   = ctrl_q.queued_bank;
@@ -848,6 +1091,9 @@ module ipk_proto
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_busy |-> ctrl_q.state == StCopy ||
                    ctrl_q.state == StFinish)
   else $error("copy engine running outside a copy step");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) random_busy |-> ctrl_q.state ==
+                   StRandom || ctrl_q.state == StFinish)
+  else $error("random fill running outside a random step");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o && !done_ready_i |=>
                    done_valid_o && $stable(
       done_o

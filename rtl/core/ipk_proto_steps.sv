@@ -26,6 +26,17 @@ module ipk_proto_steps
       .step_o (step_verify)
   );
 
+  step_t step_secret_prime;
+
+  ipk_proto_steps_secret_prime #(
+      .step_t  (step_t),
+      .StepBits(StepBits)
+  ) u_secret_prime (
+      .op_i   (op_i),
+      .index_i(index_i),
+      .step_o (step_secret_prime)
+  );
+
   logic prime_rom;
   assign prime_rom = (curve_i == CurveP256) || (curve_i == CurveP224);
 
@@ -40,6 +51,12 @@ module ipk_proto_steps
       OpEcdsaVerify: begin
         if (prime_rom) begin
           step_o = step_verify;
+          supported_o = 1'b1;
+        end
+      end
+      OpPointMul, OpEcdh, OpKeyLoad, OpKeyGen: begin
+        if (prime_rom) begin
+          step_o = step_secret_prime;
           supported_o = 1'b1;
         end
       end
