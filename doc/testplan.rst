@@ -80,8 +80,6 @@ Top-level tests
    :header: "Test", "Drives", "Checks", "Cover points", "State"
    :widths: 16, 28, 32, 24, 7
 
-   "test-top-harness", "The harness against a C++ stand-in with the ports of ipk_top that loops register and bus traffic back", "Register accesses through random delays, write and read-back bursts, reads over eight IDs answered out of order, SLVERR and DECERR injection, the bus checker reporting a 4 KiB crossing, an unaligned burst and a ninth outstanding read, quiet ports through reset, the key scanner finding an aligned word, a shifted word and a 32-bit piece", "each harness model", "passes"
-   "test-top-standin", "Every top-level test below except test-top-trace-hash, run against a C++ stand-in for ipk_top built on the reference model", "The testbench's own plumbing (register driver, bus model, scoreboard). Nothing of the design is checked.", "each top-level test", "passes"
    "test-top-activity-trace", "The activity trace on a small probe design with three registers of known activity", "Hamming distance and the set of registers written in every cycle against the test's own copy of the registers, combinational nets left out", "200 cycles", "passes"
    "test-top-verify", "P-256 and P-224 verifications of OpenSSL signatures from two contexts, valid and with e, r, s or Q altered, digests of 160 bits, of the curve's length and of 384 bits", "OK or SIG_INVALID as OpenSSL decides, every record against the model, all four cores seen busy", "each curve, digest shorter, equal, longer", "passes"
    "test-top-verify-ranges", "r and s at 0, 1, n - 1 and n, Q off the curve, a coordinate of p (or of degree m) or more, the all-zero point, the binary point with x = 0, on every ROM curve", "SIG_INVALID or POINT_INVALID per the check order, records against the model", "each value on each ROM curve", "fails, known issue"

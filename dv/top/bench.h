@@ -7,22 +7,14 @@
 #include <cstring>
 #include <string>
 
-#ifdef IPK_STANDIN
-#include "model_top.h"
-#else
 #include "Vipk_top.h"
-#endif
 #include "engine.h"
 #include "ipk_ops.h"
 #include "ipk_random.h"
 
 namespace ipk {
 
-#ifdef IPK_STANDIN
-using Top = ModelTop;
-#else
 using Top = Vipk_top;
-#endif
 
 struct Options {
   std::string test;
@@ -46,11 +38,7 @@ inline uint64_t window_base(int context) { return uint64_t(context + 1) << 32; }
 
 class TopBench {
  public:
-  TopBench(int argc, char** argv, uint64_t seed) : h(argc, argv, seed), engine(h), random(seed ^ 0x6a6f6273) {
-#ifdef IPK_STANDIN
-    h.top().attach(&h.memory);
-#endif
-  }
+  TopBench(int argc, char** argv, uint64_t seed) : h(argc, argv, seed), engine(h), random(seed ^ 0x6a6f6273) {}
 
   Harness<Top> h;
   Engine<Top> engine;

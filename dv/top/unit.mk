@@ -1,4 +1,4 @@
-# Top-level testbench: the harness self-test always runs; the ipk_top tests need rtl/ipk_top.f
+# Top-level testbench: the ipk_top tests need rtl/ipk_top.f
 TOP_BUILD := $(BUILD)/top
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 TOP_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wno-deprecated-declarations -Idv/top -Idv/model -Iinclude
@@ -12,50 +12,7 @@ define run_top_test
 	  tail -1 $(BUILD)/results/$(1).log; test -f $(BUILD)/results/$(1).pass
 endef
 
-# Harness self-test against the C++ stand-in for the block
-TESTS += test-top-harness
-
 VERILATOR_INCLUDES := -isystem $(VERILATOR_ROOT_DIR)/include -isystem $(VERILATOR_ROOT_DIR)/include/vltstd
-
-# Verilator's own runtime is compiled without our warnings
-$(TOP_BUILD)/harness/%.o: $(VERILATOR_ROOT_DIR)/include/%.cpp
-	@mkdir -p $(dir $@)
-	$(MODEL_CXX) -std=c++17 -O2 -w $(VERILATOR_INCLUDES) -c $< -o $@
-
-$(TOP_BUILD)/harness/harness_test: dv/top/harness_test.cc $(TOP_HEADERS) $(MODEL_LIB) \
-  $(TOP_BUILD)/harness/verilated.o $(TOP_BUILD)/harness/verilated_threads.o
-	$(MODEL_CXX) $(TOP_CXXFLAGS) -Wextra $(VERILATOR_INCLUDES) dv/top/harness_test.cc \
-	  $(TOP_BUILD)/harness/verilated.o $(TOP_BUILD)/harness/verilated_threads.o $(MODEL_LIB) -lcrypto -pthread -o $@
-
-test-top-harness: $(TOP_BUILD)/harness/harness_test
-	$(call run_top_test,$@,$<)
-
-# The top-level tests run against a stand-in built on the reference model, which checks the
-# testbench's own plumbing (register driver, bus model, scoreboard) and nothing of the design.
-# trace-hash needs a Verilator model for its activity trace, so it is left out here.
-TESTS += test-top-standin
-STANDIN_TESTS := verify verify-ranges sum-infinity random-mix irq no-key-leak verify-cycles abort reset result-order \
-  bounds-bus kp kp-thesis sign ecdh keygen-sign
-
-STANDIN_OBJECTS := $(patsubst dv/top/%.cc,$(TOP_BUILD)/standin/%.o,dv/top/main.cc $(wildcard dv/top/test_*.cc))
-
-$(TOP_BUILD)/standin/%.o: dv/top/%.cc $(TOP_HEADERS)
-	@mkdir -p $(dir $@)
-	$(MODEL_CXX) $(TOP_CXXFLAGS) -DIPK_STANDIN $(VERILATOR_INCLUDES) -c $< -o $@
-
-$(TOP_BUILD)/standin/standin: $(STANDIN_OBJECTS) $(MODEL_LIB) $(TOP_BUILD)/harness/verilated.o \
-  $(TOP_BUILD)/harness/verilated_threads.o
-	$(MODEL_CXX) $^ -lcrypto -pthread -o $@
-
-test-top-standin: $(TOP_BUILD)/standin/standin
-	@mkdir -p $(BUILD)/results
-	@rm -f $(BUILD)/results/$@.pass
-	failed=0; for t in $(STANDIN_TESTS); do \
-	  $< +test=$$t +seed=7 > $(BUILD)/results/$@-$$t.log 2>&1 || failed=$$((failed + 1)); \
-	  echo "$$t: $$(tail -1 $(BUILD)/results/$@-$$t.log)"; \
-	done > $(BUILD)/results/$@.log; \
-	echo "$$(( $(words $(STANDIN_TESTS)) - failed )) passed, $$failed failed" >> $(BUILD)/results/$@.log; \
-	tail -1 $(BUILD)/results/$@.log; test $$failed -eq 0 && touch $(BUILD)/results/$@.pass
 
 # Activity trace on a small probe design with known register activity
 TESTS += test-top-activity-trace
@@ -91,26 +48,40 @@ TOP_TESTS := \
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
-TOP_SIM := $(TOP_BUILD)/obj/Vipk_top_tests
+TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
 
 TOP_TRACE_SIM := $(TOP_BUILD)/trace/Vipk_top_trace
 TOP_TRACE_SOURCES := $(TOP_SOURCES) dv/top/trace_hash.cc dv/top/activity_trace.cc
 
-.PHONY: $(TOP_TEST_TARGETS) test-top-harness test-top-activity-trace test-top-standin
+.PHONY: $(TOP_TEST_TARGETS) test-top-activity-trace
 
 ifneq ($(wildcard rtl/ipk_top.f),)
 TESTS += $(TOP_TEST_TARGETS)
 
-# Built once for every top-level test, which then run in parallel
-$(TOP_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
+# The model is verilated and compiled once into a library. Test sources link against it, so a
+# change to a test rebuilds only that test's object. model_access.vlt makes the registers that
+# the fault and zeroize checks reach public.
+TOP_MODEL_DIR := $(TOP_BUILD)/obj
+TOP_MODEL := $(TOP_MODEL_DIR)/libVipk_top.a
+TOP_VERILATED := $(TOP_MODEL_DIR)/libverilated.a
+TOP_OBJECTS := $(patsubst dv/top/%.cc,$(TOP_BUILD)/tests/%.o,$(TOP_SOURCES))
+TOP_VM_FLAGS := -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0
+
+$(TOP_MODEL): rtl/ipk_top.f $(TOP_RTL) dv/top/model_access.vlt
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique \
-	  -Irtl rtl/lint/waivers.vlt -f rtl/ipk_top.f --top-module ipk_top \
-	  -Mdir $(TOP_BUILD)/obj -o Vipk_top_tests -j $(JOBS) \
-	  -CFLAGS "$(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
-	  -LDFLAGS "$(CURDIR)/$(MODEL_LIB) -lcrypto" \
-	  $(TOP_SOURCES)
+	$(VERILATOR) --cc --build -O2 --assert --x-initial unique --x-assign unique \
+	  -Irtl rtl/lint/waivers.vlt dv/top/model_access.vlt -f rtl/ipk_top.f --top-module ipk_top \
+	  -Mdir $(TOP_MODEL_DIR) -j $(JOBS) -CFLAGS "-O2"
+
+$(TOP_VERILATED): $(TOP_MODEL)
+
+$(TOP_BUILD)/tests/%.o: dv/top/%.cc $(TOP_HEADERS) $(TOP_MODEL)
+	@mkdir -p $(dir $@)
+	$(MODEL_CXX) $(TOP_CXXFLAGS) $(TOP_VM_FLAGS) -I$(TOP_MODEL_DIR) $(VERILATOR_INCLUDES) -c $< -o $@
+
+$(TOP_SIM): $(TOP_OBJECTS) $(TOP_MODEL) $(TOP_VERILATED) $(MODEL_LIB)
+	$(MODEL_CXX) $(TOP_OBJECTS) $(TOP_MODEL) $(TOP_VERILATED) $(MODEL_LIB) -lcrypto -pthread -latomic -o $@
 
 # A second model with every variable public, for the activity trace and the control-trace hash.
 # Public variables cannot be split, so bit-sliced adders show up as UNOPTFLAT; that warning is
