@@ -7,4 +7,5 @@ rtl/top/ipk_sched_decode.sv
 rtl/top/ipk_sched_front.sv
 rtl/top/ipk_sched_comp.sv
 rtl/top/ipk_sched_ring.sv
+rtl/top/ipk_sched_dispatch.sv
 rtl/top/ipk_sched.sv

@@ -48,6 +48,7 @@ rtl/top/ipk_sched_decode.sv
 rtl/top/ipk_sched_front.sv
 rtl/top/ipk_sched_comp.sv
 rtl/top/ipk_sched_ring.sv
+rtl/top/ipk_sched_dispatch.sv
 rtl/top/ipk_sched.sv
 rtl/common/ipk_reset_sync.sv
 rtl/top/ipk_top.sv

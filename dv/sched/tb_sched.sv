@@ -1165,12 +1165,12 @@ module tb_sched;
     do begin
       @(negedge clk);
       cycles++;
-    end while (!(idle && dut.ds_state_q == 0 && all_fetched()) && cycles < limit);
+    end while (!(idle && dut.u_dispatch.ds_state_q == 0 && all_fetched()) && cycles < limit);
     repeat (5) @(negedge clk);
     check(idle, {what, ": scheduler idle"});
     if (!idle) begin
       $display("front %0d comp %0d dispatch %0d outstanding %x entries %x head0 %0d tail0 %0d",
-               dut.u_front.state_q, dut.u_comp.state_q, dut.ds_state_q, dut.u_ring.outstanding_q,
+               dut.u_front.state_q, dut.u_comp.state_q, dut.u_dispatch.ds_state_q, dut.u_ring.outstanding_q,
                dut.entry_state_q, ring_state[0].head, ring_cfg[0].tail);
     end
   endtask

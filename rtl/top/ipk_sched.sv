@@ -111,14 +111,6 @@ module ipk_sched
     EnWriting
   } entry_state_e;
 
-  typedef enum logic [2:0] {
-    DsScan,
-    DsReserve,
-    DsGrant,
-    DsSize,
-    DsDispatch
-  } dispatch_state_e;
-
   // Ring state
   ring_index_t [NumRings-1:0] head_q;
   ring_index_t [NumRings-1:0] cq_tail_q;
@@ -375,175 +367,64 @@ module ipk_sched
     end
   end
 
-  // Dispatcher, scanning one entry a cycle
-  dispatch_state_e ds_state_q;
-  entry_t ds_entry_q;
-  key_generation_t ds_generation_q;
-  entry_t scan;
-  job_t scan_job;
-  key_meta_t scan_meta;
-  logic scan_older_waiting;
-  logic scan_staged;
-  logic scan_key_wait;
-  logic scan_key_fail;
+  // Dispatcher
+  entry_t ds_entry;
   logic ds_hold;
-
-  assign scan = ds_entry_q;
-  assign scan_job = entry_job_q[scan];
-  assign scan_meta = key_meta_i[scan_job.slot];
-  assign scan_staged = entry_state_q[scan] == EnStaged && !entry_discard_q[scan] &&
-      !entry_kill_q[scan];
-
-  // Ring order within a ring
-  always_comb begin
-    scan_older_waiting = 1'b0;
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      logic [JobSeqBits-1:0] distance;
-      distance = scan_job.seq - entry_job_q[entry].seq;
-      if (entry_t'(entry) != scan && entry_state_q[entry] == EnStaged &&
-          entry_job_q[entry].ring == scan_job.ring) begin
-        if (distance != '0 && !distance[JobSeqBits-1]) begin
-          scan_older_waiting = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Slot rules at dispatch
-  always_comb begin
-    scan_key_wait = 1'b0;
-    scan_key_fail = 1'b0;
-    if (scan_job.uses_slot) begin
-      if (key_sweep_i) begin
-        scan_key_wait = 1'b1;
-      end else if (scan_job.writer) begin
-        if ((scan_meta.valid || scan_meta.pending) && scan_meta.owner != scan_job.context_id) begin
-          scan_key_fail = 1'b1;
-        end else if (scan_meta.pending) begin
-          scan_key_wait = 1'b1;
-        end
-      end else if (scan_meta.pending) begin
-        scan_key_wait = 1'b1;
-      end else begin
-        scan_key_fail = !scan_meta.valid || scan_meta.owner != scan_job.context_id ||
-            scan_meta.curve != scan_job.curve ||
-            (scan_job.op == OpEcdsaSign && !scan_meta.usage.sign) ||
-            (scan_job.op == OpEcdh && !scan_meta.usage.ecdh);
-      end
-    end
-  end
-
-  logic [CoreBits-1:0] ds_core;
-  logic ds_bank;
   logic ds_key_fail;
-  logic ds_take;
-  stage_size_word_t size_word;
-
-  assign ds_core = CoreBits'(ds_entry_q >> 1);
-  assign ds_bank = ds_entry_q[0];
-  assign ds_hold = ds_state_q != DsScan;
-  assign ds_take = ds_state_q == DsScan && scan_staged && !scan_older_waiting && !scan_key_wait;
-  assign ds_key_fail = (ds_take && scan_key_fail) ||
-      (ds_state_q == DsGrant && key_grant_valid_i && key_grant_denied_i);
-
-  // A job whose staging read failed still takes its slot rules first, and a writer among
-  // them still reserves its slot, so the order of checks is the one software sees
-  logic ds_stage_fail;
   logic ds_finish;
-
-  assign ds_stage_fail = entry_job_q[ds_entry_q].status != StatusOk;
-  assign ds_finish = ds_stage_fail && ((ds_take && !scan_key_fail && !(scan_job.uses_slot &&
-      scan_job.writer)) || (ds_state_q == DsGrant && key_grant_valid_i && !key_grant_denied_i));
-
-  always_comb begin
-    size_word = '0;
-    size_word.key_generation = ds_generation_q;
-    size_word.words_p = entry_job_q[ds_entry_q].words_p;
-    size_word.words_n = entry_job_q[ds_entry_q].words_n;
-    size_word.digest_words = entry_job_q[ds_entry_q].digest_words;
-  end
-
-  // Reservations and wipes share the key store port, a wipe first
-  logic ds_reserve_ready;
-
-  assign key_reserve_valid_o = comp_wipe_valid || ds_state_q == DsReserve;
-  assign comp_wipe_ready = key_reserve_ready_i;
-  assign ds_reserve_ready = key_reserve_ready_i && !comp_wipe_valid;
+  logic ds_reserved;
+  logic ds_dispatched;
+  logic [NumEntries-1:0] entry_staged;
 
   always_comb begin
-    key_reserve_o = '0;
-    if (comp_wipe_valid) begin
-      key_reserve_o.wipe = 1'b1;
-      key_reserve_o.slot = comp_wipe_slot;
-      key_reserve_o.core = comp_core;
-    end else begin
-      key_reserve_o.slot = scan_job.slot;
-      key_reserve_o.context_id = scan_job.context_id;
-      key_reserve_o.curve = scan_job.curve;
-      key_reserve_o.usage = key_usage_t'(scan_job.usage);
-      key_reserve_o.core = ds_core;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      entry_staged[entry] = entry_state_q[entry] == EnStaged;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ds_state_q <= DsScan;
-      ds_entry_q <= '0;
-      ds_generation_q <= '0;
-    end else begin
-      unique case (ds_state_q)
-        DsScan: begin
-          if (ds_take && !scan_key_fail && !ds_finish) begin
-            ds_generation_q <= scan_job.uses_slot ? scan_meta.generation : '0;
-            ds_state_q <= (scan_job.uses_slot && scan_job.writer) ? DsReserve : DsSize;
-          end else begin
-            ds_entry_q <= ds_entry_q + 1'b1;
-          end
-        end
-        DsReserve: begin
-          if (ds_reserve_ready) begin
-            ds_state_q <= DsGrant;
-          end
-        end
-        DsGrant: begin
-          if (key_grant_valid_i) begin
-            ds_generation_q <= key_grant_generation_i;
-            ds_state_q <= (key_grant_denied_i || ds_stage_fail) ? DsScan : DsSize;
-          end
-        end
-        DsSize: begin
-          if (stage_wr_ready_i[ds_core]) begin
-            ds_state_q <= DsDispatch;
-          end
-        end
-        DsDispatch: begin
-          if (dispatch_ready_i[ds_core]) begin
-            ds_state_q <= DsScan;
-            ds_entry_q <= ds_entry_q + 1'b1;
-          end
-        end
-        default: ds_state_q <= DsScan;
-      endcase
-    end
-  end
-
-  // Stage write ports, the dispatcher's size word before the front end's stream
-  always_comb begin
-    for (int core = 0; core < NumCores; core++) begin
-      if (ds_state_q == DsSize && ds_core == CoreBits'(core)) begin
-        stage_wr_valid_o[core] = 1'b1;
-        stage_wr_o[core] = '{bank: ds_bank, addr: StageSizeAddr, data: size_word};
-      end else begin
-        stage_wr_valid_o[core] = front_stage_valid && front_stage_core == CoreBits'(core);
-        stage_wr_o[core] = front_stage_wr;
-      end
-      dispatch_valid_o[core] = ds_state_q == DsDispatch && ds_core == CoreBits'(core);
-      dispatch_o[core] = '{bank: ds_bank};
-    end
-  end
-
-  assign front_stage_ready = stage_wr_ready_i[front_stage_core] &&
-      !(ds_state_q == DsSize && ds_core == front_stage_core);
+  ipk_sched_dispatch #(
+      .Cfg          (Cfg),
+      .stage_wr_t   (stage_wr_t),
+      .dispatch_t   (dispatch_t),
+      .key_meta_t   (key_meta_t),
+      .key_reserve_t(key_reserve_t),
+      .job_t        (job_t)
+  ) u_dispatch (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .entry_staged_i        (entry_staged),
+      .entry_job_i           (entry_job_q),
+      .entry_discard_i       (entry_discard_q),
+      .entry_kill_i          (entry_kill_q),
+      .entry_o               (ds_entry),
+      .hold_o                (ds_hold),
+      .key_fail_o            (ds_key_fail),
+      .finish_o              (ds_finish),
+      .reserved_o            (ds_reserved),
+      .dispatched_o          (ds_dispatched),
+      .front_stage_valid_i   (front_stage_valid),
+      .front_stage_ready_o   (front_stage_ready),
+      .front_stage_core_i    (front_stage_core),
+      .front_stage_wr_i      (front_stage_wr),
+      .wipe_valid_i          (comp_wipe_valid),
+      .wipe_ready_o          (comp_wipe_ready),
+      .wipe_slot_i           (comp_wipe_slot),
+      .wipe_core_i           (comp_core),
+      .stage_wr_valid_o      (stage_wr_valid_o),
+      .stage_wr_ready_i      (stage_wr_ready_i),
+      .stage_wr_o            (stage_wr_o),
+      .dispatch_valid_o      (dispatch_valid_o),
+      .dispatch_ready_i      (dispatch_ready_i),
+      .dispatch_o            (dispatch_o),
+      .key_meta_i            (key_meta_i),
+      .key_sweep_i           (key_sweep_i),
+      .key_reserve_valid_o   (key_reserve_valid_o),
+      .key_reserve_ready_i   (key_reserve_ready_i),
+      .key_reserve_o         (key_reserve_o),
+      .key_grant_valid_i     (key_grant_valid_i),
+      .key_grant_denied_i    (key_grant_denied_i),
+      .key_grant_generation_i(key_grant_generation_i)
+  );
 
   // Kill requests, one per core
   always_comb begin
@@ -615,7 +496,7 @@ module ipk_sched
 
       for (int entry = 0; entry < NumEntries; entry++) begin
         logic held;
-        held = ds_hold && ds_entry_q == entry_t'(entry);
+        held = ds_hold && ds_entry == entry_t'(entry);
 
         // Abort, zeroize and discard end jobs whose status is not yet final
         if (entry_state_q[entry] == EnStaged || entry_state_q[entry] == EnDispatched) begin
@@ -644,17 +525,17 @@ module ipk_sched
       end
 
       if (ds_key_fail) begin
-        entry_state_q[ds_entry_q] <= EnDone;
-        entry_job_q[ds_entry_q].status <= StatusKeyPolicy;
+        entry_state_q[ds_entry] <= EnDone;
+        entry_job_q[ds_entry].status <= StatusKeyPolicy;
       end
       if (ds_finish) begin
-        entry_state_q[ds_entry_q] <= EnDone;
+        entry_state_q[ds_entry] <= EnDone;
       end
-      if (ds_state_q == DsGrant && key_grant_valid_i && !key_grant_denied_i) begin
-        entry_job_q[ds_entry_q].reserved <= 1'b1;
+      if (ds_reserved) begin
+        entry_job_q[ds_entry].reserved <= 1'b1;
       end
-      if (ds_state_q == DsDispatch && dispatch_ready_i[ds_core]) begin
-        entry_state_q[ds_entry_q] <= EnDispatched;
+      if (ds_dispatched) begin
+        entry_state_q[ds_entry] <= EnDispatched;
       end
 
       for (int core = 0; core < NumCores; core++) begin
@@ -730,7 +611,7 @@ module ipk_sched
 
   logic unused_signals;
 
-  assign unused_signals = ^{scan_meta, key_zeroize_i, scan_job};
+  assign unused_signals = ^{key_zeroize_i};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) front_claim |-> entry_state_q[claim_entry] == EnEmpty)
