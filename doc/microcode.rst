@@ -73,7 +73,7 @@ Bits    Field      Meaning
 41:38   cond       branch condition (``JMP``)
 37:36   sel        counter number, call flag number or pair value
 35:26   target     instruction address
-25:16   imm        counter value (``SETC``) or scalar mode (``SCAL``)
+25:16   imm        counter value (``SETC``), scalar mode (``SCAL``) or register (``rzero``, ``rnonzero``)
 15      bound      ``SETC`` adds the call's loop bound to ``imm``
 14:0    reserved   zero
 ======  =========  ==========================================================
@@ -120,9 +120,13 @@ Code  Name            Taken when
 5     binary          the curve has a binary field
 6     prime           the curve has a prime field
 7     pair            the public bit pair equals sel (public calls only)
+8     rzero           register imm is zero (public calls only)
+9     rnonzero        register imm is not zero (public calls only)
 ====  ==============  ===========================================================
 
-Counter 0 is the scalar index. Its value goes to ipk_proto with the scalar mode, and the share bits and public bits come back one cycle later. ipk_seq waits one cycle after ``SETC`` or ``LOOP`` on counter 0, or after ``SCAL``, before it issues an instruction that uses them. In a call with the secret flag set, a ``pair`` branch or a window-indexed ``MUL`` on the pair mode raises a fault.
+ipk_seq keeps a zero flag for every register. It is formed from the chunks as the write ports write them (chunk 0 starts the value, later chunks can only clear the flag), so it costs no read port. A ``rzero`` or ``rnonzero`` branch waits until its register is not busy. A host write with some words disabled leaves the flag clear. The binary joint multiplication uses these branches for its special cases, because the Lopez-Dahab formulas are not complete.
+
+Counter 0 is the scalar index. Its value goes to ipk_proto with the scalar mode, and the share bits and public bits come back one cycle later. ipk_seq waits one cycle after ``SETC`` or ``LOOP`` on counter 0, or after ``SCAL``, before it issues an instruction that uses them. In a call with the secret flag set, a ``pair``, ``rzero`` or ``rnonzero`` branch, or a window-indexed ``MUL`` on the pair mode, raises a fault.
 
 Scalar access modes:
 
@@ -208,6 +212,11 @@ Number  Routine             Operation                                    Bound  
 15      RtLadderPrime       first point = k times the first point        slot count                  r9 to r27, s2, s3
 16      RtLadderBinary      x1, z1 = kP and x2, z2 = (k + 1)P, x only    slot count                  r9 to r24
 17      RtYRecovery         x1, y1 = kP affine, after RtLadderBinary     windows of 2^m - 2          r9, r10, r12 to r27, s2, s3
+18      RtOnCurveB          compare Y^2 + X Y Z with                                                 t0 to t5
+                            X^3 Z + a X^2 Z^2 + b Z^4
+32      RtJointPrepB        W = G + Q affine, G and Q to s0 to s3        windows of 2^m - 2          r6 to r27, s0 to s3
+33      RtJointMulB         first point = u1 G + u2 Q (Lopez-Dahab)      bit length of n             r6 to r17
+34      RtCompareXB         compare x mod n with r                       windows of 2^m - 2          r6 to r9, r12 to r27
 25      RtSignR             x2 = x1 mod n                                                            t0, t1
 26      RtSignS             s0 = ECDSA s from k, beta, e, d and r        windows of n - 2            r6 to r8, r12 to r27, s1 to s3
 27      RtAffineP           x1, y1 = X / Z, Y / Z and z1 = one_p         windows of p - 2            r9, r10, r12 to r27
@@ -216,9 +225,18 @@ Number  Routine             Operation                                    Bound  
 
 The point routines use the complete projective formulas of Renes, Costello and Batina (Complete addition formulas for prime order elliptic curves, algorithms 1, 3, 4 and 6), so no input needs a special case. The point at infinity is (0 : Y : 0) with any nonzero Y, and a sum at infinity comes out in that form. The a = -3 versions are reordered so that the products of one dependency level issue back to back while ALU steps fill the multiplier's latency. Their results are written straight into x1, y1, z1 once every read of the inputs has issued.
 
-The binary ladder is the Lopez-Dahab ladder in X and Z only, with the same sum and double registers and the same masked select as the prime ladder. The sum of the two points uses the affine x of P as their difference, which holds because the two ladder points always differ by P. A slot has six products, five squarings and three XORs. P comes as its affine x in x1 and a nonzero randomizer in z1 (1 when not randomized), and y1 is kept for the y-recovery. kP is left in x1, z1 and (k + 1)P in x2, z2.
+The binary ladder is the Lopez-Dahab ladder in X and Z only, with the same sum and double registers and the same masked select as the prime ladder. The sum of the two points uses the affine x of P as their difference, which holds because the two ladder points always differ by P. A slot has six products, five squarings and three XORs. kP is left in x1, z1 and (k + 1)P in x2, z2.
 
-The y-recovery takes the ladder's output as it stands (the affine x of P is still in r24 and its y in y1) and returns kP in affine form with one inversion of x Z1 Z2, by the formula of Lopez and Dahab (Fast multiplication on elliptic curves over GF(2^m) without precomputation). When k = n - 1, (k + 1)P is the point at infinity, Z2 is zero and the formula fails. That case is not handled yet.
+The ladder randomizes its own start. ipk_proto writes the affine x of P into x1 and a fresh nonzero field element lambda into z1, and the ladder starts from L = (lambda x : lambda) and D = (lambda : 0), the point at infinity with the same lambda. A lambda of 1 gives the plain ladder.
+
+.. csv-table:: Register contract of the binary routines
+   :header: "Routine", "In", "Out", "Kept"
+   :widths: 16, 34, 30, 20
+
+   "RtLadderBinary", "x1 = affine x of P, z1 = lambda, y1 = affine y of P (for the y-recovery), scalar register loaded", "x1, z1 = kP and x2, z2 = (k + 1)P, r24 = affine x of P", "y1, r25 to r31"
+   "RtYRecovery", "the ladder's output as it stands", "x1, y1 = kP affine, z1 = 1", "r0 to r5"
+
+The y-recovery returns kP in affine form with one inversion of D = x Z1 Z2, by the formula of Lopez and Dahab (Fast multiplication on elliptic curves over GF(2^m) without precomputation). When k = n - 1 the point (k + 1)P is at infinity and Z2 is zero, so D is zero, its inverse comes out as zero and the formula gives (0, y) instead of -P = (x, x + y). We do not branch on this. Both coordinates get e x added, where e = 1 + D D^-1 is 1 exactly when D is zero, so the same instructions run and the same registers are written for every scalar. This costs two products. The value e is data in the register file, and no select or address signal sees it.
 
 The inversion raises the input to p - 2 (or n - 2, or 2^m - 2 in GF(2^m)) with fixed 4-bit windows. On a binary field the squarings go to the ALU's squarer, and ``ExponentP`` must deliver the bits of 2^m - 2. It first builds the table x^0 to x^15, then squares four times and multiplies by the table entry that the window selects, taking the window from ipk_proto's exponent bits (``ExponentP`` or ``ExponentN``). The bound is the number of windows, ceil(bitlen / 4), and leading zero windows only square the Montgomery one. The exponent depends on the curve only, so the inversion may run in a secret call, for instance on the signing nonce.
 
@@ -267,6 +285,34 @@ No routine of this section draws random words itself. ipk_proto draws lambda, be
 
 The value x must fit the word count of n, which holds whenever wp is at most wn. That is the case for the four ROM curves.
 
+Binary verification
+-------------------
+
+Binary curves verify in Lopez-Dahab coordinates, where (X : Y : Z) stands for x = X / Z and y = Y / Z^2, and every value is a plain field element (a in r1, b in r2, one_p = 1). The steps follow the prime verification, with three changes. Q with x = 0 is refused, the joint multiplication is split into two calls, and the compare makes x affine.
+
+``RtJointPrepB`` forms W = G + Q in affine form with one inversion, so that every addition of the main loop is a mixed addition with an affine point. G = Q takes the slope of the doubling, and Q = -G leaves wz = 0, which makes the main loop skip W. The inversion needs its own call bound (windows of 2^m - 2), which is why the preparation is a call of its own.
+
+``RtJointMulB`` runs the Straus-Shamir loop of the prime version, with the doubling and the mixed addition of Lopez and Dahab (Improved algorithms for elliptic curve arithmetic in GF(2^n)) and of Al-Daboul, Lopez and Dahab. These formulas have special cases, and we branch on them, because every value of a verification is public:
+
+* The accumulator at infinity has no Lopez-Dahab form. Counter 3 is set while it is at infinity, at the start and after a sum at infinity, and an addition to it copies the picked point with Z = 1.
+* In the mixed addition, A = y2 Z^2 + Y and B = x2 Z + X are zero together when the accumulator equals the added point, and the addition becomes a doubling. B alone is zero when they are opposite, and the sum is the point at infinity.
+* A doubling that returns Z = 0 (a point of order two, possible for a Q outside the subgroup) sets counter 3 as well.
+
+A result at infinity is (1 : 0 : 0), so the infinity step of ipk_proto sees Z = 0.
+
+``RtCompareXB`` makes x affine with a second inversion and reduces it mod n with two Montgomery products (x R^2 / R, then times 1). This is exact for every x below 2^(64 wn), so it covers every cofactor without a loop over j, and holds whenever wp is at most wn (B-233 and B-283 have wp = wn). Its compares are Z with Z and then x mod n with r, which is the order of the prime compare with a bound of 0, so ipk_chk takes it with ``CheckCompare``.
+
+.. csv-table:: Register contract of the binary verification routines
+   :header: "Routine", "In", "Out"
+   :widths: 16, 40, 40
+
+   "RtOnCurveB", "x1, y1, z1 (z1 = 1 for an affine point)", "t0 = Y^2 + X Y Z, t1 = X^3 Z + a X^2 Z^2 + b Z^4, one compare"
+   "RtJointPrepB", "gx, gy = G and qx, qy = Q, affine", "s0, s1 = G, s2, s3 = Q, wx, wy = W affine, wz = 1, or wz = 0 for W at infinity"
+   "RtJointMulB", "the output of RtJointPrepB, u1 and u2 in the scalar register", "x1, y1, z1 = u1 G + u2 Q, z1 = 0 at infinity"
+   "RtCompareXB", "x1, z1 = the joint result, s1 = r plain", "two compares"
+
+The binary step table (``ipk_proto_steps_verify_binary``) differs from the prime one in steps 7 and 8 (x = 0 test, ``RtOnCurveB``), 19 and 20 (the two joint calls), 22 (``RtOnCurveB`` on the result) and 24 (``RtCompareXB`` with the inversion bound). It expects the curve set-up to leave G in z2 and s3, as on prime curves.
+
 Compare results
 ---------------
 
@@ -280,7 +326,7 @@ For P-256 and P-224 the bound is 1, so RtCompareX issues four compares.
 Secret calls
 ------------
 
-In a call with the secret flag set, ``mul_secret_o`` is high from the cycle after the call is accepted until ``done_o``, and the multiplier fills idle row slots with dummy rows. The scalar shares reach only the select of ``SEL`` and ``SWAP``. Branches and register addresses never depend on them. A ``pair`` branch, or a window operand while the scalar mode is ``PublicPair``, raises a fault in a secret call.
+In a call with the secret flag set, ``mul_secret_o`` is high from the cycle after the call is accepted until ``done_o``, and the multiplier fills idle row slots with dummy rows. The scalar shares reach only the select of ``SEL`` and ``SWAP``. Branches and register addresses never depend on them. A ``pair``, ``rzero`` or ``rnonzero`` branch, or a window operand while the scalar mode is ``PublicPair``, raises a fault in a secret call.
 
 Faults
 ------
@@ -332,4 +378,4 @@ RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cy
 Not yet written
 ---------------
 
-The k = n - 1 case of the binary y-recovery, an Itoh-Tsujii chain in place of the windowed binary inversion, the binary joint multiplication, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.
+An Itoh-Tsujii chain in place of the windowed binary inversion, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.

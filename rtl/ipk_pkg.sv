@@ -361,6 +361,9 @@ package ipk_pkg;
     RtLadderBinary = 6'd16,
     RtYRecovery    = 6'd17,
     RtOnCurveB     = 6'd18,
+    RtJointPrepB   = 6'd32,
+    RtJointMulB    = 6'd33,
+    RtCompareXB    = 6'd34,
     RtSelfTest     = 6'd63
   } seq_routine_e;
 

@@ -2,7 +2,8 @@
 ; sum (bx_l, bz_l) and the last double (bx_d, bz_d), doubles one of them chosen by a
 ; masked select on k_i XOR k_i+1, and adds the two with the affine x of P as their
 ; difference: 6 products, 5 squarings and 3 additions. P comes as affine x in x1 and a
-; nonzero randomizer lambda in z1. kP is left in x1, z1 and (k + 1)P in x2, z2.
+; fresh nonzero lambda in z1, and the ladder starts from L = (lambda x : lambda) and
+; D = (lambda : 0). kP is left in x1, z1 and (k + 1)P in x2, z2.
 
 .equ bx_l r18
 .equ bz_l r19
@@ -16,7 +17,7 @@
     mov     b_px, x1
     mul     bx_l, x1, z1
     mov     bz_l, z1
-    mov     bx_d, one_p
+    mov     bx_d, z1
     ldi     bz_d, 0
     scal    ladder
     setc    c0, bound-1
@@ -50,8 +51,13 @@ binary_slot:
 ; y-recovery after the binary ladder (Lopez and Dahab): from kP in x1, z1, (k + 1)P in
 ; x2, z2, the affine x of P in b_px and its y in y1, leave kP affine in x1, y1 with
 ; z1 = 1. The call bound is the number of windows of 2^m - 2. x1 is inv_acc, so the
-; affine x waits in t1 until the inverse has had its last use. k = n - 1, where
-; (k + 1)P is the point at infinity, is not handled yet.
+; affine x waits in t1 until the inverse has had its last use.
+;
+; For k = n - 1 the point (k + 1)P is at infinity, Z2 and so D = x Z1 Z2 are zero, and
+; the formula gives (0, y) where -P = (x, x + y) is due. We run the same instructions
+; for every k and add e x to both coordinates, with e = 1 + D D^-1 (1 when D is zero,
+; since the inversion maps 0 to 0). The choice is made on data, so no branch, address
+; or select depends on the scalar.
 .routine RtYRecovery
     mov     s2, b_px
     mov     s3, y1
@@ -68,11 +74,17 @@ binary_slot:
     mul     t0, t0, t4
     xor     r9, t0, t3
     call    inv_b
+
+    ; inv_in still holds D, the inversion only reads it
     mul     t1, r10, inv_acc
+    mul     t2, inv_in, inv_acc
     xor     t0, s2, t1
     mul     t0, t0, r9
+    mul     t3, s2, t2
     mul     t0, t0, inv_acc
-    mov     x1, t1
-    xor     y1, t0, s3
+    xor     t3, t3, s2
+    xor     x1, t1, t3
+    xor     t0, t0, s3
+    xor     y1, t0, t3
     ldi     z1, 1
     end

@@ -33,7 +33,8 @@ enum Reg {
 enum Routine {
   RtToMontP = 0, RtFromMontP = 1, RtToMontN = 2, RtFromMontN = 3, RtMulP = 4, RtMulN = 5,
   RtMove = 6, RtPointAdd = 7, RtPointDbl = 8, RtInvP = 9, RtInvN = 10,
-  RtVerifyScalars = 11, RtJointMul = 12, RtOnCurveP = 13, RtCompareX = 14, RtLadderPrime = 15, RtLadderBinary = 16, RtYRecovery = 17, RtSelfTest = 63,
+  RtVerifyScalars = 11, RtJointMul = 12, RtOnCurveP = 13, RtCompareX = 14, RtLadderPrime = 15, RtLadderBinary = 16, RtYRecovery = 17, RtOnCurveB = 18,
+  RtJointPrepB = 32, RtJointMulB = 33, RtCompareXB = 34, RtSelfTest = 63,
 };
 
 struct BnCtx {
@@ -89,6 +90,11 @@ bool g_check_xonly = false;
 Bn g_xonly[2];
 bool g_xonly_infinity[2];
 Bn g_point_x, g_point_y;
+int g_next_routine = -1;
+int g_next_bound = 0;
+bool g_check_lambda = false;
+bool g_check_ld = false;  // first point in Lopez-Dahab coordinates
+Bn g_prev_z;
 
 // Vector conversion, 32-bit little-endian limbs
 void to_bn(const svBitVecVal* v, Bn& out) {
@@ -241,6 +247,10 @@ void clear_case() {
   g_secret = 0;
   g_bound = 0;
   g_flags = 0;
+  g_next_routine = -1;
+  g_next_bound = 0;
+  g_check_lambda = false;
+  g_check_ld = false;
   BN_zero(g_scalar_share0.b);
   BN_zero(g_scalar_share1.b);
   BN_zero(g_u1.b);
@@ -255,6 +265,38 @@ int a_is_minus3() {
 }
 
 int inversion_windows(const Bn& m) { return (BN_num_bits(m.b) + 3) / 4; }
+
+// GF(2^m) arithmetic of the binary test cases
+Bn gf_mul(const Bn& x, const Bn& y) {
+  Bn r;
+  BN_GF2m_mod_mul_arr(r.b, x.b, y.b, g_curve.poly.data(), ctx());
+  return r;
+}
+
+Bn gf_add(const Bn& x, const Bn& y) {
+  Bn r;
+  BN_GF2m_add(r.b, x.b, y.b);
+  return r;
+}
+
+Bn gf_nonzero() {
+  Bn r;
+  do {
+    r = rand_bits(g_curve.poly[0]);
+  } while (BN_is_zero(r.b));
+  return r;
+}
+
+int binary_windows() { return (g_curve.poly[0] + 3) / 4; }
+
+// Affine point to Lopez-Dahab coordinates with a random Z: (x Z, y Z^2, Z)
+void load_ld(const Bn& x, const Bn& y) {
+  Bn z = gf_nonzero();
+  g_in[kX1] = gf_mul(x, z);
+  g_in[kY1] = gf_mul(y, gf_mul(z, z));
+  g_in[kZ1] = z;
+  g_in_set[kX1] = g_in_set[kY1] = g_in_set[kZ1] = true;
+}
 
 }  // namespace
 
@@ -506,6 +548,123 @@ int tb_case(const char* kind) {
     EC_POINT_free(res);
     g_routine = RtYRecovery;
     g_bound = (g_curve.poly[0] + 3) / 4;
+  } else if (k == "yrec_last") {
+    // k = n - 1: kP = -P with a random Z1, and (k + 1)P at infinity as (X2 : 0)
+    Bn x, y, key, z1, rx, ry, xz, x2;
+    BN_sub(key.b, n.b, Bn(1).b);
+    random_point(x, y);
+    EC_POINT* pt = make_point(x, y);
+    EC_POINT* res = EC_POINT_new(g_curve.group);
+    EC_POINT_mul(g_curve.group, res, nullptr, pt, key.b, ctx());
+    EC_POINT_get_affine_coordinates(g_curve.group, res, rx.b, ry.b, ctx());
+    do {
+      z1 = rand_bits(g_curve.poly[0]);
+    } while (BN_is_zero(z1.b));
+    do {
+      x2 = rand_bits(g_curve.poly[0]);
+    } while (BN_is_zero(x2.b));
+    BN_GF2m_mod_mul_arr(xz.b, rx.b, z1.b, g_curve.poly.data(), ctx());
+    g_in[kX1] = xz;
+    g_in[kZ1] = z1;
+    g_in[kX2] = x2;
+    g_in[kZ2] = Bn(0);
+    g_in[24] = x;
+    g_in[kY1] = y;
+    g_in_set[kX1] = g_in_set[kZ1] = g_in_set[kX2] = g_in_set[kZ2] = g_in_set[kY1] = true;
+    g_expect[kX1] = rx;
+    g_expect[kY1] = ry;
+    g_expect[kZ1] = Bn(1);
+    EC_POINT_free(pt);
+    EC_POINT_free(res);
+    g_routine = RtYRecovery;
+    g_bound = (g_curve.poly[0] + 3) / 4;
+  } else if (k.rfind("bjoint", 0) == 0) {
+    // bjoint (random u1, u2), bjoint_same (Q = G, W is a doubling), bjoint_neg (Q = -G, W at
+    // infinity), bjoint_zero (u2 Q = -u1 G, sum at infinity), bjoint_dbl (u1 = 2, u2 = 1,
+    // Q = 2G: the last addition meets its own point), bjoint_cancel (u1 = 5, u2 = 2, Q = -2G:
+    // the accumulator passes through infinity and picks G up again)
+    const EC_POINT* gen = EC_GROUP_get0_generator(g_curve.group);
+    Bn gx, gy, qx, qy, u1 = rand_below(n), u2 = rand_below(n);
+    EC_POINT_get_affine_coordinates(g_curve.group, gen, gx.b, gy.b, ctx());
+    random_point(qx, qy);
+    EC_POINT* q = EC_POINT_new(g_curve.group);
+    Bn c;
+    if (k == "bjoint_same" || k == "bjoint_zero") BN_one(c.b);
+    if (k == "bjoint_neg") BN_sub(c.b, n.b, Bn(1).b);
+    if (k == "bjoint_dbl") BN_set_word(c.b, 2);
+    if (k == "bjoint_cancel") BN_sub(c.b, n.b, Bn(2).b);
+    if (!BN_is_zero(c.b)) {
+      EC_POINT_mul(g_curve.group, q, c.b, nullptr, nullptr, ctx());
+      EC_POINT_get_affine_coordinates(g_curve.group, q, qx.b, qy.b, ctx());
+    }
+    if (k == "bjoint_zero") BN_sub(u2.b, n.b, u1.b);
+    if (k == "bjoint_dbl") {
+      BN_set_word(u1.b, 2);
+      BN_set_word(u2.b, 1);
+    }
+    if (k == "bjoint_cancel") {
+      BN_set_word(u1.b, 5);
+      BN_set_word(u2.b, 2);
+    }
+    EC_POINT_free(q);
+    q = make_point(qx, qy);
+    g_in[kGx] = gx;
+    g_in[kGy] = gy;
+    g_in[kQx] = qx;
+    g_in[kQy] = qy;
+    g_in_set[kGx] = g_in_set[kGy] = g_in_set[kQx] = g_in_set[kQy] = true;
+    g_u1 = u1;
+    g_u2 = u2;
+    EC_POINT* res = EC_POINT_new(g_curve.group);
+    EC_POINT_mul(g_curve.group, res, u1.b, q, u2.b, ctx());
+    set_expected_point(res);
+    g_check_ld = true;
+    EC_POINT_free(q);
+    EC_POINT_free(res);
+    g_routine = RtJointPrepB;
+    g_bound = binary_windows();
+    g_next_routine = RtJointMulB;
+    g_next_bound = BN_num_bits(n.b);
+  } else if (k.rfind("boncurve", 0) == 0) {
+    // boncurve (projective), boncurve_affine, boncurve_bad
+    Bn x, y;
+    random_point(x, y);
+    load_ld(x, y);
+    if (k == "boncurve_affine") {
+      g_in[kX1] = x;
+      g_in[kY1] = y;
+      g_in[kZ1] = Bn(1);
+    }
+    if (k == "boncurve_bad") g_in[kY1] = gf_add(g_in[kY1], g_in[kZ1]);
+    g_flag_check = 1;
+    g_expect_valid = k != "boncurve_bad";
+    g_routine = RtOnCurveB;
+  } else if (k.rfind("bcompare", 0) == 0) {
+    // bcompare (r = x mod n), bcompare_high (x at least n, or at least 2n on a cofactor-4
+    // curve, so r = x - j n), bcompare_bad (r off by one), bcompare_inf (Z = 0)
+    Bn x, y, r;
+    Bn low;
+    if (k == "bcompare_high") {
+      Bn h;
+      BN_copy(h.b, EC_GROUP_get0_cofactor(g_curve.group));
+      BN_copy(low.b, n.b);
+      if (BN_cmp(h.b, Bn(4).b) >= 0) BN_lshift1(low.b, low.b);
+    }
+    do {
+      random_point(x, y);
+    } while (BN_cmp(x.b, low.b) < 0);
+    BN_mod(r.b, x.b, n.b, ctx());
+    if (k == "bcompare_bad") BN_add_word(r.b, 1);
+    load_ld(x, y);
+    if (k == "bcompare_inf") BN_zero(g_in[kZ1].b);
+    g_in[kS1] = r;
+    g_in_set[kS1] = true;
+    Bn x_mod_n;
+    BN_mod(x_mod_n.b, x.b, n.b, ctx());
+    g_expect_valid = k != "bcompare_inf" && bn_eq(x_mod_n, r);
+    g_flag_check = 3;
+    g_routine = RtCompareXB;
+    g_bound = binary_windows();
   } else if (k == "invb") {
     Bn x = rand_bits(g_curve.poly[0]), inv;
     if (BN_is_zero(x.b)) BN_one(x.b);
@@ -630,13 +789,17 @@ int tb_case(const char* kind) {
     g_expect_valid = !BN_is_zero(z.b) && bn_eq(x_mod_n, r_in);
     g_flag_check = 2;
     g_routine = RtCompareX;
-  } else if (k.rfind("bladder", 0) == 0) {
-    // bladder (random k), bladder_one, bladder_last (n - 1), bladder_short
+  } else if (k.rfind("bladder", 0) == 0 || k.rfind("bchain", 0) == 0) {
+    // bladder (random k), bladder_one, bladder_last (n - 1), bladder_short. The bchain
+    // cases run RtYRecovery on the ladder's output and expect kP affine.
+    bool chain = k.rfind("bchain", 0) == 0;
+    std::string variant = k.substr(chain ? 6 : 7);
     Bn x, y, key = rand_below(n);
     random_point(x, y);
-    if (k == "bladder_one") BN_one(key.b);
-    if (k == "bladder_last") BN_sub(key.b, n.b, Bn(1).b);
-    if (k == "bladder_short") key = rand_bits(20, true);
+    if (BN_is_zero(key.b)) BN_one(key.b);
+    if (variant == "_one") BN_one(key.b);
+    if (variant == "_last") BN_sub(key.b, n.b, Bn(1).b);
+    if (variant == "_short") key = rand_bits(20, true);
     Bn lambda;
     do {
       lambda = rand_bits(BN_num_bits(p.b) - 1);
@@ -663,9 +826,19 @@ int tb_case(const char* kind) {
         EC_POINT_get_affine_coordinates(g_curve.group, res, g_xonly[j].b, ry.b, ctx());
       }
     }
+    if (chain) {
+      EC_POINT_mul(g_curve.group, res, nullptr, pt, key.b, ctx());
+      Bn rx, ry;
+      EC_POINT_get_affine_coordinates(g_curve.group, res, rx.b, ry.b, ctx());
+      g_expect[kX1] = rx;
+      g_expect[kY1] = ry;
+      g_expect[kZ1] = Bn(1);
+      g_next_routine = RtYRecovery;
+      g_next_bound = (g_curve.poly[0] + 3) / 4;
+    }
     EC_POINT_free(pt);
     EC_POINT_free(res);
-    g_check_xonly = true;
+    g_check_xonly = !chain;
     g_routine = RtLadderBinary;
   } else if (k.rfind("ladder", 0) == 0) {
     // ladder (random k), ladder_one, ladder_last (n - 1), ladder_short (long run of leading zeros)
@@ -734,6 +907,21 @@ void tb_reshare(int seed) {
   BN_GF2m_add(g_scalar_share1.b, key.b, fresh.b);
 }
 
+// A second routine that runs on the first one's registers, or -1
+int tb_next_call(int* bound) {
+  *bound = g_next_bound;
+  return g_next_routine;
+}
+
+// Same ladder case with a fresh lambda. The result must not change, and the Z it leaves must.
+void tb_relambda() {
+  g_prev_z = g_out[kZ1];
+  g_check_lambda = true;
+  do {
+    g_in[kZ1] = rand_bits(g_curve.poly[0]);
+  } while (BN_is_zero(g_in[kZ1].b));
+}
+
 void tb_call_params(int* secret, int* bound, int* flags) {
   *secret = g_secret;
   *bound = g_bound;
@@ -759,7 +947,9 @@ int tb_check() {
   // Flags in alu_flags_t order: bit 2 equal, bit 1 less, bit 0 a_zero
   if (g_flag_check) {
     const std::vector<int>& f = g_flags_seen;
-    size_t expected_count = g_flag_check == 1 ? 1 : 2 + 2 * (size_t)g_bound;
+    size_t expected_count = g_flag_check == 1   ? 1
+                            : g_flag_check == 3 ? 2
+                                                : 2 + 2 * (size_t)g_bound;
     bool valid = false;
     if (f.size() != expected_count) {
       std::printf("ERROR %s on %s: %zu compares, expected %zu\n", g_case.c_str(),
@@ -772,6 +962,8 @@ int tb_check() {
         std::printf("ERROR %s: flags disagree with the values left in t0 and t1\n", g_case.c_str());
         errors++;
       }
+    } else if (g_flag_check == 3) {
+      valid = !(f[0] & 1) && (f[1] & 4);
     } else {
       valid = !(f[0] & 1) && (f[1] & 4);
       for (size_t j = 1; j <= (size_t)g_bound; j++) {
@@ -783,6 +975,11 @@ int tb_check() {
                   g_curve.name.c_str(), valid, g_expect_valid);
       errors++;
     }
+  }
+  if (g_check_lambda && bn_eq(g_out[kZ1], g_prev_z)) {
+    std::printf("ERROR %s on %s: Z of kP unchanged by a new lambda\n", g_case.c_str(),
+                g_curve.name.c_str());
+    errors++;
   }
   // x-only results: X / Z of kP in x1, z1 and of (k + 1)P in x2, z2
   if (g_check_xonly) {
@@ -804,7 +1001,26 @@ int tb_check() {
       }
     }
   }
-  if (g_check_point) {
+  if (g_check_point && g_check_ld) {
+    const Bn &X = g_out[kX1], &Y = g_out[kY1], &Z = g_out[kZ1];
+    if (g_expect_infinity) {
+      if (!BN_is_zero(Z.b)) {
+        std::printf("ERROR %s on %s: expected Z = 0, got (%s : %s : %s)\n", g_case.c_str(),
+                    g_curve.name.c_str(), hex(X).c_str(), hex(Y).c_str(), hex(Z).c_str());
+        errors++;
+      }
+    } else {
+      // x Z = X and y Z^2 = Y, with Z not zero
+      bool ok = !BN_is_zero(Z.b) && bn_eq(gf_mul(g_point_x, Z), X) &&
+                bn_eq(gf_mul(g_point_y, gf_mul(Z, Z)), Y);
+      if (!ok) {
+        std::printf("ERROR %s on %s: got (%s : %s : %s), expected (%s, %s)\n", g_case.c_str(),
+                    g_curve.name.c_str(), hex(X).c_str(), hex(Y).c_str(), hex(Z).c_str(),
+                    hex(g_point_x).c_str(), hex(g_point_y).c_str());
+        errors++;
+      }
+    }
+  } else if (g_check_point) {
     const Bn& p = g_curve.p;
     Bn x = from_field(g_out[kX1]), y = from_field(g_out[kY1]), z = from_field(g_out[kZ1]);
     if (g_expect_infinity) {

@@ -21,6 +21,8 @@ module tb_seq;
   );
   import "DPI-C" function int tb_case(input string kind);
   import "DPI-C" function void tb_reshare(input int seed);
+  import "DPI-C" function int tb_next_call(output int bound);
+  import "DPI-C" function void tb_relambda();
   import "DPI-C" function void tb_call_params(
     output int secret,
     output int bound,
@@ -445,9 +447,11 @@ module tb_seq;
     end
   end
 
-  // Control trace hash over every cycle of a call
+  // Control trace hash over every cycle of a call, and of the first call of a chained case
   longint unsigned trace_hash;
   longint trace_cycles;
+  longint unsigned first_hash;
+  longint first_cycles;
 
   function automatic longint unsigned fnv(longint unsigned hash, logic [255:0] value);
     for (int i = 0; i < 32; i++) begin
@@ -640,6 +644,10 @@ module tb_seq;
       write_register(r, value);
     end
     run_call(routine, secret, bound, flags, finished);
+    first_hash   = trace_hash;
+    first_cycles = trace_cycles;
+    routine = tb_next_call(bound);
+    if (finished && routine >= 0) run_call(routine, secret, bound, flags, finished);
   endtask
 
   task automatic collect();
@@ -865,6 +873,26 @@ module tb_seq;
     drain_and_abort();
   endtask
 
+  // A branch on a register value in a secret call must fault
+  task automatic misuse_value();
+    bit finished;
+    int routine;
+    int secret;
+    int bound;
+    int flags;
+    bit [767:0] value;
+    set_curve("sect233r1");
+    routine = tb_case("bjoint");
+    tb_call_params(secret, bound, flags);
+    for (int r = 0; r < Registers; r++) begin
+      tb_get_input(r, value);
+      write_register(r, value);
+    end
+    run_call(routine, 1, bound, flags, finished);
+    check(!finished && fault, "value branch in a secret call faults");
+    drain_and_abort();
+  endtask
+
   task automatic run_case_keep(output bit finished);
     int secret;
     int bound;
@@ -876,6 +904,64 @@ module tb_seq;
       write_register(r, value);
     end
     run_call(63, secret, bound, flags, finished);
+  endtask
+
+  // Ladder and y-recovery in secret mode: both calls must leave the same trace for every key
+  task automatic trace_chain(input string curve_name, input string kind, input string second_kind);
+    bit finished;
+    longint unsigned hashes[2][2];
+    longint cycles[2][2];
+    int errors;
+    set_curve(curve_name);
+    for (int run = 0; run < 2; run++) begin
+      run_case(run == 0 ? kind : second_kind, finished);
+      collect();
+      errors = tb_check();
+      check(finished && errors == 0, $sformatf(
+            "secret %s on %s result", run == 0 ? kind : second_kind, curve_name));
+      hashes[run][0] = first_hash;
+      cycles[run][0] = first_cycles;
+      hashes[run][1] = trace_hash;
+      cycles[run][1] = trace_cycles;
+    end
+    check(hashes[0][0] == hashes[1][0] && cycles[0][0] == cycles[1][0], $sformatf(
+          "ladder trace equal for %s and %s (%0d and %0d cycles)", kind, second_kind, cycles[0][0],
+          cycles[1][0]));
+    check(hashes[0][1] == hashes[1][1] && cycles[0][1] == cycles[1][1], $sformatf(
+          "y-recovery trace equal for %s and %s (%0d and %0d cycles)", kind, second_kind,
+          cycles[0][1], cycles[1][1]));
+  endtask
+
+  // The same key and point with a fresh lambda: same x, new Z, same trace
+  task automatic relambda(input string curve_name);
+    bit finished;
+    int errors;
+    int routine;
+    int secret;
+    int bound;
+    int flags;
+    longint unsigned hash_first;
+    bit [767:0] value;
+    set_curve(curve_name);
+    run_case("bladder", finished);
+    hash_first = trace_hash;
+    collect();
+    errors = tb_check();
+    check(finished && errors == 0, $sformatf("ladder on %s before a new lambda", curve_name));
+    tb_relambda();
+    routine = int'(RtLadderBinary);
+    tb_call_params(secret, bound, flags);
+    for (int r = 0; r < Registers; r++) begin
+      tb_get_input(r, value);
+      write_register(r, value);
+    end
+    run_call(routine, secret, bound, flags, finished);
+    collect();
+    errors = tb_check();
+    check(finished && errors == 0, $sformatf(
+          "ladder on %s with a new lambda: same x, new Z", curve_name));
+    check(trace_hash == hash_first, $sformatf("ladder trace on %s equal for a new lambda",
+                                              curve_name));
   endtask
 
 `ifdef SEQ_SLOT
@@ -953,6 +1039,16 @@ module tb_seq;
     test_case("sect283r1", "invb");
     test_case("sect233r1", "yrec");
     test_case("sect283r1", "yrec");
+    test_case("sect233r1", "yrec_last");
+    test_case("sect233r1", "bchain_last");
+    trace_chain("sect233r1", "bchain", "bchain_last");
+    relambda("sect233r1");
+    foreach (bverify_cases[i]) begin
+      test_case("sect233r1", bverify_cases[i]);
+    end
+    test_case("sect283r1", "bjoint");
+    test_case("sect233k1", "bcompare_high");
+    misuse_value();
 `else
     // Conversions, products, moves
     foreach (basic_cases[i]) begin
@@ -1041,6 +1137,30 @@ module tb_seq;
     test_case("sect163r2", "yrec");
     test_case("sect571r1", "yrec");
     trace_secret("sect233r1", "yrec");
+    trace_secret("sect233r1", "yrec", "yrec_last");
+    foreach (bchain_cases[i]) begin
+      test_case("sect233r1", bchain_cases[i]);
+      test_case("sect283r1", bchain_cases[i]);
+    end
+    test_case("sect163r2", "yrec_last");
+    test_case("sect571r1", "yrec_last");
+    test_case("sect233k1", "bchain_last");
+    test_case("sect571r1", "bchain_last");
+    trace_chain("sect233r1", "bchain", "bchain_last");
+    trace_chain("sect283r1", "bchain_one", "bchain_last");
+    relambda("sect233r1");
+    relambda("sect283r1");
+
+    // Binary verification
+    foreach (bverify_cases[i]) begin
+      test_case("sect233r1", bverify_cases[i]);
+      test_case("sect283r1", bverify_cases[i]);
+      test_case("sect233k1", bverify_cases[i]);
+    end
+    test_case("sect163r2", "bjoint");
+    test_case("sect571r1", "bjoint");
+    test_case("sect571r1", "bcompare_high");
+    misuse_value();
 `endif
 
 `ifdef SEQ_REAL_UNITS
@@ -1060,6 +1180,22 @@ module tb_seq;
 
   string basic_cases[] = '{"tomontp", "frommontp", "tomontn", "frommontn", "mulp", "muln", "move"};
   string bladder_cases[] = '{"bladder", "bladder_one", "bladder_last", "bladder_short"};
+  string bverify_cases[] = '{
+      "bjoint",
+      "bjoint_same",
+      "bjoint_neg",
+      "bjoint_zero",
+      "bjoint_dbl",
+      "bjoint_cancel",
+      "boncurve",
+      "boncurve_affine",
+      "boncurve_bad",
+      "bcompare",
+      "bcompare_high",
+      "bcompare_bad",
+      "bcompare_inf"
+  };
+  string bchain_cases[] = '{"bchain", "bchain_one", "bchain_last", "bchain_short", "yrec_last"};
   string ladder_cases[] = '{"ladder", "ladder_one", "ladder_last", "ladder_short"};
   string check_cases[] = '{
       "oncurve",

@@ -3,7 +3,8 @@
 // read the operand chunks of a unit instruction from the register file one chunk a cycle.
 // The chunks reach ipk_mul or ipk_alu one cycle later from the operand stage, which freezes
 // the whole pipe while its unit is not ready. Control state carries parity, and any mismatch
-// stops issue and raises fault_o until ipk_proto aborts the call.
+// stops issue and raises fault_o until ipk_proto aborts the call. A zero flag per register,
+// formed from the chunks as they are written, lets public calls branch on a value.
 module ipk_seq
   import ipk_pkg::*;
 #(
@@ -113,7 +114,9 @@ module ipk_seq
     CondNoflag  = 4'd4,
     CondBinary  = 4'd5,
     CondPrime   = 4'd6,
-    CondPair    = 4'd7
+    CondPair    = 4'd7,
+    CondRzero   = 4'd8,
+    CondRnonzero = 4'd9
   } cond_e;
 
   typedef enum logic {
@@ -196,6 +199,8 @@ module ipk_seq
   beat_t o_q, o_d;
   logic [Registers-1:0] busy_q, busy_d;
   logic [CompareWaitBits-1:0] compare_wait_q;
+  logic [Registers-1:0] zero_q, zero_d;
+  logic zero_parity_q;
   logic fault_q;
   logic done_q;
 
@@ -226,6 +231,8 @@ module ipk_seq
   chunk_index_t last_chunk;
   rf_addr_t b_eff;
   logic uses_public;
+  logic value_branch;
+  rf_addr_t branch_reg;
 
   assign ui = unit_instr_t'(ir_q);
   assign ci = ctrl_instr_t'(ir_q);
@@ -287,6 +294,9 @@ module ipk_seq
   assign b_eff = ui.window ? ui.b + rf_addr_t'(scalar_rsp_i.public_bits) : ui.b;
   assign uses_public = (is_unit && ui.opcode == OpcMul && ui.window)
                      || (is_ctrl && ci.opcode == OpcJmp && ci.cond == CondPair);
+  assign value_branch = is_ctrl && ci.opcode == OpcJmp
+                      && (ci.cond == CondRzero || ci.cond == CondRnonzero);
+  assign branch_reg = rf_addr_t'(ci.imm);
 
   // Parity checks
   logic [Counters-1:0] counter_bad;
@@ -307,12 +317,14 @@ module ipk_seq
   end
 
   assign parity_bad = (^{call_q, call_parity_q}) || (^{pc_q, pc_parity_q})
-                    || (^{stack_ptr_q, stack_ptr_parity_q}) || (|counter_bad) || (|stack_bad);
+                    || (^{stack_ptr_q, stack_ptr_parity_q}) || (|counter_bad) || (|stack_bad)
+                    || (^{zero_q, zero_parity_q});
   assign rom_bad = ir_valid_q && (^ir_q);
   assign misuse = ir_valid_q && (illegal || (is_unit && ui.reserved != '0)
                 || (is_ctrl && ci.reserved != '0)
                 || (call_q.secret && uses_public && call_q.mode == PublicPair)
-                || (call_q.secret && is_ctrl && ci.opcode == OpcJmp && ci.cond == CondPair));
+                || (call_q.secret && is_ctrl && ci.opcode == OpcJmp && ci.cond == CondPair)
+                || (call_q.secret && value_branch));
   assign fault_now = parity_bad || rom_bad || misuse;
   assign halted = fault_q || fault_now;
 
@@ -323,6 +335,7 @@ module ipk_seq
   logic drained;
   logic active;
   logic can_act;
+  logic ctrl_go;
   logic beat_go;
   logic retire;
   logic redirect;
@@ -341,18 +354,22 @@ module ipk_seq
   assign drained = (busy_q == '0) && !o_valid_q && (compare_wait_q == '0);
   assign can_act = active && ir_valid_q && !halted && !freeze && !settle_wait;
   assign beat_go = can_act && is_unit && ((beat_q != '0) || !hazard);
+  // A value branch waits until the register's last chunk is written
+  assign ctrl_go = can_act && is_ctrl && !(value_branch && busy_q[branch_reg]);
 
   always_comb begin
     unique case (ci.cond)
-      CondAlways:  cond_true = 1'b1;
-      CondZero:    cond_true = (counter_q[ci.sel] == '0);
-      CondNonzero: cond_true = (counter_q[ci.sel] != '0);
-      CondFlag:    cond_true = call_q.flags[ci.sel];
-      CondNoflag:  cond_true = !call_q.flags[ci.sel];
-      CondBinary:  cond_true = call_q.binary;
-      CondPrime:   cond_true = !call_q.binary;
-      CondPair:    cond_true = (scalar_rsp_i.public_bits[1:0] == ci.sel);
-      default:     cond_true = 1'b0;
+      CondAlways:   cond_true = 1'b1;
+      CondZero:     cond_true = (counter_q[ci.sel] == '0);
+      CondNonzero:  cond_true = (counter_q[ci.sel] != '0);
+      CondFlag:     cond_true = call_q.flags[ci.sel];
+      CondNoflag:   cond_true = !call_q.flags[ci.sel];
+      CondBinary:   cond_true = call_q.binary;
+      CondPrime:    cond_true = !call_q.binary;
+      CondPair:     cond_true = (scalar_rsp_i.public_bits[1:0] == ci.sel);
+      CondRzero:    cond_true = zero_q[branch_reg];
+      CondRnonzero: cond_true = !zero_q[branch_reg];
+      default:      cond_true = 1'b0;
     endcase
   end
 
@@ -422,7 +439,7 @@ module ipk_seq
     end
 
     // Control instructions
-    if (can_act && is_ctrl) begin
+    if (ctrl_go) begin
       unique case (ci.opcode)
         OpcJmp: begin
           retire   = 1'b1;
@@ -511,6 +528,34 @@ module ipk_seq
         counter_d[i] = '0;
       end
       scalar_settling_d = 1'b1;
+    end
+  end
+
+  // Register zero flags. Chunk 0 starts a value and every later chunk can only clear the flag.
+  // A host write with some words disabled leaves the value unknown, and counts as nonzero.
+  logic wr0_zero;
+  logic wr1_zero;
+
+  assign wr0_zero = (rf_wr0_o.data == '0);
+  assign wr1_zero = (rf_wr1_o.data == '0) && (&rf_wr1_o.word_enable);
+
+  always_comb begin
+    zero_d = zero_q;
+    if (rf_wr0_valid_o) begin
+      zero_d[rf_wr0_o.addr] = wr0_zero && (rf_wr0_o.chunk == '0 || zero_q[rf_wr0_o.addr]);
+    end
+    if (rf_wr1_valid_o) begin
+      zero_d[rf_wr1_o.addr] = wr1_zero && (rf_wr1_o.chunk == '0 || zero_q[rf_wr1_o.addr]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_q <= '0;
+      zero_parity_q <= 1'b0;
+    end else begin
+      zero_q <= zero_d;
+      zero_parity_q <= ^zero_d;
     end
   end
 
