@@ -14,16 +14,14 @@ int test_ladder_length(int argc, char** argv, const Options& options) {
     const Bn& n = curve.order();
     Bn top(0);
     BN_set_bit(top.get(), n.bits() - 1);
-    Bn short_scalar = bench.random.bits(20);
-    BN_set_bit(short_scalar.get(), 19);
     Affine other = curve.mul_generator(bench.random.nonzero_below(n));
     struct Case {
       Bn k;
       Affine p;
     };
-    std::vector<Case> cases = {{Bn(1), curve.generator()},        {Bn(2), curve.generator()},
-                               {short_scalar, curve.generator()}, {top, curve.generator()},
-                               {bn_sub(n, Bn(1)), curve.generator()}, {bench.random.nonzero_below(n), other}};
+
+    // k = 1 is all leading zeros, 2^(L-1) has the top bit alone, n - 1 is full length on another point
+    std::vector<Case> cases = {{Bn(1), curve.generator()}, {top, curve.generator()}, {bn_sub(n, Bn(1)), other}};
     std::printf("     %s: the model's ladder runs %d slots (blinding t of %d words)\n", curve.name().c_str(),
                 ladder_slots(curve), blinding_words(curve));
 

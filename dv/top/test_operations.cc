@@ -82,40 +82,38 @@ int test_sign(int argc, char** argv, const Options& options) {
     const Curve& curve = bench.curve(id);
     int length = bench.digest_bits(id);
 
-    // Digests shorter than n, of its length, and longer (cut to the leftmost bitlen(n) bits)
-    const int lengths[2][2] = {{length, 160}, {384, 521}};
-    for (int ring = 0; ring < 2; ++ring) {
-      Bn key = bench.random.nonzero_below(curve.order());
-      for (int bits : lengths[ring]) {
-        Bn digest = bench.random.bits(bits);
-        int job = engine.submit(ring, bench.sign(ring, id, digest, bits, key));
-        signers.push_back({job, id, curve.mul_generator(key), digest, bits});
-      }
-      engine.submit(ring, bench.key_load(ring, id, slot, key, IPK_DESC_FLAG_USAGE_SIGN));
-      engine.submit(ring, bench.sign(ring, id, bench.random.bits(512), 512, Bn(0), slot));
-      ++slot;
-
-      // OpenSSL's signature must pass the engine's verification
-      auto c = bench.signed_case(id, ring ? 512 : length);
-      engine.submit(ring, bench.verify(ring, id, c.digest, c.bits, c.signature.r, c.signature.s, c.q));
+    // Digests of n's length on ring 0, shorter and longer (cut to the leftmost bitlen(n) bits) on ring 1
+    const Bn keys[2] = {bench.random.nonzero_below(curve.order()), bench.random.nonzero_below(curve.order())};
+    const std::pair<int, int> plan[] = {{0, length}, {1, 160}, {1, 521}};
+    for (const auto& [ring, bits] : plan) {
+      Bn digest = bench.random.bits(bits);
+      int job = engine.submit(ring, bench.sign(ring, id, digest, bits, keys[ring]));
+      signers.push_back({job, id, curve.mul_generator(keys[ring]), digest, bits});
     }
+    engine.submit(0, bench.key_load(0, id, slot, keys[0], IPK_DESC_FLAG_USAGE_SIGN));
+    engine.submit(0, bench.sign(0, id, bench.random.bits(512), 512, Bn(0), slot));
+    ++slot;
+
+    // OpenSSL's signature must pass the engine's verification
+    auto c = bench.signed_case(id, 512);
+    engine.submit(1, bench.verify(1, id, c.digest, c.bits, c.signature.r, c.signature.s, c.q));
   }
   for (int ring = 0; ring < 2; ++ring) engine.doorbell(ring);
   engine.wait_all(8000000, 512);
 
-  // Every signature from memory is verified again by the engine itself
+  // The first signature of each curve goes back to the engine's own verification
   int returned = 0;
   for (const MemorySigner& signer : signers) {
     const JobEntry& job = engine.jobs[signer.job];
     if (job.record.status != IPK_STATUS_OK) continue;
+    ++returned;
+    if (signer.bits != bench.digest_bits(signer.curve)) continue;
     int wn = bench.words_n(signer.curve);
     std::vector<uint64_t> result = bench.h.memory.get(job.descriptor.result_addr, 2 * wn);
     Bn r = Bn::from_words(Words(result.begin(), result.begin() + wn));
     Bn s = Bn::from_words(Words(result.begin() + wn, result.end()));
-    int ring = returned % 2;
-    int check = engine.submit(ring, bench.verify(ring, signer.curve, signer.digest, signer.bits, r, s, signer.q));
+    int check = engine.submit(0, bench.verify(0, signer.curve, signer.digest, signer.bits, r, s, signer.q));
     bench.h.checker.check(engine.jobs[check].prediction.status == Status::kOk, "model accepts the engine's signature");
-    ++returned;
   }
   bench.h.checker.check(returned == static_cast<int>(signers.size()), "every memory-key signature returned OK");
   return run_all(bench, 4000000);

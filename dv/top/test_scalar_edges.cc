@@ -20,7 +20,7 @@ void run_all(TopBench& bench, uint64_t limit) {
 
 }  // namespace
 
-// 1, n - 1, n, 0 and all ones as k of POINT_MUL and d of ECDH, ECDSA_SIGN and KEY_LOAD
+// 1, n - 1, n, 0 and all ones as d of ECDH, ECDSA_SIGN and KEY_LOAD; test-top-kp has them for POINT_MUL
 int test_scalar_edges(int argc, char** argv, const Options& options) {
   TopBench bench(argc, argv, options.seed);
   bench.h.reset();
@@ -35,8 +35,7 @@ int test_scalar_edges(int argc, char** argv, const Options& options) {
     int bits = bench.digest_bits(id);
     int ring = 0;
     for (const Bn& k : {Bn(1), bn_sub(n, Bn(1)), n, Bn(0), all_ones(bench.words_n(id))}) {
-      int jobs[] = {engine.submit(ring, bench.point_mul(ring, id, p, k)),
-                    engine.submit(ring, bench.ecdh(ring, id, p, k)),
+      int jobs[] = {engine.submit(ring, bench.ecdh(ring, id, p, k)),
                     engine.submit(ring, bench.sign(ring, id, bench.random.bits(bits), bits, k)),
                     engine.submit(ring, bench.key_load(ring, id, slot++, k, IPK_DESC_FLAG_USAGE_SIGN))};
       bool in_range = !k.is_zero() && k < n;
@@ -49,7 +48,7 @@ int test_scalar_edges(int argc, char** argv, const Options& options) {
       ring ^= 1;
     }
   }
-  bench.h.checker.check(refused == 4 * 4 * 3, "every 0, n and all-ones scalar predicted SCALAR_INVALID");
+  bench.h.checker.check(refused == 4 * 3 * 3, "every 0, n and all-ones scalar predicted SCALAR_INVALID");
   run_all(bench, 8000000);
 
   // Refused KEY_LOADs wiped their slots, accepted ones hold a valid key
