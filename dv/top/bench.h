@@ -36,6 +36,77 @@ struct Options {
 constexpr uint64_t kWindowBytes = 16ull << 20;
 inline uint64_t window_base(int context) { return uint64_t(context + 1) << 32; }
 
+
+constexpr int kCores = 4;
+
+inline std::string core_scope(int core, const std::string& below = "") {
+  return "g_core[" + std::to_string(core) + "].u_core" + (below.empty() ? "" : "." + below);
+}
+
+// Zeroize of one core read through the model: register file, scalar shares and both staging
+// banks, and with units also the ALU work registers and the multiplier accumulator. The
+// staging bank is cleared after the scheduler releases it, so it gets a little time.
+inline void check_core_zeroized(Harness<Top>& h, const ModelAccess& access, int core, const std::string& where,
+                                bool units = true) {
+  Checker& checker = h.checker;
+  auto zero = [&](const std::string& scope, const std::string& name) {
+    ModelVariable variable = access.find(core_scope(core, scope), name);
+    if (!checker.check(bool(variable), where + ": " + variable.name + " is public")) return;
+    checker.check(variable.zero(), where + ": core " + std::to_string(core) + " " + scope + "." + name + " zeroized");
+  };
+  zero("u_rf", "storage");
+  zero("u_proto.u_scalar", "share0_q");
+  zero("u_proto.u_scalar", "share1_q");
+  if (units) {
+    for (int work = 0; work < 3; ++work) {
+      zero("u_alu.g_work[" + std::to_string(work) + "]", "work0_q");
+      zero("u_alu.g_work[" + std::to_string(work) + "]", "work1_q");
+    }
+    zero("u_mul.u_acc", "sum");
+    zero("u_mul.u_acc", "carry");
+  }
+  ModelVariable bank = access.find(core_scope(core, "u_proto.u_stage.u_ram"), "storage");
+  if (checker.check(bool(bank), where + ": staging RAM is public")) {
+    h.wait_until([&] { return bank.zero(); }, 2000, where + ": core " + std::to_string(core) + " staging banks cleared");
+  }
+}
+
+// proto busy of every core, sampled after each rising edge
+class CoreMonitor {
+ public:
+  CoreMonitor(Harness<Top>& h, const ModelAccess& access) {
+    for (int core = 0; core < kCores; ++core) {
+      busy_[core] = access.find(core_scope(core, "u_proto"), "busy_o");
+      h.checker.check(bool(busy_[core]), "core " + std::to_string(core) + ": busy_o of ipk_proto is public");
+    }
+    h.after_edge.push_back([this](const Top&, uint64_t cycle) {
+      for (int core = 0; core < kCores; ++core) {
+        bool now = busy(core);
+        if (now) seen_[core] = true;
+        if (now && !first_[core]) first_[core] = cycle;
+      }
+    });
+  }
+
+  bool busy(int core) const { return busy_[core] && busy_[core].bit(0, 0); }
+  bool all_busy() const { return busy(0) && busy(1) && busy(2) && busy(3); }
+  bool any_busy() const { return busy(0) || busy(1) || busy(2) || busy(3); }
+  bool seen(int core) const { return seen_[core]; }
+  // First cycle the core was seen busy since clear, 0 if never
+  uint64_t first(int core) const { return first_[core]; }
+  void clear() {
+    for (int core = 0; core < kCores; ++core) {
+      seen_[core] = false;
+      first_[core] = 0;
+    }
+  }
+
+ private:
+  ModelVariable busy_[kCores];
+  bool seen_[kCores] = {};
+  uint64_t first_[kCores] = {};
+};
+
 class TopBench {
  public:
   TopBench(int argc, char** argv, uint64_t seed) : h(argc, argv, seed), engine(h), random(seed ^ 0x6a6f6273) {}
@@ -190,6 +261,87 @@ class TopBench {
     d.slot = static_cast<uint8_t>(slot);
     d.tag = next_tag++;
     d.result_addr = engine.allocate(context, 2 * words_p(id));
+    return d;
+  }
+
+  // Curve table of an OpenSSL curve placed in a context's window
+  uint64_t place_table(int context, const Curve& c) {
+    std::vector<uint64_t> table = encode_curve_table(c, c.field_words(), c.order_words());
+    uint64_t at = engine.allocate(context, table.size());
+    h.memory.put(at, table);
+    return at;
+  }
+
+  // Jobs on a loaded curve: the same blocks as on a ROM curve, sized by the curve's own word counts
+  Descriptor verify_loaded(int context, const Curve& c, uint64_t table, const Bn& digest, int bits, const Bn& r,
+                           const Bn& s, const Affine& q) {
+    int wd = (bits + 63) / 64;
+    int wp = c.field_words();
+    int wn = c.order_words();
+    uint64_t at = engine.allocate(context, wd + 2 * wn + 2 * wp);
+    put_wide(at, digest, wd);
+    put_wide(at + 8 * wd, r, wn);
+    put_wide(at + 8 * (wd + wn), s, wn);
+    put_wide(at + 8 * (wd + 2 * wn), q.x, wp);
+    put_wide(at + 8 * (wd + 2 * wn + wp), q.y, wp);
+    Descriptor d;
+    d.opcode = IPK_OP_ECDSA_VERIFY;
+    d.curve = kCurveLoaded;
+    d.curve_addr = table;
+    d.digest_bits = static_cast<uint16_t>(bits);
+    d.tag = next_tag++;
+    d.operand_addr = at;
+    return d;
+  }
+
+  Descriptor point_mul_loaded(int context, const Curve& c, uint64_t table, const Affine& p, const Bn& k) {
+    int wp = c.field_words();
+    int wn = c.order_words();
+    uint64_t at = engine.allocate(context, 2 * wp + wn);
+    put_wide(at, p.x, wp);
+    put_wide(at + 8 * wp, p.y, wp);
+    put_wide(at + 16 * wp, k, wn);
+    Descriptor d;
+    d.opcode = IPK_OP_POINT_MUL;
+    d.curve = kCurveLoaded;
+    d.curve_addr = table;
+    d.tag = next_tag++;
+    d.operand_addr = at;
+    d.result_addr = engine.allocate(context, 2 * wp);
+    return d;
+  }
+
+  Descriptor ecdh_loaded(int context, const Curve& c, uint64_t table, const Affine& peer, const Bn& key) {
+    int wp = c.field_words();
+    int wn = c.order_words();
+    uint64_t at = engine.allocate(context, 2 * wp + wn);
+    put_wide(at, peer.x, wp);
+    put_wide(at + 8 * wp, peer.y, wp);
+    put_wide(at + 16 * wp, key, wn);
+    Descriptor d;
+    d.opcode = IPK_OP_ECDH;
+    d.curve = kCurveLoaded;
+    d.curve_addr = table;
+    d.tag = next_tag++;
+    d.operand_addr = at;
+    d.result_addr = engine.allocate(context, wp);
+    return d;
+  }
+
+  Descriptor sign_loaded(int context, const Curve& c, uint64_t table, const Bn& digest, int bits, const Bn& key) {
+    int wd = (bits + 63) / 64;
+    int wn = c.order_words();
+    uint64_t at = engine.allocate(context, wd + wn);
+    put_wide(at, digest, wd);
+    put_wide(at + 8 * wd, key, wn);
+    Descriptor d;
+    d.opcode = IPK_OP_ECDSA_SIGN;
+    d.curve = kCurveLoaded;
+    d.curve_addr = table;
+    d.digest_bits = static_cast<uint16_t>(bits);
+    d.tag = next_tag++;
+    d.operand_addr = at;
+    d.result_addr = engine.allocate(context, 2 * wn);
     return d;
   }
 

@@ -85,6 +85,17 @@ class Engine {
     h_.memory.fill(config.cq_base, 2 * entries(ring), 0);
   }
 
+  // RING_CFG alone, for an idle and disabled ring whose pointers stay as they are
+  void set_arbitration(int ring, int priority, int weight) {
+    RingConfig& config = rings_[ring].config;
+    config.priority = priority;
+    config.weight = weight;
+    h_.write(IPK_RING(ring) + IPK_RING_CFG, uint32_t(config.size_log2) << IPK_RING_CFG_SIZE_SHIFT |
+                                                uint32_t(config.context) << IPK_RING_CFG_CONTEXT_SHIFT |
+                                                uint32_t(priority) << IPK_RING_CFG_PRIORITY_SHIFT |
+                                                uint32_t(weight) << IPK_RING_CFG_WEIGHT_SHIFT);
+  }
+
   void enable_ring(int ring, bool on = true) { h_.write(IPK_RING(ring) + IPK_RING_CTRL, on ? IPK_RING_CTRL_ENABLE : 0); }
   void enable_block(bool on = true) { h_.write(IPK_CTRL, on ? IPK_CTRL_ENABLE : 0); }
 

@@ -15,6 +15,7 @@
 #include "key_scanner.h"
 #include "sim_clock.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 
 namespace ipk {
 
@@ -119,6 +120,72 @@ class AxiLiteManager : public Component<Top> {
   Random random_;
   Write write_;
   Read read_;
+};
+
+// One variable of the model, reached through its public symbol table. The model makes a
+// variable public only when dv/top/model_access.vlt names it (or in a --public-flat-rw build).
+struct ModelVariable {
+  std::string name;
+  uint8_t* data = nullptr;
+  size_t element_bytes = 0;
+  size_t elements = 0;
+  uint32_t bits = 0;
+
+  explicit operator bool() const { return data != nullptr; }
+
+  // Arrays are flattened, so element counts over every unpacked dimension
+  bool bit(size_t element, uint32_t index) const {
+    return (data[element * element_bytes + index / 8] >> (index % 8)) & 1;
+  }
+  void flip(size_t element, uint32_t index) { data[element * element_bytes + index / 8] ^= uint8_t(1u << (index % 8)); }
+
+  uint64_t word(size_t element, uint32_t index = 0) const {
+    uint64_t value = 0;
+    for (uint32_t i = 0; i < 64 && 64 * index + i < bits; ++i) value |= uint64_t(bit(element, 64 * index + i)) << i;
+    return value;
+  }
+  void set_word(size_t element, uint64_t value) {
+    for (uint32_t i = 0; i < 64 && i < bits; ++i) {
+      if (bit(element, i) != ((value >> i) & 1)) flip(element, i);
+    }
+  }
+
+  // Only the declared bits count, because Verilator leaves the padding of a wide word undefined
+  bool zero(size_t first = 0, size_t count = SIZE_MAX) const {
+    for (size_t element = first; element < elements && element - first < count; ++element) {
+      for (uint32_t i = 0; i < bits; ++i) {
+        if (bit(element, i)) return false;
+      }
+    }
+    return true;
+  }
+};
+
+class ModelAccess {
+ public:
+  explicit ModelAccess(VerilatedContext& context) : context_(context) {}
+
+  // scope is the instance path below ipk_top, such as "g_core[2].u_core.u_seq"
+  ModelVariable find(const std::string& scope, const std::string& name) const {
+    ModelVariable result;
+    result.name = scope + "." + name;
+    const VerilatedScopeNameMap* scopes = context_.scopeNameMap();
+    if (!scopes) return result;
+    auto found = scopes->find(("TOP.ipk_top." + scope).c_str());
+    if (found == scopes->end() || !found->second->varsp()) return result;
+    auto variable = found->second->varsp()->find(name.c_str());
+    if (variable == found->second->varsp()->end()) return result;
+    const VerilatedVar& v = variable->second;
+    result.data = static_cast<uint8_t*>(v.datap());
+    result.element_bytes = v.entSize();
+    result.elements = 1;
+    for (int dim = 0; dim < v.udims(); ++dim) result.elements *= v.unpackedRanges()[dim].elements();
+    result.bits = v.entBits();
+    return result;
+  }
+
+ private:
+  VerilatedContext& context_;
 };
 
 template <class Top>

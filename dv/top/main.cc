@@ -22,6 +22,8 @@ int test_ecdh(int argc, char** argv, const Options& options);
 int test_keygen_sign(int argc, char** argv, const Options& options);
 int test_no_key_leak(int argc, char** argv, const Options& options);
 int test_verify_cycles(int argc, char** argv, const Options& options);
+int test_bounds_context(int argc, char** argv, const Options& options);
+int test_arbitration(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 #endif
@@ -46,11 +48,15 @@ int main(int argc, char** argv) {
       {"sign", ipk::test_sign},
       {"ecdh", ipk::test_ecdh},
       {"keygen-sign", ipk::test_keygen_sign},
+      {"bounds-context", ipk::test_bounds_context},
+      {"arbitration", ipk::test_arbitration},
   };
 
 #ifdef IPK_TRACE_BUILD
   tests["trace-hash"] = ipk::test_trace_hash;
 #endif
+  // Line buffering, so a log cut short by a time-out still shows how far the test got
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   ipk::Options options = ipk::Options::parse(argc, argv);
   auto test = tests.find(options.test);
   if (test == tests.end()) {

@@ -44,7 +44,9 @@ TOP_TESTS := \
   test-top-kp-thesis:kp-thesis:114 \
   test-top-sign:sign:115 \
   test-top-ecdh:ecdh:116 \
-  test-top-keygen-sign:keygen-sign:117
+  test-top-keygen-sign:keygen-sign:117 \
+  test-top-bounds-context:bounds-context:122 \
+  test-top-arbitration:arbitration:123
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
