@@ -255,7 +255,7 @@ The scalar register (``ipk_proto_scalar``) forms k' itself, because the register
 #. A pulse on ``blind_start_i`` clears both banks and draws rw random words into t from the random-word port. The unit then forms h n in bank 0 (64 steps of shift and conditional add of n, one word a cycle), and t h n in bank 1 (64 rw steps of shift and conditional add of h n). Both are word-serial passes whose length depends only on wn. It then draws one random word for each of the wn + 1 + rw low words of bank 0, which become the mask, and sets ``slots_o`` to L.
 #. ``blind_busy_o`` falls. ipk_proto then loads k with a secret load (``load_public_i`` low), chunks in ascending order. For chunk j the unit writes bank 0 = m_j XOR mask_j and bank 1 = (k_j + T_j + c) XOR bank 0, where m_j is the mask drawn in step 2, mask_j is ``load_mask_i`` and T_j is the chunk of t h n in bank 1. The carry c between chunks is kept XORed with a bit of t. After chunk ceil(wn / 4) - 1 the unit finishes the higher chunks with k_j = 0, one a cycle, with ``blind_busy_o`` high.
 
-The waits for random words depend only on the entropy source. The preparation takes 64 (wn + 1) + 64 rw (wn + 1 + rw) cycles of arithmetic (1,856 for wn = 4) plus the draws. Without ``blind_start_i`` the banks hold zero, and a secret load gives bank 0 = ``load_mask_i`` and bank 1 = k XOR ``load_mask_i`` as before.
+Bank 1 holds t h n in the clear until the load. It is a product of random and public values and says nothing about k on its own, while the register file holds k itself in any case. The waits for random words depend only on the entropy source. The preparation takes 64 (wn + 1) + 64 rw (wn + 1 + rw) cycles of arithmetic (1,856 for wn = 4) plus the draws. Without ``blind_start_i`` the banks hold zero, and a secret load gives bank 0 = ``load_mask_i`` and bank 1 = k XOR ``load_mask_i`` as before.
 
 .. csv-table:: Blinding ports of ipk_proto_scalar
    :header: "Port", "Dir", "Type", "Use"
@@ -284,6 +284,8 @@ ECDSA signing computes s = (beta k)^-1 (beta e + r (beta d)) mod n with a fresh 
 No routine of this section draws random words itself. ipk_proto draws lambda, beta and the scalar register's words from its random-word port, and the routines see them as register values. RtLadderPrime keeps s0 and s1, so a signing job can hold k and beta across it. RtAffineP keeps s0 to s3 and z2. A zero r or s is left to ipk_proto, which tests the register and draws a new nonce.
 
 The value x must fit the word count of n, which holds whenever wp is at most wn. That is the case for the four ROM curves.
+
+``test-proto-scalar`` drives the scalar register alone. It prepares and loads k on random orders of 2 to 9 words with cofactors from 1 to 2^64 - 1, with and without stalls of the random words, and compares both shares, every ladder bit and the slot count with k + t h n formed in the testbench. It checks the preparation's cycle count against the formula above, the slot counts of the four ROM curves (n and h read from the curve ROM) against the interface specification's table, a clear and a reset in the middle of a preparation, and the parity output. ``test-secret`` runs the real sequencer, register file, multiplier, ALU and scalar register on P-256 and P-224. For k at random, 1 and n - 1, with G or a random point and random lambda and beta, it blinds and loads k, runs RtLadderPrime, RtAffineP, RtFromMontP, RtSignR and RtSignS, and checks k P, r and s against OpenSSL, the signature with OpenSSL's verification, the kept registers, a multiplier row in every ladder cycle and equal cycle counts for every scalar.
 
 Binary verification
 -------------------
@@ -368,7 +370,8 @@ RtVerifyScalars     7,061
 RtJointMul          64,267    random u1 and u2
 RtOnCurveP          95
 RtCompareX          79
-RtLadderPrime       77,839    256 slots, about 304 cycles a slot
+RtLadderPrime       132,654   448 slots of a blinded scalar, about 296 cycles a slot (``make test-secret``)
+RtSignS             6,771     64 windows of n - 2 (``make test-secret``)
 ==================  ========  ==========================================
 
 On B-233 RtLadderBinary took 14,007 cycles for 233 slots, about 60 cycles a slot. The slot is issued in dependency order without the software pipelining of the next slot's b Z^4 product, so it misses the 48-cycle target of the specification.
@@ -378,4 +381,4 @@ RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cy
 Not yet written
 ---------------
 
-An Itoh-Tsujii chain in place of the windowed binary inversion, the mod-n steps of signing and key generation, and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.
+An Itoh-Tsujii chain in place of the windowed binary inversion and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.

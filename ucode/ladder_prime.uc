@@ -1,8 +1,8 @@
 ; Montgomery ladder on prime curves with the complete formulas. The slot keeps the last
 ; sum (lx, ly, lz) and the last double (dx, dy, dz) and never swaps them. It doubles
 ; the sum or the double, chosen by a masked select on k_i XOR k_i+1, and adds the two.
-; The point comes in x1, y1, z1, the call bound is the slot count, and the result
-; goes to x1, y1, z1.
+; The affine point comes in x1, y1 with a nonzero random lambda in z1, the call bound is the
+; slot count, and the result goes to x1, y1, z1. s0 and s1 are kept.
 
 .equ lx r18
 .equ ly r19
@@ -10,16 +10,17 @@
 .equ dx r21
 .equ dy r22
 .equ dz r23
-.equ nx r28
-.equ ny r29
-.equ nz r30
+.equ nx r24
+.equ ny r30
+.equ nz r31
 
 .routine RtLadderPrime
-    mov     lx, x1
-    mov     ly, y1
-    mov     lz, z1
+    ; start from (lambda x : lambda y : lambda) and the point at infinity
+    mul     lx, x1, z1
+    mul     ly, y1, z1
+    mul     lz, one_p, z1
     ldi     dx, 0
-    mov     dy, one_p
+    mov     dy, lz
     ldi     dz, 0
     scal    ladder
     setc    c0, bound-1

@@ -1,9 +1,12 @@
-// Scalar register testbench: share loads, bit and ladder reads, public pairs, exponent windows
+// Scalar register testbench: shares, blinding, slot counts, ladder bits, public pairs, exponents
 module tb_proto_scalar;
   import ipk_pkg::*;
 
   localparam int unsigned Words = 9;
   localparam int unsigned ExponentBits = Words * WordBits;
+  localparam int unsigned WideBits = 2 * ScalarBits;
+
+  typedef logic [WideBits-1:0] wide_t;
 
   logic clk;
   logic rst_n;
@@ -13,9 +16,17 @@ module tb_proto_scalar;
   logic load_valid;
   logic load_public;
   logic load_bank;
+  logic load_cofactor;
   logic [ScalarChunkBits-1:0] load_chunk;
   chunk_t load_data;
   chunk_t load_mask;
+  logic blind_start;
+  logic rand_valid;
+  logic rand_ready;
+  rng_rsp_t rand_word;
+  logic blind_busy;
+  loop_count_t slots;
+  logic parity_error;
   scalar_req_t request;
   scalar_rsp_t response;
 
@@ -31,24 +42,74 @@ module tb_proto_scalar;
   int unsigned failed;
   int unsigned errors;
 
+  // Random-word source, with optional stalls
+  word_t random_queue[$];
+  logic random_stalls;
+  int unsigned stall_cycles;
+  int unsigned busy_cycles;
+
   ipk_proto_scalar dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .clear_i      (clear),
-      .cfg_valid_i  (cfg_valid),
-      .cfg_i        (cfg),
-      .load_valid_i (load_valid),
-      .load_public_i(load_public),
-      .load_bank_i  (load_bank),
-      .load_chunk_i (load_chunk),
-      .load_data_i  (load_data),
-      .load_mask_i  (load_mask),
-      .scalar_req_i (request),
-      .scalar_rsp_o (response)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .clear_i        (clear),
+      .cfg_valid_i    (cfg_valid),
+      .cfg_i          (cfg),
+      .load_valid_i   (load_valid),
+      .load_public_i  (load_public),
+      .load_bank_i    (load_bank),
+      .load_cofactor_i(load_cofactor),
+      .load_chunk_i   (load_chunk),
+      .load_data_i    (load_data),
+      .load_mask_i    (load_mask),
+      .blind_start_i  (blind_start),
+      .rand_valid_i   (rand_valid),
+      .rand_ready_o   (rand_ready),
+      .rand_i         (rand_word),
+      .blind_busy_o   (blind_busy),
+      .slots_o        (slots),
+      .parity_error_o (parity_error),
+      .scalar_req_i   (request),
+      .scalar_rsp_o   (response)
   );
+
+  // Curve ROM, only as a source of n and h for the ROM curves
+  curve_id_e rom_curve;
+  curve_item_e rom_item;
+  word_count_t rom_word_index;
+  word_t rom_word;
+  curve_mode_t rom_mode;
+  word_t rom_header;
+  logic rom_valid;
+
+  ipk_curve_rom rom (
+      .curve_i (rom_curve),
+      .item_i  (rom_item),
+      .word_i  (rom_word_index),
+      .word_o  (rom_word),
+      .mode_o  (rom_mode),
+      .header_o(rom_header),
+      .valid_o (rom_valid)
+  );
+
+  logic unused_rom;
+  assign unused_rom = ^{rom_mode, rom_header, rom_valid};
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  always @(negedge clk) begin
+    rand_valid <= (random_queue.size() != 0) && (!random_stalls || ($urandom % 3 != 0));
+    rand_word.data <= (random_queue.size() != 0) ? random_queue[0] : '0;
+  end
+
+  // Cycle counters of the test, updated at the edge the design sees
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (rand_valid && rand_ready) void'(random_queue.pop_front());
+    if (blind_busy) busy_cycles++;
+    if (blind_busy && rand_ready && !rand_valid) stall_cycles++;
+  end
+  /* verilator lint_on BLKSEQ */
 
   task automatic expect_that(input logic condition, input string what);
     if (condition) begin
@@ -67,9 +128,17 @@ module tb_proto_scalar;
     return value;
   endfunction
 
+  function automatic int bit_length(input wide_t value);
+    int length = 0;
+    for (int i = 0; i < WideBits; i++) begin
+      if (value[i]) length = i + 1;
+    end
+    return length;
+  endfunction
+
   task automatic load(input logic is_public, input logic bank, input logic [ScalarBits-1:0] data,
-                      input logic [ScalarBits-1:0] masks);
-    for (int c = 0; c < ScalarChunks; c++) begin
+                      input logic [ScalarBits-1:0] masks, input int chunks = ScalarChunks);
+    for (int c = 0; c < chunks; c++) begin
       @(negedge clk);
       load_valid  = 1'b1;
       load_public = is_public;
@@ -80,6 +149,18 @@ module tb_proto_scalar;
     end
     @(negedge clk);
     load_valid = 1'b0;
+  endtask
+
+  task automatic load_cofactor_word(input word_t value);
+    @(negedge clk);
+    load_valid    = 1'b1;
+    load_cofactor = 1'b1;
+    load_public   = 1'b0;
+    load_chunk    = '0;
+    load_data     = chunk_t'(value);
+    @(negedge clk);
+    load_valid    = 1'b0;
+    load_cofactor = 1'b0;
   endtask
 
   task automatic read(input scalar_mode_e mode, input loop_count_t index);
@@ -102,7 +183,121 @@ module tb_proto_scalar;
     cfg_valid = 1'b0;
   endtask
 
+  task automatic send_mode(input word_count_t words_n);
+    curve_mode_t mode;
+    mode = '0;
+    mode.words_p = words_n;
+    mode.words_n = words_n;
+    @(negedge clk);
+    cfg_valid = 1'b1;
+    cfg.sel   = CfgMode;
+    cfg.index = '0;
+    cfg.data  = word_t'(mode);
+    @(negedge clk);
+    cfg_valid = 1'b0;
+  endtask
+
+  // One blinded secret load on a curve with wn words, order n and cofactor h, checked
+  // against k + t h n formed here
+  task automatic blinded_load(input int words_n, input logic [ExponentBits-1:0] order,
+                              input word_t cofactor, input logic use_load_mask,
+                              input string what, output int slot_count);
+    int blind_words;
+    int total_words;
+    int chunks;
+    int expected_cycles;
+    int tail_cycles;
+    wide_t t_value;
+    wide_t hn;
+    wide_t blinded;
+    wide_t k_value;
+    logic [ScalarBits-1:0] mask_words;
+    logic [ScalarBits-1:0] load_masks;
+    logic [ScalarBits-1:0] expected_share0;
+    int length;
+
+    blind_words = (words_n + 1) / 2 + 1;
+    total_words = words_n + 1 + blind_words;
+    chunks = (words_n + 3) / 4;
+
+    send_mode(word_count_t'(words_n));
+    send_modulus(CfgModN, order);
+    load_cofactor_word(cofactor);
+
+    // Operands drawn here, k below n
+    k_value = wide_t'(random_bits()) % wide_t'(order);
+    t_value = '0;
+    mask_words = '0;
+    for (int w = 0; w < blind_words; w++) begin
+      t_value[w*WordBits+:WordBits] = {$urandom, $urandom};
+      random_queue.push_back(t_value[w*WordBits+:WordBits]);
+    end
+    for (int w = 0; w < total_words; w++) begin
+      mask_words[w*WordBits+:WordBits] = {$urandom, $urandom};
+      random_queue.push_back(mask_words[w*WordBits+:WordBits]);
+    end
+    hn = wide_t'(order) * wide_t'(cofactor);
+    blinded = k_value + t_value * hn;
+    length = bit_length(hn) + 64 * blind_words;
+
+    // Preparation
+    busy_cycles  = 0;
+    stall_cycles = 0;
+    @(negedge clk);
+    blind_start = 1'b1;
+    @(negedge clk);
+    blind_start = 1'b0;
+    while (blind_busy) @(negedge clk);
+    expected_cycles = blind_words + 64 * (words_n + 1) + 64 * blind_words * total_words +
+        total_words;
+    expect_that(busy_cycles - stall_cycles == expected_cycles,
+                $sformatf("%s: preparation takes %0d cycles besides waits, not %0d", what,
+                          expected_cycles, busy_cycles - stall_cycles));
+    expect_that(32'(slots) == length,
+                $sformatf("%s: slot count %0d, expected bitlen(h n) + 64 rw = %0d", what, slots,
+                          length));
+    expect_that(blinded < (wide_t'(1) << length),
+                $sformatf("%s: k + t h n fits the slot count", what));
+    slot_count = int'(slots);
+
+    // Secret load, chunks in ascending order, then the tail
+    load_masks = use_load_mask ? random_bits() : '0;
+    for (int c = chunks; c < ScalarChunks; c++) load_masks[c*ChunkBits+:ChunkBits] = '0;
+    busy_cycles = 0;
+    load(1'b0, 1'b0, k_value[ScalarBits-1:0], load_masks, chunks);
+    while (blind_busy) @(negedge clk);
+    tail_cycles = ScalarChunks - chunks;
+    expect_that(busy_cycles == tail_cycles,
+                $sformatf("%s: tail of %0d chunks takes %0d cycles", what, tail_cycles,
+                          busy_cycles));
+    expected_share0 = mask_words ^ load_masks;
+
+    errors = 0;
+    for (int i = 0; i < ScalarBits; i++) begin
+      read(ScalarBit, loop_count_t'(i));
+      if ((response.share0 ^ response.share1) != blinded[i]) errors++;
+      if (response.share0 != expected_share0[i]) errors++;
+    end
+    expect_that(errors == 0, $sformatf("%s: shares of k + t h n and the mask", what));
+
+    errors = 0;
+    for (int i = 0; i < length; i++) begin
+      read(ScalarLadder, loop_count_t'(i));
+      if ((response.share0 ^ response.share1) != (blinded[i] ^ blinded[i+1])) errors++;
+    end
+    expect_that(errors == 0, $sformatf("%s: ladder bits over %0d slots", what, length));
+    expect_that(dut.share1_q != blinded[ScalarBits-1:0] && dut.share0_q != '0,
+                $sformatf("%s: neither bank holds k + t h n in the clear", what));
+  endtask
+
   initial begin
+    int slot_count;
+    int first_slots;
+    int rom_slots[4];
+    curve_id_e rom_curves[4];
+    word_t cofactors[5];
+    logic saved_parity;
+
     passed = 0;
     failed = 0;
     clear = 1'b0;
@@ -111,10 +306,16 @@ module tb_proto_scalar;
     load_valid = 1'b0;
     load_public = 1'b0;
     load_bank = 1'b0;
+    load_cofactor = 1'b0;
     load_chunk = '0;
     load_data = '0;
     load_mask = '0;
+    blind_start = 1'b0;
+    random_stalls = 1'b0;
     request = '0;
+    rom_curve = CurveP256;
+    rom_item = CurveItemN;
+    rom_word_index = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -129,12 +330,7 @@ module tb_proto_scalar;
       end
       exponent_p = modulus_p - ExponentBits'(2);
       exponent_n = modulus_n - ExponentBits'(2);
-      @(negedge clk);
-      cfg_valid = 1'b1;
-      cfg.sel   = CfgMode;
-      cfg.data  = '0;
-      @(negedge clk);
-      cfg_valid = 1'b0;
+      send_mode(0);
       send_modulus(CfgModP, modulus_p);
       send_modulus(CfgModN, modulus_n);
       errors = 0;
@@ -149,7 +345,7 @@ module tb_proto_scalar;
       expect_that(response.public_bits == '0, "window past the exponent reads zero");
     end
 
-    // Secret scalar in two shares
+    // Secret scalar in two shares, without blinding
     for (int round = 0; round < 3; round++) begin
       secret = random_bits();
       mask   = random_bits();
@@ -172,7 +368,61 @@ module tb_proto_scalar;
       expect_that(errors == 0, $sformatf("shares and ladder bits, round %0d", round));
     end
 
+    // Blinding on random orders of 2 to 9 words, cofactors 1 to 2^64 - 1, with and without
+    // stalls of the random words and with and without a load mask
+    cofactors = '{64'd1, 64'd2, 64'd4, 64'hfe48, 64'hffff_ffff_ffff_ffff};
+    for (int round = 0; round < 16; round++) begin
+      int words_n;
+      logic [ExponentBits-1:0] order;
+      word_t cofactor;
+      words_n = 2 + round % 8;
+      order = ExponentBits'(random_bits());
+      for (int w = words_n; w < Words; w++) order[w*WordBits+:WordBits] = '0;
+      order[0] = 1'b1;
+      order[words_n*WordBits-1-($urandom%8)] = 1'b1;
+      cofactor = (round % 6 == 5) ? {$urandom, $urandom} : cofactors[round%5];
+      random_stalls = round[0];
+      blinded_load(words_n, order, cofactor, round[1],
+                   $sformatf("wn %0d, h %0h, round %0d", words_n, cofactor, round), slot_count);
+    end
+    random_stalls = 1'b0;
+
+    // The slot count is public: a second scalar and t on the same curve give the same count
+    modulus_n = ExponentBits'(random_bits());
+    modulus_n[ExponentBits-1:4*WordBits] = '0;
+    modulus_n[4*WordBits-1] = 1'b1;
+    modulus_n[0] = 1'b1;
+    blinded_load(4, modulus_n, 64'd4, 1'b1, "same curve, first scalar", first_slots);
+    blinded_load(4, modulus_n, 64'd4, 1'b0, "same curve, second scalar", slot_count);
+    expect_that(first_slots == slot_count, "slot count does not depend on k or t");
+
+    // Slot counts of the ROM curves against the specification's table, with n and h taken
+    // from the curve ROM
+    rom_curves = '{CurveP256, CurveP224, CurveB233, CurveB283};
+    rom_slots = '{448, 416, 426, 539};
+    for (int c = 0; c < 4; c++) begin
+      word_t cofactor;
+      rom_curve = rom_curves[c];
+      rom_item = CurveItemN;
+      modulus_n = '0;
+      for (int w = 0; w < Words; w++) begin
+        rom_word_index = word_count_t'(w);
+        #1;
+        if (w < int'(rom_mode.words_n)) modulus_n[w*WordBits+:WordBits] = rom_word;
+      end
+      rom_item = CurveItemCofactor;
+      rom_word_index = '0;
+      #1;
+      cofactor = rom_word;
+      blinded_load(int'(rom_mode.words_n), modulus_n, cofactor, 1'b1, rom_curve.name(),
+                   slot_count);
+      expect_that(slot_count == rom_slots[c],
+                  $sformatf("%s runs %0d slots, the specification gives %0d", rom_curve.name(),
+                            slot_count, rom_slots[c]));
+    end
+
     // Public pair of the joint multiplication
+    send_mode(0);
     public0 = random_bits();
     public1 = random_bits();
     load(1'b1, 1'b0, public0, '0);
@@ -183,6 +433,59 @@ module tb_proto_scalar;
       if (response.public_bits != WindowBits'({public1[i], public0[i]})) errors++;
     end
     expect_that(errors == 0, "public pair {u2, u1}");
+
+    // Clear in the middle of a preparation, then a full preparation
+    modulus_n = ExponentBits'(random_bits());
+    modulus_n[ExponentBits-1:4*WordBits] = '0;
+    modulus_n[4*WordBits-1] = 1'b1;
+    modulus_n[0] = 1'b1;
+    send_mode(4);
+    send_modulus(CfgModN, modulus_n);
+    load_cofactor_word(64'd1);
+    for (int w = 0; w < 16; w++) random_queue.push_back({$urandom, $urandom});
+    @(negedge clk);
+    blind_start = 1'b1;
+    @(negedge clk);
+    blind_start = 1'b0;
+    repeat (200) @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    random_queue.delete();
+    expect_that(!blind_busy && slots == '0 && !parity_error && dut.share0_q == '0 &&
+                    dut.share1_q == '0, "clear stops the preparation and empties the banks");
+    blinded_load(4, modulus_n, 64'd2, 1'b0, "after a clear", slot_count);
+
+    // Reset in the middle of a preparation, and a cofactor load in the first cycle after it
+    send_mode(3);
+    for (int w = 0; w < 16; w++) random_queue.push_back({$urandom, $urandom});
+    @(negedge clk);
+    blind_start = 1'b1;
+    @(negedge clk);
+    blind_start = 1'b0;
+    repeat (100) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    random_queue.delete();
+    expect_that(!blind_busy && slots == '0 && dut.share1_q == '0, "reset empties the banks");
+    rst_n = 1'b1;
+    modulus_n[ExponentBits-1:3*WordBits] = '0;
+    modulus_n[3*WordBits-1] = 1'b1;
+    blinded_load(3, modulus_n, 64'd2, 1'b1, "after a reset", slot_count);
+
+    // A flipped parity bit is reported in the cycle it is seen
+    @(negedge clk);
+    expect_that(!parity_error, "no parity error before the flip");
+    saved_parity = dut.parity_q;
+    force dut.parity_q = ~saved_parity;
+    #1;
+    expect_that(parity_error, "flipped parity bit reported");
+    @(negedge clk);
+    release dut.parity_q;
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    expect_that(!parity_error, "no parity error after the clear");
 
     // Clear
     @(negedge clk);
@@ -198,11 +501,10 @@ module tb_proto_scalar;
     if (response.public_bits != '0) errors++;
     expect_that(errors == 0, "clear empties both banks and the exponents");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "scalar register test failed");
-    end
     $finish;
   end
+
+  // The verdict comes after Verilator's $finish message, as the log's last line
+  final $display("%0d passed, %0d failed", passed, failed);
 
 endmodule

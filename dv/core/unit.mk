@@ -29,8 +29,10 @@ test-proto-scalar:
 	@mkdir -p $(BUILD)/core $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
 	@$(VERILATOR) --binary --assert --timing -Wall -Irtl --x-initial unique \
-	  -Mdir $(BUILD)/core/scalar rtl/lint/waivers.vlt rtl/ipk_pkg.sv rtl/core/ipk_proto_scalar.sv \
-	  dv/core/tb_proto_scalar.sv --top-module tb_proto_scalar > $(BUILD)/results/$@.log 2>&1 \
-	  && $(BUILD)/core/scalar/Vtb_proto_scalar +verilator+rand+reset+2 +verilator+seed+7 \
+	  -Mdir $(BUILD)/core/scalar rtl/lint/waivers.vlt dv/core/scalar.vlt rtl/ipk_pkg.sv \
+	  rtl/core/ipk_proto_scalar.sv rtl/core/ipk_curve_rom.sv dv/core/tb_proto_scalar.sv \
+	  --top-module tb_proto_scalar > $(BUILD)/results/$@.log 2>&1 \
+	  && $(BUILD)/core/scalar/Vtb_proto_scalar +verilator+rand+reset+2 +verilator+seed+7 +verilator+quiet \
 	  >> $(BUILD)/results/$@.log 2>&1 \
+	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)

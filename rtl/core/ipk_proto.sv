@@ -361,6 +361,16 @@ module ipk_proto
   chunk_t mask_q;
   logic [ScalarChunkBits-1:0] scalar_chunk;
 
+  // Blinding ports of the scalar register, held idle until the secret step tables use them
+  logic scalar_rand_ready;
+  logic scalar_blind_busy;
+  loop_count_t scalar_slots;
+  logic scalar_parity_error;
+  logic unused_scalar;
+
+  assign unused_scalar = ^{scalar_rand_ready, scalar_blind_busy, scalar_slots,
+                           scalar_parity_error};
+
   ipk_proto_scalar #(
       .cfg_t       (cfg_t),
       .scalar_req_t(scalar_req_t),
@@ -377,6 +387,14 @@ module ipk_proto
       .load_chunk_i (scalar_chunk),
       .load_data_i  (host_rd_data_i),
       .load_mask_i  (mask_q),
+      .load_cofactor_i(1'b0),
+      .blind_start_i  (1'b0),
+      .rand_valid_i   (1'b0),
+      .rand_ready_o   (scalar_rand_ready),
+      .rand_i         ('0),
+      .blind_busy_o   (scalar_blind_busy),
+      .slots_o        (scalar_slots),
+      .parity_error_o (scalar_parity_error),
       .scalar_req_i (scalar_req_i),
       .scalar_rsp_o (scalar_rsp_o)
   );

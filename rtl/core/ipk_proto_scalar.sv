@@ -1,12 +1,15 @@
 // Scalar register of one core.
-// A secret scalar is held as two Boolean shares (share0 random, share1 = k xor share0), and we
-// answer the sequencer's bit requests share by share, so no flop ever holds a scalar bit or a
-// ladder select bit in the clear. In a verification the same two banks hold the public u1 and
-// u2. The exponents p - 2 and n - 2 for Fermat inversion are formed from the set-up bus.
+// A secret scalar is held as two Boolean shares, and we answer the sequencer's bit requests
+// share by share, so no flop holds a scalar bit or a ladder select bit in the clear. Before a
+// secret load we draw the blinding factor t and the mask from random words and form t h n
+// word by word, so the load leaves k + t h n in shares. In a verification the two banks hold
+// the public u1 and u2. The exponents p - 2 and n - 2 for Fermat inversion are formed from the
+// set-up bus.
 module ipk_proto_scalar
   import ipk_pkg::*;
 #(
     parameter type cfg_t = ipk_pkg::cfg_wr_t,
+    parameter type rng_rsp_t = ipk_pkg::rng_rsp_t,
     parameter type scalar_req_t = ipk_pkg::scalar_req_t,
     parameter type scalar_rsp_t = ipk_pkg::scalar_rsp_t
 ) (
@@ -22,9 +25,19 @@ module ipk_proto_scalar
     input logic                         load_valid_i,
     input logic                         load_public_i,
     input logic                         load_bank_i,
+    input logic                         load_cofactor_i,
     input logic   [ScalarChunkBits-1:0] load_chunk_i,
     input chunk_t                       load_data_i,
     input chunk_t                       load_mask_i,
+
+    // Blinding preparation
+    input  logic        blind_start_i,
+    input  logic        rand_valid_i,
+    output logic        rand_ready_o,
+    input  rng_rsp_t    rand_i,
+    output logic        blind_busy_o,
+    output loop_count_t slots_o,
+    output logic        parity_error_o,
 
     // Sequencer access
     input  scalar_req_t scalar_req_i,
@@ -33,9 +46,40 @@ module ipk_proto_scalar
 
   localparam int unsigned ExponentBits = ElemBits;
   localparam int unsigned WindowCount = ExponentBits / WindowBits;
+  localparam int unsigned BankWords = ScalarBits / WordBits;
+  localparam int unsigned BlindWords = (MaxWords + 1) / 2 + 1;
+  localparam int unsigned BlindBits = BlindWords * WordBits;
+  localparam int unsigned WordIndexBits = $clog2(BankWords + 1);
+  localparam int unsigned StepBits = $clog2(BlindBits);
+  localparam int unsigned WordBitBits = $clog2(WordBits);
 
   typedef logic [ScalarBits-1:0] bank_t;
   typedef logic [ExponentBits-1:0] exponent_t;
+  typedef logic [WordIndexBits-1:0] word_index_t;
+  typedef logic [StepBits-1:0] step_t;
+
+  typedef enum logic [2:0] {
+    PhaseIdle,
+    PhaseDrawT,
+    PhaseTimesH,
+    PhaseTimesT,
+    PhaseDrawMask,
+    PhaseTail
+  } phase_e;
+
+  // Control state, covered by one parity bit
+  typedef struct packed {
+    phase_e                     phase;
+    logic                       prepared;
+    word_count_t                words_n;
+    word_index_t                word;
+    step_t                      step;
+    logic [ScalarChunkBits-1:0] chunk;
+    loop_count_t                slots;
+  } control_t;
+
+  control_t ctrl_q, ctrl_d;
+  logic parity_q;
 
   bank_t share0_q;
   bank_t share1_q;
@@ -45,13 +89,260 @@ module ipk_proto_scalar
   logic borrow_n_q;
   scalar_rsp_t rsp_q, rsp_d;
 
-  // Chunk loads
-  chunk_t load_share0;
-  chunk_t load_share1;
+  // Blinding data
+  logic [BlindBits-1:0] blind_q;
+  word_t cofactor_q;
+  logic shift_q;
+  logic carry_q;
+  logic order_carry_q;
+  logic [LoopBits-1:0] product_bits_q;
+  logic load_carry_q;
 
-  assign load_share0 = load_public_i ? load_data_i : load_mask_i;
-  assign load_share1 = load_public_i ? load_data_i : (load_data_i ^ load_mask_i);
+  // Word counts of the curve
+  word_count_t blind_words;
+  word_index_t cofactor_words;
+  word_index_t total_words;
+  logic [ScalarChunkBits-1:0] last_chunk;
 
+  assign blind_words = word_count_t'((ctrl_q.words_n + 1'b1) >> 1) + 1'b1;
+  assign cofactor_words = word_index_t'(ctrl_q.words_n) + 1'b1;
+  assign total_words = cofactor_words + word_index_t'(blind_words);
+  assign last_chunk = ScalarChunkBits'((ctrl_q.words_n + 4'd3) >> 2) - 1'b1;
+
+  // Word-serial shift and add
+  // One word a cycle of acc = 2 acc + bit * addend. The top bit of each old word is kept for
+  // the next word, and word 0 starts with no carry and no shift-in.
+  logic first_word;
+  word_t acc_word;
+  word_t addend_word;
+  word_t order_word;
+  logic [WordBits:0] order_sum;
+  logic step_bit;
+  logic [WordBits:0] acc_sum;
+  word_t share0_word;
+  word_t share1_word;
+
+  assign first_word = (ctrl_q.word == '0);
+  assign share0_word = share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
+  assign share1_word = share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
+
+  // n = (n - 2) + 2, formed word by word from the exponent register
+  always_comb begin
+    order_word = '0;
+    if (32'(ctrl_q.word) < MaxWords) begin
+      order_word = exponent_n_q[ctrl_q.word*WordBits+:WordBits];
+    end
+    order_sum = {1'b0, order_word} + (first_word ? (WordBits + 1)'(2) :
+                                                   (WordBits + 1)'(order_carry_q));
+  end
+
+  always_comb begin
+    if (ctrl_q.phase == PhaseTimesH) begin
+      acc_word = share0_word;
+      step_bit = cofactor_q[ctrl_q.step[WordBitBits-1:0]];
+      addend_word = order_sum[WordBits-1:0];
+    end else begin
+      acc_word = share1_word;
+      step_bit = blind_q[ctrl_q.step];
+      addend_word = share0_word;
+    end
+    acc_sum = {1'b0, acc_word[WordBits-2:0], !first_word && shift_q} +
+        {1'b0, addend_word & {WordBits{step_bit}}} + (WordBits + 1)'(!first_word && carry_q);
+  end
+
+  // Bit length of h n, the highest nonzero word read while t h n is formed
+  function automatic logic [WordBitBits:0] word_bit_length(input word_t value);
+    logic [WordBitBits:0] length;
+    length = '0;
+    for (int i = 0; i < WordBits; i++) begin
+      if (value[i]) length = (WordBitBits + 1)'(i + 1);
+    end
+    return length;
+  endfunction
+
+  // Secret load and its tail, one chunk a cycle
+  // The carry between chunks is stored XORed with a bit of t, so that flop holds no bit of
+  // k + t h n either.
+  logic secret_load;
+  logic tail;
+  logic [ScalarChunkBits-1:0] sum_chunk;
+  chunk_t sum_data;
+  chunk_t sum_mask;
+  chunk_t blind_chunk;
+  chunk_t mask_chunk;
+  chunk_t share0_chunk;
+  logic sum_carry_in;
+  logic [ChunkBits:0] sum;
+
+  assign secret_load = load_valid_i && !load_public_i && !load_cofactor_i;
+  assign tail = (ctrl_q.phase == PhaseTail);
+  assign sum_chunk = tail ? ctrl_q.chunk : load_chunk_i;
+  assign sum_data = tail ? '0 : load_data_i;
+  assign sum_mask = tail ? '0 : load_mask_i;
+  assign blind_chunk = ctrl_q.prepared ? share1_q[sum_chunk*ChunkBits+:ChunkBits] : '0;
+  assign mask_chunk = ctrl_q.prepared ? share0_q[sum_chunk*ChunkBits+:ChunkBits] : '0;
+  assign share0_chunk = mask_chunk ^ sum_mask;
+  logic [ScalarChunks-1:0] carry_mask;
+
+  assign carry_mask = blind_q[ScalarChunks-1:0];
+  assign sum_carry_in = (sum_chunk != '0) && (load_carry_q ^ carry_mask[sum_chunk]);
+  assign sum = {1'b0, sum_data} + {1'b0, blind_chunk} + (ChunkBits + 1)'(sum_carry_in);
+
+  // Control
+  logic take;
+  logic last_word;
+
+  assign take = rand_valid_i && rand_ready_o;
+  assign rand_ready_o = (ctrl_q.phase == PhaseDrawT) || (ctrl_q.phase == PhaseDrawMask);
+
+  curve_mode_t cfg_mode;
+
+  logic unused_mode;
+
+  assign cfg_mode = curve_mode_t'(cfg_i.data[$bits(curve_mode_t)-1:0]);
+  assign unused_mode = ^{cfg_mode.field_mode, cfg_mode.words_p, cfg_mode.m, cfg_mode.k1,
+                         cfg_mode.k2, cfg_mode.k3, cfg_mode.pentanomial};
+
+  always_comb begin
+    ctrl_d = ctrl_q;
+    last_word = 1'b0;
+    if (cfg_valid_i && cfg_i.sel == CfgMode) begin
+      ctrl_d.words_n = cfg_mode.words_n;
+    end
+
+    unique case (ctrl_q.phase)
+      PhaseIdle: begin
+        if (blind_start_i) begin
+          ctrl_d.phase = PhaseDrawT;
+          ctrl_d.prepared = 1'b0;
+          ctrl_d.word = '0;
+          ctrl_d.slots = '0;
+        end else if (secret_load && load_chunk_i == last_chunk) begin
+          if (load_chunk_i == ScalarChunkBits'(ScalarChunks - 1)) begin
+            ctrl_d.prepared = 1'b0;
+          end else begin
+            ctrl_d.phase = PhaseTail;
+            ctrl_d.chunk = load_chunk_i + 1'b1;
+          end
+        end
+      end
+      PhaseDrawT: begin
+        if (take) begin
+          ctrl_d.word = ctrl_q.word + 1'b1;
+          if (ctrl_q.word == word_index_t'(blind_words - 1'b1)) begin
+            ctrl_d.phase = PhaseTimesH;
+            ctrl_d.word = '0;
+            ctrl_d.step = step_t'(WordBits - 1);
+          end
+        end
+      end
+      PhaseTimesH, PhaseTimesT: begin
+        last_word = (ctrl_q.phase == PhaseTimesH) ? (ctrl_q.word == cofactor_words - 1'b1) :
+            (ctrl_q.word == total_words - 1'b1);
+        ctrl_d.word = last_word ? '0 : ctrl_q.word + 1'b1;
+        if (last_word) begin
+          ctrl_d.step = ctrl_q.step - 1'b1;
+          if (ctrl_q.step == '0) begin
+            if (ctrl_q.phase == PhaseTimesH) begin
+              ctrl_d.phase = PhaseTimesT;
+              ctrl_d.step  = step_t'({blind_words, 6'b0} - 1'b1);
+            end else begin
+              ctrl_d.phase = PhaseDrawMask;
+            end
+          end
+        end
+      end
+      PhaseDrawMask: begin
+        if (take) begin
+          ctrl_d.word = ctrl_q.word + 1'b1;
+          if (ctrl_q.word == total_words - 1'b1) begin
+            ctrl_d.phase = PhaseIdle;
+            ctrl_d.word = '0;
+            ctrl_d.prepared = 1'b1;
+            ctrl_d.slots = product_bits_q + loop_count_t'({blind_words, 6'b0});
+          end
+        end
+      end
+      PhaseTail: begin
+        ctrl_d.chunk = ctrl_q.chunk + 1'b1;
+        if (ctrl_q.chunk == ScalarChunkBits'(ScalarChunks - 1)) begin
+          ctrl_d.phase = PhaseIdle;
+          ctrl_d.prepared = 1'b0;
+          ctrl_d.chunk = '0;
+        end
+      end
+      default: begin
+        ctrl_d = ctrl_q;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q   <= '0;
+      parity_q <= 1'b0;
+    end else if (clear_i) begin
+      ctrl_q   <= '0;
+      parity_q <= 1'b0;
+    end else begin
+      ctrl_q   <= ctrl_d;
+      parity_q <= ^ctrl_d;
+    end
+  end
+
+  assign parity_error_o = (^ctrl_q) != parity_q;
+  assign blind_busy_o = (ctrl_q.phase != PhaseIdle);
+  assign slots_o = ctrl_q.slots;
+
+  // Blinding datapath
+  logic arithmetic;
+
+  assign arithmetic = (ctrl_q.phase == PhaseTimesH) || (ctrl_q.phase == PhaseTimesT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blind_q        <= '0;
+      cofactor_q     <= '0;
+      shift_q        <= 1'b0;
+      carry_q        <= 1'b0;
+      order_carry_q  <= 1'b0;
+      product_bits_q <= '0;
+      load_carry_q   <= 1'b0;
+    end else if (clear_i) begin
+      blind_q        <= '0;
+      cofactor_q     <= '0;
+      shift_q        <= 1'b0;
+      carry_q        <= 1'b0;
+      order_carry_q  <= 1'b0;
+      product_bits_q <= '0;
+      load_carry_q   <= 1'b0;
+    end else begin
+      if (load_valid_i && load_cofactor_i && load_chunk_i == '0) begin
+        cofactor_q <= load_data_i[WordBits-1:0];
+      end
+      if (ctrl_q.phase == PhaseIdle && blind_start_i) begin
+        blind_q <= '0;
+        product_bits_q <= '0;
+      end
+      if (ctrl_q.phase == PhaseDrawT && take) begin
+        blind_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= rand_i.data;
+      end
+      if (arithmetic) begin
+        shift_q <= acc_word[WordBits-1];
+        carry_q <= acc_sum[WordBits];
+        order_carry_q <= order_sum[WordBits];
+      end
+      if (ctrl_q.phase == PhaseTimesT && share0_word != '0) begin
+        product_bits_q <= LoopBits'({ctrl_q.word, 6'b0}) +
+            LoopBits'(word_bit_length(share0_word));
+      end
+      if (secret_load || tail) begin
+        load_carry_q <= sum[ChunkBits] ^ carry_mask[sum_chunk+1'b1];
+      end
+    end
+  end
+
+  // Share banks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       share0_q <= '0;
@@ -59,16 +350,23 @@ module ipk_proto_scalar
     end else if (clear_i) begin
       share0_q <= '0;
       share1_q <= '0;
-    end else if (load_valid_i) begin
-      if (load_public_i) begin
-        if (load_bank_i) begin
-          share1_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_share1;
-        end else begin
-          share0_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_share0;
-        end
+    end else if (ctrl_q.phase == PhaseIdle && blind_start_i) begin
+      share0_q <= '0;
+      share1_q <= '0;
+    end else if (ctrl_q.phase == PhaseTimesH) begin
+      share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= acc_sum[WordBits-1:0];
+    end else if (ctrl_q.phase == PhaseTimesT) begin
+      share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= acc_sum[WordBits-1:0];
+    end else if (ctrl_q.phase == PhaseDrawMask && take) begin
+      share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= rand_i.data;
+    end else if (secret_load || tail) begin
+      share0_q[sum_chunk*ChunkBits+:ChunkBits] <= share0_chunk;
+      share1_q[sum_chunk*ChunkBits+:ChunkBits] <= sum[ChunkBits-1:0] ^ share0_chunk;
+    end else if (load_valid_i && load_public_i) begin
+      if (load_bank_i) begin
+        share1_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_data_i;
       end else begin
-        share0_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_share0;
-        share1_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_share1;
+        share0_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_data_i;
       end
     end
   end
@@ -178,9 +476,13 @@ module ipk_proto_scalar
                    CfgModP, CfgModN}) |-> 32'(cfg_i.index) < MaxWords)
   else $error("modulus word index out of range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_valid_i |-> !$isunknown(
-      {load_public_i, load_bank_i, load_chunk_i}
+      {load_public_i, load_bank_i, load_cofactor_i, load_chunk_i}
   ))
   else $error("scalar load with unknown control");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) blind_start_i |-> !blind_busy_o)
+  else $error("blinding started while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_valid_i |-> !blind_busy_o)
+  else $error("scalar load while the blinding runs");
 `endif
 
 endmodule
