@@ -12,6 +12,9 @@
 
 ; First point = u1 G + u2 Q by Straus-Shamir with W = G + Q, u1 and u2 taken bit by bit
 ; from the public pair. G and Q are affine, and the call bound is the bit length of n.
+; With flag 0 (a = -3) the doubling and the additions are written out in the loop, so no
+; call, return or copy of W sits between the last product of one step and the first of the
+; next. The bit pair is tested while the doubling's last products are still in flight.
 .routine RtJointMul
     mov     x1, gx
     mov     y1, gy
@@ -30,6 +33,122 @@
     ldi     z1, 0
     scal    pair
     setc    c0, bound-1
+    jmp.noflag 0, joint_bit
+
+fast_bit:
+    ; doubling, a = -3, as in point_dbl up to its last two additions
+    mul     t2, z1, z1
+fast_rest:
+    mul     z3, x1, z1
+    mul     t0, x1, x1
+    mul     t1, y1, y1
+    mul     t3, x1, y1
+    mul     t4, y1, z1
+    add     t5, t2, t2
+    mul     y3, b_m, t2
+    add     t2, t2, t5
+    add     z3, z3, z3
+    mul     x2, b_m, z3
+    add     t3, t3, t3
+    add     t4, t4, t4
+    add     t5, t0, t0
+    add     t5, t5, t0
+    sub     t5, t5, t2
+    mul     y2, t4, t1
+    sub     y3, y3, z3
+    add     x3, y3, y3
+    add     y3, x3, y3
+    sub     x3, t1, y3
+    add     y3, t1, y3
+    mul     y3, x3, y3
+    mul     x3, x3, t3
+    sub     x2, x2, t2
+    sub     x2, x2, t0
+    add     t0, x2, x2
+    add     x2, x2, t0
+    mul     t5, t5, x2
+    mul     t4, t4, x2
+    add     y2, y2, y2
+    add     z1, y2, y2
+    jmp.pair 3, fast_w
+    jmp.pair 0, fast_none
+    jmp.pair 1, fast_g
+    mov     x2, qx
+    mov     y2, qy
+    jmp     fast_summand
+fast_g:
+    mov     x2, gx
+    mov     y2, gy
+fast_summand:
+    mov     z2, one_p
+    sub     x1, x3, t4
+    add     y1, y3, t5
+    call    point_add
+    loop    c0, fast_bit
+    end
+fast_none:
+    sub     x1, x3, t4
+    add     y1, y3, t5
+    loop    c0, fast_bit
+    end
+
+fast_w:
+    ; addition of W, a = -3, as in point_add with W read in place of the second point
+    mul     t2, z1, wz
+    add     z3, wy, wz
+    sub     x1, x3, t4
+    add     y1, y3, t5
+    add     x3, x1, z1
+    add     y3, wx, wz
+    mul     t0, x1, wx
+    mul     x3, x3, y3
+    add     t3, x1, y1
+    add     t4, wx, wy
+    add     t5, y1, z1
+    mul     t1, y1, wy
+    mul     t3, t3, t4
+    mul     t4, t5, z3
+    add     y3, t0, t2
+    mul     z3, b_m, t2
+    sub     y3, x3, y3
+    mul     x2, b_m, y3
+    add     t5, t0, t1
+    sub     t3, t3, t5
+    add     t5, t1, t2
+    sub     t4, t4, t5
+    sub     x3, y3, z3
+    add     z3, x3, x3
+    add     x3, x3, z3
+    sub     z3, t1, x3
+    add     x3, t1, x3
+    add     y2, t2, t2
+    add     t2, y2, t2
+    add     y2, t0, t0
+    add     y2, y2, t0
+    sub     y2, y2, t2
+    mul     z2, x3, z3
+    mul     x1, t3, x3
+    mul     z1, t4, z3
+    mul     t3, t3, y2
+    sub     x2, x2, t2
+    sub     x2, x2, t0
+    add     y3, x2, x2
+    add     y3, y3, x2
+    mul     t4, t4, y3
+    mul     y2, y2, y3
+    add     z1, z1, t3
+    loop    c0, fast_after_w
+    sub     x1, x1, t4
+    add     y1, z2, y2
+    end
+
+    ; the doubling after an addition of W finishes x1 and y1 behind its first product
+fast_after_w:
+    mul     t2, z1, z1
+    sub     x1, x1, t4
+    add     y1, z2, y2
+    jmp     fast_rest
+
 joint_bit:
     call    point_dbl
     jmp.pair 0, joint_next
