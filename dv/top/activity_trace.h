@@ -1,8 +1,7 @@
-// Per-cycle register activity read from the model's public symbol table
+// Per-cycle register activity and named signals, read from the model's public symbol table
 #pragma once
 
 #include <cstdint>
-#include <regex>
 #include <string>
 #include <vector>
 
@@ -10,9 +9,11 @@ class VerilatedContext;
 
 namespace ipk {
 
-// One traced variable: its data in the model and the copy from the last cycle
+// One register of the elaborated design: its data in the model and the copy from the last cycle
 struct TracedVariable {
-  std::string name;
+  std::string name;   // scope.variable in the model
+  std::string block;  // unit it belongs to, g_core[N].u_core.u_mul or u_sched
+  std::string kind;   // flop, latch or memory
   const uint8_t* data = nullptr;
   size_t bytes = 0;
   uint32_t bits = 0;
@@ -25,29 +26,62 @@ struct CycleActivity {
   std::vector<std::pair<uint32_t, uint32_t>> written;  // (variable index, Hamming distance)
 };
 
+// A public variable of the model, found by scope and name
+struct PublicVariable {
+  const uint8_t* data = nullptr;
+  size_t element_bytes = 0;
+  size_t elements = 0;
+  uint32_t bits = 0;
+
+  bool found() const { return data != nullptr; }
+  // Bits [lsb, lsb + width) of one element, width at most 64
+  uint64_t field(uint32_t lsb, uint32_t width, size_t element = 0) const;
+  uint64_t value() const { return field(0, bits < 64 ? bits : 64); }
+};
+
 // The model must be built with --public-flat-rw, or the symbol table holds only ports.
-// A variable counts as a register when its name matches the register pattern, which
-// by default is the _q suffix of flip-flop outputs. Without a match we fall back to
-// every variable below the top scope, and say so.
+PublicVariable find_variable(VerilatedContext& context, const std::string& scope, const std::string& name);
+
+// Model scope of a name in the elaborated design: g_core[1].u_core becomes
+// TOP.<top>.g_core__BRA__1__KET__.u_core
+std::string model_scope(const std::string& top, const std::string& path);
+
+// A field of the control-trace list, bound to one core
+struct ControlField {
+  std::string name;
+  PublicVariable variable;
+  uint32_t lsb = 0;
+  uint32_t width = 0;  // 0 for every bit of the variable
+  bool data = false;   // listed but left out of the hash
+};
+
+// Reads the register list written by dv/sca/trace_signals.py and binds every entry to the
+// model. Every listed register must be found.
 class ActivityTrace {
  public:
-  bool attach(VerilatedContext& context, const std::string& register_pattern = ".*_q(_[0-9]+)?$",
-              const std::string& scope_pattern = ".*");
+  bool load(VerilatedContext& context, const std::string& list_file);
 
   void sample(uint64_t cycle);
 
   const std::vector<TracedVariable>& variables() const { return variables_; }
   const std::vector<CycleActivity>& cycles() const { return cycles_; }
-  bool fell_back() const { return fell_back_; }
+  const std::vector<std::string>& missing() const { return missing_; }
+  const std::string& error() const { return error_; }
   void clear() { cycles_.clear(); }
 
-  // Variables whose names match, for the control-trace hash
-  std::vector<const TracedVariable*> select(const std::string& pattern) const;
+  // Registers of one unit, or every register when the block is empty
+  std::vector<uint32_t> block_members(const std::string& block) const;
 
  private:
   std::vector<TracedVariable> variables_;
   std::vector<CycleActivity> cycles_;
-  bool fell_back_ = false;
+  std::vector<std::string> missing_;
+  std::string error_;
 };
+
+// Reads the control list written by dv/sca/trace_signals.py and binds it to every core.
+// Returns false, with the reason, if the file is unreadable or an entry is missing.
+bool load_control_fields(VerilatedContext& context, const std::string& list_file, int cores,
+                         std::vector<std::vector<ControlField>>& per_core, std::string& error);
 
 }  // namespace ipk

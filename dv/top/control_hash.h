@@ -1,7 +1,8 @@
-// Hash of the control trace: port handshakes, addresses and lengths, and chosen internal variables
+// Hash of the control trace: block port handshakes and addresses, and every control field inside the cores
 #pragma once
 
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "activity_trace.h"
@@ -11,8 +12,8 @@ namespace ipk {
 template <class Top>
 class ControlHash {
  public:
-  // Internal variables to fold in as well, picked by name from the activity trace
-  std::vector<const TracedVariable*> internal;
+  // Control fields of the cores from the control list; data fields are skipped
+  std::vector<ControlField> internal;
 
   void start() {
     value_ = kOffset;
@@ -23,14 +24,28 @@ class ControlHash {
 
   void sample(const Top& t) {
     if (!running_) return;
-    // Payloads count only while their valid is high, because idle values are don't-care
+    // Block port payloads count only while their valid is high, because idle values are don't-care
     mix(t.s_axil_awready, t.s_axil_wready, t.s_axil_bvalid, t.s_axil_arready, t.s_axil_rvalid);
     mix(t.m_axi_awvalid, t.m_axi_wvalid, t.m_axi_bready, t.m_axi_arvalid, t.m_axi_rready, t.ent_ready_o, t.irq_o);
     if (t.m_axi_awvalid) mix(t.m_axi_awaddr, t.m_axi_awlen, t.m_axi_awid, t.m_axi_awsize, t.m_axi_awburst);
     if (t.m_axi_wvalid) mix(t.m_axi_wlast, t.m_axi_wstrb);
     if (t.m_axi_arvalid) mix(t.m_axi_araddr, t.m_axi_arlen, t.m_axi_arid);
-    for (const TracedVariable* variable : internal) {
-      for (size_t i = 0; i < variable->bytes; ++i) byte(variable->data[i]);
+
+    // Fields inside the cores count in every cycle, valid or not
+    for (const ControlField& field : internal) {
+      if (field.data) continue;
+      const PublicVariable& variable = field.variable;
+      for (size_t element = 0; element < variable.elements; ++element) {
+        if (field.width == 0) {
+          const uint8_t* base = variable.data + element * variable.element_bytes;
+          for (size_t i = 0; i < variable.element_bytes; ++i) byte(base[i]);
+          continue;
+        }
+        for (uint32_t lsb = field.lsb; lsb < field.lsb + field.width; lsb += 64) {
+          uint32_t width = field.lsb + field.width - lsb < 64 ? field.lsb + field.width - lsb : 64;
+          mix(variable.field(lsb, width, element));
+        }
+      }
     }
     ++cycles_;
   }

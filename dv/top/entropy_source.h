@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 
 #include "ipk_random.h"
 #include "sim_clock.h"
@@ -17,10 +18,14 @@ class EntropySource : public Component<Top> {
   bool health_fail = false;
   uint64_t words_taken = 0;
 
+  // Applied to every new word, for tests that need candidates of a known range
+  std::function<uint32_t(uint32_t)> filter;
+
   void drive(Top& top, uint64_t) override {
     if (!offered_) {
       offered_ = random_.chance(valid_rate);
       if (offered_) word_ = static_cast<uint32_t>(random_.word());
+      if (offered_ && filter) word_ = filter(word_);
     }
     top.ent_valid_i = offered_;
     top.ent_data_i = word_;

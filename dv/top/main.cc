@@ -24,8 +24,10 @@ int test_no_key_leak(int argc, char** argv, const Options& options);
 int test_verify_cycles(int argc, char** argv, const Options& options);
 int test_bounds_context(int argc, char** argv, const Options& options);
 int test_arbitration(int argc, char** argv, const Options& options);
+int test_const_time(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
+int test_dom(int argc, char** argv, const Options& options);
 #endif
 }  // namespace ipk
 
@@ -48,12 +50,14 @@ int main(int argc, char** argv) {
       {"sign", ipk::test_sign},
       {"ecdh", ipk::test_ecdh},
       {"keygen-sign", ipk::test_keygen_sign},
+      {"const-time", ipk::test_const_time},
       {"bounds-context", ipk::test_bounds_context},
       {"arbitration", ipk::test_arbitration},
   };
 
 #ifdef IPK_TRACE_BUILD
   tests["trace-hash"] = ipk::test_trace_hash;
+  tests["dom"] = ipk::test_dom;
 #endif
   // Line buffering, so a log cut short by a time-out still shows how far the test got
   std::setvbuf(stdout, nullptr, _IOLBF, 0);

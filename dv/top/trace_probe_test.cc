@@ -1,5 +1,7 @@
 // Activity trace against the known register activity of a small probe design
 #include <cstdio>
+#include <cstring>
+#include <string>
 
 #include "Vtrace_probe.h"
 #include "activity_trace.h"
@@ -23,10 +25,17 @@ int main(int argc, char** argv) {
   probe.rst_ni = 1;
   probe.eval();
 
+  // Register list from the elaborated probe, +registers=FILE
+  std::string list;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strncmp(argv[i], "+registers=", 11)) list = argv[i] + 11;
+  }
   ActivityTrace trace;
-  checker.check(trace.attach(context), "trace attaches to the probe");
-  checker.check(!trace.fell_back() && trace.variables().size() == 3, "three *_q registers found, combinational sum left out (" +
-                                                                          std::to_string(trace.variables().size()) + ")");
+  if (!checker.check(trace.load(context, list), "register list bound to the probe: " + trace.error())) {
+    return checker.finish();
+  }
+  checker.check(trace.variables().size() == 3, "three registers found, combinational sum left out (" +
+                                                   std::to_string(trace.variables().size()) + ")");
 
   // Expected distance per cycle from our own copy of the registers
   uint32_t count = 0;

@@ -17,6 +17,7 @@ VERILATOR_INCLUDES := -isystem $(VERILATOR_ROOT_DIR)/include -isystem $(VERILATO
 # Activity trace on a small probe design with known register activity
 TESTS += test-top-activity-trace
 
+# The probe's register list comes from Yosys like that of ipk_top (dv/sca/unit.mk)
 $(TOP_BUILD)/probe/Vtrace_probe_test: dv/top/trace_probe.sv dv/top/trace_probe_test.cc dv/top/activity_trace.cc dv/top/activity_trace.h
 	@mkdir -p $(TOP_BUILD)/probe
 	$(VERILATOR) --cc --exe --build -O2 --assert --public-flat-rw dv/top/trace_probe.sv --top-module trace_probe \
@@ -24,8 +25,8 @@ $(TOP_BUILD)/probe/Vtrace_probe_test: dv/top/trace_probe.sv dv/top/trace_probe_t
 	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model" \
 	  dv/top/trace_probe_test.cc dv/top/activity_trace.cc
 
-test-top-activity-trace: $(TOP_BUILD)/probe/Vtrace_probe_test
-	$(call run_top_test,$@,$<)
+test-top-activity-trace: $(TOP_BUILD)/probe/Vtrace_probe_test $(SCA_BUILD)/probe/registers.tsv
+	$(call run_top_test,$@,$< +registers=$(SCA_BUILD)/probe/registers.tsv)
 
 # Top-level tests: target name, then the runner's +test name and its fixed seed
 TOP_TESTS := \
@@ -50,11 +51,12 @@ TOP_TESTS := \
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
+TOP_TEST_TARGETS += test-top-const-time test-top-dom
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
 
 TOP_TRACE_SIM := $(TOP_BUILD)/trace/Vipk_top_trace
-TOP_TRACE_SOURCES := $(TOP_SOURCES) dv/top/trace_hash.cc dv/top/activity_trace.cc
+TOP_TRACE_SOURCES := $(TOP_SOURCES) dv/top/trace_hash.cc dv/top/activity_trace.cc dv/sca/dom_test.cc
 
 .PHONY: $(TOP_TEST_TARGETS) test-top-activity-trace
 
@@ -94,11 +96,22 @@ $(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $
 	  -Irtl rtl/lint/waivers.vlt -f rtl/ipk_top.f --top-module ipk_top \
 	  -Mdir $(TOP_BUILD)/trace -o Vipk_top_trace -j $(JOBS) \
 	  -CFLAGS "-DIPK_TRACE_BUILD $(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
-	  -LDFLAGS "$(CURDIR)/$(MODEL_LIB) -lcrypto" \
+	  -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto" \
 	  $(TOP_TRACE_SOURCES)
 
-test-top-trace-hash: $(TOP_TRACE_SIM)
-	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +verilator+rand+reset+2)
+# Control-trace hash, key-independent timing and the difference-of-means test. The signal
+# lists come from the elaborated design (dv/sca/unit.mk). The scalar counts per curve keep
+# test-top-const-time within its run time and are given in the test plan.
+test-top-trace-hash: $(TOP_TRACE_SIM) $(SCA_CONTROL)
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=b233,p256 +control=$(SCA_CONTROL) \
+	  +verilator+rand+reset+2)
+
+test-top-const-time: $(TOP_SIM)
+	$(call run_top_test,$@,$(TOP_SIM) +test=const-time +seed=140 +verilator+rand+reset+2)
+
+test-top-dom: $(TOP_TRACE_SIM) $(SCA_CONTROL)
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=dom +seed=141 +registers=$(SCA_REGISTERS) +control=$(SCA_CONTROL) \
+	  +verilator+rand+reset+2)
 
 define top_test_rule
 $(word 1,$(1)): $(TOP_SIM)

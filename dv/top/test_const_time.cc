@@ -1,0 +1,193 @@
+// Secret jobs take the same time for every scalar, key and point, in the core and through an idle block
+#include <cstring>
+#include <map>
+#include <set>
+#include <vector>
+
+#include "bench.h"
+#include "verilated_syms.h"
+
+namespace ipk {
+
+namespace {
+
+constexpr int kTimedCores = 4;
+
+// Busy spans of each core's job controller, from dispatch until its done is taken
+class CoreTimer {
+ public:
+  bool attach(VerilatedContext& context) {
+    for (int core = 0; core < kTimedCores; ++core) {
+      std::string scope = "TOP.ipk_top.g_core[" + std::to_string(core) + "].u_core.u_proto";
+      const VerilatedScope* found = context.scopeFind(scope.c_str());
+      const VerilatedVar* busy = found ? found->varFind("busy_o") : nullptr;
+      if (!busy || !busy->datap()) return false;
+      busy_[core] = static_cast<const uint8_t*>(busy->datap());
+    }
+    return true;
+  }
+
+  void sample(uint64_t cycle) {
+    for (int core = 0; core < kTimedCores; ++core) {
+      bool now = *busy_[core] & 1;
+      if (now && !was_[core]) start_[core] = cycle;
+      if (!now && was_[core]) spans.push_back({core, cycle - start_[core]});
+      was_[core] = now;
+    }
+  }
+
+  void clear() {
+    spans.clear();
+    for (bool& was : was_) was = false;
+  }
+
+  std::vector<std::pair<int, uint64_t>> spans;
+
+ private:
+  const uint8_t* busy_[kTimedCores] = {};
+  bool was_[kTimedCores] = {};
+  uint64_t start_[kTimedCores] = {};
+};
+
+struct CurveChoice {
+  const char* name;
+  uint8_t id;
+};
+
+const CurveChoice kCurves[] = {{"p256", kCurveP256}, {"p224", kCurveP224}, {"b233", kCurveB233}, {"b283", kCurveB283}};
+const char* const kOperations[] = {"kp", "ecdh", "keygen", "sign"};
+
+std::set<std::string> list_option(int argc, char** argv, const char* prefix) {
+  std::set<std::string> chosen;
+  size_t length = std::strlen(prefix);
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], prefix, length)) continue;
+    std::string list = argv[i] + length;
+    size_t start = 0;
+    while (start <= list.size()) {
+      size_t comma = list.find(',', start);
+      if (comma == std::string::npos) comma = list.size();
+      if (comma > start) chosen.insert(list.substr(start, comma - start));
+      start = comma + 1;
+    }
+  }
+  return chosen;
+}
+
+int count_option(int argc, char** argv, const std::string& prefix, int fallback) {
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strncmp(argv[i], prefix.c_str(), prefix.size())) return std::atoi(argv[i] + prefix.size());
+  }
+  return fallback;
+}
+
+// Scalars 1, 2, n - 1, two with long runs of leading zeros, then random ones
+std::vector<Bn> scalar_list(Random& random, const Bn& n, int random_count) {
+  std::vector<Bn> scalars = {Bn(1), Bn(2), bn_sub(n, Bn(1))};
+  Bn short_scalar = random.bits(20);
+  BN_set_bit(short_scalar.get(), 19);
+  scalars.push_back(short_scalar);
+  Bn half = random.bits(n.bits() / 2);
+  BN_set_bit(half.get(), n.bits() / 2 - 1);
+  scalars.push_back(half);
+  for (int i = 0; i < random_count; ++i) scalars.push_back(random.nonzero_below(n));
+  return scalars;
+}
+
+}  // namespace
+
+int test_const_time(int argc, char** argv, const Options& options) {
+  TopBench bench(argc, argv, options.seed);
+  auto& h = bench.h;
+  Checker& checker = h.checker;
+
+  CoreTimer timer;
+  if (!checker.check(timer.attach(h.context()), "busy_o of every core's ipk_proto is public in the model")) {
+    return bench.finish();
+  }
+  h.after_edge.push_back([&](const Top&, uint64_t cycle) { timer.sample(cycle); });
+
+  std::set<std::string> curves = list_option(argc, argv, "+curves=");
+  std::set<std::string> operations = list_option(argc, argv, "+operations=");
+  int default_count = options.jobs ? options.jobs : 64;
+
+  for (const CurveChoice& choice : kCurves) {
+    if (!curves.empty() && !curves.count(choice.name)) continue;
+    const Curve& curve = bench.curve(choice.id);
+    const Bn& n = curve.order();
+    int random_count = count_option(argc, argv, std::string("+scalars_") + choice.name + "=", default_count);
+
+    // With the bit at bitlen(n) - 1 of every random word clear, the first candidate of every
+    // rejection sampling is accepted, so key generation with new entropy has no extra draw.
+    uint32_t clear_bit = uint32_t(1) << ((n.bits() - 1) % 64 % 32);
+    h.entropy.valid_rate = 1.0;
+    h.entropy.filter = [clear_bit](uint32_t word) { return word & ~clear_bit; };
+
+    Random random(options.seed ^ choice.id);
+    std::vector<Affine> points;
+    for (int i = 0; i < 3; ++i) points.push_back(curve.mul_generator(random.nonzero_below(n)));
+
+    for (const char* operation : kOperations) {
+      if (!operations.empty() && !operations.count(operation)) continue;
+      std::string what = std::string(operation) + " on " + curve.name();
+      std::vector<Bn> scalars = scalar_list(random, n, random_count);
+      std::map<uint64_t, int> core_times;
+      std::map<uint64_t, int> block_times;
+      int completed = 0;
+
+      for (size_t run = 0; run < scalars.size(); ++run) {
+        // Every run starts from reset with the same bus timing and, but for key generation, the same entropy
+        h.reseed(options.seed);
+        if (!std::strcmp(operation, "keygen")) h.entropy.reseed(options.seed ^ (0x6b6579ull << 16) ^ run);
+        h.reset();
+        bench.engine.forget_all();
+        bench.next_tag = 0x100;
+        bench.standard_setup(1, 1);
+        h.idle(64);
+
+        const Bn& k = scalars[run];
+        const Affine& point = points[run % points.size()];
+        Descriptor job;
+        if (!std::strcmp(operation, "kp")) job = bench.point_mul(0, choice.id, point, k);
+        if (!std::strcmp(operation, "ecdh")) job = bench.ecdh(0, choice.id, point, k);
+        if (!std::strcmp(operation, "keygen")) job = bench.key_gen(0, choice.id, 0, IPK_DESC_FLAG_USAGE_SIGN);
+        if (!std::strcmp(operation, "sign")) {
+          int bits = bench.digest_bits(choice.id);
+          job = bench.sign(0, choice.id, random.bits(bits), bits, k);
+        }
+        int index = bench.engine.submit(0, job);
+        timer.clear();
+        bench.engine.doorbell(0);
+        if (!bench.engine.wait_all(2000000, 256)) break;
+
+        // An operation that is not built ends every run the same way, so one failing run is enough
+        const JobEntry& entry = bench.engine.jobs[index];
+        if (!checker.check(entry.record.status == uint8_t(Status::kOk), what + " run " + std::to_string(run) + " ends OK")) {
+          break;
+        }
+        ++completed;
+        checker.check(timer.spans.size() == 1, what + " run " + std::to_string(run) + ": one core busy span");
+        if (!timer.spans.empty()) ++core_times[timer.spans.front().second];
+        uint64_t first_read = 0;
+        uint64_t record_response = 0;
+        if (checker.check(bench.engine.job_span(entry, first_read, record_response), what + ": job span found")) {
+          ++block_times[record_response - first_read];
+        }
+      }
+
+      std::string core_list;
+      for (const auto& [cycles, count] : core_times) core_list += " " + std::to_string(cycles) + " (x" + std::to_string(count) + ")";
+      std::string block_list;
+      for (const auto& [cycles, count] : block_times) block_list += " " + std::to_string(cycles) + " (x" + std::to_string(count) + ")";
+      std::printf("     %s: %d of %zu runs OK, core cycles%s, descriptor to completion%s\n", what.c_str(), completed,
+                  scalars.size(), core_list.c_str(), block_list.c_str());
+      checker.check(completed == static_cast<int>(scalars.size()), what + ": every run completed with OK");
+      checker.check(core_times.size() == 1, what + ": one core time over " + std::to_string(completed) + " runs");
+      checker.check(block_times.size() == 1, what + ": one descriptor-to-completion time over " +
+                                                 std::to_string(completed) + " runs");
+    }
+  }
+  return bench.finish();
+}
+
+}  // namespace ipk
