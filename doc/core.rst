@@ -85,9 +85,9 @@ FAULT, because ipk_sched builds a ROM curve's table from the same ROM.
 A loaded curve takes its mode from the staged header. The binary field mode is
 chosen from the polynomial alone: the fast path when m - K3 >= 64 and
 3 (m - K3) >= m - 1, carry-less Montgomery mode otherwise. The constants are
-then derived by a word-serial engine inside set-up, which holds one value Y and
-one modulus M in flops and has a 64-bit adder. It has no multiplier and no
-divide. Each value x R mod p is x doubled 64 wp times mod p. We keep Y in
+then derived by a word-serial engine (``ipk_proto_derive``), which holds one
+value Y and one modulus M in flops and has a 64-bit adder but no multiplier and
+no divide. Each value x R mod p is x doubled 64 wp times mod p. We keep Y in
 [-p, p) with a separate sign, so a doubling is one pass of 2 Y - p when Y is not
 negative and 2 Y + p otherwise, and only the pass that writes Y into the
 register file adds p back to a negative Y. 3 b is b + b + b by the same rule
@@ -103,6 +103,13 @@ written. A table that breaks a rule ends set-up at once with CURVE_INVALID, so
 no step runs. While a is read, the engine notes whether a = p - 3, which selects
 the shorter point formulas (call flag 0) for a loaded prime curve.
 
+Last, on a prime curve the engine counts the compare bound of ``RtCompareX``,
+the number of j from 1 to 7 with j n at most p. It loads p and subtracts n seven
+times, only while the value is not negative, over max(wp, wn) words. A loaded
+prime curve takes its bound from here, and a ROM curve keeps the controller's
+own n < p flag. On secp128r2 (cofactor 4) the bound is 4, on every cofactor-1
+curve it is 1 or 0.
+
 The set-up length depends on the word counts and the field class only:
 
 .. csv-table:: Set-up cycles, from start to done (``make test-setup``)
@@ -111,18 +118,31 @@ The set-up length depends on the word counts and the field class only:
 
    "P-256, P-224, B-233 (ROM)", "ROM copy", "4, 4", "84"
    "B-283 (ROM)", "ROM copy", "5, 5", "88"
-   "secp128r1", "prime", "2, 2", "2,368"
-   "prime256v1", "prime", "4, 4", "9,326"
-   "secp384r1", "prime", "6, 6", "20,892"
-   "secp521r1", "prime", "9, 9", "46,881"
-   "sect131r1, sect163k1", "binary, fast path", "3, 3", "1,232"
-   "sect233k1", "binary, fast path", "4, 4", "2,146"
-   "sect571r1", "binary, fast path", "9, 9", "10,556"
-   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "8,284"
+   "secp128r1, secp128r2", "prime", "2, 2", "2,386"
+   "prime256v1", "prime", "4, 4", "9,360"
+   "secp384r1", "prime", "6, 6", "20,942"
+   "secp521r1", "prime", "9, 9", "46,955"
+   "sect131r1, sect163k1", "binary, fast path", "3, 3", "1,235"
+   "sect233k1", "binary, fast path", "4, 4", "2,149"
+   "sect571r1", "binary, fast path", "9, 9", "10,559"
+   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "8,287"
 
 That is about 448 wp^2 + 128 wn^2 cycles on a prime curve, 384 wp^2 +
 128 wn^2 in Montgomery mode and 128 wn^2 on the fast path, plus the table reads
 and register writes.
+
+``make test-setup`` runs set-up with the real multiplier, ALU and scalar
+register set-up on every ROM curve and on loaded secp128r1, secp128r2,
+sect131r1, sect163k1, sect233k1, prime256v1, secp384r1, secp521r1, sect571r1
+and the x^233 + x^159 + 1 curve above (built in OpenSSL with sect233k1's order
+and cofactor 4). It checks every register, the multiplier's moduli and
+inverses, the squarer controls, the exponents of the scalar register, the bound
+and the a = p - 3 flag against OpenSSL BIGNUM, equal lengths for secp384r1 with
+G and with 2 G, and CURVE_INVALID for tables that break one rule each.
+``make test-core-loaded`` runs OpenSSL signatures, valid and with s tampered,
+through a whole core on loaded secp128r1, secp128r2 (with x(R) at least 2 n),
+brainpoolP256r1, prime256v1, secp384r1 and secp521r1, and a table with b = 0 on
+each, which ends with CURVE_INVALID.
 
 ECDSA verification
 ------------------

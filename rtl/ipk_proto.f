@@ -8,5 +8,6 @@ rtl/core/ipk_proto_steps_verify_binary.sv
 rtl/core/ipk_proto_steps_secret_prime.sv
 rtl/core/ipk_proto_random.sv
 rtl/core/ipk_proto_steps.sv
+rtl/core/ipk_proto_derive.sv
 rtl/core/ipk_proto_setup.sv
 rtl/core/ipk_proto.sv

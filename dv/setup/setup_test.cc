@@ -190,6 +190,11 @@ struct Job {
 };
 
 void reset() {
+  top->start_i = 0;
+  top->abort_i = 0;
+  top->table_write_i = 0;
+  top->rf_clear_i = 0;
+  top->scalar_req_i = 0;
   top->rst_ni = 0;
   tick();
   tick();
@@ -297,6 +302,15 @@ void check_setup(const Curve &curve, const Job &job) {
     BN_sub_word(minus_3.get(), 3);
     check(top->a_minus_3_o == (BN_cmp(minus_3.get(), curve.a.get()) == 0),
           curve.name + " a = p - 3 flag");
+    // Count of j from 1 to 7 with j n at most p
+    int bound = 0;
+    Bn multiple = bn();
+    for (int j = 1; j <= 7; j++) {
+      BN_set_word(multiple.get(), j);
+      BN_mul(multiple.get(), multiple.get(), curve.n.get(), ctx);
+      if (BN_cmp(multiple.get(), curve.p.get()) <= 0) bound++;
+    }
+    check(top->compare_bound_o == bound, curve.name + " compare bound " + std::to_string(bound));
   }
 
   Field field(curve);
@@ -448,7 +462,7 @@ Curve montgomery_curve() {
 }
 
 void loaded_curves() {
-  const char *names[] = {"secp128r1", "sect131r1", "sect163k1", "sect233k1", "prime256v1",
+  const char *names[] = {"secp128r1", "secp128r2", "sect131r1", "sect163k1", "sect233k1", "prime256v1",
                          "secp384r1", "secp521r1", "sect571r1"};
   for (const char *name : names) {
     Curve curve = named_curve(name, kLoaded);

@@ -17,6 +17,7 @@ module tb_setup
     output logic              mismatch_o,
     output logic              invalid_o,
     output logic              a_minus_3_o,
+    output logic        [2:0] compare_bound_o,
     output degree_t           bits_p_o,
     output degree_t           bits_n_o,
     output logic              parity_error_o,
@@ -102,36 +103,37 @@ module tb_setup
   field_mode_e setup_field_mode;
 
   ipk_proto_setup u_setup (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (start_i),
-      .abort_i       (abort_i),
-      .words_p_i     (words_p_i),
-      .words_n_i     (words_n_i),
-      .mode_i        (rom_mode),
-      .loaded_i      (curve_i == CurveLoaded),
-      .header_i      (header_i),
-      .seed_i        (seed_i),
-      .done_o        (done_o),
-      .mismatch_o    (mismatch_o),
-      .invalid_o     (invalid_o),
-      .field_mode_o  (setup_field_mode),
-      .a_minus_3_o   (a_minus_3_o),
-      .bits_p_o      (bits_p_o),
-      .bits_n_o      (bits_n_o),
-      .parity_error_o(parity_error_o),
-      .ram_valid_o   (ram_valid),
-      .ram_addr_o    (ram_addr),
-      .ram_rdata_i   (ram_rdata),
-      .rom_item_o    (rom_item),
-      .rom_word_o    (rom_word),
-      .rom_word_i    (rom_word_data),
-      .rf_wr_valid_o (rf_wr_valid),
-      .rf_wr_o       (rf_wr),
-      .cfg_valid_o   (cfg_valid),
-      .cfg_o         (cfg),
-      .mul_cfg_busy_i(mul_busy),
-      .alu_cfg_busy_i(alu_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .abort_i        (abort_i),
+      .words_p_i      (words_p_i),
+      .words_n_i      (words_n_i),
+      .mode_i         (rom_mode),
+      .loaded_i       (curve_i == CurveLoaded),
+      .header_i       (header_i),
+      .seed_i         (seed_i),
+      .done_o         (done_o),
+      .mismatch_o     (mismatch_o),
+      .invalid_o      (invalid_o),
+      .field_mode_o   (setup_field_mode),
+      .a_minus_3_o    (a_minus_3_o),
+      .compare_bound_o(compare_bound_o),
+      .bits_p_o       (bits_p_o),
+      .bits_n_o       (bits_n_o),
+      .parity_error_o (parity_error_o),
+      .ram_valid_o    (ram_valid),
+      .ram_addr_o     (ram_addr),
+      .ram_rdata_i    (ram_rdata),
+      .rom_item_o     (rom_item),
+      .rom_word_o     (rom_word),
+      .rom_word_i     (rom_word_data),
+      .rf_wr_valid_o  (rf_wr_valid),
+      .rf_wr_o        (rf_wr),
+      .cfg_valid_o    (cfg_valid),
+      .cfg_o          (cfg),
+      .mul_cfg_busy_i (mul_busy),
+      .alu_cfg_busy_i (alu_busy)
   );
 
   assign field_mode_o = setup_field_mode;
@@ -246,21 +248,37 @@ module tb_setup
   assign unused_alu = ^{alu_mod_p, alu_mod_n, alu_chunks_p, alu_chunks_n, alu_chunks_min};
 
   // Scalar register, for the exponents p - 2 (or 2^m - 2) and n - 2
+  logic scalar_rand_ready;
+  logic scalar_blind_busy;
+  loop_count_t scalar_slots;
+  logic scalar_parity_error;
+
   ipk_proto_scalar u_scalar (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (1'b0),
-      .cfg_valid_i  (cfg_valid),
-      .cfg_i        (cfg),
-      .load_valid_i (1'b0),
-      .load_public_i(1'b1),
-      .load_bank_i  (1'b0),
-      .load_chunk_i ('0),
-      .load_data_i  ('0),
-      .load_mask_i  ('0),
-      .scalar_req_i (scalar_req_i),
-      .scalar_rsp_o (scalar_rsp_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (1'b0),
+      .cfg_valid_i    (cfg_valid),
+      .cfg_i          (cfg),
+      .load_valid_i   (1'b0),
+      .load_public_i  (1'b1),
+      .load_bank_i    (1'b0),
+      .load_cofactor_i(1'b0),
+      .load_chunk_i   ('0),
+      .load_data_i    ('0),
+      .load_mask_i    ('0),
+      .blind_start_i  (1'b0),
+      .rand_valid_i   (1'b0),
+      .rand_ready_o   (scalar_rand_ready),
+      .rand_i         ('0),
+      .blind_busy_o   (scalar_blind_busy),
+      .slots_o        (scalar_slots),
+      .parity_error_o (scalar_parity_error),
+      .scalar_req_i   (scalar_req_i),
+      .scalar_rsp_o   (scalar_rsp_o)
   );
+
+  logic unused_scalar;
+  assign unused_scalar = ^{scalar_rand_ready, scalar_blind_busy, scalar_slots, scalar_parity_error};
 
   logic unused_header;
   assign unused_header = ^{rom_header, rom_valid};

@@ -4,7 +4,7 @@ SETUP_CFLAGS := -O2 -std=c++17 $(shell pkg-config --cflags libcrypto)
 SETUP_LIBS := $(shell pkg-config --libs libcrypto)
 SETUP_SIM := $(BUILD)/setup/obj/Vtb_setup
 SETUP_RTL := rtl/ipk_pkg.sv rtl/core/ipk_mul_pkg.sv rtl/core/ipk_mul_adder.sv \
-  rtl/core/ipk_curve_rom.sv rtl/core/ipk_proto_setup.sv rtl/core/ipk_mul_setup.sv \
+  rtl/core/ipk_curve_rom.sv rtl/core/ipk_proto_derive.sv rtl/core/ipk_proto_setup.sv rtl/core/ipk_mul_setup.sv \
   rtl/core/ipk_alu_setup.sv rtl/core/ipk_proto_scalar.sv
 
 $(SETUP_SIM): $(SETUP_RTL) dv/setup/tb_setup.sv dv/setup/setup_test.cc rtl/lint/waivers.vlt
@@ -19,5 +19,27 @@ test-setup: $(SETUP_SIM)
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
 	@$(SETUP_SIM) +verilator+rand+reset+2 +verilator+seed+7 > $(BUILD)/results/$@.log 2>&1 \
+	  && tail -n 1 $(BUILD)/results/$@.log | grep -q ' 0 failed$$' \
+	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
+
+# Loaded tables through a whole core
+TESTS += test-core-loaded
+
+LOADED_CFLAGS := -O2 -std=c++17 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
+LOADED_SIM := $(BUILD)/setup/core/Vtb_core
+
+$(LOADED_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.vlt \
+  dv/setup/core_loaded_test.cc rtl/lint/waivers.vlt
+	@mkdir -p $(BUILD)/setup $(BUILD)/results
+	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique \
+	  -Irtl -Mdir $(BUILD)/setup/core -CFLAGS "$(LOADED_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
+	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f dv/core/tb_core.sv \
+	  dv/setup/core_loaded_test.cc --top-module tb_core -j 2 > $(BUILD)/setup/core_build.log 2>&1 \
+	  || (tail -30 $(BUILD)/setup/core_build.log; false)
+
+test-core-loaded: $(LOADED_SIM)
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	@$(LOADED_SIM) +verilator+rand+reset+2 +verilator+seed+7 > $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q ' 0 failed$$' \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)

@@ -429,6 +429,7 @@ module ipk_proto
   logic setup_mismatch;
   logic setup_invalid;
   logic setup_a_minus_3;
+  logic [2:0] setup_compare_bound;
   logic setup_parity_error;
   logic setup_ram_valid;
   stage_addr_t setup_ram_addr;
@@ -457,6 +458,7 @@ module ipk_proto
       .invalid_o     (setup_invalid),
       .field_mode_o  (setup_field_mode),
       .a_minus_3_o   (setup_a_minus_3),
+      .compare_bound_o(setup_compare_bound),
       .bits_p_o      (bits_p),
       .bits_n_o      (bits_n),
       .parity_error_o(setup_parity_error),
@@ -687,14 +689,18 @@ module ipk_proto
       StepBoundWindowsP: call_bound = loop_count_t'((bits_p + bit_length_t'(3)) >> 2);
       StepBoundWindowsN: call_bound = loop_count_t'((bits_n + bit_length_t'(3)) >> 2);
       StepBoundBitsN: call_bound = loop_count_t'(bits_n);
-      StepBoundCompare: call_bound = loop_count_t'(ctrl_q.order_below_field);
+      StepBoundCompare: begin
+        call_bound = loaded ? loop_count_t'(setup_compare_bound) :
+            loop_count_t'(ctrl_q.order_below_field);
+      end
       StepBoundSlots: call_bound = loop_count_t'(bits_n);
       default: call_bound = '0;
     endcase
   end
 
   // Call flag 0 selects the point formulas for a = p - 3, which both ROM prime curves have.
-  // The compare bound is the largest j with j n below p, which is 1 or 0 for cofactor 1.
+  // The compare bound is the largest j with j n below p, which is 1 or 0 for cofactor 1. Set-up
+  // counts it for a loaded curve.
   assign call_valid_o = (ctrl_q.state == StCall);
   assign call_o.routine = step.routine;
   assign call_o.secret = ctrl_q.secret;

@@ -2,10 +2,9 @@
 // We send the curve mode, p, n, the dummy-row seed and the start command over the set-up bus,
 // then fill the curve constants of the register file and wait until the multiplier and the ALU
 // have finished their own set-up. A ROM curve's constants are copied from the curve ROM one word
-// a cycle. A loaded curve's constants are derived from the staged table by a word-serial engine
-// that only adds and doubles, so its length depends on the word counts alone, and the table's
-// acceptance rules are checked on the way. A binary table has no p, so 2^m goes out in its place,
-// which gives the scalar register 2^m - 2 for the field inversion.
+// a cycle. A loaded curve takes its mode from the staged header, which is checked here, and its
+// constants from ipk_proto_derive. A binary table has no p, so 2^m goes out in its place, which
+// gives the scalar register 2^m - 2 for the field inversion.
 module ipk_proto_setup
   import ipk_pkg::*;
 #(
@@ -31,6 +30,7 @@ module ipk_proto_setup
     output logic                         invalid_o,
     output field_mode_e                  field_mode_o,
     output logic                         a_minus_3_o,
+    output logic        [           2:0] compare_bound_o,
     output logic        [DegreeBits-1:0] bits_p_o,
     output logic        [DegreeBits-1:0] bits_n_o,
     output logic                         parity_error_o,
@@ -56,8 +56,6 @@ module ipk_proto_setup
 
   localparam int unsigned CountBits = 8;
   localparam int unsigned ConstItems = 8;
-  localparam int unsigned ProgramBits = 5;
-  localparam int unsigned RepeatBits = 11;
   localparam int unsigned MinFieldBits = 128;
 
   // Curve constants in the register file, as the microcode expects them. G is parked in z2
@@ -73,8 +71,6 @@ module ipk_proto_setup
 
   typedef logic [CountBits-1:0] count_t;
   typedef logic [DegreeBits-1:0] bit_length_t;
-  typedef logic [ProgramBits-1:0] program_t;
-  typedef logic [RepeatBits-1:0] repeat_t;
 
   typedef enum logic [2:0] {
     SetupIdle,
@@ -92,37 +88,6 @@ module ipk_proto_setup
     ConfigStart
   } config_phase_e;
 
-  // Derivation steps. Every value is kept in [-M, M) as a word-serial two's complement number
-  // with a separate sign, so a doubling subtracts M when the value is not negative and adds it
-  // otherwise (non-restoring), and only the final emit makes it canonical. On a binary field a
-  // doubling is a shift by x, folded by the polynomial when bit m - 1 was set.
-  typedef enum logic [2:0] {
-    DeriveModulus,
-    DeriveLoad,
-    DeriveAdd,
-    DeriveDouble,
-    DeriveEmit,
-    DeriveEnd
-  } derive_op_e;
-
-  typedef enum logic [2:0] {
-    ItemP,
-    ItemA,
-    ItemB,
-    ItemGx,
-    ItemGy,
-    ItemN,
-    ItemOne
-  } table_item_e;
-
-  typedef struct packed {
-    derive_op_e  op;
-    table_item_e item;
-    rf_addr_t    target;
-    logic        order;
-    logic        prime_only;
-  } derive_step_t;
-
   // Set-up state, covered by one parity bit
   typedef struct packed {
     setup_state_e state;
@@ -131,16 +96,9 @@ module ipk_proto_setup
     logic         mismatch;
     logic         invalid;
     logic         a_minus_3;
+    logic [2:0]   compare_bound;
     bit_length_t  bits_p;
     bit_length_t  bits_n;
-    program_t     pc;
-    repeat_t      repeats;
-    word_count_t  cycle;
-    logic         sign;
-    logic [1:0]   carry;
-    logic         shift;
-    logic         nonzero;
-    logic         all_ones;
   } setup_t;
 
   setup_t setup_q, setup_d;
@@ -171,7 +129,8 @@ module ipk_proto_setup
   assign header_k2 = header_i[51:40];
   assign header_k3 = header_i[63:52];
   assign header_span = header_m - header_k3;
-  assign header_fast = (header_span >= 12'd64) && (14'(header_span) * 14'd3 >= 14'(header_m) - 14'd1);
+  assign header_fast = (header_span >= 12'd64) &&
+      (14'(header_span) * 14'd3 >= 14'(header_m) - 14'd1);
 
   always_comb begin
     header_ok = (header_reserved == '0) && (header_wp >= 4'd2) && (32'(header_wp) <= MaxWords) &&
@@ -215,11 +174,9 @@ module ipk_proto_setup
 
   curve_mode_t mode;
   logic binary;
-  logic montgomery;
 
-  assign mode = loaded_i ? header_mode : mode_i;
+  assign mode   = loaded_i ? header_mode : mode_i;
   assign binary = (mode.field_mode != FieldPrime);
-  assign montgomery = (mode.field_mode != FieldBinaryFast);
 
   // Table geometry
   stage_addr_t address_p;
@@ -257,214 +214,44 @@ module ipk_proto_setup
   assign field_power = (config_word == word_count_t'(mode.m >> 6)) ?
       (word_t'(1) << mode.m[5:0]) : '0;
 
-  // Derivation program
-  derive_step_t step;
-  logic derive_ram;
-  logic derive_words_extra;
-  word_count_t derive_words;
-  word_count_t derive_cycles;
-  repeat_t derive_repeats;
-  stage_addr_t derive_base;
-  logic derive_skip;
+  // Derivation of a loaded curve's constants
+  logic derive_start;
+  logic derive_done;
+  logic derive_invalid;
+  logic derive_a_minus_3;
+  logic [2:0] derive_compare_bound;
+  logic derive_parity_error;
+  logic derive_ram_valid;
+  stage_addr_t derive_ram_addr;
+  logic emit;
+  rf_addr_t emit_register;
+  word_count_t emit_word;
+  word_t emit_data;
 
-  function automatic derive_step_t program_step(program_t pc);
-    derive_step_t s;
-    s = '{op: DeriveEnd, item: ItemOne, target: '0, order: 1'b0, prime_only: 1'b0};
-    unique case (pc)
-      5'd0: s = '{DeriveModulus, ItemP, '0, 1'b0, 1'b0};
-      5'd1: s = '{DeriveLoad, ItemOne, '0, 1'b0, 1'b0};
-      5'd2: s = '{DeriveDouble, ItemOne, '0, 1'b0, 1'b0};
-      5'd3: s = '{DeriveEmit, ItemOne, RegOneP, 1'b0, 1'b0};
-      5'd4: s = '{DeriveDouble, ItemOne, '0, 1'b0, 1'b0};
-      5'd5: s = '{DeriveEmit, ItemOne, RegR2P, 1'b0, 1'b0};
-      5'd6: s = '{DeriveLoad, ItemA, '0, 1'b0, 1'b0};
-      5'd7: s = '{DeriveDouble, ItemA, '0, 1'b0, 1'b0};
-      5'd8: s = '{DeriveEmit, ItemA, RegA, 1'b0, 1'b0};
-      5'd9: s = '{DeriveLoad, ItemB, '0, 1'b0, 1'b0};
-      5'd10: s = '{DeriveDouble, ItemB, '0, 1'b0, 1'b0};
-      5'd11: s = '{DeriveEmit, ItemB, RegB, 1'b0, 1'b0};
-      5'd12: s = '{DeriveLoad, ItemB, '0, 1'b0, 1'b1};
-      5'd13: s = '{DeriveAdd, ItemB, '0, 1'b0, 1'b1};
-      5'd14: s = '{DeriveAdd, ItemB, '0, 1'b0, 1'b1};
-      5'd15: s = '{DeriveDouble, ItemB, '0, 1'b0, 1'b1};
-      5'd16: s = '{DeriveEmit, ItemB, RegB3, 1'b0, 1'b1};
-      5'd17: s = '{DeriveLoad, ItemGx, '0, 1'b0, 1'b0};
-      5'd18: s = '{DeriveDouble, ItemGx, '0, 1'b0, 1'b0};
-      5'd19: s = '{DeriveEmit, ItemGx, RegZ2, 1'b0, 1'b0};
-      5'd20: s = '{DeriveLoad, ItemGy, '0, 1'b0, 1'b0};
-      5'd21: s = '{DeriveDouble, ItemGy, '0, 1'b0, 1'b0};
-      5'd22: s = '{DeriveEmit, ItemGy, RegS3, 1'b0, 1'b0};
-      5'd23: s = '{DeriveModulus, ItemN, '0, 1'b1, 1'b0};
-      5'd24: s = '{DeriveLoad, ItemOne, '0, 1'b1, 1'b0};
-      5'd25: s = '{DeriveDouble, ItemOne, '0, 1'b1, 1'b0};
-      5'd26: s = '{DeriveEmit, ItemOne, RegR2N, 1'b1, 1'b0};
-      default: ;
-    endcase
-    return s;
-  endfunction
+  assign derive_start = (setup_q.state == SetupConfig) && loaded_i &&
+      (config_phase == ConfigStart) && !abort_i;
 
-  assign step = program_step(setup_q.pc);
-
-  // A fast binary field has no Montgomery factor, so its doublings and 3 b are skipped. The
-  // order's load reads one word more, the cofactor.
-  assign derive_skip = !step.order && ((step.prime_only && binary) ||
-      (step.op == DeriveDouble && !montgomery));
-  assign derive_ram = (step.op inside {DeriveLoad, DeriveAdd} && step.item != ItemOne) ||
-      (step.op == DeriveModulus && !(binary && !step.order));
-  assign derive_words_extra = (step.op == DeriveModulus) && step.order;
-  assign derive_words = step.order ? words_n_i : words_p_i;
-  assign derive_cycles = derive_words + word_count_t'(derive_ram) +
-      word_count_t'(derive_words_extra);
-  assign derive_repeats = step.order ? repeat_t'({words_n_i, 7'd0}) : repeat_t'({words_p_i, 6'd0});
-
-  always_comb begin
-    unique case (step.item)
-      ItemP:   derive_base = address_p;
-      ItemA:   derive_base = address_p + stage_addr_t'(binary ? 0 : 1) * stage_addr_t'(words_p_i);
-      ItemB:   derive_base = address_p + stage_addr_t'(binary ? 1 : 2) * stage_addr_t'(words_p_i);
-      ItemGx:  derive_base = address_p + stage_addr_t'(binary ? 2 : 3) * stage_addr_t'(words_p_i);
-      ItemGy:  derive_base = address_p + stage_addr_t'(binary ? 3 : 4) * stage_addr_t'(words_p_i);
-      default: derive_base = address_n;
-    endcase
-  end
-
-  // Engine registers, value Y with its sign in setup_q and modulus M
-  elem_t value_q;
-  elem_t modulus_q;
-  word_count_t word;
-  logic word_valid;
-  logic last_word;
-  logic cofactor_word;
-  word_t value_word;
-  word_t modulus_word;
-  word_t input_word;
-
-  assign word = setup_q.cycle - word_count_t'(derive_ram);
-  assign word_valid = (setup_q.state == SetupDerive) && !derive_skip &&
-      (setup_q.cycle >= word_count_t'(derive_ram)) && (step.op != DeriveEnd) &&
-      !(step.op == DeriveModulus && !derive_ram);
-  assign last_word = word_valid && (word == derive_words - 1'b1);
-  assign cofactor_word = word_valid && derive_words_extra && (word == derive_words);
-  assign value_word = value_q[word*WordBits+:WordBits];
-  assign modulus_word = modulus_q[word*WordBits+:WordBits];
-  assign input_word = (step.item == ItemOne) ? word_t'(word == '0) : ram_rdata_i;
-
-  // Polynomial and the bits at and above m of a word
-  elem_t polynomial;
-  word_t high_mask;
-  word_count_t top_word;
-  logic [5:0] top_bit;
-
-  always_comb begin
-    polynomial = '0;
-    polynomial[0] = 1'b1;
-    polynomial[mode.k3] = 1'b1;
-    if (mode.pentanomial) begin
-      polynomial[mode.k2] = 1'b1;
-      polynomial[mode.k1] = 1'b1;
-    end
-    if (32'(mode.m) < ElemBits) begin
-      polynomial[mode.m] = 1'b1;
-    end
-  end
-
-  assign top_word = word_count_t'((mode.m - 1'b1) >> 6);
-  assign top_bit  = 6'(mode.m - 1'b1);
-
-  always_comb begin
-    if (word > top_word) begin
-      high_mask = '1;
-    end else if (word < top_word) begin
-      high_mask = '0;
-    end else begin
-      high_mask = ~((word_t'(2) << top_bit) - 1'b1);
-    end
-  end
-
-  // One word of A + B + C. A is Y, 2 Y or nothing, B the table word, C is -M, M or nothing.
-  // The group order is an integer modulus on either field.
-  logic carryless;
-  logic subtract;
-  logic add_modulus;
-  word_t operand_a;
-  word_t operand_b;
-  word_t operand_c;
-  logic [WordBits+1:0] word_sum;
-  word_t result_word;
-  logic high_a;
-  logic sign_next;
-
-  assign carryless = binary && !step.order;
-
-  always_comb begin
-    subtract = 1'b0;
-    add_modulus = 1'b0;
-    operand_a = '0;
-    operand_b = '0;
-    high_a = 1'b0;
-    unique case (step.op)
-      DeriveLoad: begin
-        operand_b = input_word;
-        subtract  = 1'b1;
-      end
-      DeriveAdd: begin
-        operand_a = value_word;
-        operand_b = input_word;
-        high_a = setup_q.sign;
-        subtract = !setup_q.sign;
-      end
-      DeriveDouble: begin
-        operand_a = {value_word[WordBits-2:0], (word != '0) && setup_q.shift};
-        high_a = value_word[WordBits-1];
-        subtract = !setup_q.sign;
-        add_modulus = setup_q.sign;
-      end
-      DeriveEmit: begin
-        operand_a = value_word;
-        high_a = setup_q.sign;
-        add_modulus = setup_q.sign;
-      end
-      default: ;
-    endcase
-    operand_c = subtract ? ~modulus_word : (add_modulus ? modulus_word : '0);
-    word_sum = (WordBits + 2)'(operand_a) + (WordBits + 2)'(operand_b) +
-        (WordBits + 2)'(operand_c) + (WordBits + 2)'(word == '0 ? 2'(subtract) : setup_q.carry);
-    if (carryless) begin
-      operand_c   = (step.op == DeriveDouble && setup_q.sign) ? modulus_word : '0;
-      result_word = operand_a ^ operand_b ^ operand_c;
-    end else begin
-      result_word = word_sum[WordBits-1:0];
-    end
-    sign_next = high_a ^ subtract ^ word_sum[WordBits];
-  end
-
-  // Acceptance rules of the body. A prime p is odd, has its top word nonzero and at least
-  // 128 bits. a, b, Gx and Gy are below p or of degree below m, b is nonzero. n is odd with its
-  // top word nonzero, and h is nonzero.
-  logic load_fail;
-  logic modulus_fail;
-
-  always_comb begin
-    load_fail = 1'b0;
-    modulus_fail = 1'b0;
-    if (step.op == DeriveLoad && step.item != ItemOne && !step.prime_only) begin
-      if (carryless) begin
-        load_fail = word_valid && ((input_word & high_mask) != '0);
-      end else begin
-        load_fail = last_word && !sign_next;
-      end
-      if (step.item == ItemB) begin
-        load_fail = load_fail || (last_word && !setup_q.nonzero && input_word == '0);
-      end
-    end
-    if (step.op == DeriveModulus && derive_ram) begin
-      modulus_fail = (word_valid && word == '0 && !input_word[0]) ||
-          (last_word && input_word == '0) || (cofactor_word && input_word == '0);
-      if (!step.order) begin
-        modulus_fail = modulus_fail || (last_word && words_p_i == 4'd2 && !input_word[WordBits-1]);
-      end
-    end
-  end
+  ipk_proto_derive u_derive (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (derive_start),
+      .abort_i        (abort_i),
+      .mode_i         (mode),
+      .address_p_i    (address_p),
+      .address_n_i    (address_n),
+      .done_o         (derive_done),
+      .invalid_o      (derive_invalid),
+      .a_minus_3_o    (derive_a_minus_3),
+      .compare_bound_o(derive_compare_bound),
+      .parity_error_o (derive_parity_error),
+      .ram_valid_o    (derive_ram_valid),
+      .ram_addr_o     (derive_ram_addr),
+      .ram_rdata_i    (ram_rdata_i),
+      .wr_valid_o     (emit),
+      .wr_register_o  (emit_register),
+      .wr_word_o      (emit_word),
+      .wr_data_o      (emit_data)
+  );
 
   // Register file writes, from the ROM or from the engine
   curve_item_e const_item;
@@ -518,15 +305,13 @@ module ipk_proto_setup
 
   assign const_last = const_word == (const_order ? words_n_i : words_p_i) - 1'b1;
 
-  logic emit;
   rf_addr_t write_register;
   word_count_t write_word;
   word_t write_data;
 
-  assign emit = word_valid && (step.op == DeriveEmit);
-  assign write_register = emit ? step.target : const_register;
-  assign write_word = emit ? word : const_word;
-  assign write_data = emit ? result_word : rom_word_i;
+  assign write_register = emit ? emit_register : const_register;
+  assign write_word = emit ? emit_word : const_word;
+  assign write_data = emit ? emit_data : rom_word_i;
 
   assign rf_wr_valid_o = (setup_q.state == SetupConst) || emit;
   assign rf_wr_o.addr = write_register;
@@ -585,23 +370,8 @@ module ipk_proto_setup
         end
       endcase
     end else if (setup_q.state == SetupDerive) begin
-      ram_valid_o = derive_ram && !derive_skip && (setup_q.cycle < derive_cycles - 1'b1);
-      ram_addr_o  = derive_base + stage_addr_t'(setup_q.cycle);
-    end
-  end
-
-  // Engine datapath
-  always_ff @(posedge clk_i) begin
-    if (word_valid && !cofactor_word) begin
-      unique case (step.op)
-        DeriveModulus: modulus_q[word*WordBits+:WordBits] <= input_word;
-        DeriveLoad: value_q[word*WordBits+:WordBits] <= input_word;
-        DeriveAdd, DeriveDouble: value_q[word*WordBits+:WordBits] <= result_word;
-        default: ;
-      endcase
-    end
-    if (setup_q.state == SetupDerive && step.op == DeriveModulus && binary && !step.order) begin
-      modulus_q <= polynomial;
+      ram_valid_o = derive_ram_valid;
+      ram_addr_o  = derive_ram_addr;
     end
   end
 
@@ -620,6 +390,7 @@ module ipk_proto_setup
             setup_d.mismatch = 1'b0;
             setup_d.invalid = 1'b0;
             setup_d.a_minus_3 = 1'b0;
+            setup_d.compare_bound = '0;
             setup_d.state = SetupConfig;
             if (loaded_i && !header_ok) begin
               setup_d.invalid = 1'b1;
@@ -652,9 +423,6 @@ module ipk_proto_setup
             default: begin
               setup_d.state = loaded_i ? SetupDerive : SetupConst;
               setup_d.count = '0;
-              setup_d.pc = '0;
-              setup_d.cycle = '0;
-              setup_d.repeats = '0;
             end
           endcase
         end
@@ -671,48 +439,11 @@ module ipk_proto_setup
         end
 
         SetupDerive: begin
-          setup_d.cycle = setup_q.cycle + 1'b1;
-          if (setup_q.cycle == '0) begin
-            setup_d.shift = 1'b0;
-            setup_d.nonzero = 1'b0;
-            setup_d.all_ones = 1'b1;
-          end
-          if (word_valid) begin
-            setup_d.carry = word_sum[WordBits+1:WordBits];
-            setup_d.shift = value_word[WordBits-1];
-            setup_d.nonzero = setup_q.nonzero || (input_word != '0);
-            setup_d.all_ones = (word == '0) ? (result_word == 64'hffff_ffff_ffff_fffd) :
-                (setup_q.all_ones && result_word == '1);
-            if (carryless && word == top_word && step.op inside {DeriveLoad, DeriveDouble}) begin
-              setup_d.sign = result_word[top_bit];
-            end
-          end
-          if (last_word && !carryless) begin
-            unique case (step.op)
-              DeriveLoad: setup_d.sign = 1'b0;
-              DeriveAdd, DeriveDouble: setup_d.sign = sign_next;
-              default: ;
-            endcase
-          end
-          if (last_word && step.op == DeriveLoad && step.item == ItemA && !binary) begin
-            setup_d.a_minus_3 = sign_next && setup_d.all_ones;
-          end
-          if (load_fail || modulus_fail) begin
-            setup_d.invalid = 1'b1;
-            setup_d.state   = SetupWait;
-            setup_d.count   = '0;
-          end else if (step.op == DeriveEnd) begin
+          if (derive_done) begin
             setup_d.state = SetupWait;
-            setup_d.count = '0;
-          end else if (derive_skip || setup_q.cycle == derive_cycles - 1'b1 ||
-                       (step.op == DeriveModulus && !derive_ram)) begin
-            setup_d.cycle   = '0;
-            setup_d.repeats = setup_q.repeats + 1'b1;
-            if (step.op != DeriveDouble || derive_skip ||
-                setup_q.repeats == derive_repeats - 1'b1) begin
-              setup_d.pc = setup_q.pc + 1'b1;
-              setup_d.repeats = '0;
-            end
+            setup_d.invalid = derive_invalid;
+            setup_d.a_minus_3 = derive_a_minus_3;
+            setup_d.compare_bound = derive_compare_bound;
           end
         end
 
@@ -744,9 +475,10 @@ module ipk_proto_setup
   assign invalid_o = setup_q.invalid;
   assign field_mode_o = mode.field_mode;
   assign a_minus_3_o = setup_q.a_minus_3;
+  assign compare_bound_o = setup_q.compare_bound;
   assign bits_p_o = setup_q.bits_p;
   assign bits_n_o = setup_q.bits_n;
-  assign parity_error_o = (^setup_q != setup_parity_q);
+  assign parity_error_o = (^setup_q != setup_parity_q) || derive_parity_error;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> setup_q.state == SetupIdle)
@@ -755,9 +487,6 @@ module ipk_proto_setup
                    words_p_i >= 4'd2 && words_n_i >= 4'd2 && 32'(words_p_i) <= MaxWords &&
                    32'(words_n_i) <= MaxWords)
   else $error("curve set-up with word counts out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_q.state == SetupDerive |->
-                   setup_q.cycle <= derive_cycles)
-  else $error("derivation pass overran its words");
 `endif
 
 endmodule

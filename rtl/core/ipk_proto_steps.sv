@@ -40,8 +40,9 @@ module ipk_proto_steps
   logic prime_rom;
   assign prime_rom = (curve_i == CurveP256) || (curve_i == CurveP224);
 
-  logic unused_field;
-  assign unused_field = ^field_i;
+  // A loaded prime curve runs the prime verification
+  logic prime_verify;
+  assign prime_verify = prime_rom || (curve_i == CurveLoaded && field_i == FieldPrime);
 
   always_comb begin
     step_o = '0;
@@ -49,7 +50,7 @@ module ipk_proto_steps
     supported_o = 1'b0;
     unique case (op_i)
       OpEcdsaVerify: begin
-        if (prime_rom) begin
+        if (prime_verify) begin
           step_o = step_verify;
           supported_o = 1'b1;
         end
