@@ -285,7 +285,7 @@ No routine of this section draws random words itself. ipk_proto draws lambda, be
 
 The value x must fit the word count of n, which holds whenever wp is at most wn. That is the case for the four ROM curves.
 
-``test-proto-scalar`` drives the scalar register alone. It prepares and loads k on random orders of 2 to 9 words with cofactors from 1 to 2^64 - 1, with and without stalls of the random words, and compares both shares, every ladder bit and the slot count with k + t h n formed in the testbench. It checks the preparation's cycle count against the formula above, the slot counts of the four ROM curves (n and h read from the curve ROM) against the interface specification's table, a clear and a reset in the middle of a preparation, and the parity output. ``test-secret`` runs the real sequencer, register file, multiplier, ALU and scalar register on P-256 and P-224. For k at random, 1 and n - 1, with G or a random point and random lambda and beta, it blinds and loads k, runs RtLadderPrime, RtAffineP, RtFromMontP, RtSignR and RtSignS, and checks k P, r and s against OpenSSL, the signature with OpenSSL's verification, the kept registers, a multiplier row in every ladder cycle and equal cycle counts for every scalar.
+``test-proto-scalar`` drives the scalar register alone. It prepares and loads k on random orders of 2 to 9 words with cofactors from 1 to 2^64 - 1, with and without stalls of the random words, and compares both shares, every ladder bit and the slot count with k + t h n formed in the testbench. It checks the preparation's cycle count against the formula above, the slot counts of the four ROM curves (n and h read from the curve ROM) against the interface specification's table, a clear and a reset in the middle of a preparation, and the parity output. ``test-secret`` runs the real sequencer, register file, multiplier, ALU and scalar register on P-256, P-224, B-233 and B-283. For k at random, 1 and n - 1 (on P-224 and B-283 two of the four cases), with G or a random point and random lambda and beta, it blinds and loads k, runs the ladder and its affine conversion (RtLadderPrime, RtAffineP and RtFromMontP, or RtLadderBinary and RtYRecovery), then RtSignR and RtSignS, and checks k P, r and s against OpenSSL, the signature with OpenSSL's verification, the kept registers, a multiplier row in every ladder cycle and equal cycle counts for every scalar. On the binary curves one point has a component of order two, (0, sqrt(b)) added to a multiple of G, and k P still matches OpenSSL because the blinding uses h n.
 
 Binary verification
 -------------------

@@ -26,6 +26,8 @@ struct Curve {
   BIGNUM* rn = nullptr;  // 2^(64 wn) mod n
   int words_p = 0;
   int words_n = 0;
+  bool binary = false;
+  std::vector<int> poly;  // exponents from the top, as BN_GF2m_poly2arr gives them
 };
 
 Curve g_curve;
@@ -81,57 +83,112 @@ void random_below(BIGNUM* out, const BIGNUM* modulus, int low) {
   } while (BN_cmp(out, modulus) >= 0 || (low > 0 && BN_is_zero(out)));
 }
 
-// x R mod p, the Montgomery form the microcode works in
-void to_mont_p(const BIGNUM* x, BIGNUM* out) { BN_mod_mul(out, x, g_curve.rp, g_curve.p, ctx()); }
+// x R mod p, the Montgomery form the microcode works in. Binary fields use the plain form.
+void to_mont_p(const BIGNUM* x, BIGNUM* out) {
+  if (g_curve.binary) {
+    BN_copy(out, x);
+  } else {
+    BN_mod_mul(out, x, g_curve.rp, g_curve.p, ctx());
+  }
+}
+
+// 2^m on a binary field: the bound of field elements, and what set-up puts on the bus for p
+void field_power(BIGNUM* out) {
+  BN_zero(out);
+  BN_set_bit(out, g_curve.poly[0]);
+}
 
 }  // namespace
 
 extern "C" {
 
 // Curve by OpenSSL short name. Returns 0 when OpenSSL does not know it.
-int sc_curve(const char* name, int* words_p, int* words_n, int* a_minus_3) {
+int sc_curve(const char* name, int* words_p, int* words_n, int* a_minus_3, int* binary) {
   int nid = OBJ_sn2nid(name);
   if (nid == NID_undef) nid = EC_curve_nist2nid(name);
   if (nid == NID_undef) return 0;
   if (g_curve.group) EC_GROUP_free(g_curve.group);
   g_curve.group = EC_GROUP_new_by_curve_name(nid);
   if (!g_curve.group) return 0;
-  if (EC_GROUP_get_field_type(g_curve.group) != NID_X9_62_prime_field) return 0;
+  g_curve.binary = EC_GROUP_get_field_type(g_curve.group) == NID_X9_62_characteristic_two_field;
   EC_GROUP_get_curve(g_curve.group, fresh(g_curve.p), fresh(g_curve.a), fresh(g_curve.b), ctx());
   BN_copy(fresh(g_curve.n), EC_GROUP_get0_order(g_curve.group));
   BN_copy(fresh(g_curve.h), EC_GROUP_get0_cofactor(g_curve.group));
-  g_curve.words_p = (BN_num_bits(g_curve.p) + 63) / 64;
+  if (g_curve.binary) {
+    int arr[8];
+    int count = BN_GF2m_poly2arr(g_curve.p, arr, 8);
+    g_curve.poly.assign(arr, arr + count);
+    g_curve.words_p = (g_curve.poly[0] + 63) / 64;
+  } else {
+    g_curve.words_p = (BN_num_bits(g_curve.p) + 63) / 64;
+  }
   g_curve.words_n = (BN_num_bits(g_curve.n) + 63) / 64;
   BIGNUM* r = fresh(g_curve.rp);
   BN_zero(r);
-  BN_set_bit(r, 64 * g_curve.words_p);
-  BN_mod(r, r, g_curve.p, ctx());
+  if (!g_curve.binary) {
+    BN_set_bit(r, 64 * g_curve.words_p);
+    BN_mod(r, r, g_curve.p, ctx());
+  }
   r = fresh(g_curve.rn);
   BN_zero(r);
   BN_set_bit(r, 64 * g_curve.words_n);
   BN_mod(r, r, g_curve.n, ctx());
   BIGNUM* minus3 = BN_new();
   BN_sub(minus3, g_curve.p, g_curve.a);
-  *a_minus_3 = BN_is_word(minus3, 3);
+  *a_minus_3 = !g_curve.binary && BN_is_word(minus3, 3);
   BN_free(minus3);
   *words_p = g_curve.words_p;
   *words_n = g_curve.words_n;
+  *binary = g_curve.binary;
   return 1;
 }
 
-// Word of p (sel 0), n (sel 1) or h (sel 2)
+// Polynomial of the current binary curve, x^m + x^k3 [+ x^k2 + x^k1] + 1
+void sc_curve_poly(int* m, int* k1, int* k2, int* k3, int* pentanomial) {
+  *m = *k1 = *k2 = *k3 = *pentanomial = 0;
+  if (!g_curve.binary) return;
+  const std::vector<int>& t = g_curve.poly;
+  *m = t[0];
+  *k3 = t[1];
+  if (t.size() == 6) {
+    *k2 = t[2];
+    *k1 = t[3];
+    *pentanomial = 1;
+  }
+}
+
+// Word of p (sel 0, 2^m on a binary field), n (sel 1) or h (sel 2)
 long long sc_modulus_word(int sel, int index) {
-  const BIGNUM* m = sel == 0 ? g_curve.p : sel == 1 ? g_curve.n : g_curve.h;
+  BIGNUM* m = BN_new();
+  if (sel == 0 && g_curve.binary) {
+    field_power(m);
+  } else {
+    BN_copy(m, sel == 0 ? g_curve.p : sel == 1 ? g_curve.n : g_curve.h);
+  }
   unsigned long long word = 0;
   for (int b = 63; b >= 0; b--) word = word << 1 | (unsigned)BN_is_bit_set(m, 64 * index + b);
+  BN_free(m);
   return (long long)word;
 }
 
-int sc_bits(int sel) { return BN_num_bits(sel == 0 ? g_curve.p : g_curve.n); }
+// Bit length of the inversion exponent's modulus (p, or m on a binary field) or of n
+int sc_bits(int sel) {
+  if (sel == 0 && g_curve.binary) return g_curve.poly[0];
+  return BN_num_bits(sel == 0 ? g_curve.p : g_curve.n);
+}
 
 // Set-up constants r0 to r5: R, a R, b R, 3 b R, R^2 mod p and R^2 mod n
 void sc_constant(int index, svBitVecVal* value) {
   BIGNUM* out = BN_new();
+  if (g_curve.binary && index < 5) {
+    // 1, a and b in field form, the prime-only slots left zero
+    if (index == 0) BN_one(out);
+    if (index == 1) BN_copy(out, g_curve.a);
+    if (index == 2) BN_copy(out, g_curve.b);
+    to_sv(out, value);
+    BN_free(out);
+    return;
+  }
   switch (index) {
     case 0: BN_copy(out, g_curve.rp); break;
     case 1: to_mont_p(g_curve.a, out); break;
@@ -153,14 +210,22 @@ void sc_constant(int index, svBitVecVal* value) {
 
 long long sc_random_word() { return (long long)g_random(); }
 
-// New case: k, d and beta in [1, n - 1], lambda in [1, p - 1], a point P (G or a random
-// multiple of G) and a digest e of bitlen(n) bits. kind 1 takes e = 2^bitlen(n) - 1, kind 2
-// takes k = n - 1, kind 3 takes k = 1.
+// New case: k, d and beta in [1, n - 1], lambda a nonzero field element, a point P (G or a
+// random multiple of G) and a digest e of bitlen(n) bits. kind 1 takes e = 2^bitlen(n) - 1,
+// kind 2 takes k = n - 1, kind 3 takes k = 1, and kind 4 adds the point of order two
+// (0, sqrt(b)) of a binary curve to P.
 void sc_new_case(int use_generator, int kind) {
   random_below(fresh(g_k), g_curve.n, 1);
   random_below(fresh(g_d), g_curve.n, 1);
   random_below(fresh(g_beta), g_curve.n, 1);
-  random_below(fresh(g_lambda), g_curve.p, 1);
+  if (g_curve.binary) {
+    BIGNUM* bound = BN_new();
+    field_power(bound);
+    random_below(fresh(g_lambda), bound, 1);
+    BN_free(bound);
+  } else {
+    random_below(fresh(g_lambda), g_curve.p, 1);
+  }
   BIGNUM* e = fresh(g_e);
   BN_zero(e);
   for (int b = 0; b < BN_num_bits(g_curve.n); b++) {
@@ -178,6 +243,21 @@ void sc_new_case(int use_generator, int kind) {
     EC_POINT_mul(g_curve.group, point, m, nullptr, nullptr, ctx());
     BN_free(m);
   }
+  if (kind == 4 && g_curve.binary) {
+    EC_POINT* order_two = EC_POINT_new(g_curve.group);
+    BIGNUM* zero = BN_new();
+    BIGNUM* root = BN_new();
+    BN_zero(zero);
+    BN_GF2m_mod_sqrt(root, g_curve.b, g_curve.p, ctx());
+    EC_POINT_set_affine_coordinates(g_curve.group, order_two, zero, root, ctx());
+    if (EC_POINT_is_on_curve(g_curve.group, order_two, ctx()) != 1) {
+      std::printf("order-two point not on the curve\n");
+    }
+    EC_POINT_add(g_curve.group, point, point, order_two, ctx());
+    EC_POINT_free(order_two);
+    BN_free(zero);
+    BN_free(root);
+  }
   EC_POINT_get_affine_coordinates(g_curve.group, point, fresh(g_px), fresh(g_py), ctx());
   EC_POINT* result = EC_POINT_new(g_curve.group);
   EC_POINT_mul(g_curve.group, result, nullptr, point, g_k, ctx());
@@ -186,7 +266,8 @@ void sc_new_case(int use_generator, int kind) {
   EC_POINT_free(point);
 }
 
-// Operands of the current case, sel: 0 k, 1 d, 2 beta, 3 e, 4 lambda, 5 x R of P, 6 y R of P
+// Operands of the current case, sel: 0 k, 1 d, 2 beta, 3 e, 4 lambda, 5 and 6 the x and y of P
+// in the microcode's form
 void sc_operand(int sel, svBitVecVal* value) {
   BIGNUM* out = BN_new();
   switch (sel) {

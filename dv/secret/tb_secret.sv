@@ -7,7 +7,15 @@ module tb_secret;
     input string name,
     output int words_p,
     output int words_n,
-    output int a_minus_3
+    output int a_minus_3,
+    output int binary
+  );
+  import "DPI-C" function void sc_curve_poly(
+    output int m,
+    output int k1,
+    output int k2,
+    output int k3,
+    output int pentanomial
   );
   import "DPI-C" function longint sc_modulus_word(
     input int sel,
@@ -291,18 +299,33 @@ module tb_secret;
 
   // Curve set-up of the multiplier, the ALU and the scalar register, and the constants r0 to r5
   task automatic set_curve(input string name, output bit a_minus_3);
+    // The DPI returns int, of which only the low bits are field widths
+    /* verilator lint_off UNUSEDSIGNAL */
     int words_p;
     int words_n;
     int short_formulas;
+    int binary;
+    int m;
+    int k1;
+    int k2;
+    int k3;
+    int pentanomial;
+    /* verilator lint_on UNUSEDSIGNAL */
     bit [767:0] value;
-    if (sc_curve(name, words_p, words_n, short_formulas) == 0) begin
-      $fatal(1, "no prime curve %s", name);
+    if (sc_curve(name, words_p, words_n, short_formulas, binary) == 0) begin
+      $fatal(1, "no curve %s", name);
     end
+    sc_curve_poly(m, k1, k2, k3, pentanomial);
     a_minus_3 = (short_formulas != 0);
     curve_mode = '0;
-    curve_mode.field_mode = FieldPrime;
+    curve_mode.field_mode = (binary != 0) ? FieldBinaryFast : FieldPrime;
     curve_mode.words_p = word_count_t'(words_p);
     curve_mode.words_n = word_count_t'(words_n);
+    curve_mode.m = degree_t'(m);
+    curve_mode.k1 = degree_t'(k1);
+    curve_mode.k2 = degree_t'(k2);
+    curve_mode.k3 = degree_t'(k3);
+    curve_mode.pentanomial = (pentanomial != 0);
     @(negedge clk);
     cfg_valid = 1'b1;
     cfg.sel   = CfgMode;
@@ -312,7 +335,7 @@ module tb_secret;
     for (int i = 0; i < MaxWords; i++) begin
       cfg.sel   = CfgModP;
       cfg.index = word_count_t'(i);
-      cfg.data  = (i < words_p) ? word_t'(sc_modulus_word(0, i)) : '0;
+      cfg.data  = word_t'(sc_modulus_word(0, i));
       @(negedge clk);
     end
     for (int i = 0; i < MaxWords; i++) begin
@@ -394,6 +417,7 @@ module tb_secret;
                            output longint ladder_cycles, output longint sign_cycles,
                            output int slot_count);
     bit a_minus_3;
+    bit binary;
     longint cycles;
     bit [767:0] value;
     bit [767:0] x_value;
@@ -406,6 +430,7 @@ module tb_secret;
     what = $sformatf("%s case %0d/%0d", curve_name, use_generator, kind);
 
     set_curve(curve_name, a_minus_3);
+    binary = (curve_mode.field_mode != FieldPrime);
     sc_new_case(use_generator, kind);
     load_scalar(int'(curve_mode.words_n));
     slot_count = int'(slots);
@@ -416,8 +441,8 @@ module tb_secret;
     write_operand(RegS0, 0);
     write_operand(RegS1, 2);
     idle_rows = 0;
-    run_call(RtLadderPrime, 1'b1, loop_count_t'(slot_count), {3'b000, a_minus_3},
-             ladder_cycles);
+    run_call(binary ? RtLadderBinary : RtLadderPrime, 1'b1, loop_count_t'(slot_count),
+             {3'b000, a_minus_3}, ladder_cycles);
     check(idle_rows == 0, $sformatf("%s: multiplier busy in every ladder cycle (%0d idle)", what,
                                     idle_rows));
     read_register(RegS0, value);
@@ -427,9 +452,16 @@ module tb_secret;
     sc_operand(2, beta_value);
     check(value == beta_value, $sformatf("%s: s1 kept by the ladder", what));
 
-    run_call(RtAffineP, 1'b1, loop_count_t'((sc_bits(0) + 3) / 4), '0, cycles);
-    check(cycles > 0, $sformatf("%s: RtAffineP finished", what));
-    run_call(RtFromMontP, 1'b0, '0, '0, cycles);
+    // Affine k P, by the y-recovery on a binary curve, which keeps no s register
+    if (binary) begin
+      run_call(RtYRecovery, 1'b1, loop_count_t'((sc_bits(0) + 3) / 4), '0, cycles);
+      write_operand(RegS0, 0);
+      write_operand(RegS1, 2);
+    end else begin
+      run_call(RtAffineP, 1'b1, loop_count_t'((sc_bits(0) + 3) / 4), '0, cycles);
+      run_call(RtFromMontP, 1'b0, '0, '0, cycles);
+    end
+    check(cycles > 0, $sformatf("%s: affine conversion finished", what));
     read_register(RegX1, x_value);
     read_register(RegY1, y_value);
     check(sc_check_point(x_value, y_value) == 1, $sformatf("%s: k P against OpenSSL", what));
@@ -458,8 +490,8 @@ module tb_secret;
     longint ladder_cycles[4];
     longint sign_cycles[4];
     int slot_counts[4];
-    int expected_slots[2];
-    string curves[2];
+    int expected_slots[4];
+    string curves[4];
 
     passed = 0;
     failed = 0;
@@ -484,16 +516,28 @@ module tb_secret;
     rst_n = 1'b1;
     repeat (30) @(negedge clk);
 
-    // Slot counts from the specification's table
-    curves = '{"prime256v1", "secp224r1"};
-    expected_slots = '{448, 416};
-    for (int c = 0; c < 2; c++) begin
-      // random k with P = G, e of all ones with a random P, k = n - 1 and k = 1
-      sign_case(curves[c], 1, 0, ladder_cycles[0], sign_cycles[0], slot_counts[0]);
-      sign_case(curves[c], 0, 1, ladder_cycles[1], sign_cycles[1], slot_counts[1]);
-      sign_case(curves[c], 1, 2, ladder_cycles[2], sign_cycles[2], slot_counts[2]);
-      sign_case(curves[c], 0, 3, ladder_cycles[3], sign_cycles[3], slot_counts[3]);
-      for (int i = 0; i < 4; i++) begin
+    // Slot counts from the specification's table. Cases: random k with P = G, e of all ones
+    // with a random P, k = n - 1, and k = 1 with a random P, or on a binary curve a random P
+    // with a component of order two. P-224 and B-283 run the first and the last case only, to
+    // keep the test short.
+    curves = '{"prime256v1", "secp224r1", "sect233r1", "sect283r1"};
+    expected_slots = '{448, 416, 426, 539};
+    for (int c = 0; c < 4; c++) begin
+      int kinds[4];
+      int generators[4];
+      int cases;
+      cases = (c % 2 == 0) ? 4 : 2;
+      generators = '{1, 0, 1, 0};
+      kinds = '{0, 1, 2, (c < 2) ? 3 : 4};
+      if (cases == 2) begin
+        generators[1] = generators[3];
+        kinds[1] = kinds[3];
+      end
+      for (int i = 0; i < cases; i++) begin
+        sign_case(curves[c], generators[i], kinds[i], ladder_cycles[i], sign_cycles[i],
+                  slot_counts[i]);
+      end
+      for (int i = 0; i < cases; i++) begin
         check(slot_counts[i] == expected_slots[c],
               $sformatf("%s: %0d ladder slots, the specification gives %0d", curves[c],
                         slot_counts[i], expected_slots[c]));
@@ -502,7 +546,7 @@ module tb_secret;
                         curves[c], i, ladder_cycles[i], sign_cycles[i], ladder_cycles[0],
                         sign_cycles[0]));
       end
-      $display("%s: RtLadderPrime %0d cycles for %0d slots, RtSignS %0d cycles", curves[c],
+      $display("%s: ladder %0d cycles for %0d slots, RtSignS %0d cycles", curves[c],
                ladder_cycles[0], slot_counts[0], sign_cycles[0]);
     end
 
