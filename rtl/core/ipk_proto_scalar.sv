@@ -1,10 +1,8 @@
 // Scalar register of one core.
-// A secret scalar is held as two Boolean shares, and we answer the sequencer's bit requests
-// share by share, so no flop holds a scalar bit or a ladder select bit in the clear. Before a
-// secret load we draw the blinding factor t and the mask from random words and form t h n
-// word by word, so the load leaves k + t h n in shares. In a verification the two banks hold
-// the public u1 and u2. The exponents p - 2 and n - 2 for Fermat inversion are formed from the
-// set-up bus.
+// A secret scalar is held as two Boolean shares and read share by share, so no flop holds a
+// scalar bit or a ladder select bit in the clear. A preparation draws t and the mask from
+// random words and forms t h n word by word, and the secret load then adds k to it, leaving
+// k + t h n in shares. A verification keeps u1 and u2 in the two banks instead.
 module ipk_proto_scalar
   import ipk_pkg::*;
 #(
