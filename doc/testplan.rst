@@ -99,7 +99,7 @@ Top-level tests
    "test-top-result-order", "A B-283 signature with r inside the window and s outside, a result write across a 4 KiB page with SLVERR on the second page, a failing KEY_LOAD over a valid key, a KEY_GEN meeting an entropy failure, an abort during a result write, a completion write with SLVERR", "BOUNDS with nothing written and the error captured, BUS_ERROR, the slot left empty and a later signer failing, ENTROPY_FAIL with the slot empty, OK after the abort, ring error with its interrupt and no pointer advance, then a ring reset", "each case", "fails, known issue"
    "test-top-bounds-bus", "DECERR on an operand read, an operand block past the window, a loaded curve (secp128r2) with DECERR on the header, SLVERR in the body and the table past the window, DECERR on a descriptor fetch, a ring outside its context window", "Status, ERR_INFO and ERR_ADDR capture, TAG 0 with BUS_ERROR for a descriptor, ring error cause and nothing fetched for a ring outside its window", "each access kind", "fails, known issue"
    "test-top-bounds-context", "Jobs of context 1 with operands, result block or curve table in context 0's window, operand blocks one word past the end, one word below the start and wrapping past 2^40, and blocks exactly at both ends of the window", "BOUNDS before any access, ERR_INFO and ERR_ADDR capture of the first, no read or write in context 0's window, jobs at the edges accepted", "each range kind, each window edge", "passes"
-   "test-top-abort", "RING_CTRL.ABORT on one of two rings of P-256 verifications with all four cores busy, and an abort of a ring with nothing fetched", "ABORTED or the job's own status, a record for exactly the descriptors before RING_HEAD, no fetch after the abort, ENABLE cleared, the other ring unaffected, ring 0 continuing from RING_HEAD after re-enable", "abort at a random cycle under traffic, abort with nothing fetched", "passes"
+   "test-top-abort", "RING_CTRL.ABORT on one of two rings of P-256 verifications with all four cores busy, an abort of a ring with nothing fetched, and an abort of a verification running alone followed by an ENABLE write in the cycle after the read that shows the abort over", "ABORTED or the job's own status, a record for exactly the descriptors before RING_HEAD, no fetch after the abort, ENABLE cleared, the other ring unaffected, ring 0 continuing from RING_HEAD after re-enable, the lone job ABORTED with its core zeroized (register file, scalar shares, ALU, multiplier accumulator, staging banks, read through the model), the next job passing", "abort at a random cycle under traffic, abort of a lone job, abort with nothing fetched", "passes"
    "test-top-ring-reset", "RING_CTRL.RESET under traffic and from the error state", "No record for discarded jobs, pointers 0, PHASE 1 on the next pass, other rings unaffected", "reset with each job state present", "plan"
    "test-top-reset", "rst_ni between edges in the middle of traffic, once at a random cycle and once in the cycle of the first result or record beat, a write and a read in the first cycle after release, a KEY_LOAD right after reset and a signature with it", "Every register at its reset value after power-on and after each reset, the first access taken with the key sweep shown running, no bus traffic until software sets the block up, the loaded slot valid after the sweep, later records against the model", "reset at a random cycle and on a write beat", "fails, known issue"
    "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "plan"
@@ -107,6 +107,8 @@ Top-level tests
    "test-top-arbitration", "Sixteen rings of NOPs in four priority levels released at once, then all sixteen at one level with weights 1 to 15 (1 and 15 both present), kept topped up for three rounds", "No fetch of a higher level after one of a lower level, each ring's share of fetches within one run of WEIGHT / (sum of WEIGHT), every grant run exactly WEIGHT fetches and in ascending ring order", "each priority level, weights 1 and 15", "passes"
    "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, loaded-curve verifications and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, completion out of ring order", "fails, known issue"
    "test-top-no-key-leak", "Key generation, key load, signing and ECDH with slot and memory keys on every ROM curve, every mapped register read again and again while the jobs run", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "fails, known issue"
+   "test-top-fault", "P-256 verifications with one bit flipped, through the model's public variables, in the sequencer call state, PC, a return-stack entry, the stack pointer and loop counters 0 and 3, each at a fixed delay into the inversion or the joint multiplication, and b R mod p in the register file flipped after the check of Q", "FAULT with nothing written, the core zeroized (register file, scalar shares, ALU work registers, multiplier accumulator, staging banks), then a later job on the same core passing, with one FAULT allowed on the next job for a parity error still present when done is taken", "each sequencer register, the result check", "passes"
+   "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
    "test-top-const-time", "Secret jobs on each ROM curve with different scalars and points and the same entropy words", "Core time identical for every scalar and point of one operation and curve", "each secret operation on each ROM curve", "plan"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "plan"
