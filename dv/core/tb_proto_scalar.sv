@@ -151,11 +151,13 @@ module tb_proto_scalar;
     load_valid = 1'b0;
   endtask
 
+  // The public flag and bank are don't-care for a cofactor load, so they are drawn at random
   task automatic load_cofactor_word(input word_t value);
     @(negedge clk);
     load_valid    = 1'b1;
     load_cofactor = 1'b1;
-    load_public   = 1'b0;
+    load_public   = 1'($urandom);
+    load_bank     = 1'($urandom);
     load_chunk    = '0;
     load_data     = chunk_t'(value);
     @(negedge clk);
@@ -288,6 +290,13 @@ module tb_proto_scalar;
     expect_that(errors == 0, $sformatf("%s: ladder bits over %0d slots", what, length));
     expect_that(dut.share1_q != blinded[ScalarBits-1:0] && dut.share0_q != '0,
                 $sformatf("%s: neither bank holds k + t h n in the clear", what));
+
+    // A later cofactor load leaves the shares alone
+    expected_share0 = dut.share0_q;
+    load_cofactor_word(cofactor);
+    expect_that(dut.share0_q == expected_share0 &&
+                    (dut.share0_q ^ dut.share1_q) == blinded[ScalarBits-1:0],
+                $sformatf("%s: cofactor load keeps the shares", what));
   endtask
 
   initial begin

@@ -360,7 +360,7 @@ module ipk_proto_scalar
     end else if (secret_load || tail) begin
       share0_q[sum_chunk*ChunkBits+:ChunkBits] <= share0_chunk;
       share1_q[sum_chunk*ChunkBits+:ChunkBits] <= sum[ChunkBits-1:0] ^ share0_chunk;
-    end else if (load_valid_i && load_public_i) begin
+    end else if (load_valid_i && load_public_i && !load_cofactor_i) begin
       if (load_bank_i) begin
         share1_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_data_i;
       end else begin
