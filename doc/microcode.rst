@@ -287,6 +287,71 @@ The value x must fit the word count of n, which holds whenever wp is at most wn.
 
 ``test-proto-scalar`` drives the scalar register alone. It prepares and loads k on random orders of 2 to 9 words with cofactors from 1 to 2^64 - 1, with and without stalls of the random words, and compares both shares, every ladder bit and the slot count with k + t h n formed in the testbench. It checks the preparation's cycle count against the formula above, the slot counts of the four ROM curves (n and h read from the curve ROM) against the interface specification's table, a clear and a reset in the middle of a preparation, and the parity output. ``test-secret`` runs the real sequencer, register file, multiplier, ALU and scalar register on P-256, P-224, B-233 and B-283. For k at random, 1 and n - 1 (on P-224 and B-283 two of the four cases), with G or a random point and random lambda and beta, it blinds and loads k, runs the ladder and its affine conversion (RtLadderPrime, RtAffineP and RtFromMontP, or RtLadderBinary and RtYRecovery), then RtSignR and RtSignS, and checks k P, r and s against OpenSSL, the signature with OpenSSL's verification, the kept registers, a multiplier row in every ladder cycle and equal cycle counts for every scalar. On the binary curves one point has a component of order two, (0, sqrt(b)) added to a multiple of G, and k P still matches OpenSSL because the blinding uses h n.
 
+Binary ladder slot
+------------------
+
+The loop of ``RtLadderBinary`` is software-pipelined over two slots. Pass i first finishes the sum of slot i + 1 (x ZL, then XL = x ZL + (XL ZD)(XD ZL) and XD = X^4 + b Z^4), then selects the doubling input of slot i by bit i and issues, in this order, the cross product XD ZL, b Z^4, the cross product XL ZD, the doubling product X^2 Z^2 and the product of the two cross products, and it ends with the new ZL = (XL ZD + XD ZL)^2. The cross products need no swap, because the Lopez-Dahab sum is symmetric in its two points, so only the doubling input goes through a masked select. The prologue sets ZL, ZD, X^4, b Z^4 and the product of the cross products so that the first pass finishes L = (lambda x : lambda) and D = (lambda : 0), and an epilogue finishes the sum of slot 0.
+
+A slot has six products of eight rows each on B-233 (four multiplicand rows and four fold rows), so its 48 rows fill 48 cycles exactly. The multiplier holds two products at a time and fills the holes of one with rows of the other. The loop carries one dependency chain: x ZL, the XOR that gives XL, the cross product XL ZD, the sum and its square, and x ZL of the next pass. It has two products in series, and while both contexts are busy a product takes 18 to 20 cycles instead of the 14 of a lone product, because a row of the older product goes first and the chain's products are the younger ones. The chain is therefore about 50 cycles long, and the slot misses the 48-cycle target by about two cycles.
+
+The table is one steady-state slot as ``make test-seq-b233-slot`` logs it (the tenth slot of a B-233 ladder, 49 cycles). Each cycle shows the instruction that issues, the row that the multiplier issues (its context, and whether it is a multiplicand or a fold row) and the products that go in or come out.
+
+.. csv-table:: B-233 slot, cycle by cycle
+   :header: "Cycle", "Issue", "Row", "Products"
+   :widths: 6, 28, 16, 24
+
+   "1", "", "context 1 mult", ""
+   "2", "mul bx_l, b_px, bz_l", "context 1 mult", ""
+   "3", "", "context 0 mult", "x ZL in"
+   "4", "", "context 1 mult", "X^2 Z^2 out"
+   "5", "sel bz_i, bz_d, bz_l", "context 1 fold", ""
+   "6", "xor bx_d, r9, t4", "context 1 fold", ""
+   "7", "", "context 0 mult", ""
+   "8", "sqr t3, bz_i", "context 0 mult", ""
+   "9", "mul t1, bx_d, bz_l", "context 1 fold", ""
+   "10", "", "context 1 fold", "XD ZL in"
+   "11", "sqr t4, t3", "context 0 mult", ""
+   "12", "", "context 0 fold", ""
+   "13", "", "context 0 fold", ""
+   "14", "mul t4, b_m, t4", "context 1 mult", "(XL ZD)(XD ZL) out"
+   "15", "", "context 1 mult", ""
+   "16", "", "context 0 fold", ""
+   "17", "", "context 0 fold", "b Z^4 in"
+   "18", "", "context 1 mult", ""
+   "19", "", "context 1 mult", ""
+   "20", "", "context 1 fold", ""
+   "21", "", "context 0 mult", "x ZL out"
+   "22", "xor bx_l, bx_l, r10", "context 1 fold", ""
+   "23", "", "context 0 mult", ""
+   "24", "", "context 1 fold", ""
+   "25", "sel bx_i, bx_d, bx_l", "context 0 mult", ""
+   "26", "mul t0, bx_l, bz_d", "context 1 fold", ""
+   "27", "", "context 1 mult", "XL ZD in"
+   "28", "sqr t2, bx_i", "context 0 mult", ""
+   "29", "", "context 0 fold", ""
+   "30", "", "context 0 fold", "XD ZL out"
+   "31", "sqr r9, t2", "context 1 mult", ""
+   "32", "mul bz_d, t2, t3", "context 1 mult", ""
+   "33", "", "context 0 fold", ""
+   "34", "", "context 0 fold", "X^2 Z^2 in"
+   "35", "", "context 1 mult", ""
+   "36", "", "context 1 fold", ""
+   "37", "", "context 1 fold", ""
+   "38", "", "context 0 mult", "b Z^4 out"
+   "39", "", "context 0 mult", ""
+   "40", "", "context 1 fold", ""
+   "41", "", "context 1 fold", ""
+   "42", "", "context 0 mult", ""
+   "43", "", "context 0 mult", ""
+   "44", "", "context 0 fold", ""
+   "45", "", "dummy row", "XL ZD out"
+   "46", "xor t5, t0, t1", "context 0 fold", ""
+   "47", "mul r10, t0, t1", "dummy row", ""
+   "48", "", "context 0 fold", "(XL ZD)(XD ZL) in"
+   "49", "sqr bz_l, t5", "context 1 mult", ""
+
+``make test-seq-b233-slot`` measures RtLadderBinary on B-233 at 11,685 cycles for 233 slots, 50.15 cycles a slot, with slots of 45 to 50 cycles and a multiplier row in every cycle (11,192 real rows and 493 dummy rows). The 48-cycle target is not met, and the test fails as a known issue.
+
 Binary verification
 -------------------
 
@@ -374,11 +439,11 @@ RtLadderPrime       132,654   448 slots of a blinded scalar, about 296 cycles a 
 RtSignS             6,771     64 windows of n - 2 (``make test-secret``)
 ==================  ========  ==========================================
 
-On B-233 RtLadderBinary took 14,007 cycles for 233 slots, about 60 cycles a slot. The slot is issued in dependency order without the software pipelining of the next slot's b Z^4 product, so it misses the 48-cycle target of the specification.
+On B-233 RtLadderBinary takes 11,685 cycles for 233 slots (see `Binary ladder slot`_).
 
 RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cycles, which leaves about 8,500 cycles of the 80,000-cycle P-256 verification for staging, conversions, the result checks and DMA. The general-a formulas keep the published order and take 265 (addition) and 274 (doubling) cycles on secp256k1.
 
 Not yet written
 ---------------
 
-An Itoh-Tsujii chain in place of the windowed binary inversion and the row-by-row schedule of the B-233 slot are still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.
+An Itoh-Tsujii chain in place of the windowed binary inversion is still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.

@@ -15,32 +15,41 @@
 
 .routine RtLadderBinary
     mov     b_px, x1
-    mul     bx_l, x1, z1
     mov     bz_l, z1
-    mov     bx_d, z1
     ldi     bz_d, 0
+    mov     r9, z1
+    ldi     t4, 0
+    ldi     r10, 0
     scal    ladder
     setc    c0, bound-1
+
+    ; The loop is software-pipelined. Pass i first finishes the sum of slot i + 1
+    ; (x ZL, XL and XD), then selects the doubling input of slot i by bit i and issues
+    ; b Z^4 before the cross products of slot i. The prologue values make the first
+    ; pass finish L = (lambda x : lambda) and D = (lambda : 0).
 binary_slot:
-    mul     t0, bx_l, bz_d
-    mul     t1, bx_d, bz_l
-    sel     bx_i, bx_d, bx_l
-    sel     bz_i, bz_d, bz_l
-    sqr     t2, bx_i
-    sqr     t3, bz_i
-    sqr     bx_d, t2
-    sqr     t4, t3
-    mul     bz_d, t2, t3
-    mul     t4, b_m, t4
-    xor     t5, t0, t1
-    sqr     bz_l, t5
-    mul     t5, t0, t1
     mul     bx_l, b_px, bz_l
-    xor     bx_d, bx_d, t4
-    xor     bx_l, bx_l, t5
+    sel     bz_i, bz_d, bz_l
+    xor     bx_d, r9, t4
+    sqr     t3, bz_i
+    mul     t1, bx_d, bz_l
+    sqr     t4, t3
+    mul     t4, b_m, t4
+    xor     bx_l, bx_l, r10
+    sel     bx_i, bx_d, bx_l
+    mul     t0, bx_l, bz_d
+    sqr     t2, bx_i
+    sqr     r9, t2
+    mul     bz_d, t2, t3
+    xor     t5, t0, t1
+    mul     r10, t0, t1
+    sqr     bz_l, t5
     loop    c0, binary_slot
 
-    ; kP is the sum when k_0 is set, (k + 1)P the other point
+    ; sum of slot 0, then kP is the sum when k_0 is set and (k + 1)P the other point
+    mul     bx_l, b_px, bz_l
+    xor     bx_d, r9, t4
+    xor     bx_l, bx_l, r10
     scal    bit
     sel     x1, bx_d, bx_l
     sel     z1, bz_d, bz_l

@@ -847,7 +847,15 @@ int tb_case(const char* kind) {
     if (k == "ladder_one") BN_one(key.b);
     if (k == "ladder_last") BN_sub(key.b, n.b, Bn(1).b);
     if (k == "ladder_short") key = rand_bits(20, true);
-    load_projective(kX1, kY1, kZ1, x, y, false);
+    // affine point in Montgomery form and a nonzero lambda in z1
+    Bn lambda;
+    do {
+      lambda = rand_below(p);
+    } while (BN_is_zero(lambda.b));
+    g_in[kX1] = to_field(x);
+    g_in[kY1] = to_field(y);
+    g_in[kZ1] = lambda;
+    g_in_set[kX1] = g_in_set[kY1] = g_in_set[kZ1] = true;
     g_bound = BN_num_bits(n.b);
     g_secret = 1;
     g_flags = a_is_minus3();

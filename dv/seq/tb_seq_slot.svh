@@ -23,6 +23,20 @@ assign slot_begin = dut.can_act && dut.is_ctrl && dut.ci.sel == 0
 assign slot_end = dut.can_act && dut.is_ctrl && dut.ci.sel == 0
     && dut.ci.opcode.name() == "OpcLoop";
 
+// Cycle log of one steady-state slot (the tenth), for the slot schedule in the documentation
+localparam int LoggedSlot = 10;
+
+always @(posedge clk) begin
+  if (rst_n && busy && slot_count == LoggedSlot && !slot_end) begin
+    $display("slot cycle %2d: %-6s %-22s %-16s %s", ladder_cycle - slot_start,
+             (dut.beat_go || (dut.can_act && dut.is_ctrl)) ? $sformatf("pc %0d", dut.pc_q - 1) : "",
+             (mul_req_valid && mul_req_ready) ? $sformatf("product r%0d issued", mul_req.dst) : "",
+             row_dummy ? "dummy row" : (!row_issue ? "no row" : $sformatf(
+             "context %0d %s", u_mul.pick, u_mul.cand_chain[u_mul.pick] ? "fold" : "mult")),
+             (mul_rsp_valid && mul_rsp.last) ? $sformatf("product r%0d written", mul_rsp.dst) : "");
+  end
+end
+
 always @(posedge clk) begin
   if (call_valid && call_ready) begin
     ladder_cycle = 0;
