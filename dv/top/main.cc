@@ -27,6 +27,15 @@ int test_fault_secret(int argc, char** argv, const Options& options);
 int test_bounds_context(int argc, char** argv, const Options& options);
 int test_arbitration(int argc, char** argv, const Options& options);
 int test_const_time(int argc, char** argv, const Options& options);
+int test_keyload(int argc, char** argv, const Options& options);
+int test_scalar_edges(int argc, char** argv, const Options& options);
+int test_op_errors(int argc, char** argv, const Options& options);
+int test_entropy_fail(int argc, char** argv, const Options& options);
+int test_curve_change(int argc, char** argv, const Options& options);
+int test_ladder_length(int argc, char** argv, const Options& options);
+int test_kp_cofactor(int argc, char** argv, const Options& options);
+int test_sign_mask(int argc, char** argv, const Options& options);
+int test_ladder_slots(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -52,6 +61,15 @@ int main(int argc, char** argv) {
       {"sign", ipk::test_sign},
       {"ecdh", ipk::test_ecdh},
       {"keygen-sign", ipk::test_keygen_sign},
+      {"keyload", ipk::test_keyload},
+      {"scalar-edges", ipk::test_scalar_edges},
+      {"op-errors", ipk::test_op_errors},
+      {"entropy-fail", ipk::test_entropy_fail},
+      {"curve-change", ipk::test_curve_change},
+      {"ladder-length", ipk::test_ladder_length},
+      {"kp-cofactor", ipk::test_kp_cofactor},
+      {"sign-mask", ipk::test_sign_mask},
+      {"ladder-slots", ipk::test_ladder_slots},
       {"fault", ipk::test_fault},
       {"fault-secret", ipk::test_fault_secret},
       {"const-time", ipk::test_const_time},

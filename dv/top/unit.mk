@@ -46,6 +46,13 @@ TOP_TESTS := \
   test-top-sign:sign:115 \
   test-top-ecdh:ecdh:116 \
   test-top-keygen-sign:keygen-sign:117 \
+  test-top-keyload:keyload:130 \
+  test-top-scalar-edges:scalar-edges:131 \
+  test-top-op-errors:op-errors:132 \
+  test-top-entropy-fail:entropy-fail:133 \
+  test-top-curve-change:curve-change:134 \
+  test-top-ladder-length:ladder-length:135 \
+  test-top-kp-cofactor:kp-cofactor:136 \
   test-top-bounds-context:bounds-context:122 \
   test-top-arbitration:arbitration:123 \
   test-top-fault:fault:118 \
@@ -53,6 +60,7 @@ TOP_TESTS := \
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
+TOP_TEST_TARGETS += test-core-sign-mask test-core-ladder-slots
 TOP_TEST_TARGETS += test-top-const-time test-top-dom
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
@@ -114,6 +122,13 @@ test-top-const-time: $(TOP_SIM)
 test-top-dom: $(TOP_TRACE_SIM) $(SCA_CONTROL)
 	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=dom +seed=141 +registers=$(SCA_REGISTERS) +control=$(SCA_CONTROL) \
 	  +verilator+rand+reset+2)
+
+# The multiplier's request port in each core is watched through the model with every variable public
+test-core-sign-mask: $(TOP_TRACE_SIM)
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=sign-mask +seed=137 +verilator+rand+reset+2)
+
+test-core-ladder-slots: $(TOP_TRACE_SIM)
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=ladder-slots +seed=138 +verilator+rand+reset+2)
 
 define top_test_rule
 $(word 1,$(1)): $(TOP_SIM)
