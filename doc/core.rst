@@ -147,7 +147,7 @@ each, which ends with CURVE_INVALID.
 ECDSA verification
 ------------------
 
-This is the operation built so far, on P-256 and P-224.
+Verification runs on P-256, P-224 and loaded prime curves with this table.
 
 .. csv-table:: Verification steps
    :header: "Step", "Action", "Status if it fails"
@@ -184,15 +184,101 @@ right by 272 bits.
 The compare bound is the largest j with j n below p. It is 1 when n is below p
 and 0 otherwise, which is exact for cofactor 1 because p is then below 2 n.
 
-Operations and curves not built yet
+Point multiplication, ECDH and keys
 -----------------------------------
 
-ECDSA signing, ECDH, key generation, key load and point multiplication, binary
-curves (B-233 and B-283) and loaded curve tables are not built in the core
-yet. A job with any of them ends with BAD_DESCRIPTOR and writes nothing, and
-the interface specification's results for them are not met. The key-slot and
-entropy ports of the core are in place and held idle. A NOP that reaches a core
-ends with OK.
+Point multiplication, ECDH, key load and key generation share one step table
+per field type, ``ipk_proto_steps_secret_prime`` (23 steps, P-256 and P-224)
+and ``ipk_proto_steps_secret_binary`` (22 steps, B-233 and B-283). The four
+operations differ only in where the point and the scalar come from and in what
+is written at the end, so every job of one operation on one curve runs the
+same steps in the same cycles.
+
+.. csv-table:: Steps of the secret-scalar operations on a prime curve
+   :header: "Step", "Action", "Status if it fails"
+   :widths: 6, 60, 18
+
+   "0 to 2", "Copy Px into x1 and Py into y1, each checked to lie below p, and z1 = 1. Key load and key generation move G from z2 and s3 instead, with z1 = one_p", ""
+   "3", "Report a P coordinate out of range", "POINT_INVALID"
+   "4 to 5", "``RtToMontP`` and ``RtOnCurveP`` on P (point multiplication and ECDH only)", "POINT_INVALID"
+   "6", "Copy the scalar into s0, checked to lie in [1, n - 1]. ECDH with KEY_IN_SLOT reads d from the slot, and key generation draws d", ""
+   "7", "Report a scalar out of range", "SCALAR_INVALID"
+   "8", "Write d into the slot (key load and key generation)", "KEY_POLICY if refused"
+   "9 to 11", "Copy h into s2, load it into the scalar register and run the blinding preparation, which draws t and the share mask", ""
+   "12 to 13", "Draw a load mask into s1, then load s0 into the scalar register, which leaves k + t h n in two shares", ""
+   "14", "Draw lambda in [1, p - 1] into z1", ""
+   "15", "``RtLadderPrime`` over bitlen(h n) + 64 rw slots", ""
+   "16", "Z of the result is zero", "POINT_INVALID"
+   "17", "``RtAffineP``", ""
+   "18", "``RtOnCurveP`` on the result", "FAULT"
+   "19", "``RtFromMontP``", ""
+   "20 to 21", "Store x, and y except for ECDH, into the result area", ""
+   "22", "Commit the slot (key load and key generation)", "KEY_POLICY if refused"
+
+The binary table keeps its values in polynomial basis, so it has no
+conversions. It refuses a P with x = 0 (POINT_INVALID) before ``RtOnCurveB``,
+draws lambda as a nonzero element of degree below m, runs ``RtLadderBinary``
+and tests Z1 of kP for zero, and then makes the result affine with
+``RtYRecovery``, which leaves z1 = 1 for the result check by ``RtOnCurveB``. A binary coordinate is range-checked against 2^m, whose words
+the copy engine forms itself because the staged table has no p. On a binary
+table n follows four elements instead of five.
+
+Every call of a secret job is made with the secret flag, so the multiplier
+fills each idle row with a dummy row from the start of the first call to the
+end of the last. Steps that do not apply to an operation take one cycle, and a
+status step whose flag is not set passes. The result is stored only after the
+result check, and done reports the result words only with OK, so a failed job
+leaves the result area as ipk_sched staged it (zero). A slot is committed as
+the last step, after every check has passed. On any other status ipk_sched
+wipes the slot, as the key-slot document describes.
+
+Random words
+~~~~~~~~~~~~
+
+A secret job takes its random words from the core's rng port (valid/ready,
+one 64-bit word a transfer). The first word is taken right after the header
+and becomes the dummy-row seed of set-up, so the set-up of a secret job starts
+only once that word has arrived. A verification uses the fixed public seed and
+takes no word.
+
+Random words go to three users, one at a time: the random fill, the blinding
+preparation of the scalar register (t and its own mask, see the microcode
+document) and the seed register. The random fill (``ipk_proto_random``) writes
+random words into a register one word at a time. In sampling mode it clears the bits at and above bitlen(n),
+compares each word with the matching word of n from the staged table while it
+passes (least significant word first, as the copy engine does), and draws the
+whole candidate again when it is 0 or at least n. For example a P-224
+candidate is four words with the top 32 bits cleared, and about one candidate
+in 2^32 is drawn again. Key generation draws d this way, and lambda is drawn
+the same way against p. On a binary field lambda has its bits at and above m
+cleared and only a zero candidate is drawn again. The load mask of the scalar
+load is a plain fill of wn words.
+
+The waits for random words, and the number of rejected candidates, depend
+only on the words the rng port delivers. With the port always valid, every
+job of one operation on one curve takes the same cycle count, whatever its
+scalar, point or key, and the core tests check this.
+
+Key slots
+~~~~~~~~~
+
+The core talks to ipk_keys one request at a time, with the job's slot,
+context, curve and generation from the job and size words. A write or commit
+carries the usage bits of the descriptor. A read carries the usage of the
+operation (ECDH or sign). A key load or key generation writes the wn words of
+d from s0 right after the range check, and the step waits three cycles after
+the last request so that its answer is seen. A read asks for one word, waits
+for its answer and writes the word into s0. An answer with ``denied`` or
+``stale`` ends the job with KEY_POLICY.
+
+Other operations
+----------------
+
+ECDSA signing is not built in the core yet, and on a loaded curve table only
+verification over a prime field runs. Such a job ends with BAD_DESCRIPTOR and
+writes nothing. Binary verification on B-233 and B-283 runs the step table
+``ipk_proto_steps_verify_binary``, which is described in the microcode
+document. A NOP that reaches a core ends with OK.
 
 Checks and faults
 -----------------
@@ -213,8 +299,12 @@ out.
 A check that sees no compare, and compare flags with no armed check, give FAULT,
 because then the step list and the microcode disagree.
 
+ENTROPY_FAIL is raised in every cycle of a secret job, from its header to its
+finish phase, in which ``entropy_fail_i`` is high, so a failure of one cycle
+ends the job. A verification ignores the input.
+
 FAULT also comes from a parity error in the state of ipk_proto (its controller,
-set-up sequencer, copy engine and bank states), of ipk_seq (PC, return stack,
+set-up sequencer, copy engine, random fill and bank states), of ipk_seq (PC, return stack,
 loop counters, call state) or of ipk_chk itself. Whatever the cause, the first
 failing status sticks until the next job starts. The controller sees it in the
 next cycle, stops the job and goes to the finish phase. No result is written by
@@ -222,6 +312,26 @@ a failed job. A parity error while no job runs, or while done waits to be
 taken, cannot fail that job any more, so it is kept and ends the next job with
 FAULT. The status presented with done is held in the controller and does not
 change while done waits.
+
+Each protected register group below has one even-parity bit, written with the
+group on every edge and compared in every cycle. The top-level fault tests flip
+these bits (names under the core instance, ``u_core`` in ``tb_core``).
+
+.. csv-table:: Registers under parity in a core
+   :header: "Group", "Register", "Parity bit"
+   :widths: 26, 30, 24
+
+   "Controller state, step index, counters, job fields", "u_proto.ctrl_q", "u_proto.ctrl_parity_q"
+   "Set-up sequencer", "u_proto.u_setup.setup_q", "u_proto.u_setup.setup_parity_q"
+   "Copy engine command and slot counter", "u_proto.u_copy.cmd_q, busy_q, slot_q", "u_proto.u_copy.control_parity_q"
+   "Random fill command, word index and draw state", "u_proto.u_random.state_q", "u_proto.u_random.parity_q"
+   "Bank states", "u_proto.u_stage.bank_q", "u_proto.u_stage.bank_parity_q"
+   "Blinding preparation", "u_proto.u_scalar.ctrl_q", "u_proto.u_scalar.parity_q"
+   "Sequencer PC, stack, counters, call state, zero flags", "u_seq.pc_q and the others", "u_seq.pc_parity_q, stack_parity_q, counter_parity_q, call_parity_q, zero_parity_q"
+   "Check unit state and curve mode", "u_chk.state_q", "u_chk.state_parity_q, mode_parity_q"
+
+The inversion exponents p - 2 and n - 2 in the scalar register
+(``u_proto.u_scalar.exponent_p_q`` and ``exponent_n_q``) carry no parity yet.
 
 ipk_sched can end a job early with kill. A kill for the running bank stops it
 and reports the kill's status. A kill for a queued bank reports done for that
@@ -266,10 +376,10 @@ Ports
    "done_valid_o, done_ready_i, done_o", "", "core_done_t", "Job of a bank finished"
    "release_valid_i, release_ready_o, release_bank_i", "", "logic", "Clear a bank, always ready"
    "busy_o", "out", "logic", "A job is running or waiting for its done to be taken"
-   "key_req_valid_o, key_req_ready_i, key_req_o", "", "key_req_t", "Key slot requests, held idle"
-   "key_rsp_valid_i, key_rsp_i", "in", "key_rsp_t", "Key slot data, unused so far"
-   "rng_valid_i, rng_ready_o, rng_i", "", "rng_rsp_t", "Random words, ready held low so far"
-   "entropy_fail_i", "in", "logic", "Entropy failure level, unused so far"
+   "key_req_valid_o, key_req_ready_i, key_req_o", "", "key_req_t", "Key slot read, write and commit, one request at a time"
+   "key_rsp_valid_i, key_rsp_i", "in", "key_rsp_t", "Key slot answer, two cycles after the request"
+   "rng_valid_i, rng_ready_o, rng_i", "", "rng_rsp_t", "Random words of a secret job"
+   "entropy_fail_i", "in", "logic", "Entropy failure level, ends a running secret job with ENTROPY_FAIL"
    "row_issue_o, row_dummy_o", "out", "logic", "Multiplier row issued, and dummy row, for activity tests"
 
 Measured results
@@ -286,6 +396,23 @@ addition in 255 of the 256 slots (e = r = 2^255 - 1 and s = 1), and measures
 80,496 cycles, which misses the 80,000-cycle target before any DMA time is
 added. Nearly all of it is spent in the microcode routines. The miss is listed
 as a known issue.
+
+The secret-scalar operations take the same number of cycles for every scalar,
+point and key of one operation on one curve, with the rng port always valid.
+``make test-core-secret-<curve>`` measured them from dispatch to done:
+
+.. csv-table:: Secret-scalar operations, dispatch to done
+   :header: "Curve", "Ladder slots", "Point multiplication", "ECDH", "Key load"
+   :widths: 10, 10, 16, 12, 12
+
+   "P-256", "448", "141,717", "141,712", "141,588"
+   "P-224", "416", "131,445", "131,440", "131,316"
+   "B-233", "426", "25,571", "25,566", "25,494"
+   "B-283", "539", "57,487", "57,481", "57,353"
+
+Key generation takes as long as key load plus the time of its rejected
+candidates. ``make test-core-verify-b233`` measures a B-233 verification at
+49,755 cycles.
 
 Tests
 -----
@@ -318,4 +445,25 @@ parity while the core is idle, a job staged into the other bank while one runs
 and started right after its done, a kill of the running job and of a queued job,
 a reset in the middle of the joint multiplication with a stage write in the
 first cycle after it, staged tables whose p or n differs from the ROM, and an
-operation that is not built.
+unknown opcode. ``test-core-verify-b233`` runs the same verification cases on
+B-233.
+
+``test-core-secret-p256``, ``test-core-secret-p224``, ``test-core-secret-b233``
+and ``test-core-secret-b283`` run the secret-scalar operations on the same
+harness, which adds a random-word source that is valid in every cycle and a
+model of the key port that stores written words, answers reads from committed
+slots and refuses the others. Every result is compared with OpenSSL's
+``EC_POINT_mul`` on the same values. The cases are point multiplications with
+k = 1, 2, 0x2cc, n - 1, a random k and a 100-bit k, k = 0, n and 2^(64 wn) - 1
+(SCALAR_INVALID), P with a coordinate of p, off the curve and at (0, 0)
+(POINT_INVALID), on a binary curve also a P of order 2 n, ECDH with the key from
+memory, from a slot and from an empty slot (KEY_POLICY), ECDH with d = n and
+with Q off the curve, key load with a good d and with d = 0, and two key
+generations, whose slot key must lie in [1, n - 1] and give the returned point.
+For the slot jobs the test checks the written words, the commit and the context,
+curve, usage and generation of every request, and that a failed job commits
+nothing. Every successful job of one operation must take the cycle count of
+the first. Last come an entropy failure of three cycles in the middle of a key
+load (ENTROPY_FAIL, no result, no commit, core zeroized) and a point
+multiplication whose random words are held back for 3,000 cycles, which must
+still give the right point and then run its usual length.

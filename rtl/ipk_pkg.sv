@@ -549,6 +549,8 @@ package ipk_pkg;
     word_count_t   word_shift;
     logic [5:0]    bit_shift;
     logic          compare;
+    logic          power;
+    degree_t       degree;
     stage_addr_t   modulus;
     rf_addr_t      dst;
   } copy_cmd_t;
@@ -567,7 +569,10 @@ package ipk_pkg;
     StepKindRandom,
     StepKindStore,
     StepKindKeyWrite,
-    StepKindKeyCommit
+    StepKindKeyCommit,
+    StepKindKeyRead,
+    StepKindCofactor,
+    StepKindBlind
   } step_kind_e;
 
   // Operands name a place in the operand area or, for stores, in the result area
@@ -583,7 +588,8 @@ package ipk_pkg;
     StepOperandScalarFirst,
     StepOperandScalarAfterPoint,
     StepOperandResultX,
-    StepOperandResultY
+    StepOperandResultY,
+    StepOperandCofactor
   } step_operand_e;
 
   typedef enum logic [2:0] {
@@ -591,7 +597,8 @@ package ipk_pkg;
     StepFlagPoint,
     StepFlagSignature,
     StepFlagOrder,
-    StepFlagScalar
+    StepFlagScalar,
+    StepFlagLambda
   } step_flag_e;
 
   typedef enum logic [2:0] {

@@ -37,11 +37,13 @@ constexpr int kOpKeyGen = 0x04;
 constexpr int kOpKeyLoad = 0x05;
 constexpr int kOpPointMul = 0x06;
 constexpr int kStageResult = 105;
+constexpr int kKeyRead = 0;
 constexpr int kKeyWrite = 1;
 constexpr int kKeyCommit = 2;
 constexpr int kCurveP256 = 1;
 constexpr int kCurveP224 = 2;
 constexpr int kCurveB233 = 3;
+constexpr int kCurveB283 = 4;
 constexpr int kStageCurve = 4;
 constexpr int kStageOperand = 60;
 constexpr uint64_t kTimeout = 400000;
@@ -71,6 +73,10 @@ struct Curve {
   BnPtr gx = NewBn(), gy = NewBn();
   int wp = 0;
   int wn = 0;
+  // Binary curves: degree and middle exponents of the polynomial p
+  bool binary = false;
+  int m = 0;
+  unsigned k1 = 0, k2 = 0, k3 = 0;
 };
 
 std::map<int, Curve*> g_curves;
@@ -87,6 +93,16 @@ Curve* LoadCurve(int id, int nid) {
                                   curve->gx.get(), curve->gy.get(), ctx);
   curve->wp = (BN_num_bits(curve->p.get()) + 63) / 64;
   curve->wn = (BN_num_bits(curve->n.get()) + 63) / 64;
+  if (EC_GROUP_get_field_type(curve->group) == NID_X9_62_characteristic_two_field) {
+    curve->binary = true;
+    curve->m = EC_GROUP_get_degree(curve->group);
+    curve->wp = (curve->m + 63) / 64;
+    if (EC_GROUP_get_basis_type(curve->group) == NID_X9_62_tpBasis) {
+      EC_GROUP_get_trinomial_basis(curve->group, &curve->k3);
+    } else {
+      EC_GROUP_get_pentanomial_basis(curve->group, &curve->k1, &curve->k2, &curve->k3);
+    }
+  }
 
   BN_CTX_free(ctx);
   g_curves[id] = curve;
@@ -166,16 +182,26 @@ class Harness {
       rng_word_ = rng_gen_();
     }
     key_answer_[0] = key_answer_[1];
-    key_answer_[1] = key_take;
-    top_->key_rsp_valid_i = key_answer_[0];
-    top_->key_rsp_denied_i = 0;
+    key_answer_[1] = key_take ? key_pending_ : KeyAnswer();
+    top_->key_rsp_valid_i = key_answer_[0].valid;
+    top_->key_rsp_denied_i = key_answer_[0].denied;
     top_->key_rsp_stale_i = 0;
-    top_->key_rsp_data_i = 0;
+    top_->key_rsp_data_i = key_answer_[0].data;
   }
 
+  // A read gets the word of a committed slot, or a refusal
   void TakeKeyRequest() {
     int slot = top_->key_req_slot_o;
     KeySlot& k = keys_[slot];
+    key_pending_ = KeyAnswer{true, false, 0};
+    if (top_->key_req_op_o == kKeyRead) {
+      int word = top_->key_req_word_o;
+      bool allowed = k.committed && word < 9;
+      key_pending_ = KeyAnswer{true, !allowed, allowed ? k.words[word] : 0};
+      key_reads_++;
+      key_read_usage_ = top_->key_req_usage_o;
+      return;
+    }
     k.context = top_->key_req_context_o;
     k.curve = top_->key_req_curve_o;
     k.usage = top_->key_req_usage_o;
@@ -195,7 +221,10 @@ class Harness {
   void ClearKeys() {
     for (auto& k : keys_) k = KeySlot();
     key_other_ = 0;
+    key_reads_ = 0;
   }
+  int key_reads() const { return key_reads_; }
+  int key_read_usage() const { return key_read_usage_; }
   int key_other() const { return key_other_; }
   void SetRng(bool on) { rng_on_ = on; }
   void SeedRng(uint64_t seed) {
@@ -252,7 +281,7 @@ class Harness {
   }
 
   void Stage(int bank, const Job& job) {
-    const Curve& c = *g_curves.at(job.curve == kCurveB233 ? kCurveP256 : job.curve);
+    const Curve& c = *g_curves.at(job.curve);
     int wd = (job.digest_bits + 63) / 64;
     if (job.raw) wd = 0;
     uint64_t job_word = uint64_t(job.op) | uint64_t(job.curve) << 8 |
@@ -263,8 +292,16 @@ class Harness {
     StageWrite(bank, 0, job_word);
     StageWrite(bank, 1, size_word);
     Words table;
-    table.push_back(uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12);
-    for (const BIGNUM* x : {c.p.get(), c.a.get(), c.b.get(), c.gx.get(), c.gy.get()}) {
+    if (c.binary) {
+      table.push_back(1 | uint64_t(c.k1 != 0) << 4 | uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12 |
+                      uint64_t(c.m) << 16 | uint64_t(c.k1) << 28 | uint64_t(c.k2) << 40 |
+                      uint64_t(c.k3) << 52);
+    } else {
+      table.push_back(uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12);
+      Words w = ToWords(c.p.get(), c.wp);
+      table.insert(table.end(), w.begin(), w.end());
+    }
+    for (const BIGNUM* x : {c.a.get(), c.b.get(), c.gx.get(), c.gy.get()}) {
       Words w = ToWords(x, c.wp);
       table.insert(table.end(), w.begin(), w.end());
     }
@@ -383,7 +420,15 @@ class Harness {
   std::mt19937_64 rng_gen_{0x5eed};
   uint64_t rng_word_ = 0x0123456789abcdefull;
   uint64_t rng_words_ = 0;
-  bool key_answer_[2] = {false, false};
+  struct KeyAnswer {
+    bool valid = false;
+    bool denied = false;
+    uint64_t data = 0;
+  };
+  KeyAnswer key_answer_[2];
+  KeyAnswer key_pending_;
+  int key_reads_ = 0;
+  int key_read_usage_ = 0;
   KeySlot keys_[32];
   int key_other_ = 0;
 };
@@ -876,8 +921,13 @@ int ExpectedMul(const Curve& c, const BIGNUM* k, const BIGNUM* px, const BIGNUM*
   EC_POINT* p = EC_POINT_new(c.group);
   EC_POINT* r = EC_POINT_new(c.group);
   int status = kOk;
-  if (px && (BN_cmp(px, c.p.get()) >= 0 || BN_cmp(py, c.p.get()) >= 0 ||
-             EC_POINT_set_affine_coordinates(c.group, p, px, py, ctx) != 1 ||
+  bool out_of_range = false;
+  if (px && c.binary) {
+    out_of_range = BN_num_bits(px) > c.m || BN_num_bits(py) > c.m || BN_is_zero(px);
+  } else if (px) {
+    out_of_range = BN_cmp(px, c.p.get()) >= 0 || BN_cmp(py, c.p.get()) >= 0;
+  }
+  if (px && (out_of_range || EC_POINT_set_affine_coordinates(c.group, p, px, py, ctx) != 1 ||
              EC_POINT_is_on_curve(c.group, p, ctx) != 1)) {
     status = kPointInvalid;
   } else if (BN_is_zero(k) || BN_cmp(k, c.n.get()) >= 0) {
@@ -1018,6 +1068,27 @@ void RunSecretCurve(Harness& h, const Curve& c, const char* name) {
   SecretCase(h, c, curve_name + " kP, P = (0, 0)", kOpPointMul, random_k.get(), zero.get(),
              zero.get(), &cycles);
 
+  // A point of order 2 n, outside the subgroup, on a curve with cofactor 2
+  if (c.binary) {
+    BN_CTX* ctx = BN_CTX_new();
+    EC_POINT* q = EC_POINT_new(c.group);
+    EC_POINT* t = EC_POINT_new(c.group);
+    BnPtr x = NewBn(), qx = NewBn(), qy = NewBn();
+    for (;;) {
+      BnPtr r = RandomBelow(c.n.get());
+      BN_mask_bits(r.get(), c.m);
+      if (EC_POINT_set_compressed_coordinates(c.group, q, r.get(), 0, ctx) != 1) continue;
+      EC_POINT_mul(c.group, t, nullptr, q, c.n.get(), ctx);
+      if (!EC_POINT_is_at_infinity(c.group, t)) break;
+    }
+    EC_POINT_get_affine_coordinates(c.group, q, qx.get(), qy.get(), ctx);
+    EC_POINT_free(q);
+    EC_POINT_free(t);
+    BN_CTX_free(ctx);
+    SecretCase(h, c, curve_name + " kP, P of order 2n", kOpPointMul, random_k.get(), qx.get(),
+               qy.get(), &cycles);
+  }
+
   // ECDH with the key from memory
   BnPtr d = RandomBelow(c.n.get());
   SecretCase(h, c, curve_name + " ECDH", kOpEcdh, d.get(), px.get(), py.get(), &cycles);
@@ -1030,6 +1101,39 @@ void RunSecretCurve(Harness& h, const Curve& c, const char* name) {
   SecretCase(h, c, curve_name + " key load", kOpKeyLoad, d.get(), nullptr, nullptr, &cycles, 5);
   SecretCase(h, c, curve_name + " key load, d = 0", kOpKeyLoad, zero.get(), nullptr, nullptr,
              &cycles, 5);
+
+  // ECDH with the key read from a slot, then from an empty slot
+  for (bool filled : {true, false}) {
+    h.ClearKeys();
+    if (filled) {
+      Words dw = ToWords(d.get(), c.wn);
+      for (int i = 0; i < c.wn; i++) h.key(4).words[i] = dw[i];
+      h.key(4).committed = true;
+    }
+    BnPtr none = NewBn();
+    BN_zero(none.get());
+    Job job = SecretJob(c, kOpEcdh, {px.get(), py.get(), none.get()});
+    job.operands.resize(2 * c.wp);
+    job.flags = 0x1;
+    job.slot = 4;
+    job.context = 3;
+    SecretOutcome res = RunSecret(h, job);
+    Words ex, ey;
+    ExpectedMul(c, d.get(), px.get(), py.get(), &ex, &ey);
+    std::string tag = curve_name + (filled ? " ECDH, key in slot" : " ECDH, empty slot");
+    printf("%s: status 0x%02x, %llu cycles\n", tag.c_str(), res.out.status,
+           (unsigned long long)res.out.cycles);
+    Check(filled ? h.key_reads() == c.wn : h.key_reads() >= 1,
+          tag + (filled ? ": wn reads" : ": stops after a refused read"));
+    Check(h.key_read_usage() == 2, tag + ": reads ask for ECDH use");
+    if (filled) {
+      Check(res.out.status == kOk && res.result == ex, tag + ": x(dQ) equals OpenSSL");
+    } else {
+      Check(res.out.status == kKeyPolicy && res.out.result_words == 0,
+            tag + ": KEY_POLICY and no result");
+    }
+    Check(res.zeroized, tag + ": core zeroized");
+  }
 
   // Key generation: the slot gets d in [1, n - 1] and the result is d G
   for (int run = 0; run < 2; run++) {
@@ -1070,7 +1174,7 @@ void RunSecretCurve(Harness& h, const Curve& c, const char* name) {
     job.flags = 0x2;
     job.slot = 2;
     h.ClearKeys();
-    SecretOutcome res = RunSecret(h, job, 20000);
+    SecretOutcome res = RunSecret(h, job, cycles[kOpKeyLoad] / 2);
     printf("%s entropy failure during key load: status 0x%02x\n", name, res.out.status);
     Check(res.out.status == kEntropyFail, curve_name + " entropy failure gives ENTROPY_FAIL");
     Check(res.out.result_words == 0, curve_name + " entropy failure writes no result");
@@ -1157,6 +1261,14 @@ int main(int argc, char** argv) {
     RunSecretCurve(h, *p256, "P-256");
   } else if (part == "+part=secret-p224") {
     RunSecretCurve(h, *p224, "P-224");
+  } else if (part == "+part=verify-b233") {
+    uint64_t cycles = 0;
+    RunCurve(h, *LoadCurve(kCurveB233, NID_sect233r1), "B-233", {32, 20}, &cycles);
+    printf("B-233 verification, dispatch to done: %llu cycles\n", (unsigned long long)cycles);
+  } else if (part == "+part=secret-b233") {
+    RunSecretCurve(h, *LoadCurve(kCurveB233, NID_sect233r1), "B-233");
+  } else if (part == "+part=secret-b283") {
+    RunSecretCurve(h, *LoadCurve(kCurveB283, NID_sect283r1), "B-283");
   } else {
     Check(false, "part given as +part=p256, +part=p224, +part=worst or +part=secret-<curve>");
   }

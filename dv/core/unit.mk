@@ -1,5 +1,6 @@
 TESTS += test-core-p256 test-core-p224 test-core-worst test-proto-scalar
-TESTS += test-core-secret-p256 test-core-secret-p224
+TESTS += test-core-secret-p256 test-core-secret-p224 test-core-secret-b233 test-core-secret-b283
+TESTS += test-core-verify-b233
 
 # The EC_KEY calls are deprecated in OpenSSL 3 but still the shortest route to ECDSA_do_verify
 CORE_CFLAGS := -O2 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
@@ -17,7 +18,8 @@ $(CORE_SIM): $(CORE_SOURCES)
 	  dv/core/core_test.cc --top-module tb_core -j $(JOBS) > $(BUILD)/core/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/core/build.log; false)
 
-test-core-p256 test-core-p224 test-core-worst test-core-secret-p256 test-core-secret-p224: \
+test-core-p256 test-core-p224 test-core-worst test-core-secret-p256 test-core-secret-p224 \
+  test-core-secret-b233 test-core-secret-b283 test-core-verify-b233: \
   test-core-%: $(CORE_SIM)
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass

@@ -116,6 +116,12 @@ module ipk_proto
   localparam int unsigned CountBits = 8;
   localparam int unsigned SettleCycles = 1;
   localparam int unsigned ZeroizeCycles = 24;
+  // Dummy-row seed of a public job, where the multiplier never runs in secret mode
+  localparam word_t PublicSeed = 64'h9e37_79b9_7f4a_7c15;
+  // Header phase counts: the curve header is in at 4, and a secret job takes its seed at 5
+  localparam int unsigned HeaderLast = 4;
+  localparam int unsigned HeaderSeed = 5;
+  localparam int unsigned HeaderStart = 6;
 
   typedef logic [StepBits-1:0] step_index_t;
   typedef logic [CountBits-1:0] count_t;
@@ -135,6 +141,7 @@ module ipk_proto
     StSecret,
     StStore,
     StKey,
+    StBlind,
     StFinish,
     StDone
   } state_e;
@@ -196,12 +203,13 @@ module ipk_proto
       .step_t  (step_t),
       .StepBits(StepBits)
   ) u_steps (
-      .op_i       (ctrl_q.op),
-      .curve_i    (ctrl_q.curve),
-      .field_i    (setup_field_mode),
-      .index_i    (ctrl_q.step),
-      .step_o     (step),
-      .supported_o(steps_supported)
+      .op_i         (ctrl_q.op),
+      .curve_i      (ctrl_q.curve),
+      .key_in_slot_i(ctrl_q.key_in_slot),
+      .field_i      (setup_field_mode),
+      .index_i      (ctrl_q.step),
+      .step_o       (step),
+      .supported_o  (steps_supported)
   );
 
   // Curve and operand geometry
@@ -214,10 +222,13 @@ module ipk_proto
   bit_length_t digest_shift;
 
   assign address_p = StageCurveAddr + stage_addr_t'(1);
-  assign address_n = address_p + stage_addr_t'(ctrl_q.words_p) * stage_addr_t'(5);
+  // A binary table has no p, so n follows four elements instead of five
+  assign address_n = address_p + stage_addr_t'(ctrl_q.words_p) *
+      ((setup_field_mode == FieldPrime) ? stage_addr_t'(5) : stage_addr_t'(4));
   assign chunks_p = (ctrl_q.words_p + word_count_t'(3)) >> 2;
   assign chunks_n = (ctrl_q.words_n + word_count_t'(3)) >> 2;
-  assign step_chunks = step.order ? chunks_n : chunks_p;
+  assign step_chunks = (step.kind == StepKindCofactor) ? word_count_t'(1) :
+      step.order ? chunks_n : chunks_p;
   assign digest_shift = (ctrl_q.digest_bits > 16'(bits_n)) ?
       bit_length_t'(ctrl_q.digest_bits - 16'(bits_n)) : '0;
 
@@ -239,6 +250,7 @@ module ipk_proto
       address_operand = StageOperandAddr + stage_addr_t'(ctrl_q.words_p) * stage_addr_t'(2);
       StepOperandResultX: address_operand = StageResultAddr;
       StepOperandResultY: address_operand = StageResultAddr + stage_addr_t'(ctrl_q.words_p);
+      StepOperandCofactor: address_operand = address_n + stage_addr_t'(ctrl_q.words_n);
       default: address_operand = StageOperandAddr;
     endcase
   end
@@ -278,15 +290,23 @@ module ipk_proto
         copy_cmd.in_words = ctrl_q.words_n;
         copy_cmd.modulus = address_n;
       end
+      StepOperandCofactor: begin
+        copy_cmd.words = word_count_t'(1);
+        copy_cmd.in_words = word_count_t'(1);
+        copy_cmd.compare = 1'b0;
+      end
       StepOperandN: begin
         copy_cmd.words = ctrl_q.words_n;
         copy_cmd.in_words = ctrl_q.words_n;
         copy_cmd.modulus = address_p;
       end
+      // A binary coordinate must have degree below m
       default: begin
         copy_cmd.words = ctrl_q.words_p;
         copy_cmd.in_words = ctrl_q.words_p;
         copy_cmd.modulus = address_p;
+        copy_cmd.power = (setup_field_mode != FieldPrime);
+        copy_cmd.degree = bits_p;
       end
     endcase
   end
@@ -361,42 +381,43 @@ module ipk_proto
   chunk_t mask_q;
   logic [ScalarChunkBits-1:0] scalar_chunk;
 
-  // Blinding ports of the scalar register, held idle until the secret step tables use them
+  // Blinding of the scalar register: h is loaded, the preparation draws t and the mask, and
+  // the secret load that follows leaves k + t h n in shares
   logic scalar_rand_ready;
   logic scalar_blind_busy;
+  logic scalar_blind_start;
   loop_count_t scalar_slots;
   logic scalar_parity_error;
-  logic unused_scalar;
 
-  assign unused_scalar = ^{scalar_rand_ready, scalar_blind_busy, scalar_slots,
-                           scalar_parity_error};
+  assign scalar_blind_start = (ctrl_q.state == StBlind) && (ctrl_q.count == '0);
 
   ipk_proto_scalar #(
       .cfg_t       (cfg_t),
+      .rng_rsp_t   (rng_rsp_t),
       .scalar_req_t(scalar_req_t),
       .scalar_rsp_t(scalar_rsp_t)
   ) u_scalar (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (scalar_clear),
-      .cfg_valid_i  (cfg_valid_o),
-      .cfg_i        (cfg_o),
-      .load_valid_i (scalar_load),
-      .load_public_i(step.kind != StepKindSecret),
-      .load_bank_i  (step.bank),
-      .load_chunk_i (scalar_chunk),
-      .load_data_i  (host_rd_data_i),
-      .load_mask_i  (mask_q),
-      .load_cofactor_i(1'b0),
-      .blind_start_i  (1'b0),
-      .rand_valid_i   (1'b0),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (scalar_clear),
+      .cfg_valid_i    (cfg_valid_o),
+      .cfg_i          (cfg_o),
+      .load_valid_i   (scalar_load),
+      .load_public_i  (step.kind != StepKindSecret),
+      .load_bank_i    (step.bank),
+      .load_cofactor_i(step.kind == StepKindCofactor),
+      .load_chunk_i   (scalar_chunk),
+      .load_data_i    (host_rd_data_i),
+      .load_mask_i    (mask_q),
+      .blind_start_i  (scalar_blind_start),
+      .rand_valid_i   (rng_valid_i),
       .rand_ready_o   (scalar_rand_ready),
-      .rand_i         ('0),
+      .rand_i         (rng_i),
       .blind_busy_o   (scalar_blind_busy),
       .slots_o        (scalar_slots),
       .parity_error_o (scalar_parity_error),
-      .scalar_req_i (scalar_req_i),
-      .scalar_rsp_o (scalar_rsp_o)
+      .scalar_req_i   (scalar_req_i),
+      .scalar_rsp_o   (scalar_rsp_o)
   );
 
   // Job word, size word and curve header
@@ -414,12 +435,11 @@ module ipk_proto
   assign unused_header = ^{job_word.spare_hi, job_word.spare_lo, job_word.flags[7:3],
                            size_word.spare};
 
-  // A ROM curve's staged table must carry the ROM's own header and word counts. A key in a
-  // slot is read by no step table yet.
-  assign supported = steps_supported && (rom_valid_i || loaded) && !ctrl_q.key_in_slot;
+  // A ROM curve's staged table must carry the ROM's own header and word counts
+  assign supported = steps_supported && (rom_valid_i || loaded);
   assign header_ok = loaded || ((ctrl_q.header == rom_header_i) &&
       (rom_mode_i.words_p == ctrl_q.words_p) && (rom_mode_i.words_n == ctrl_q.words_n));
-  assign header_fail = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(4)) &&
+  assign header_fail = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(HeaderLast)) &&
       (ctrl_q.op != OpNop) && (!supported || !header_ok);
   assign header_fail_status = !supported ? StatusBadDescriptor : StatusCurveInvalid;
 
@@ -436,13 +456,33 @@ module ipk_proto
   logic setup_wr_valid;
   rf_wr_t setup_wr;
 
-  assign setup_start = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(4)) &&
-      (ctrl_q.op != OpNop) && supported && header_ok && !abort_job;
+  assign setup_start = (ctrl_q.state == StHeader) && !abort_job &&
+      (((ctrl_q.count == count_t'(HeaderLast)) && !ctrl_q.secret && (ctrl_q.op != OpNop) &&
+        supported && header_ok) || (ctrl_q.count == count_t'(HeaderStart)));
+
+  // Dummy-row seed, one random word for a secret job
+  word_t seed_q;
+  logic seed_ready;
+  logic seed_take;
+
+  assign seed_ready = (ctrl_q.state == StHeader) && (ctrl_q.count == count_t'(HeaderSeed));
+  assign seed_take = seed_ready && rng_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_q <= PublicSeed;
+    end else if (seed_take) begin
+      seed_q <= rng_i.data;
+    end else if (ctrl_q.state == StFinish) begin
+      seed_q <= PublicSeed;
+    end
+  end
   assign rom_curve_o = ctrl_q.curve;
 
   ipk_proto_setup #(
-      .cfg_t  (cfg_t),
-      .rf_wr_t(rf_wr_t)
+      .cfg_t     (cfg_t),
+      .rf_wr_t   (rf_wr_t),
+      .PublicSeed(PublicSeed)
   ) u_setup (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -453,6 +493,7 @@ module ipk_proto
       .mode_i        (rom_mode_i),
       .loaded_i      (loaded),
       .header_i      (ctrl_q.header),
+      .seed_i        (seed_q),
       .done_o        (setup_done),
       .mismatch_o    (setup_mismatch),
       .invalid_o     (setup_invalid),
@@ -484,7 +525,8 @@ module ipk_proto
   chunk_index_t stream_chunk;
   logic chunk_zero;
 
-  assign stream_reads = step.kind inside {StepKindMove, StepKindScalar, StepKindZero};
+  assign stream_reads = step.kind inside {StepKindMove, StepKindScalar, StepKindZero,
+                                          StepKindCofactor};
   assign stream_read = (ctrl_q.state == StStream) && stream_reads &&
       (ctrl_q.count < count_t'(step_chunks));
   assign stream_data = (ctrl_q.state == StStream) && stream_reads && (ctrl_q.count != '0);
@@ -500,7 +542,8 @@ module ipk_proto
   assign secret_last = (ctrl_q.state == StSecret) && (ctrl_q.count == count_t'({chunks_n, 1'b0}));
   assign scalar_chunk_load = (ctrl_q.state == StSecret) && !ctrl_q.count[0] &&
       (ctrl_q.count != '0);
-  assign scalar_load = (stream_data && (step.kind == StepKindScalar)) || scalar_chunk_load;
+  assign scalar_load = (stream_data && (step.kind inside {StepKindScalar, StepKindCofactor})) ||
+      scalar_chunk_load;
   assign scalar_chunk = (ctrl_q.state == StSecret) ?
       ScalarChunkBits'((ctrl_q.count >> 1) - 1'b1) : ScalarChunkBits'(ctrl_q.count - 1'b1);
 
@@ -523,29 +566,40 @@ module ipk_proto
   assign store_last = (ctrl_q.state == StStore) && (ctrl_q.count == count_t'(store_words));
   assign store_word = word_count_t'(ctrl_q.count - 1'b1);
 
-  // Key slot writes, one word at a time, and the commit
+  // Key slot reads and writes, one word at a time, and the commit
   word_t key_word_q;
   logic key_take;
   logic key_last_word;
   logic key_settled;
+  logic key_read;
+  logic key_answer;
+
+  assign key_read = (step.kind == StepKindKeyRead);
+  assign key_answer = (ctrl_q.state == StKey) && key_read && (ctrl_q.key_phase == 2'd3) &&
+      key_rsp_valid_i;
 
   assign key_req_valid_o = (ctrl_q.state == StKey) && (ctrl_q.key_phase == 2'd2);
   assign key_take = key_req_valid_o && key_req_ready_i;
   assign key_last_word = (step.kind == StepKindKeyCommit) ||
       (ctrl_q.count == count_t'(ctrl_q.words_n) - 1'b1);
-  assign key_settled = (ctrl_q.state == StKey) && (ctrl_q.key_phase == 2'd3) &&
+  assign key_settled = (ctrl_q.state == StKey) && (ctrl_q.key_phase == 2'd3) && !key_read &&
       (ctrl_q.count == count_t'(3));
 
   always_comb begin
     key_req_o = '0;
-    key_req_o.op = (step.kind == StepKindKeyCommit) ? KeyCommit : KeyWrite;
+    unique case (step.kind)
+      StepKindKeyCommit: key_req_o.op = KeyCommit;
+      StepKindKeyRead: key_req_o.op = KeyRead;
+      default: key_req_o.op = KeyWrite;
+    endcase
     key_req_o.slot = ctrl_q.slot;
     key_req_o.word = word_count_t'(ctrl_q.count);
     key_req_o.context_id = ctrl_q.context_id;
     key_req_o.curve = ctrl_q.curve;
-    key_req_o.usage = ctrl_q.usage;
+    key_req_o.usage = key_read ? '{ecdh: ctrl_q.op == OpEcdh, sign: ctrl_q.op == OpEcdsaSign} :
+        ctrl_q.usage;
     key_req_o.generation = ctrl_q.key_generation;
-    key_req_o.data = (step.kind == StepKindKeyCommit) ? '0 : key_word_q;
+    key_req_o.data = (step.kind == StepKindKeyWrite) ? key_word_q : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -560,7 +614,10 @@ module ipk_proto
 
   // Random fills and scalar draws
   logic random_start;
+  logic random_rng_ready;
   logic random_busy;
+
+  assign rng_ready_o = random_rng_ready || seed_ready || scalar_rand_ready;
   logic random_done;
   logic random_parity_error;
   logic random_ram_valid;
@@ -580,7 +637,8 @@ module ipk_proto
       .abort_i       (ctrl_q.state == StFinish),
       .start_i       (random_start),
       .words_i       (step.order ? ctrl_q.words_n : ctrl_q.words_p),
-      .sample_i      (step.flag == StepFlagScalar),
+      .sample_i      (step.flag inside {StepFlagScalar, StepFlagLambda}),
+      .below_i       ((step.flag == StepFlagScalar) || (setup_field_mode == FieldPrime)),
       .bits_i        (step.order ? bits_n : bits_p),
       .modulus_i     (step.order ? address_n : address_p),
       .dst_i         (step.dst),
@@ -588,7 +646,7 @@ module ipk_proto
       .done_o        (random_done),
       .parity_error_o(random_parity_error),
       .rng_valid_i   (rng_valid_i),
-      .rng_ready_o   (rng_ready_o),
+      .rng_ready_o   (random_rng_ready),
       .rng_i         (rng_i),
       .ram_valid_o   (random_ram_valid),
       .ram_addr_o    (random_ram_addr),
@@ -650,6 +708,11 @@ module ipk_proto
         host_rd_valid_o = (ctrl_q.key_phase == 2'd0);
         host_rd_o.addr  = step.src;
         host_rd_o.chunk = chunk_index_t'(ctrl_q.count >> 2);
+        host_wr_valid_o = key_answer;
+        host_wr_o.addr = step.dst;
+        host_wr_o.chunk = chunk_index_t'(ctrl_q.count >> 2);
+        host_wr_o.word_enable = ChunkWords'(1) << ctrl_q.count[1:0];
+        host_wr_o.data = {ChunkWords{key_rsp_i.data}};
       end
       StCopy: begin
         core_ram_valid  = copy_ram_valid;
@@ -693,7 +756,7 @@ module ipk_proto
         call_bound = loaded ? loop_count_t'(setup_compare_bound) :
             loop_count_t'(ctrl_q.order_below_field);
       end
-      StepBoundSlots: call_bound = loop_count_t'(bits_n);
+      StepBoundSlots: call_bound = scalar_slots;
       default: call_bound = '0;
     endcase
   end
@@ -819,7 +882,7 @@ module ipk_proto
   logic parity_any;
 
   assign parity_any = (^ctrl_q != ctrl_parity_q) || setup_parity_error || copy_parity_error ||
-      stage_parity_error || random_parity_error;
+      stage_parity_error || random_parity_error || scalar_parity_error;
 
   // Controller
   always_comb begin
@@ -897,13 +960,20 @@ module ipk_proto
             ctrl_d.key_generation = size_word.key_generation;
           end else if (ctrl_q.count == count_t'(3)) begin
             ctrl_d.header = ram_rdata;
-          end else if (ctrl_q.count == count_t'(4)) begin
+          end else if (ctrl_q.count == count_t'(HeaderLast)) begin
             ctrl_d.count = '0;
             if (ctrl_q.op == OpNop || !supported || !header_ok) begin
               ctrl_d.state = StFinish;
+            end else if (ctrl_q.secret) begin
+              ctrl_d.count = count_t'(HeaderSeed);
             end else begin
               ctrl_d.state = StSetup;
             end
+          end else if (ctrl_q.count == count_t'(HeaderSeed)) begin
+            ctrl_d.count = seed_take ? count_t'(HeaderStart) : ctrl_q.count;
+          end else if (ctrl_q.count == count_t'(HeaderStart)) begin
+            ctrl_d.state = StSetup;
+            ctrl_d.count = '0;
           end
         end
 
@@ -932,11 +1002,16 @@ module ipk_proto
               StepKindRandom: ctrl_d.state = StRandom;
               StepKindSecret: ctrl_d.state = StSecret;
               StepKindStore: ctrl_d.state = StStore;
+              StepKindBlind: ctrl_d.state = StBlind;
+              StepKindCofactor: begin
+                ctrl_d.state = StStream;
+                ctrl_d.all_zero = 1'b1;
+              end
               StepKindKeyWrite: begin
                 ctrl_d.state = StKey;
                 ctrl_d.key_phase = 2'd0;
               end
-              StepKindKeyCommit: begin
+              StepKindKeyCommit, StepKindKeyRead: begin
                 ctrl_d.state = StKey;
                 ctrl_d.key_phase = 2'd2;
               end
@@ -983,12 +1058,30 @@ module ipk_proto
           end
         end
 
+        // The scalar register finishes the higher chunks of a secret load on its own, so the
+        // load ends in the wait of the blinding step
         StSecret, StStore: begin
           ctrl_d.count = ctrl_q.count + 1'b1;
-          if (secret_last || store_last) begin
+          if (secret_last) begin
+            ctrl_d.state = StBlind;
+            ctrl_d.count = count_t'(1);
+          end else if (store_last) begin
             ctrl_d.state = StStep;
             ctrl_d.step  = ctrl_q.step + 1'b1;
             ctrl_d.count = '0;
+          end
+        end
+
+        // One start pulse, then a wait until the preparation is over. Busy rises in the cycle
+        // after the pulse, so it is looked at from the second cycle on.
+        StBlind: begin
+          ctrl_d.count = count_t'(1);
+          if (ctrl_q.count == count_t'(2) && !scalar_blind_busy) begin
+            ctrl_d.state = StStep;
+            ctrl_d.step  = ctrl_q.step + 1'b1;
+            ctrl_d.count = '0;
+          end else if (ctrl_q.count != '0) begin
+            ctrl_d.count = count_t'(2);
           end
         end
 
@@ -998,17 +1091,32 @@ module ipk_proto
           unique case (ctrl_q.key_phase)
             2'd0, 2'd1: ctrl_d.key_phase = ctrl_q.key_phase + 1'b1;
             2'd2: begin
-              if (key_take) begin
+              if (key_take && key_read) begin
+                ctrl_d.key_phase = 2'd3;
+              end else if (key_take) begin
                 ctrl_d.key_phase = key_last_word ? 2'd3 : 2'd0;
                 ctrl_d.count = key_last_word ? '0 : ctrl_q.count + 1'b1;
               end
             end
+            // A read waits for each answer before it asks for the next word
             default: begin
-              ctrl_d.count = ctrl_q.count + 1'b1;
-              if (key_settled) begin
-                ctrl_d.state = StStep;
-                ctrl_d.step  = ctrl_q.step + 1'b1;
-                ctrl_d.count = '0;
+              if (key_read) begin
+                if (key_answer) begin
+                  ctrl_d.key_phase = 2'd2;
+                  ctrl_d.count = ctrl_q.count + 1'b1;
+                  if (key_last_word) begin
+                    ctrl_d.state = StStep;
+                    ctrl_d.step  = ctrl_q.step + 1'b1;
+                    ctrl_d.count = '0;
+                  end
+                end
+              end else begin
+                ctrl_d.count = ctrl_q.count + 1'b1;
+                if (key_settled) begin
+                  ctrl_d.state = StStep;
+                  ctrl_d.step  = ctrl_q.step + 1'b1;
+                  ctrl_d.count = '0;
+                end
               end
             end
           endcase
@@ -1088,8 +1196,6 @@ module ipk_proto
   assign chk_clear_o = (ctrl_q.state == StIdle) && ctrl_q.reset_cleared && ctrl_q.queued &&
       !ctrl_q.queued_killed;
 
-  logic unused_key_data;
-  assign unused_key_data = ^key_rsp_i.data;
 
   assign dispatch_ready_o = !ctrl_q.queued;
   assign kill_ready_o = 1'b1;

@@ -2,7 +2,8 @@
 // We read the operand one word at a time, interleaved with the matching word of the
 // modulus, and write each word into the register file as it passes. A funnel shift on the
 // word stream takes the leftmost bits of a digest, and a serial compare from the least
-// significant word up gives the range flags. The cycle count depends only on the word count.
+// significant word up gives the range flags. On a binary field the bound is 2^m, whose words
+// we form here, since the staged table has no p. The cycle count depends only on the word count.
 module ipk_proto_copy
   import ipk_pkg::*;
 #(
@@ -56,6 +57,8 @@ module ipk_proto_copy
   word_t shifted;
   word_t out_word;
   word_count_t out_index;
+  word_count_t bound_index;
+  word_t power_word;
 
   assign last_slot = slot_t'({cmd_q.words, 1'b1});
   assign pair = slot_q[SlotBits-1:1];
@@ -95,6 +98,11 @@ module ipk_proto_copy
       shifted = shifted | (arrived << (7'd64 - {1'b0, cmd_q.bit_shift}));
     end
   end
+
+  // Word of 2^m that arrives with the modulus slot
+  assign bound_index = word_count_t'(pair - 1'b1);
+  assign power_word = (bound_index == word_count_t'(cmd_q.degree >> 6)) ?
+      (word_t'(1) << cmd_q.degree[5:0]) : '0;
 
   assign out_word  = shifted;
   assign out_index = word_count_t'(pair - 1'b1);
@@ -143,7 +151,13 @@ module ipk_proto_copy
           previous_q <= arrived;
         end
         if (modulus_arrives) begin
-          modulus_q <= cmd_q.compare ? ram_rdata_i : '0;
+          if (!cmd_q.compare) begin
+            modulus_q <= '0;
+          end else if (cmd_q.power) begin
+            modulus_q <= power_word;
+          end else begin
+            modulus_q <= ram_rdata_i;
+          end
         end
         if (write_slot) begin
           less_q <= (out_word < modulus_q) || ((out_word == modulus_q) && less_q);

@@ -2,7 +2,9 @@
 // We take random words from the rng port and write them one by one into a register file
 // entry. In sampling mode the bits at and above the modulus bit length are cleared, each word
 // is compared with the matching modulus word from the staging bank as it passes, and a
-// candidate outside [1, modulus - 1] is dropped and drawn again. The number of draws depends
+// candidate outside [1, modulus - 1] is dropped and drawn again. Without the compare only a
+// zero candidate is drawn again, which serves a binary field, whose bound 2^m the top
+// clearing already gives. The number of draws depends
 // only on the random words, and every draw takes the same steps.
 module ipk_proto_random
   import ipk_pkg::*;
@@ -17,6 +19,7 @@ module ipk_proto_random
     input  logic        start_i,
     input  word_count_t words_i,
     input  logic        sample_i,
+    input  logic        below_i,
     input  degree_t     bits_i,
     input  stage_addr_t modulus_i,
     input  rf_addr_t    dst_i,
@@ -42,7 +45,8 @@ module ipk_proto_random
   // Control state, covered by one parity bit
   typedef struct packed {
     logic        busy;
-    logic        sample;
+    logic        sampling;
+    logic        below;
     word_count_t words;
     degree_t     bits;
     stage_addr_t modulus;
@@ -72,7 +76,7 @@ module ipk_proto_random
   assign bits_left = {1'b0, state_q.bits} - (DegreeBits + 1)'({state_q.index, 6'b0});
 
   always_comb begin
-    if (!state_q.sample || (!bits_left[DegreeBits] && bits_left >= (DegreeBits + 1)'(64))) begin
+    if (!state_q.sampling || (!bits_left[DegreeBits] && bits_left >= (DegreeBits + 1)'(64))) begin
       keep_mask = '1;
     end else if (bits_left[DegreeBits] || bits_left == '0) begin
       keep_mask = '0;
@@ -87,12 +91,13 @@ module ipk_proto_random
   logic less_next;
   logic nonzero_next;
 
-  assign less_next = (word < modulus_q) || ((word == modulus_q) && state_q.less);
+  assign less_next = !state_q.below || (word < modulus_q) || ((word == modulus_q) && state_q.less);
   assign nonzero_next = state_q.nonzero || (word != '0);
-  assign accept = !state_q.sample || (less_next && nonzero_next);
+  assign accept = !state_q.sampling || (less_next && nonzero_next);
 
-  assign rng_ready_o = state_q.busy && (state_q.held || !state_q.sample);
-  assign ram_valid_o = state_q.busy && state_q.sample && !state_q.held && !state_q.reading;
+  assign rng_ready_o = state_q.busy && (state_q.held || !state_q.sampling || !state_q.below);
+  assign ram_valid_o = state_q.busy && state_q.sampling && state_q.below && !state_q.held &&
+      !state_q.reading;
   assign ram_addr_o = state_q.modulus + stage_addr_t'(state_q.index);
 
   always_comb begin
@@ -102,7 +107,8 @@ module ipk_proto_random
     end else if (start_i) begin
       state_d = '0;
       state_d.busy = 1'b1;
-      state_d.sample = sample_i;
+      state_d.sampling = sample_i;
+      state_d.below = below_i;
       state_d.words = words_i;
       state_d.bits = bits_i;
       state_d.modulus = modulus_i;
@@ -134,9 +140,9 @@ module ipk_proto_random
       done_q <= 1'b0;
       modulus_q <= '0;
     end else begin
-      state_q <= state_d;
+      state_q  <= state_d;
       parity_q <= ^state_d;
-      done_q <= take && last_word && accept && !abort_i;
+      done_q   <= take && last_word && accept && !abort_i;
       if (state_q.reading) begin
         modulus_q <= ram_rdata_i;
       end else if (abort_i) begin

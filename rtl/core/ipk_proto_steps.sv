@@ -7,12 +7,13 @@ module ipk_proto_steps
     parameter type step_t = ipk_pkg::step_t,
     parameter int unsigned StepBits = 5
 ) (
-    input  job_op_e                op_i,
-    input  curve_id_e              curve_i,
-    input  field_mode_e            field_i,
-    input  logic    [StepBits-1:0] index_i,
-    output step_t                  step_o,
-    output logic                   supported_o
+    input  job_op_e                    op_i,
+    input  curve_id_e                  curve_i,
+    input  logic                       key_in_slot_i,
+    input  field_mode_e                field_i,
+    input  logic        [StepBits-1:0] index_i,
+    output step_t                      step_o,
+    output logic                       supported_o
 );
 
   // Operation families
@@ -26,19 +27,44 @@ module ipk_proto_steps
       .step_o (step_verify)
   );
 
+  step_t step_verify_binary;
+
+  ipk_proto_steps_verify_binary #(
+      .step_t  (step_t),
+      .StepBits(StepBits)
+  ) u_verify_binary (
+      .index_i(index_i),
+      .step_o (step_verify_binary)
+  );
+
   step_t step_secret_prime;
 
   ipk_proto_steps_secret_prime #(
       .step_t  (step_t),
       .StepBits(StepBits)
   ) u_secret_prime (
-      .op_i   (op_i),
-      .index_i(index_i),
-      .step_o (step_secret_prime)
+      .op_i         (op_i),
+      .key_in_slot_i(key_in_slot_i),
+      .index_i      (index_i),
+      .step_o       (step_secret_prime)
+  );
+
+  step_t step_secret_binary;
+
+  ipk_proto_steps_secret_binary #(
+      .step_t  (step_t),
+      .StepBits(StepBits)
+  ) u_secret_binary (
+      .op_i         (op_i),
+      .key_in_slot_i(key_in_slot_i),
+      .index_i      (index_i),
+      .step_o       (step_secret_binary)
   );
 
   logic prime_rom;
-  assign prime_rom = (curve_i == CurveP256) || (curve_i == CurveP224);
+  logic binary_rom;
+  assign binary_rom = (curve_i == CurveB233) || (curve_i == CurveB283);
+  assign prime_rom  = (curve_i == CurveP256) || (curve_i == CurveP224);
 
   // A loaded prime curve runs the prime verification
   logic prime_verify;
@@ -53,11 +79,17 @@ module ipk_proto_steps
         if (prime_verify) begin
           step_o = step_verify;
           supported_o = 1'b1;
+        end else if (binary_rom) begin
+          step_o = step_verify_binary;
+          supported_o = 1'b1;
         end
       end
       OpPointMul, OpEcdh, OpKeyLoad, OpKeyGen: begin
         if (prime_rom) begin
           step_o = step_secret_prime;
+          supported_o = 1'b1;
+        end else if (binary_rom) begin
+          step_o = step_secret_binary;
           supported_o = 1'b1;
         end
       end

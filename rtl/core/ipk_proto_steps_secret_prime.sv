@@ -9,6 +9,7 @@ module ipk_proto_steps_secret_prime
     parameter int unsigned StepBits = 5
 ) (
     input  job_op_e                op_i,
+    input  logic                   key_in_slot_i,
     input  logic    [StepBits-1:0] index_i,
     output step_t                  step_o
 );
@@ -18,7 +19,6 @@ module ipk_proto_steps_secret_prime
   localparam rf_addr_t RegX1 = 5'd6;
   localparam rf_addr_t RegY1 = 5'd7;
   localparam rf_addr_t RegZ1 = 5'd8;
-  localparam rf_addr_t RegX2 = 5'd9;
   localparam rf_addr_t RegZ2 = 5'd11;
   localparam rf_addr_t RegS0 = 5'd28;
   localparam rf_addr_t RegS1 = 5'd29;
@@ -93,13 +93,15 @@ module ipk_proto_steps_secret_prime
         end
       end
 
-      // Scalar, copied and range-checked, or drawn in [1, n - 1]
+      // Scalar, copied and range-checked, read from its slot, or drawn in [1, n - 1]
       StepBits'(6): begin
-        step.dst = RegS0;
+        step.dst   = RegS0;
         step.order = 1'b1;
         if (op_i == OpKeyGen) begin
           step.kind = StepKindRandom;
           step.flag = StepFlagScalar;
+        end else if (key_in_slot_i) begin
+          step.kind = StepKindKeyRead;
         end else begin
           step.kind = StepKindCopy;
           step.flag = StepFlagScalar;
@@ -118,113 +120,75 @@ module ipk_proto_steps_secret_prime
         end
       end
 
-      // Masked load into the scalar register, then the ladder
+      // Blinded scalar in two shares, then lambda and the ladder
       StepBits'(9): begin
+        step.kind = StepKindCopy;
+        step.operand = StepOperandCofactor;
+        step.dst = RegS2;
+      end
+      StepBits'(10): begin
+        step.kind = StepKindCofactor;
+        step.src  = RegS2;
+      end
+      StepBits'(11): begin
+        step.kind = StepKindBlind;
+      end
+      StepBits'(12): begin
         step.kind  = StepKindRandom;
         step.dst   = RegS1;
         step.order = 1'b1;
       end
-      StepBits'(10): begin
+      StepBits'(13): begin
         step.kind  = StepKindSecret;
         step.src   = RegS0;
         step.dst   = RegS1;
         step.order = 1'b1;
       end
-      StepBits'(11): begin
+      StepBits'(14): begin
+        step.kind = StepKindRandom;
+        step.flag = StepFlagLambda;
+        step.dst  = RegZ1;
+      end
+      StepBits'(15): begin
         step.kind = StepKindCall;
         step.routine = RtLadderPrime;
         step.bound = StepBoundSlots;
       end
-      StepBits'(12): begin
+      StepBits'(16): begin
         step.kind = StepKindZero;
         step.src = RegZ1;
         step.status = StatusPointInvalid;
       end
-
-      // Affine result, x = X / Z and y = Y / Z
-      StepBits'(13): begin
-        step.kind = StepKindMove;
-        step.src  = RegX1;
-        step.dst  = RegS1;
-      end
-      StepBits'(14): begin
-        step.kind = StepKindMove;
-        step.src  = RegY1;
-        step.dst  = RegS3;
-      end
-      StepBits'(15): begin
-        step.kind = StepKindMove;
-        step.src  = RegZ1;
-        step.dst  = RegY1;
-      end
-      StepBits'(16): begin
-        step.kind = StepKindCall;
-        step.routine = RtInvP;
-        step.bound = StepBoundWindowsP;
-      end
       StepBits'(17): begin
-        step.kind = StepKindMove;
-        step.src  = RegX1;
-        step.dst  = RegS2;
-      end
-      StepBits'(18): begin
         step.kind = StepKindCall;
-        step.routine = RtMulP;
-      end
-      StepBits'(19): begin
-        step.kind = StepKindMove;
-        step.src  = RegS0;
-        step.dst  = RegX2;
-      end
-      StepBits'(20): begin
-        step.kind = StepKindMove;
-        step.src  = RegS3;
-        step.dst  = RegS1;
-      end
-      StepBits'(21): begin
-        step.kind = StepKindCall;
-        step.routine = RtMulP;
-      end
-      StepBits'(22): begin
-        step.kind = StepKindMove;
-        step.src  = RegS0;
-        step.dst  = RegY1;
-      end
-      StepBits'(23): begin
-        step.kind = StepKindMove;
-        step.src  = RegX2;
-        step.dst  = RegX1;
-      end
-      StepBits'(24): begin
-        step.kind = StepKindMove;
-        step.src  = RegOneP;
-        step.dst  = RegZ1;
+        step.routine = RtAffineP;
+        step.bound = StepBoundWindowsP;
       end
 
       // Result check, then the stores
-      StepBits'(25): begin
+      StepBits'(18): begin
         step.kind = StepKindCall;
         step.routine = RtOnCurveP;
         step.checked = 1'b1;
         step.check = '{pred: CheckEqual, any: 1'b0, fail_status: StatusFault};
       end
-      StepBits'(26): begin
+      StepBits'(19): begin
         step.kind = StepKindCall;
         step.routine = RtFromMontP;
       end
-      StepBits'(27): begin
+      StepBits'(20): begin
         step.kind = StepKindStore;
         step.operand = StepOperandResultX;
         step.src = RegX1;
       end
-      StepBits'(28): begin
+      StepBits'(21): begin
         if (op_i != OpEcdh) begin
           step.kind = StepKindStore;
           step.operand = StepOperandResultY;
           step.src = RegY1;
         end
       end
-      StepBits'(29): begin
+      StepBits'(22): begin
         if (key_out) begin
           step.kind = StepKindKeyCommit;
         end

@@ -1,0 +1,196 @@
+// Step table of the secret-scalar operations on a binary ROM curve: point multiplication,
+// ECDH, key load and key generation. It follows the prime table, with the Lopez-Dahab ladder
+// and the y-recovery in place of the projective ladder and the affine conversion. Values stay
+// in polynomial basis, so there is no conversion into or out of Montgomery form.
+module ipk_proto_steps_secret_binary
+  import ipk_pkg::*;
+#(
+    parameter type step_t = ipk_pkg::step_t,
+    parameter int unsigned StepBits = 5
+) (
+    input  job_op_e                op_i,
+    input  logic                   key_in_slot_i,
+    input  logic    [StepBits-1:0] index_i,
+    output step_t                  step_o
+);
+
+  // Register allocation of the microcode
+  localparam rf_addr_t RegOneP = 5'd0;
+  localparam rf_addr_t RegX1 = 5'd6;
+  localparam rf_addr_t RegY1 = 5'd7;
+  localparam rf_addr_t RegZ1 = 5'd8;
+  localparam rf_addr_t RegZ2 = 5'd11;
+  localparam rf_addr_t RegS0 = 5'd28;
+  localparam rf_addr_t RegS1 = 5'd29;
+  localparam rf_addr_t RegS2 = 5'd30;
+  localparam rf_addr_t RegS3 = 5'd31;
+
+  logic point_in;
+  logic key_out;
+
+  assign point_in = (op_i == OpPointMul) || (op_i == OpEcdh);
+  assign key_out  = (op_i == OpKeyLoad) || (op_i == OpKeyGen);
+
+  step_t step;
+
+  always_comb begin
+    step = '0;
+    step.kind = StepKindFail;
+    step.flag = StepFlagNone;
+    step.status = StatusOk;
+    unique case (index_i)
+      // Input point, or G from set-up
+      StepBits'(0): begin
+        if (point_in) begin
+          step.kind = StepKindCopy;
+          step.operand = StepOperandPointX;
+          step.flag = StepFlagPoint;
+          step.dst = RegX1;
+        end else begin
+          step.kind = StepKindMove;
+          step.src  = RegZ2;
+          step.dst  = RegX1;
+        end
+      end
+      StepBits'(1): begin
+        if (point_in) begin
+          step.kind = StepKindCopy;
+          step.operand = StepOperandPointY;
+          step.flag = StepFlagPoint;
+          step.dst = RegY1;
+        end else begin
+          step.kind = StepKindMove;
+          step.src  = RegS3;
+          step.dst  = RegY1;
+        end
+      end
+      StepBits'(2): begin
+        step.kind = StepKindMove;
+        step.src  = RegOneP;
+        step.dst  = RegZ1;
+      end
+      StepBits'(3): begin
+        step.flag   = point_in ? StepFlagPoint : StepFlagNone;
+        step.status = StatusPointInvalid;
+      end
+      StepBits'(4): begin
+        if (point_in) begin
+          step.kind = StepKindZero;
+          step.src = RegX1;
+          step.status = StatusPointInvalid;
+        end
+      end
+      StepBits'(5): begin
+        if (point_in) begin
+          step.kind = StepKindCall;
+          step.routine = RtOnCurveB;
+          step.checked = 1'b1;
+          step.check = '{pred: CheckEqual, any: 1'b0, fail_status: StatusPointInvalid};
+        end
+      end
+
+      // Scalar, copied and range-checked, read from its slot, or drawn in [1, n - 1]
+      StepBits'(6): begin
+        step.dst   = RegS0;
+        step.order = 1'b1;
+        if (op_i == OpKeyGen) begin
+          step.kind = StepKindRandom;
+          step.flag = StepFlagScalar;
+        end else if (key_in_slot_i) begin
+          step.kind = StepKindKeyRead;
+        end else begin
+          step.kind = StepKindCopy;
+          step.flag = StepFlagScalar;
+          step.operand = point_in ? StepOperandScalarAfterPoint : StepOperandScalarFirst;
+        end
+      end
+      StepBits'(7): begin
+        step.flag   = StepFlagScalar;
+        step.status = StatusScalarInvalid;
+      end
+      StepBits'(8): begin
+        if (key_out) begin
+          step.kind  = StepKindKeyWrite;
+          step.src   = RegS0;
+          step.order = 1'b1;
+        end
+      end
+
+      // Blinded scalar in two shares, then lambda, the ladder and the y-recovery
+      StepBits'(9): begin
+        step.kind = StepKindCopy;
+        step.operand = StepOperandCofactor;
+        step.dst = RegS2;
+      end
+      StepBits'(10): begin
+        step.kind = StepKindCofactor;
+        step.src  = RegS2;
+      end
+      StepBits'(11): begin
+        step.kind = StepKindBlind;
+      end
+      StepBits'(12): begin
+        step.kind  = StepKindRandom;
+        step.dst   = RegS1;
+        step.order = 1'b1;
+      end
+      StepBits'(13): begin
+        step.kind  = StepKindSecret;
+        step.src   = RegS0;
+        step.dst   = RegS1;
+        step.order = 1'b1;
+      end
+      StepBits'(14): begin
+        step.kind = StepKindRandom;
+        step.flag = StepFlagLambda;
+        step.dst  = RegZ1;
+      end
+      StepBits'(15): begin
+        step.kind = StepKindCall;
+        step.routine = RtLadderBinary;
+        step.bound = StepBoundSlots;
+      end
+      StepBits'(16): begin
+        step.kind = StepKindZero;
+        step.src = RegZ1;
+        step.status = StatusPointInvalid;
+      end
+      StepBits'(17): begin
+        step.kind = StepKindCall;
+        step.routine = RtYRecovery;
+        step.bound = StepBoundWindowsP;
+      end
+
+      // Result check, then the stores
+      StepBits'(18): begin
+        step.kind = StepKindCall;
+        step.routine = RtOnCurveB;
+        step.checked = 1'b1;
+        step.check = '{pred: CheckEqual, any: 1'b0, fail_status: StatusFault};
+      end
+      StepBits'(19): begin
+        step.kind = StepKindStore;
+        step.operand = StepOperandResultX;
+        step.src = RegX1;
+      end
+      StepBits'(20): begin
+        if (op_i != OpEcdh) begin
+          step.kind = StepKindStore;
+          step.operand = StepOperandResultY;
+          step.src = RegY1;
+        end
+      end
+      StepBits'(21): begin
+        if (key_out) begin
+          step.kind = StepKindKeyCommit;
+        end
+      end
+      default: begin
+        step.kind = StepKindEnd;
+      end
+    endcase
+  end
+
+  assign step_o = step;
+
+endmodule
