@@ -481,6 +481,26 @@ module ipk_proto_scalar
   else $error("blinding started while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_valid_i |-> !blind_busy_o)
   else $error("scalar load while the blinding runs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) blind_busy_o |-> !(cfg_valid_i && (
+      cfg_i.sel inside {CfgMode, CfgModN})))
+  else $error("curve set-up while the blinding runs");
+
+  // A prepared secret load must bring its chunks in ascending order from chunk 0
+  logic [ScalarChunkBits:0] expected_chunk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_chunk_q <= '0;
+    end else if (clear_i || blind_start_i) begin
+      expected_chunk_q <= '0;
+    end else if (secret_load) begin
+      expected_chunk_q <= {1'b0, load_chunk_i} + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) secret_load && ctrl_q.prepared |->
+                   {1'b0, load_chunk_i} == expected_chunk_q)
+  else $error("secret load chunks out of order");
 `endif
 
 endmodule
