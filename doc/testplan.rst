@@ -85,30 +85,33 @@ Top-level tests
    "test-top-verify-ranges", "r and s at 0, 1, n - 1 and n, Q off the curve, a coordinate of p (or of degree m) or more, the all-zero point, the binary point with x = 0, on every ROM curve", "SIG_INVALID or POINT_INVALID per the check order, records against the model", "each value on each ROM curve", "fails, known issue"
    "test-top-sum-infinity", "Q = G, e = 1, r = n - 1, s = 1, and r = -e/d for a random key, on P-256 and B-233", "OpenSSL rejects every case, the model predicts SIG_INVALID, records against the model", "prime and binary", "fails, known issue"
    "test-top-joint-doubling", "Verifications where the joint addition meets equal points (Q = G and chosen u1, u2)", "Status against OpenSSL", "doubling inside the addition on prime and binary curves", "plan"
-   "test-top-verify-cofactor", "OpenSSL-signed verifications on loaded sect233k1, secp128r2 and c2pnb208w1, accepted and tampered", "Status against OpenSSL", "x(R) = r + j n for each j", "plan"
+   "test-top-verify-cofactor", "OpenSSL-signed verifications on loaded sect233k1, secp128r2 and c2pnb208w1 (large cofactor), each accepted and with e, r or s tampered, signatures picked so that x(R) = r + j n for every reachable j", "Status against OpenSSL and the model", "x(R) = r + j n for each j below the field bound, and a field bound above 5 n", "fails, known issue"
    "test-top-sign", "ECDSA_SIGN on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Every signature passes OpenSSL verification", "each ROM curve, each key source", "fails, known issue"
    "test-top-ecdh", "ECDH on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Shared x against the model's OpenSSL point multiplication", "each ROM curve, each key source", "fails, known issue"
    "test-top-kp", "POINT_MUL on every ROM curve with k at 1, 2, n - 1, n and 0, a 20-bit scalar and a random one", "kP against the model's OpenSSL point multiplication, SCALAR_INVALID for 0 and n", "each edge scalar on each ROM curve", "fails, known issue"
    "test-top-kp-thesis", "POINT_MUL with k = 0x2cc and G on B-233 (SCA Resistant Implementation of the Montgomery kP-Algorithm, section 4.3.1)", "kP against OpenSSL", "small key", "fails, known issue"
    "test-top-kp-cofactor", "POINT_MUL and ECDH on B-233 and B-283 points with an order-two component over many seeds, and the point with x = 0", "Results against OpenSSL, POINT_INVALID for x = 0", "both cofactor curves", "plan"
    "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "fails, known issue"
-   "test-top-key-policy", "Slot use with wrong owner, usage or curve, KEY_GEN and KEY_LOAD on a loaded curve, KEY_IN_SLOT with a loaded curve, a KEY_LOAD from context 2 on a slot of context 1", "KEY_POLICY, slot metadata and a later signature of context 1 unchanged", "each refusal cause", "plan"
-   "test-top-key-sweep", "KEY_LOAD in the first cycles after reset, zeroize during a slot read, zeroize with a signing job staged", "The loaded key survives the sweep, KEY_POLICY for the others, no signature or shared secret released", "zeroize against each job state", "plan"
-   "test-top-loaded-curves", "Loaded prime curves of 2 to 9 words, binary trinomials and pentanomials on both reduction paths, tables breaking each acceptance rule", "Results against OpenSSL, CURVE_INVALID for each broken rule", "each rule, fast path and FieldBinaryMont", "plan"
-   "test-top-curve-switch", "Back-to-back jobs on one core alternating ROM and loaded curves of both field types", "Every result against OpenSSL", "each pair of field types", "plan"
+   "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL and its shared x exact", "each refusal cause", "fails, known issue"
+   "test-top-key-sweep", "Key RAM read through the model after the reset sweep, key loads queued during a zeroize-all sweep, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores", "Key RAM all zero after each sweep, no core starting a key job while SWEEP reads 1, signers holding a cleared slot ending KEY_POLICY with nothing written, a signer of another slot unaffected", "zeroize against running, staged and waiting readers", "fails, known issue"
+   "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "fails, known issue"
+   "test-top-curve-switch", "Eight kinds of job, four of each in a row and one at a time into an idle engine: P-224 verification, loaded sect131r1 and secp128r1 verifications, loaded sect571r1 and secp521r1 verifications with Q off the curve, B-233 verification and P-224 point multiplication, the core that starts each one recorded", "Every record and result against the model, and changes of field type, of curve source and between 2 and 9 words seen between back-to-back jobs on one core", "each kind of change", "fails, known issue"
    "test-top-result-order", "A B-283 signature with r inside the window and s outside, a result write across a 4 KiB page with SLVERR on the second page, a failing KEY_LOAD over a valid key, a KEY_GEN meeting an entropy failure, an abort during a result write, a completion write with SLVERR", "BOUNDS with nothing written and the error captured, BUS_ERROR, the slot left empty and a later signer failing, ENTROPY_FAIL with the slot empty, OK after the abort, ring error with its interrupt and no pointer advance, then a ring reset", "each case", "fails, known issue"
    "test-top-bounds-bus", "DECERR on an operand read, an operand block past the window, a loaded curve (secp128r2) with DECERR on the header, SLVERR in the body and the table past the window, DECERR on a descriptor fetch, a ring outside its context window", "Status, ERR_INFO and ERR_ADDR capture, TAG 0 with BUS_ERROR for a descriptor, ring error cause and nothing fetched for a ring outside its window", "each access kind", "fails, known issue"
    "test-top-bounds-context", "Jobs of context 1 with operands, result block or curve table in context 0's window, operand blocks one word past the end, one word below the start and wrapping past 2^40, and blocks exactly at both ends of the window", "BOUNDS before any access, ERR_INFO and ERR_ADDR capture of the first, no read or write in context 0's window, jobs at the edges accepted", "each range kind, each window edge", "passes"
    "test-top-abort", "RING_CTRL.ABORT on one of two rings of P-256 verifications with all four cores busy, an abort of a ring with nothing fetched, and an abort of a verification running alone followed by an ENABLE write in the cycle after the read that shows the abort over", "ABORTED or the job's own status, a record for exactly the descriptors before RING_HEAD, no fetch after the abort, ENABLE cleared, the other ring unaffected, ring 0 continuing from RING_HEAD after re-enable, the lone job ABORTED with its core zeroized (register file, scalar shares, ALU, multiplier accumulator, staging banks, read through the model), the next job passing", "abort at a random cycle under traffic, abort of a lone job, abort with nothing fetched", "passes"
+   "test-top-abort-secret", "RING_CTRL.ABORT while point multiplications, ECDH and signatures of ring 0 run on every core with more waiting, then one secret job on each ROM curve aborted alone, each abort followed by an access in the cycle after the read that shows it over", "ABORTED with nothing written, records for exactly the fetched descriptors, every core zeroized, ring 1 still usable", "abort in mid-traffic and alone, every core", "fails, known issue"
    "test-top-ring-reset", "RING_CTRL.RESET under traffic and from the error state", "No record for discarded jobs, pointers 0, PHASE 1 on the next pass, other rings unaffected", "reset with each job state present", "plan"
-   "test-top-reset", "rst_ni between edges in the middle of traffic, once at a random cycle and once in the cycle of the first result or record beat, a write and a read in the first cycle after release, a KEY_LOAD right after reset and a signature with it", "Every register at its reset value after power-on and after each reset, the first access taken with the key sweep shown running, no bus traffic until software sets the block up, the loaded slot valid after the sweep, later records against the model", "reset at a random cycle and on a write beat", "fails, known issue"
+   "test-top-reset", "rst_ni between edges in the middle of traffic, once at a random cycle, once in the cycle of the first result or record beat, once with secret jobs on every core and once with one secret job alone, a write and a read in the first cycle after release, a KEY_LOAD right after reset and a signature with it", "Every register at its reset value after power-on and after each reset, the first access taken with the key sweep shown running, no bus traffic until software sets the block up, every core's register file, scalar shares and staging banks zero and the key RAM zero after the sweep (read through the model), the loaded slot valid after the sweep, later records against the model", "reset at a random cycle, on a write beat, under secret jobs on every core and alone", "fails, known issue"
    "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "plan"
    "test-top-irq", "Completions with IRQ_ENABLE masks and W1C clears, plus unmapped, read-only and partial-strobe accesses and ring configuration clamps", "irq_o follows IRQ_STATUS and IRQ_ENABLE, writing 0 clears nothing, irq_o stays low with every bit masked, the register port's rules for odd accesses", "a masked bit, another ring's enable, two rings with one cleared", "passes"
    "test-top-arbitration", "Sixteen rings of NOPs in four priority levels released at once, then all sixteen at one level with weights 1 to 15 (1 and 15 both present), kept topped up for three rounds", "No fetch of a higher level after one of a lower level, each ring's share of fetches within one run of WEIGHT / (sum of WEIGHT), every grant run exactly WEIGHT fetches and in ascending ring order", "each priority level, weights 1 and 15", "passes"
-   "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, loaded-curve verifications and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, completion out of ring order", "fails, known issue"
+   "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, key loads with signatures from the loaded slot, verifications on loaded sect233k1 and secp384r1, point multiplications, ECDH and signatures on loaded secp384r1 and sect163k1, and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, ROM and loaded, completion out of ring order", "fails, known issue"
    "test-top-no-key-leak", "Key generation, key load, signing and ECDH with slot and memory keys on every ROM curve, every mapped register read again and again while the jobs run", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "fails, known issue"
    "test-top-fault", "P-256 verifications with one bit flipped, through the model's public variables, in the sequencer call state, PC, a return-stack entry, the stack pointer and loop counters 0 and 3, each at a fixed delay into the inversion or the joint multiplication, and b R mod p in the register file flipped after the check of Q", "FAULT with nothing written, the core zeroized (register file, scalar shares, ALU work registers, multiplier accumulator, staging banks), then a later job on the same core passing, with one FAULT allowed on the next job for a parity error still present when done is taken", "each sequencer register, the result check", "passes"
+   "test-top-fault-proto", "The same with the flip in ipk_proto's controller, the set-up state (during set-up and idle), the copy engine command and busy, the bank state, the inversion exponent register and the check unit state and mode", "As test-top-fault", "each ipk_proto and ipk_chk register", "fails, known issue"
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
+   "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "fails, known issue"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
    "test-top-const-time", "Secret jobs on each ROM curve with different scalars and points and the same entropy words", "Core time identical for every scalar and point of one operation and curve", "each secret operation on each ROM curve", "plan"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "plan"
@@ -187,7 +190,7 @@ Corner cases
    "Sum at infinity in verification", "test-core-p256, test-core-p224, test-top-sum-infinity"
    "Entropy health failure mid-job", "test-top-entropy-fail, test-top-result-order, test-rng"
    "Curve change between back-to-back jobs on one core", "test-top-curve-switch"
-   "Abort under traffic", "test-top-abort, test-sched, test-sched-units"
+   "Abort under traffic", "test-top-abort, test-top-abort-secret, test-sched, test-sched-units"
    "Reset under traffic and an access in the first cycle after reset", "test-top-reset, test-host-regs, test-keys, test-dma, test-rng, test-fifo, test-rf, test-mul-control, test-chk, test-core-p224, test-sched"
    "Backpressure on every channel", "test-top-random-mix, test-dma, test-host-regs, test-sched"
    "Small key 0x2cc on B-233", "test-top-kp-thesis"

@@ -22,6 +22,14 @@ int test_ecdh(int argc, char** argv, const Options& options);
 int test_keygen_sign(int argc, char** argv, const Options& options);
 int test_no_key_leak(int argc, char** argv, const Options& options);
 int test_verify_cycles(int argc, char** argv, const Options& options);
+int test_fault_proto(int argc, char** argv, const Options& options);
+int test_fault_binary(int argc, char** argv, const Options& options);
+int test_key_policy(int argc, char** argv, const Options& options);
+int test_key_sweep(int argc, char** argv, const Options& options);
+int test_abort_secret(int argc, char** argv, const Options& options);
+int test_verify_cofactor(int argc, char** argv, const Options& options);
+int test_loaded_curves(int argc, char** argv, const Options& options);
+int test_curve_switch(int argc, char** argv, const Options& options);
 int test_fault(int argc, char** argv, const Options& options);
 int test_fault_secret(int argc, char** argv, const Options& options);
 int test_bounds_context(int argc, char** argv, const Options& options);
@@ -61,6 +69,14 @@ int main(int argc, char** argv) {
       {"sign", ipk::test_sign},
       {"ecdh", ipk::test_ecdh},
       {"keygen-sign", ipk::test_keygen_sign},
+      {"fault-proto", ipk::test_fault_proto},
+      {"fault-binary", ipk::test_fault_binary},
+      {"key-policy", ipk::test_key_policy},
+      {"key-sweep", ipk::test_key_sweep},
+      {"abort-secret", ipk::test_abort_secret},
+      {"verify-cofactor", ipk::test_verify_cofactor},
+      {"loaded-curves", ipk::test_loaded_curves},
+      {"curve-switch", ipk::test_curve_switch},
       {"keyload", ipk::test_keyload},
       {"scalar-edges", ipk::test_scalar_edges},
       {"op-errors", ipk::test_op_errors},

@@ -21,13 +21,15 @@ void abort_ring(TopBench& bench, int ring) {
       400000, "abort of ring " + std::to_string(ring) + " ends");
 }
 
-// Records for exactly the fetched descriptors, ABORTED ones counted; unfetched ones lose ABORTED
-int settle_abort(TopBench& bench, int ring, const std::string& where) {
+// Records for exactly the fetched descriptors, ABORTED ones counted; unfetched ones lose ABORTED.
+// Only jobs from first_job on count, because a ring reset starts the indices again.
+int settle_abort(TopBench& bench, int ring, const std::string& where, size_t first_job = 0) {
   auto& h = bench.h;
   uint32_t head = h.read(IPK_RING(ring) + IPK_RING_HEAD);
   bench.engine.collect(ring);
   int aborted = 0;
-  for (JobEntry& job : bench.engine.jobs) {
+  for (size_t i = first_job; i < bench.engine.jobs.size(); ++i) {
+    JobEntry& job = bench.engine.jobs[i];
     if (job.ring != ring) continue;
     bool fetched = job.index < head;
     h.checker.check(job.done == fetched, where + ": ring " + std::to_string(ring) + " index " + std::to_string(job.index) +
@@ -177,6 +179,7 @@ int test_abort_secret(int argc, char** argv, const Options& options) {
   // Each alone: one secret job per curve, aborted at a random point of its run
   for (int i = 0; i < 4; ++i) {
     bench.engine.enable_ring(0);
+    size_t first_job = bench.engine.jobs.size();
     int job = bench.engine.submit(0, secret_job(i));
     bench.engine.doorbell(0);
     int core = -1;
@@ -192,7 +195,7 @@ int test_abort_secret(int argc, char** argv, const Options& options) {
     abort_ring(bench, 0);
     h.write(IPK_RING(0) + IPK_RING_CTRL, 0);
     h.registers.timing = RegisterTiming();
-    settle_abort(bench, 0, "lone secret job");
+    settle_abort(bench, 0, "lone secret job", first_job);
     checker.check(bench.engine.jobs[job].record.status == IPK_STATUS_ABORTED,
                   "lone secret job " + std::to_string(i) + " ends ABORTED");
     if (core >= 0) check_core_zeroized(h, access, core, "after the abort of a lone secret job");

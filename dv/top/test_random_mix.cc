@@ -20,13 +20,19 @@ int test_random_mix(int argc, char** argv, const Options& options) {
     bench.engine.enable_ring(ring);
   }
 
-  // A loaded copy of a binary curve for a share of the verifications
+  // A loaded copy of a binary curve for a share of the verifications, and loaded prime and
+  // binary curves for every other operation
   const Curve loaded = Curve::named("sect233k1");
   std::vector<uint64_t> table = encode_curve_table(loaded, loaded.field_words(), loaded.order_words());
   uint64_t table_at[2];
   for (int c = 0; c < 2; ++c) {
     table_at[c] = bench.engine.allocate(c, table.size());
     bench.h.memory.put(table_at[c], table);
+  }
+  const Curve extra[2] = {Curve::named("secp384r1"), Curve::named("sect163k1")};
+  uint64_t extra_at[2][2];
+  for (int e = 0; e < 2; ++e) {
+    for (int c = 0; c < 2; ++c) extra_at[e][c] = bench.place_table(c, extra[e]);
   }
 
   const uint8_t curves[] = {kCurveP256, kCurveP224, kCurveB233, kCurveB283};
@@ -38,7 +44,7 @@ int test_random_mix(int argc, char** argv, const Options& options) {
     uint8_t id = curves[random.below(4)];
     const Curve& curve = bench.curve(id);
     Descriptor d;
-    switch (random.below(8)) {
+    switch (random.below(11)) {
       case 0:
       case 1: {
         auto c = bench.signed_case(id);
@@ -89,6 +95,42 @@ int test_random_mix(int argc, char** argv, const Options& options) {
       case 6:
         d = bench.nop();
         break;
+      case 8: {
+        // Loaded prime or binary curve: point multiplication, ECDH or signing with a memory key
+        const Curve& other = extra[random.below(2)];
+        uint64_t at = extra_at[&other - extra][context];
+        Bn key = random.nonzero_below(other.order());
+        Affine p = other.mul_generator(random.nonzero_below(other.order()));
+        int bits = ((other.order_bits() + 7) / 8) * 8;
+        uint32_t pick = random.below(3);
+        d = pick == 0   ? bench.point_mul_loaded(context, other, at, p, key)
+            : pick == 1 ? bench.ecdh_loaded(context, other, at, p, key)
+                        : bench.sign_loaded(context, other, at, random.bits(bits), bits, key);
+        break;
+      }
+      case 9: {
+        // Loaded verification on the prime curve
+        const Curve& other = extra[0];
+        Bn key = random.nonzero_below(other.order());
+        int bits = 384;
+        Bn digest = random.bits(bits);
+        Signature signature = openssl_sign(other, key, random.nonzero_below(other.order()), digest, bits);
+        d = bench.verify_loaded(context, other, extra_at[0][context], digest, bits, signature.r, signature.s,
+                                other.mul_generator(key));
+        break;
+      }
+      case 10: {
+        // Key load then a signature with the slot, in one ring so dispatch keeps their order.
+        // Each ring has its own slot, so rings never race on one.
+        int slot = ring * 2;
+        Bn key = random.nonzero_below(curve.order());
+        bench.engine.submit(ring, bench.key_load(context, id, slot, key, IPK_DESC_FLAG_USAGE_SIGN));
+        bench.engine.slots[slot].q = curve.mul_generator(key);
+        bench.engine.slots[slot].q_known = true;
+        int bits = bench.digest_bits(id);
+        d = bench.sign(context, id, random.bits(bits), bits, Bn(0), slot);
+        break;
+      }
       default: {
         // A descriptor fault or a scalar fault, both cheap
         auto c = bench.signed_case(id);

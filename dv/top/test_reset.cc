@@ -53,6 +53,26 @@ void start_traffic(TopBench& bench) {
                      "a core starts");
 }
 
+// Secret jobs on ring 0, one per core unless alone, and waits until they run
+void start_secret_traffic(TopBench& bench, const CoreMonitor& cores, bool alone) {
+  const uint8_t curves[] = {kCurveP256, kCurveB233, kCurveP224, kCurveB283};
+  int count = alone ? 1 : 8;
+  for (int i = 0; i < count; ++i) {
+    uint8_t id = curves[i % 4];
+    const Curve& curve = bench.curve(id);
+    Affine point = curve.mul_generator(bench.random.nonzero_below(curve.order()));
+    Bn key = bench.random.nonzero_below(curve.order());
+    int bits = bench.digest_bits(id);
+    Descriptor d = i % 3 == 0   ? bench.point_mul(0, id, point, key)
+                   : i % 3 == 1 ? bench.ecdh(0, id, point, key)
+                                : bench.sign(0, id, bench.random.bits(bits), bits, key);
+    bench.engine.submit(0, d);
+  }
+  bench.engine.doorbell(0);
+  bench.h.wait_until([&] { return alone ? cores.any_busy() : cores.all_busy(); }, 400000,
+                     alone ? "the lone secret job starts" : "every core runs a secret job");
+}
+
 }  // namespace
 
 int test_reset(int argc, char** argv, const Options& options) {
@@ -60,22 +80,32 @@ int test_reset(int argc, char** argv, const Options& options) {
   auto& h = bench.h;
   Checker& checker = h.checker;
 
+  ModelAccess access(h.context());
+  CoreMonitor cores(h, access);
+  ModelVariable key_ram = access.find("u_keys.u_ram", "storage");
+  checker.check(bool(key_ram), "key RAM is public");
+
   // Power-on reset, then every register at its reset value
   h.reset();
   check_reset_values(bench, "after power-on reset");
 
-  for (int round = 0; round < 2; ++round) {
+  // Rounds: mixed traffic reset at a random cycle, mixed traffic reset on the first write beat,
+  // secret jobs on every core, and one secret job alone
+  for (int round = 0; round < 4; ++round) {
     std::string when = "reset " + std::to_string(round + 1);
     bench.engine.forget_all();
     bench.standard_setup(2, 4);
-    start_traffic(bench);
-
-    // First round at a random cycle, second in the cycle the first result or record beat is written
-    if (round == 0) {
-      h.idle(bench.random.below(20000));
+    if (round < 2) {
+      start_traffic(bench);
     } else {
+      start_secret_traffic(bench, cores, round == 3);
+    }
+
+    if (round == 1) {
       size_t beats = h.bus.beats.size();
       h.wait_until([&] { return h.bus.beats.size() > beats; }, 2000000, when + ": a write beat to reset on");
+    } else {
+      h.idle(bench.random.below(round == 0 ? 20000 : 8000));
     }
 
     // Reset between edges, in the middle of traffic
@@ -89,7 +119,7 @@ int test_reset(int argc, char** argv, const Options& options) {
     h.registers.timing.address_delay_max = 0;
     h.registers.timing.data_delay_max = 0;
     h.release_reset();
-    if (round == 1) {
+    if (round % 2 == 1) {
       h.tick();
       h.tick();
     }
@@ -109,6 +139,11 @@ int test_reset(int argc, char** argv, const Options& options) {
     h.idle(2000);
     checker.check(h.bus.reads.size() == reads_before && h.bus.beats.size() == beats_before,
                   when + ": no bus traffic after reset");
+
+    // Every core cleared, and no key word left once the sweep is over
+    for (int core = 0; core < kCores; ++core) check_core_zeroized(h, access, core, when, false);
+    h.wait_until([&] { return !(h.read(IPK_STATUS) & IPK_STATUS_SWEEP); }, 20000, when + ": sweep ends");
+    checker.check(key_ram && key_ram.zero(), when + ": key RAM all zero after the sweep");
   }
 
   // Key load in the first cycles after reset, then a signature with it (waits for the sweep)

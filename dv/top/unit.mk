@@ -56,7 +56,15 @@ TOP_TESTS := \
   test-top-bounds-context:bounds-context:122 \
   test-top-arbitration:arbitration:123 \
   test-top-fault:fault:118 \
-  test-top-fault-secret:fault-secret:119
+  test-top-fault-secret:fault-secret:119 \
+  test-top-fault-proto:fault-proto:128 \
+  test-top-fault-binary:fault-binary:129 \
+  test-top-key-policy:key-policy:120 \
+  test-top-key-sweep:key-sweep:121 \
+  test-top-abort-secret:abort-secret:124 \
+  test-top-verify-cofactor:verify-cofactor:125 \
+  test-top-loaded-curves:loaded-curves:126 \
+  test-top-curve-switch:curve-switch:127
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
