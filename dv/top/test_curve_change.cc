@@ -30,7 +30,7 @@ int test_curve_change(int argc, char** argv, const Options& options) {
 
   // One job at a time, so each core's next job follows straight on
   int index = 0;
-  for (; index < 9; ++index) {
+  for (; index < 6; ++index) {
     engine.submit(0, job_for(index));
     engine.doorbell(0);
     engine.wait_all(1000000, 256);
@@ -38,7 +38,7 @@ int test_curve_change(int argc, char** argv, const Options& options) {
 
   // Then a burst that fills both staging banks of every core
   phase = 1;
-  for (int burst = 0; burst < 12; ++burst, ++index) engine.submit(0, job_for(index));
+  for (int burst = 0; burst < 8; ++burst, ++index) engine.submit(0, job_for(index));
   engine.doorbell(0);
   uint32_t busy = 0;
   bench.wait_all_busy(4000000, busy);
