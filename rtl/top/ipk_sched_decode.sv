@@ -78,7 +78,9 @@ module ipk_sched_decode
     if (!(opcode == OpEcdsaSign || opcode == OpEcdh)) begin
       fields_bad |= flags[0];
     end
-    if (!op_writer) begin
+    if (op_writer) begin
+      fields_bad |= flags[2:1] == '0;
+    end else begin
       fields_bad |= flags[2:1] != '0;
     end
     if (!slot_named) begin
