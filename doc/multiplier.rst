@@ -147,20 +147,27 @@ R(i, 0) is added. That retires the low word, whose value is then exactly 0 or
 2^64, and its carry (1 when any of its sum or carry bits is set) is injected
 at bit 0 of the next add. In the same cycle the new low word is resolved and
 registered. The multiply by -p^-1 (or by f^-1 carry-less) that gives q_(i+1)
-follows the register and sits in the issue stage of R(i+1, 0), which can
-issue four cycles after R(i, 0). We split the loop this way to keep the
-placement shift, the 4:2 step, the resolve and a 64 x 64 multiply out of one
-cycle. Each row lands at a word offset fixed by its place in the program (0
+straddles that register. Its partial products and first two 4:2 levels follow
+the resolve, so the register holds 16 vectors instead of the word, and its
+last three 4:2 levels and its 64-bit add sit in the issue stage of R(i+1, 0),
+which can issue four cycles after R(i, 0). We split the loop this way so that
+neither the accumulate stage nor the issue stage holds a whole 64 x 64
+multiply. Each row lands at a word offset fixed by its place in the program (0
 for R(i, 0), 4k - 1 for R(i, k) and 4k for M(i, k)).
 
 The new low word still lacks the low word of a_(i+1) b_0, because M(i+1, 0)
 is only issued after R(i, 0). R(i, 0) therefore carries a_(i+1) and b_0, a
 64 x 64 multiplier next to the row tree forms the low word of their product,
-and the resolve adds it with one carry-save step ahead of its 64-bit add.
+and the resolve adds it with one carry-save step ahead of its 64-bit add. The
+lookahead multiply is split like the row. Its partial products and first four
+4:2 levels sit in stage 2, its last 4:2 step and its 64-bit add in stage 3,
+so it adds no cycle and no stage holds a whole multiply.
 M(i+1, 0) can then take any free slot before R(i+1, 0), which is what lets two
 products fill every row slot. The first digit q_0 is formed from the low
-words of the first beat (a_0 b_0 times the constant, in two registered
-multiplies), so the first reduction row only waits for M(0, 0) to issue. The
+words of the first beat (a_0 b_0 times the constant). The two multiplies take
+two cycles each, the tree in the first and the last 4:2 step and the add in
+the second, so q_0 is ready four cycles after the first beat and the first
+reduction row waits for it and for M(0, 0) to issue. The
 final step subtracts the modulus and keeps the difference when it does not
 borrow. Carry-less results already have degree below m and are taken as they
 are.
@@ -212,13 +219,13 @@ always valid at the request port.
    :header: "Words", "Prime", "Binary fast", "Binary Montgomery"
    :widths: 10, 30, 30, 30
 
-   "2", "10, 4.0 (secp128r1)", "13, 5.5 (sect113r1)", "10, 4.0 (x^127 + x^100 + 1)"
-   "3", "14, 6.0 (secp160r1, prime192v1)", "18, 8.0 (sect131r1); 14, 6.5 (sect163k1)", "14, 6.0 (x^191 + x^160 + 1)"
-   "4", "18, 8.0 (P-224, P-256)", "14, 8.0 (B-233); 14, 7.0 (sect193r1); 21, 9.5 (sect239k1)", "18, 8.0 (x^233 + x^159 + 1)"
-   "5", "25, 20.0 (brainpoolP320r1)", "24, 15.0 (B-283)", "25, 20.0 (x^319 + x^300 + 1)"
-   "6", "29, 24.0 (P-384)", "26, 18.0 (x^330 + x^127 + 1)", "29, 24.0 (x^383 + x^350 + 1)"
-   "7", "33, 28.0 (448-bit odd modulus)", "27, 21.0 (sect409k1)", "33, 28.0 (x^447 + x^400 + 1)"
-   "8", "37, 32.0 (brainpoolP512r1)", "30, 24.0 (x^480 + x^161 + 1)", "37, 32.0 (x^511 + x^470 + 1)"
+   "2", "12, 4.0 (secp128r1)", "13, 5.5 (sect113r1)", "12, 4.0 (x^127 + x^100 + 1)"
+   "3", "16, 6.0 (secp160r1, prime192v1)", "18, 8.0 (sect131r1); 14, 6.5 (sect163k1)", "16, 6.0 (x^191 + x^160 + 1)"
+   "4", "20, 8.0 (P-224, P-256)", "14, 8.0 (B-233); 14, 7.0 (sect193r1); 21, 9.5 (sect239k1)", "20, 8.0 (x^233 + x^159 + 1)"
+   "5", "26, 20.0 (brainpoolP320r1)", "24, 15.0 (B-283)", "26, 20.0 (x^319 + x^300 + 1)"
+   "6", "30, 24.0 (P-384)", "26, 18.0 (x^330 + x^127 + 1)", "30, 24.0 (x^383 + x^350 + 1)"
+   "7", "34, 28.0 (448-bit odd modulus)", "27, 21.0 (sect409k1)", "34, 28.0 (x^447 + x^400 + 1)"
+   "8", "38, 32.0 (brainpoolP512r1)", "30, 24.0 (x^480 + x^161 + 1)", "38, 32.0 (x^511 + x^470 + 1)"
    "9", "60, 54.0 (P-521)", "44, 36.0 (sect571r1)", "60, 54.0 (x^575 + x^530 + x^20 + x^7 + 1)"
 
 Each entry is the latency in cycles, then the interval in cycles. The prime
@@ -231,7 +238,7 @@ numbers.
 
 The targets are a four-word prime interval of 8 cycles and lone latencies of
 about 22 cycles (four-word prime) and about 14 cycles (B-233). All three are
-met (8.0, 18 and 14). In the steady state every row slot is used (128 rows in
+met (8.0, 20 and 14). In the steady state every row slot is used (128 rows in
 the 128 cycles of the measured P-256 stretch), with each context's reduction
 rows four cycles apart and the two contexts interleaved. On B-233 the fold
 chain is three four-cycle steps long (the multiplicand rows, digit 3, then

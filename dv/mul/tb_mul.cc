@@ -728,8 +728,7 @@ bool ZeroizeCleared(Harness &h) {
   MUL_ZERO(u_acc__DOT__sum);
   MUL_ZERO(u_acc__DOT__carry);
   MUL_ZERO(u_acc__DOT__carry_in);
-  MUL_ZERO(u_acc__DOT__digit_word);
-  MUL_ZERO(u_acc__DOT__digit_inverse);
+  MUL_ZERO(u_acc__DOT__digit_vector);
   MUL_ZERO(u_acc__DOT__high);
   MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__operand_a);
   MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__operand_b);
@@ -746,7 +745,9 @@ bool ZeroizeCleared(Harness &h) {
   MUL_ZERO(u_row__DOT__stage3_lookahead);
   MUL_ZERO(u_lfsr__DOT__state);
   MUL_ZERO(u_lfsr__DOT__history);
+  MUL_ZERO(first_word_tree);
   MUL_ZERO(first_word);
+  MUL_ZERO(first_quotient_tree);
   MUL_ZERO(g_context__BRA__0__KET____DOT__u_ctx__DOT__first_quotient);
   MUL_ZERO(g_context__BRA__1__KET____DOT__u_ctx__DOT__first_quotient);
   MUL_ZERO(u_out__DOT__slot_data);

@@ -157,16 +157,79 @@ module ipk_mul
   end
 
   // First reduction digit, formed from the low words of the first beat so
-  // that the first reduction row need not wait for M(0,0) to accumulate
-  logic first_valid;
-  context_t first_context;
-  word_t first_word;
-  word_t first_inverse;
-  logic first_carryless;
-  word_t first_quotient;
-  word_t incoming_inverse;
-  word_t incoming_word;
+  // that the first reduction row need not wait for M(0,0) to accumulate. The
+  // two multiplies take two cycles each, tree then add, so no cycle holds a
+  // whole 64 x 64 multiply.
+  typedef struct packed {
+    word_t sum;
+    word_t carry;
+  } word_pair_t;
+
+  function automatic word_pair_t word_add3(word_t a, word_t b, word_t c, logic carryless);
+    word_pair_t out;
+    out.sum   = a ^ b ^ c;
+    out.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    if (carryless) begin
+      out.carry = '0;
+    end
+    return out;
+  endfunction
+
+  function automatic word_pair_t word_add4(word_t a, word_t b, word_t c, word_t d, logic carryless);
+    word_pair_t first;
+    first = word_add3(a, b, c, carryless);
+    return word_add3(first.sum, first.carry, d, carryless);
+  endfunction
+
+  // Partial products and four 4:2 levels of the low word of a times b
+  function automatic word_t [3:0] word_tree(word_t a, word_t b, logic carryless);
+    word_t partial[WordBits];
+    word_t level1[WordBits/2];
+    word_t level2[WordBits/4];
+    word_t level3[WordBits/8];
+    word_t [3:0] level4;
+    word_pair_t step;
+    for (int unsigned i = 0; i < WordBits; i++) begin
+      partial[i] = b[i] ? (a << i) : '0;
+    end
+    for (int unsigned i = 0; i < WordBits / 4; i++) begin
+      step = word_add4(partial[4*i], partial[4*i+1], partial[4*i+2], partial[4*i+3], carryless);
+      level1[2*i] = step.sum;
+      level1[2*i+1] = step.carry;
+    end
+    for (int unsigned i = 0; i < WordBits / 8; i++) begin
+      step = word_add4(level1[4*i], level1[4*i+1], level1[4*i+2], level1[4*i+3], carryless);
+      level2[2*i] = step.sum;
+      level2[2*i+1] = step.carry;
+    end
+    for (int unsigned i = 0; i < WordBits / 16; i++) begin
+      step = word_add4(level2[4*i], level2[4*i+1], level2[4*i+2], level2[4*i+3], carryless);
+      level3[2*i] = step.sum;
+      level3[2*i+1] = step.carry;
+    end
+    for (int unsigned i = 0; i < WordBits / 32; i++) begin
+      step = word_add4(level3[4*i], level3[4*i+1], level3[4*i+2], level3[4*i+3], carryless);
+      level4[2*i] = step.sum;
+      level4[2*i+1] = step.carry;
+    end
+    return level4;
+  endfunction
+
+  localparam int unsigned FirstStages = 3;
+
   logic first_start;
+  word_t incoming_inverse;
+  logic first_valid[FirstStages];
+  context_t first_context[FirstStages];
+  logic first_carryless[FirstStages];
+  word_t first_inverse[FirstStages-1];
+  word_t [3:0] first_word_tree;
+  word_t first_word;
+  word_t [3:0] first_quotient_tree;
+  word_pair_t word_pair;
+  word_pair_t quotient_pair;
+  word_t word_total;
+  word_t first_quotient;
 
   always_comb begin
     if (incoming.mod_sel == ModOrder) begin
@@ -179,44 +242,95 @@ module ipk_mul
     first_start = accept && !receiving && incoming.prog == ProgMont;
   end
 
-  ipk_mul_word u_first_word (
-      .a_i        (req_i.a[WordBits-1:0]),
-      .b_i        (req_i.b[WordBits-1:0]),
-      .carryless_i(incoming.carryless),
-      .product_o  (incoming_word)
-  );
-
-  ipk_mul_word u_first_quotient (
-      .a_i        (first_word),
-      .b_i        (first_inverse),
-      .carryless_i(first_carryless),
-      .product_o  (first_quotient)
-  );
-
+  // Stage valid bits and contexts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_valid   <= 1'b0;
-      first_context <= '0;
+      for (int unsigned i = 0; i < FirstStages; i++) begin
+        first_valid[i]   <= 1'b0;
+        first_context[i] <= '0;
+      end
     end else if (zeroize_i) begin
-      first_valid   <= 1'b0;
-      first_context <= '0;
+      for (int unsigned i = 0; i < FirstStages; i++) begin
+        first_valid[i]   <= 1'b0;
+        first_context[i] <= '0;
+      end
     end else begin
-      first_valid <= first_start;
+      first_valid[0] <= first_start;
       if (first_start) begin
-        first_context <= target;
+        first_context[0] <= target;
+      end
+      for (int unsigned i = 1; i < FirstStages; i++) begin
+        first_valid[i] <= first_valid[i-1];
+        if (first_valid[i-1]) begin
+          first_context[i] <= first_context[i-1];
+        end
       end
     end
   end
 
+  // Low word of a_0 b_0, then that word times the modulus constant
+  assign word_pair = word_add4(
+      first_word_tree[0],
+      first_word_tree[1],
+      first_word_tree[2],
+      first_word_tree[3],
+      first_carryless[0]
+  );
+
+  ipk_mul_adder #(
+      .Width(WordBits)
+  ) u_first_word (
+      .a_i    (word_pair.sum),
+      .b_i    (word_pair.carry),
+      .carry_i(1'b0),
+      .sum_o  (word_total)
+  );
+
+  assign quotient_pair = word_add4(
+      first_quotient_tree[0],
+      first_quotient_tree[1],
+      first_quotient_tree[2],
+      first_quotient_tree[3],
+      first_carryless[2]
+  );
+
+  ipk_mul_adder #(
+      .Width(WordBits)
+  ) u_first_quotient (
+      .a_i    (quotient_pair.sum),
+      .b_i    (quotient_pair.carry),
+      .carry_i(1'b0),
+      .sum_o  (first_quotient)
+  );
+
   always_ff @(posedge clk_i) begin
     if (zeroize_i) begin
+      first_word_tree <= '0;
       first_word <= '0;
-      first_inverse <= '0;
-      first_carryless <= 1'b0;
-    end else if (first_start) begin
-      first_word <= incoming_word;
-      first_inverse <= incoming_inverse;
-      first_carryless <= incoming.carryless;
+      first_quotient_tree <= '0;
+      for (int unsigned i = 0; i < FirstStages; i++) begin
+        first_carryless[i] <= 1'b0;
+      end
+      for (int unsigned i = 0; i < FirstStages - 1; i++) begin
+        first_inverse[i] <= '0;
+      end
+    end else begin
+      if (first_start) begin
+        first_word_tree <= word_tree(
+            req_i.a[WordBits-1:0], req_i.b[WordBits-1:0], incoming.carryless
+        );
+        first_inverse[0] <= incoming_inverse;
+        first_carryless[0] <= incoming.carryless;
+      end
+      if (first_valid[0]) begin
+        first_word <= word_total;
+        first_inverse[1] <= first_inverse[0];
+        first_carryless[1] <= first_carryless[0];
+      end
+      if (first_valid[1]) begin
+        first_quotient_tree <= word_tree(first_word, first_inverse[1], first_carryless[1]);
+        first_carryless[2]  <= first_carryless[1];
+      end
     end
   end
 
@@ -273,7 +387,7 @@ module ipk_mul
         .m_i               (mode.m),
         .field_modulus_i   (field_modulus),
         .order_modulus_i   (order_modulus),
-        .first_valid_i     (first_valid && first_context == context_t'(x)),
+        .first_valid_i     (first_valid[2] && first_context[2] == context_t'(x)),
         .first_quotient_i  (first_quotient),
         .quotient_i        (acc_quotient[x]),
         .high_i            (acc_high[x]),

@@ -7,8 +7,10 @@
 // the next add. A row marked form_q resolves the next low word and adds the
 // low word of a_(i+1) b_0 that the row brings along (M(i+1,0) may not have
 // been added yet). The next reduction digit is that word times the modulus
-// constant, multiplied after the register. For the binary fast path the accumulator is kept shifted
-// down by m so that the sequencer can pick the next fold digit.
+// constant. Its partial products and first two 4:2 levels follow the resolve,
+// and the rest of the multiply follows the register. For the binary fast path
+// the accumulator is kept shifted down by m so that the sequencer can pick the
+// next fold digit.
 module ipk_mul_acc
   import ipk_pkg::*;
   import ipk_mul_pkg::*;
@@ -34,11 +36,33 @@ module ipk_mul_acc
     output high_t    high_o         [NumContexts]
 );
 
+  localparam int unsigned DigitVectors = WordBits / 4;
+
+  typedef struct packed {
+    word_t sum;
+    word_t carry;
+  } word_pair_t;
+
+  function automatic word_pair_t word_add3(word_t a, word_t b, word_t c, logic carryless);
+    word_pair_t out;
+    out.sum   = a ^ b ^ c;
+    out.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    if (carryless) begin
+      out.carry = '0;
+    end
+    return out;
+  endfunction
+
+  function automatic word_pair_t word_add4(word_t a, word_t b, word_t c, word_t d, logic carryless);
+    word_pair_t first;
+    first = word_add3(a, b, c, carryless);
+    return word_add3(first.sum, first.carry, d, carryless);
+  endfunction
+
   acc_t sum[NumContexts];
   acc_t carry[NumContexts];
   logic carry_in[NumContexts];
-  word_t digit_word[NumContexts];
-  word_t digit_inverse[NumContexts];
+  word_t digit_vector[NumContexts][DigitVectors];
   logic digit_carryless[NumContexts];
   high_t high[NumContexts];
   context_t bank;
@@ -127,6 +151,35 @@ module ipk_mul_acc
       .sum_o  (resolve_total)
   );
 
+  // Quotient multiply, first half: partial products and two 4:2 levels
+  word_t digit_partial[WordBits];
+  word_t digit_level1[WordBits/2];
+  word_t digit_level2[DigitVectors];
+  word_pair_t digit_step;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WordBits; i++) begin
+      digit_partial[i] = inverse_i[i] ? (resolved << i) : '0;
+    end
+    for (int unsigned i = 0; i < WordBits / 4; i++) begin
+      digit_step = word_add4(
+        digit_partial[4*i],
+        digit_partial[4*i+1],
+        digit_partial[4*i+2],
+        digit_partial[4*i+3],
+        carryless
+      );
+      digit_level1[2*i] = digit_step.sum;
+      digit_level1[2*i+1] = digit_step.carry;
+    end
+    for (int unsigned i = 0; i < WordBits / 8; i++) begin
+      digit_step = word_add4(digit_level1[4*i], digit_level1[4*i+1], digit_level1[4*i+2],
+                             digit_level1[4*i+3], carryless);
+      digit_level2[2*i] = digit_step.sum;
+      digit_level2[2*i+1] = digit_step.carry;
+    end
+  end
+
   // Register banks. Zeroize wins over any row in the same cycle.
   acc_t  written_sum;
   acc_t  written_carry;
@@ -155,18 +208,20 @@ module ipk_mul_acc
 
     always_ff @(posedge clk_i) begin
       if (zeroize_i) begin
-        sum[x] <= '0;
+        sum[x]   <= '0;
         carry[x] <= '0;
-        digit_word[x] <= '0;
-        digit_inverse[x] <= '0;
+        for (int unsigned i = 0; i < DigitVectors; i++) begin
+          digit_vector[x][i] <= '0;
+        end
         digit_carryless[x] <= 1'b0;
         high[x] <= '0;
       end else if (write) begin
         sum[x]   <= written_sum;
         carry[x] <= written_carry;
         if (row_tag_i.form_q) begin
-          digit_word[x] <= resolved;
-          digit_inverse[x] <= inverse_i;
+          for (int unsigned i = 0; i < DigitVectors; i++) begin
+            digit_vector[x][i] <= digit_level2[i];
+          end
           digit_carryless[x] <= carryless;
         end
         if (row_tag_i.info.prog == ProgFast) begin
@@ -178,13 +233,42 @@ module ipk_mul_acc
     assign sum_o[x] = sum[x];
     assign carry_o[x] = carry[x];
     assign carry_in_o[x] = carry_in[x];
-    // The multiply by the modulus constant follows the register, so the
-    // reduction row that reads the digit in its issue stage carries it
-    ipk_mul_word u_quotient (
-        .a_i        (digit_word[x]),
-        .b_i        (digit_inverse[x]),
-        .carryless_i(digit_carryless[x]),
-        .product_o  (quotient_o[x])
+    // Quotient multiply, second half: the last three 4:2 levels and the add,
+    // in the issue stage of the reduction row that reads the digit
+    word_t level3[DigitVectors/2];
+    word_t level4[DigitVectors/4];
+    word_pair_t step;
+    word_pair_t last_pair;
+
+    always_comb begin
+      for (int unsigned i = 0; i < DigitVectors / 4; i++) begin
+        step = word_add4(
+          digit_vector[x][4*i],
+          digit_vector[x][4*i+1],
+          digit_vector[x][4*i+2],
+          digit_vector[x][4*i+3],
+          digit_carryless[x]
+        );
+        level3[2*i] = step.sum;
+        level3[2*i+1] = step.carry;
+      end
+      for (int unsigned i = 0; i < DigitVectors / 8; i++) begin
+        step =
+            word_add4(level3[4*i], level3[4*i+1], level3[4*i+2], level3[4*i+3], digit_carryless[x]);
+        level4[2*i] = step.sum;
+        level4[2*i+1] = step.carry;
+      end
+      last_pair = word_add4(level4[0], level4[1], level4[2], level4[3], digit_carryless[x]);
+    end
+
+    // In carry-less mode the carry is zero and the add passes the XOR through
+    ipk_mul_adder #(
+        .Width(WordBits)
+    ) u_quotient (
+        .a_i    (last_pair.sum),
+        .b_i    (last_pair.carry),
+        .carry_i(1'b0),
+        .sum_o  (quotient_o[x])
     );
 
     assign high_o[x] = high[x];
