@@ -13,6 +13,7 @@ BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 TESTS :=
 include $(sort $(wildcard dv/*/unit.mk))
 include formal/mutants/rules.mk
+include syn/rules.mk
 
 .PHONY: all lint elab test mutants model synth pnr clean $(TESTS)
 

@@ -1,0 +1,12 @@
+# One clock of 80 MHz. Port delays assume a registered neighbour on each side.
+set clk_period 12.5
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 0.25 [get_clocks clk]
+
+set_input_delay  -clock clk -max 3.0 [all_inputs -no_clocks]
+set_input_delay  -clock clk -min 0.5 [all_inputs -no_clocks]
+set_output_delay -clock clk -max 3.0 [all_outputs]
+set_output_delay -clock clk -min 0.5 [all_outputs]
+
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
+set_load 0.02 [all_outputs]

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Synthesis report: cells per unit from the flow's statistics, worst paths from OpenSTA."""
+import re
+import sys
+
+# Cell budgets a core, from the architecture's area estimate
+BUDGETS = {"u_rf": 100000, "u_alu": 80000, "u_mul": 60000, "core": 270000}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except OSError as error:
+        raise ReportError(f"missing {path}: {error}")
+
+
+def parse_stat(text):
+    """Local cell counts and submodule instances of every module."""
+    modules = {}
+    current = None
+    section = None
+    for line in text.splitlines():
+        header = re.match(r"^=== (.+) ===$", line)
+        if header:
+            name = header.group(1)
+            current = None if name == "design hierarchy" else name
+            if current:
+                modules[current] = {"cells": 0, "subs": {}}
+            section = None
+            continue
+        if current is None:
+            continue
+        fields = line.split()
+        if len(fields) == 2 and fields[0].isdigit() and fields[1] in ("cells", "submodules"):
+            section = fields[1]
+            if section == "cells":
+                modules[current]["cells"] = int(fields[0])
+            continue
+        if not fields:
+            section = None
+            continue
+        if section == "submodules" and fields[0].isdigit() and len(fields) >= 2:
+            modules[current]["subs"][fields[-1]] = int(fields[0])
+        elif not fields[0].isdigit():
+            section = None
+    if not modules:
+        raise ReportError("no module statistics found")
+    return modules
+
+
+def total(modules, name, memo):
+    if name not in memo:
+        module = modules.get(name)
+        if module is None:
+            memo[name] = 0
+        else:
+            memo[name] = module["cells"] + sum(
+                count * total(modules, sub, memo) for sub, count in module["subs"].items())
+    return memo[name]
+
+
+def instance_names(netlist, module):
+    """Instance name of every submodule instantiated in one module of the netlist."""
+    body = re.search(r"^module \\?" + re.escape(module) + r"\b.*?^endmodule", netlist,
+                     re.S | re.M)
+    if not body:
+        raise ReportError(f"module {module} not in the netlist")
+    names = {}
+    for cell, inst in re.findall(r"^\s+\\?(\S+)\s+\\?(\S+)\s+\(", body.group(0), re.M):
+        names.setdefault(cell, []).append(inst)
+    return names
+
+
+def cells_section(work, top):
+    stat = read(f"{work}/{top}/reports/ihp-sg13g2/{top}/base/synth_stat.txt")
+    netlist = read(f"{work}/{top}/results/ihp-sg13g2/{top}/base/1_2_yosys.v")
+    modules = parse_stat(stat)
+    if top not in modules:
+        raise ReportError(f"{top} missing from the statistics")
+    memo = {}
+    lines = [f"{top}: {total(modules, top, memo):,} cells"]
+    rows = []
+
+    def walk(module, path, depth):
+        names = instance_names(netlist, module)
+        for sub in sorted(modules[module]["subs"], key=lambda s: -total(modules, s, memo)):
+            for inst in names.get(sub, [sub]):
+                rows.append((depth, f"{path}{inst}", sub, total(modules, sub, memo)))
+                if depth < 2 and modules.get(sub, {}).get("subs"):
+                    walk(sub, f"{path}{inst}.", depth + 1)
+
+    walk(top, "", 1)
+    for depth, inst, module, count in rows:
+        budget = BUDGETS.get(inst) if top == "ipk_core" else None
+        note = f"  (budget {budget:,})" if budget else ""
+        lines.append(f"{'  ' * depth}{inst:<32} {count:>9,}{note}")
+    if top == "ipk_core":
+        lines.append(f"  core total {total(modules, top, memo):,} (budget {BUDGETS['core']:,})")
+    return lines
+
+
+def timing_section(work, top):
+    text = read(f"{work}/{top}.sta")
+    for section in ("== Setup summary", "== Worst paths", "== Hold summary"):
+        if section not in text:
+            raise ReportError(f"{top}: timing report lacks '{section}'")
+    wns = re.search(r"^wns (?:max )?(-?[\d.]+)", text, re.M)
+    tns = re.search(r"^tns (?:max )?(-?[\d.]+)", text, re.M)
+    failing = re.search(r"^failing endpoints (\d+)", text, re.M)
+    setup = re.search(r"^worst slack max (-?[\d.]+)", text, re.M)
+    hold = re.search(r"^worst slack min (-?[\d.]+)", text, re.M)
+    if not (wns and tns and failing and setup and hold):
+        raise ReportError(f"{top}: timing summary not parsed")
+    lines = [f"{top}: setup worst slack {setup.group(1)} ns, WNS {wns.group(1)} ns, "
+             f"TNS {tns.group(1)} ns, {failing.group(1)} failing endpoints, "
+             f"hold worst slack {hold.group(1)} ns"]
+    paths = text.split("== Worst paths", 1)[1].split("== Hold summary", 1)[0]
+    found = 0
+    for block in re.split(r"\n(?=Startpoint: )", paths):
+        start = re.search(r"^Startpoint: (\S+)", block, re.M)
+        end = re.search(r"^Endpoint: (\S+)", block, re.M)
+        slack = re.search(r"^\s+(-?[\d.]+)\s+slack", block, re.M)
+        arrival = re.search(r"^\s+(-?[\d.]+)\s+data arrival time", block, re.M)
+        if start and end and slack and arrival:
+            found += 1
+            lines.append(f"  slack {float(slack.group(1)):8.3f}  arrival {float(arrival.group(1)):7.3f}"
+                         f"  {start.group(1)} -> {end.group(1)}")
+    if found == 0:
+        raise ReportError(f"{top}: no path parsed from the timing report")
+    return lines
+
+
+def main():
+    work, tops = sys.argv[1], sys.argv[2:]
+    out = ["Synthesis and pre-placement timing, IHP SG13G2, slow corner, 12.5 ns", ""]
+    status = 0
+    for title, section in (("Cells per unit", cells_section), ("Worst paths", timing_section)):
+        out.append(title)
+        for top in tops:
+            try:
+                out.extend(section(work, top))
+            except ReportError as error:
+                out.append(f"ERROR {error}")
+                status = 1
+        out.append("")
+    print("\n".join(out))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
