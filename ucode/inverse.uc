@@ -71,9 +71,9 @@ inv_n_window:
     loop    c0, inv_n_window
     ret
 
-; Binary fields square in the ALU
+; Binary fields square in the ALU, or on the multiplier in carry-less Montgomery mode
 inv_b:
-    ldi     r12, 1
+    mov     r12, one_p
     mov     r13, inv_in
     sqr     r14, r13
     mul     r15, r14, r13
@@ -89,7 +89,7 @@ inv_b:
     mul     r25, r24, r13
     mul     r26, r25, r13
     mul     r27, r26, r13
-    ldi     inv_acc, 1
+    mov     inv_acc, one_p
     scal    expp
     setc    c0, bound-1
 inv_b_window:

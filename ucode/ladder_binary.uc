@@ -95,5 +95,5 @@ binary_slot:
     xor     x1, t1, t3
     xor     t0, t0, s3
     xor     y1, t0, t3
-    ldi     z1, 1
+    mov     z1, one_p
     end

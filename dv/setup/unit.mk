@@ -43,3 +43,28 @@ test-core-loaded: $(LOADED_SIM)
 	@$(LOADED_SIM) +verilator+rand+reset+2 +verilator+seed+7 > $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q ' 0 failed$$' \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
+
+# Secret operations and binary verification on loaded tables
+TESTS += test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
+  test-core-loaded-ops-b571
+
+LOADED_OPS_SIM := $(BUILD)/setup/ops/Vtb_core
+
+$(LOADED_OPS_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.vlt \
+  dv/setup/loaded_ops_test.cc rtl/lint/waivers.vlt
+	@mkdir -p $(BUILD)/setup $(BUILD)/results
+	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique \
+	  -Irtl -Mdir $(BUILD)/setup/ops -CFLAGS "$(LOADED_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
+	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f dv/core/tb_core.sv \
+	  dv/setup/loaded_ops_test.cc --top-module tb_core -j 2 > $(BUILD)/setup/ops_build.log 2>&1 \
+	  || (tail -30 $(BUILD)/setup/ops_build.log; false)
+
+test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
+  test-core-loaded-ops-b571: \
+  test-core-loaded-ops-%: $(LOADED_OPS_SIM)
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	@$(LOADED_OPS_SIM) +verilator+rand+reset+2 +verilator+seed+7 +part=$* \
+	  > $(BUILD)/results/$@.log 2>&1 \
+	  && tail -n 1 $(BUILD)/results/$@.log | grep -q ' 0 failed$$' \
+	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)

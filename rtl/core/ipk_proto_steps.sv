@@ -57,6 +57,7 @@ module ipk_proto_steps
   ) u_secret_binary (
       .op_i         (op_i),
       .key_in_slot_i(key_in_slot_i),
+      .field_i      (field_i),
       .index_i      (index_i),
       .step_o       (step_secret_binary)
   );
@@ -66,9 +67,11 @@ module ipk_proto_steps
   assign binary_rom = (curve_i == CurveB233) || (curve_i == CurveB283);
   assign prime_rom  = (curve_i == CurveP256) || (curve_i == CurveP224);
 
-  // A loaded prime curve runs the prime verification
-  logic prime_verify;
-  assign prime_verify = prime_rom || (curve_i == CurveLoaded && field_i == FieldPrime);
+  // Loaded curves run the tables of their field type
+  logic prime_curve;
+  logic binary_curve;
+  assign prime_curve  = prime_rom || (curve_i == CurveLoaded && field_i == FieldPrime);
+  assign binary_curve = binary_rom || (curve_i == CurveLoaded && field_i != FieldPrime);
 
   always_comb begin
     step_o = '0;
@@ -76,19 +79,19 @@ module ipk_proto_steps
     supported_o = 1'b0;
     unique case (op_i)
       OpEcdsaVerify: begin
-        if (prime_verify) begin
+        if (prime_curve) begin
           step_o = step_verify;
           supported_o = 1'b1;
-        end else if (binary_rom) begin
+        end else if (binary_curve && field_i != FieldBinaryMont) begin
           step_o = step_verify_binary;
           supported_o = 1'b1;
         end
       end
       OpPointMul, OpEcdh, OpKeyLoad, OpKeyGen: begin
-        if (prime_rom) begin
+        if (prime_curve) begin
           step_o = step_secret_prime;
           supported_o = 1'b1;
-        end else if (binary_rom) begin
+        end else if (binary_curve) begin
           step_o = step_secret_binary;
           supported_o = 1'b1;
         end

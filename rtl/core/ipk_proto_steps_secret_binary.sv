@@ -1,17 +1,19 @@
-// Step table of the secret-scalar operations on a binary ROM curve: point multiplication,
+// Step table of the secret-scalar operations on a binary curve: point multiplication,
 // ECDH, key load and key generation. It follows the prime table, with the Lopez-Dahab ladder
-// and the y-recovery in place of the projective ladder and the affine conversion. Values stay
-// in polynomial basis, so there is no conversion into or out of Montgomery form.
+// and the y-recovery in place of the projective ladder and the affine conversion. On the fast
+// path values stay in polynomial basis. A loaded curve in carry-less Montgomery mode adds a
+// conversion of the input point after its copy and of the result before the stores.
 module ipk_proto_steps_secret_binary
   import ipk_pkg::*;
 #(
     parameter type step_t = ipk_pkg::step_t,
     parameter int unsigned StepBits = 5
 ) (
-    input  job_op_e                op_i,
-    input  logic                   key_in_slot_i,
-    input  logic    [StepBits-1:0] index_i,
-    output step_t                  step_o
+    input  job_op_e                    op_i,
+    input  logic                       key_in_slot_i,
+    input  field_mode_e                field_i,
+    input  logic        [StepBits-1:0] index_i,
+    output step_t                      step_o
 );
 
   // Register allocation of the microcode
@@ -31,6 +33,21 @@ module ipk_proto_steps_secret_binary
   assign point_in = (op_i == OpPointMul) || (op_i == OpEcdh);
   assign key_out  = (op_i == OpKeyLoad) || (op_i == OpKeyGen);
 
+  // Montgomery-mode steps 2 and 20 shift the rest of the table
+  logic montgomery;
+  logic [StepBits-1:0] index;
+
+  assign montgomery = (field_i == FieldBinaryMont);
+
+  always_comb begin
+    index = index_i;
+    if (montgomery && index_i > StepBits'(19)) begin
+      index = index_i - StepBits'(2);
+    end else if (montgomery && index_i > StepBits'(2)) begin
+      index = index_i - StepBits'(1);
+    end
+  end
+
   step_t step;
 
   always_comb begin
@@ -38,7 +55,7 @@ module ipk_proto_steps_secret_binary
     step.kind = StepKindFail;
     step.flag = StepFlagNone;
     step.status = StatusOk;
-    unique case (index_i)
+    unique case (index)
       // Input point, or G from set-up
       StepBits'(0): begin
         if (point_in) begin
@@ -189,6 +206,25 @@ module ipk_proto_steps_secret_binary
         step.kind = StepKindEnd;
       end
     endcase
+
+    // Montgomery-mode conversions
+    if (montgomery && index_i == StepBits'(2)) begin
+      step = '0;
+      step.kind = StepKindFail;
+      step.flag = StepFlagNone;
+      step.status = StatusOk;
+      if (point_in) begin
+        step.kind = StepKindCall;
+        step.routine = RtToMontP;
+      end
+    end
+    if (montgomery && index_i == StepBits'(20)) begin
+      step = '0;
+      step.kind = StepKindCall;
+      step.flag = StepFlagNone;
+      step.status = StatusOk;
+      step.routine = RtFromMontP;
+    end
   end
 
   assign step_o = step;

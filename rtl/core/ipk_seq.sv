@@ -228,6 +228,7 @@ module ipk_seq
   logic has_dst2;
   logic to_mul;
   logic illegal;
+  logic square_on_mul;
   chunk_index_t last_chunk;
   rf_addr_t b_eff;
   logic uses_public;
@@ -260,7 +261,14 @@ module ipk_seq
         uses_b  = 1'b1;
         has_dst = 1'b1;
       end
-      OpcDbl, OpcSqr, OpcMov: begin
+      OpcSqr: begin
+        is_unit = 1'b1;
+        to_mul  = square_on_mul;
+        uses_a  = 1'b1;
+        uses_b  = square_on_mul;
+        has_dst = 1'b1;
+      end
+      OpcDbl, OpcMov: begin
         is_unit = 1'b1;
         uses_a  = 1'b1;
         has_dst = 1'b1;
@@ -290,8 +298,12 @@ module ipk_seq
     endcase
   end
 
+  // The ALU squarer folds fast-path polynomials only, so a carry-less Montgomery curve
+  // squares on the multiplier as a product of the operand with itself
+  assign square_on_mul = (curve_mode_i.field_mode == FieldBinaryMont);
   assign last_chunk = (ui.mod_sel == ModOrder) ? call_q.chunks_n : call_q.chunks_p;
-  assign b_eff = ui.window ? ui.b + rf_addr_t'(scalar_rsp_i.public_bits) : ui.b;
+  assign b_eff = (ui.opcode == OpcSqr) ? ui.a :
+      ui.window ? ui.b + rf_addr_t'(scalar_rsp_i.public_bits) : ui.b;
   assign uses_public = (is_unit && ui.opcode == OpcMul && ui.window)
                      || (is_ctrl && ci.opcode == OpcJmp && ci.cond == CondPair);
   assign value_branch = is_ctrl && ci.opcode == OpcJmp

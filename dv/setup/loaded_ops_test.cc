@@ -1,0 +1,412 @@
+// Secret-scalar operations and binary verification on loaded curve tables, against OpenSSL
+#include <openssl/bn.h>
+#include <openssl/ec.h>
+#include <openssl/ecdsa.h>
+#include <openssl/err.h>
+#include <openssl/objects.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_core.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kStageCurve = 4;
+constexpr int kStageOperand = 60;
+constexpr int kStageResult = 105;
+constexpr uint64_t kTimeout = 3000000;
+constexpr int kOpVerify = 0x02;
+constexpr int kOpEcdh = 0x03;
+constexpr int kOpPointMul = 0x06;
+constexpr int kStatusOk = 0x00;
+constexpr int kStatusSigInvalid = 0x01;
+
+using Words = std::vector<uint64_t>;
+using Bn = std::unique_ptr<BIGNUM, decltype(&BN_free)>;
+
+Bn bn() { return Bn(BN_new(), BN_free); }
+
+std::unique_ptr<Vtb_core> top;
+BN_CTX *ctx;
+std::mt19937_64 rng(0x10ad3d);
+std::mt19937_64 entropy(0xe7a0);
+uint64_t cycle = 0;
+int passed = 0;
+int failed = 0;
+
+void check(bool condition, const std::string &what) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+Words words_of(const BIGNUM *x, int count) {
+  std::vector<unsigned char> bytes(8 * count);
+  BN_bn2lebinpad(x, bytes.data(), bytes.size());
+  Words out(count);
+  for (int w = 0; w < count; w++) {
+    for (int b = 7; b >= 0; b--) out[w] = out[w] << 8 | bytes[8 * w + b];
+  }
+  return out;
+}
+
+// Random words are offered in every cycle, and the key port is never used
+void tick() {
+  top->clk_i = 0;
+  top->rng_valid_i = 1;
+  top->key_req_ready_i = 1;
+  top->eval();
+  bool taken = top->rng_ready_o;
+  top->clk_i = 1;
+  top->eval();
+  if (taken) top->rng_data_i = entropy();
+  cycle++;
+}
+
+template <typename Valid, typename Ready>
+void handshake(Valid valid, Ready ready) {
+  *valid = 1;
+  for (;;) {
+    top->eval();
+    bool taken = ready();
+    tick();
+    if (taken) break;
+  }
+  *valid = 0;
+}
+
+void stage_write(int addr, uint64_t data) {
+  top->stage_wr_bank_i = 0;
+  top->stage_wr_addr_i = addr;
+  top->stage_wr_data_i = data;
+  handshake(&top->stage_wr_valid_i, [] { return top->stage_wr_ready_o; });
+}
+
+uint64_t stage_read(int addr) {
+  top->stage_rd_bank_i = 0;
+  top->stage_rd_addr_i = addr;
+  handshake(&top->stage_rd_valid_i, [] { return top->stage_rd_ready_o; });
+  top->eval();
+  check(top->stage_rd_data_valid_o, "stage read data valid");
+  return top->stage_rd_data_o;
+}
+
+void reset() {
+  top->stage_wr_valid_i = 0;
+  top->stage_rd_valid_i = 0;
+  top->dispatch_valid_i = 0;
+  top->kill_valid_i = 0;
+  top->done_ready_i = 0;
+  top->release_valid_i = 0;
+  top->key_rsp_valid_i = 0;
+  top->key_rsp_denied_i = 0;
+  top->key_rsp_stale_i = 0;
+  top->entropy_fail_i = 0;
+  top->rng_data_i = entropy();
+  top->rst_ni = 0;
+  for (int i = 0; i < 4; i++) tick();
+  top->rst_ni = 1;
+  for (int i = 0; i < 400 && top->bank_free_o != 3; i++) tick();
+}
+
+struct Curve {
+  std::string name;
+  EC_GROUP *group = nullptr;
+  bool binary = false;
+  int m = 0, k1 = 0, k2 = 0, k3 = 0;
+  int wp = 0, wn = 0;
+  Bn p = bn(), a = bn(), b = bn(), gx = bn(), gy = bn(), n = bn(), h = bn();
+};
+
+Curve from_group(const std::string &name, EC_GROUP *group) {
+  Curve c;
+  c.name = name;
+  c.group = group;
+  EC_GROUP_get_curve(group, c.p.get(), c.a.get(), c.b.get(), ctx);
+  EC_POINT_get_affine_coordinates(group, EC_GROUP_get0_generator(group), c.gx.get(),
+                                  c.gy.get(), ctx);
+  BN_copy(c.n.get(), EC_GROUP_get0_order(group));
+  BN_copy(c.h.get(), EC_GROUP_get0_cofactor(group));
+  c.binary = EC_GROUP_get_field_type(group) == NID_X9_62_characteristic_two_field;
+  if (c.binary) {
+    int terms[6];
+    int used = BN_GF2m_poly2arr(c.p.get(), terms, 6);
+    c.m = terms[0];
+    c.k3 = terms[1];
+    if (used == 6) {
+      c.k2 = terms[2];
+      c.k1 = terms[3];
+    }
+    c.wp = (c.m + 63) / 64;
+  } else {
+    c.wp = (BN_num_bits(c.p.get()) + 63) / 64;
+  }
+  c.wn = (BN_num_bits(c.n.get()) + 63) / 64;
+  return c;
+}
+
+Curve named(const char *name) {
+  EC_GROUP *group = EC_GROUP_new_by_curve_name(OBJ_sn2nid(name));
+  if (!group) {
+    std::printf("FAIL OpenSSL has no curve %s\n", name);
+    std::exit(1);
+  }
+  return from_group(name, group);
+}
+
+// y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1), the reciprocal representation of
+// sect233k1's field, so the group has sect233k1's order and cofactor
+Curve montgomery_curve() {
+  Curve reference = named("sect233k1");
+  int terms[] = {233, 159, 0, -1};
+  Bn f = bn(), a = bn(), b = bn(), x = bn();
+  BN_GF2m_arr2poly(terms, f.get());
+  BN_zero(a.get());
+  BN_one(b.get());
+  EC_GROUP *group = EC_GROUP_new_curve_GF2m(f.get(), a.get(), b.get(), ctx);
+  EC_POINT *point = EC_POINT_new(group);
+  for (unsigned long start = 2;; start++) {
+    BN_set_word(x.get(), start);
+    if (EC_POINT_set_compressed_coordinates(group, point, x.get(), 0, ctx)) {
+      EC_POINT_mul(group, point, nullptr, point, reference.h.get(), ctx);
+      if (!EC_POINT_is_at_infinity(group, point)) break;
+    }
+    ERR_clear_error();
+  }
+  EC_POINT *order_check = EC_POINT_new(group);
+  EC_POINT_mul(group, order_check, nullptr, point, reference.n.get(), ctx);
+  check(EC_POINT_is_at_infinity(group, order_check), "x^233 + x^159 + 1 generator of order n");
+  EC_GROUP_set_generator(group, point, reference.n.get(), reference.h.get());
+  EC_POINT_free(order_check);
+  EC_POINT_free(point);
+  EC_GROUP_free(reference.group);
+  return from_group("x^233+x^159+1", group);
+}
+
+Words table_of(const Curve &c) {
+  Words table;
+  if (c.binary) {
+    table.push_back(1 | uint64_t(c.k1 != 0) << 4 | uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12 |
+                    uint64_t(c.m) << 16 | uint64_t(c.k1) << 28 | uint64_t(c.k2) << 40 |
+                    uint64_t(c.k3) << 52);
+  } else {
+    table.push_back(uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12);
+    Words w = words_of(c.p.get(), c.wp);
+    table.insert(table.end(), w.begin(), w.end());
+  }
+  for (const BIGNUM *x : {c.a.get(), c.b.get(), c.gx.get(), c.gy.get()}) {
+    Words w = words_of(x, c.wp);
+    table.insert(table.end(), w.begin(), w.end());
+  }
+  Words n = words_of(c.n.get(), c.wn);
+  table.insert(table.end(), n.begin(), n.end());
+  table.push_back(BN_get_word(c.h.get()));
+  return table;
+}
+
+struct Outcome {
+  int status = -1;
+  int words = 0;
+  uint64_t cycles = 0;
+  Words result;
+};
+
+// One job in bank 0 on a loaded table, through done, the result read and the release
+Outcome run_job(const Curve &c, int op, int digest_bits, const Words &operands) {
+  int wd = (digest_bits + 63) / 64;
+  stage_write(0, uint64_t(op) | uint64_t(digest_bits) << 48);
+  stage_write(1, uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12 | uint64_t(wd) << 16);
+  Words table = table_of(c);
+  for (size_t i = 0; i < table.size(); i++) stage_write(kStageCurve + i, table[i]);
+  for (size_t i = 0; i < operands.size(); i++) stage_write(kStageOperand + i, operands[i]);
+  top->dispatch_bank_i = 0;
+  handshake(&top->dispatch_valid_i, [] { return top->dispatch_ready_o; });
+
+  Outcome out;
+  uint64_t start = cycle;
+  top->done_ready_i = 1;
+  while (cycle - start < kTimeout) {
+    top->eval();
+    if (top->done_valid_o) {
+      out.status = top->done_status_o;
+      out.words = top->done_words_o;
+      out.cycles = cycle - start;
+      tick();
+      break;
+    }
+    tick();
+  }
+  top->done_ready_i = 0;
+  check(out.status >= 0, c.name + " job done before the time-out");
+  for (int i = 0; i < out.words; i++) out.result.push_back(stage_read(kStageResult + i));
+  top->release_bank_i = 0;
+  handshake(&top->release_valid_i, [] { return top->release_ready_o; });
+  for (int i = 0; i < 400 && !(top->bank_free_o & 1); i++) tick();
+  check(top->bank_free_o & 1, c.name + " bank free after release");
+  return out;
+}
+
+Bn random_below(const BIGNUM *bound) {
+  Bn x = bn();
+  std::vector<unsigned char> bytes((BN_num_bits(bound) + 7) / 8);
+  do {
+    for (auto &byte : bytes) byte = rng();
+    BN_bin2bn(bytes.data(), bytes.size(), x.get());
+    BN_mask_bits(x.get(), BN_num_bits(bound));
+  } while (BN_is_zero(x.get()) || BN_cmp(x.get(), bound) >= 0);
+  return x;
+}
+
+void random_point(const Curve &c, BIGNUM *x, BIGNUM *y) {
+  Bn k = random_below(c.n.get());
+  EC_POINT *point = EC_POINT_new(c.group);
+  EC_POINT_mul(c.group, point, k.get(), nullptr, nullptr, ctx);
+  EC_POINT_get_affine_coordinates(c.group, point, x, y, ctx);
+  EC_POINT_free(point);
+}
+
+std::string hex(const Words &w) {
+  std::string out;
+  char buffer[20];
+  for (size_t i = w.size(); i-- > 0;) {
+    std::snprintf(buffer, sizeof buffer, "%016llx", (unsigned long long)w[i]);
+    out += buffer;
+  }
+  return out;
+}
+
+// k P on the engine against OpenSSL's EC_POINT_mul, returning the job length
+uint64_t multiply(const Curve &c, int op, const BIGNUM *k) {
+  Bn px = bn(), py = bn(), rx = bn(), ry = bn();
+  random_point(c, px.get(), py.get());
+  EC_POINT *point = EC_POINT_new(c.group);
+  EC_POINT *product = EC_POINT_new(c.group);
+  EC_POINT_set_affine_coordinates(c.group, point, px.get(), py.get(), ctx);
+  EC_POINT_mul(c.group, product, nullptr, point, k, ctx);
+  EC_POINT_get_affine_coordinates(c.group, product, rx.get(), ry.get(), ctx);
+  EC_POINT_free(product);
+  EC_POINT_free(point);
+  Words expected = words_of(rx.get(), c.wp);
+  if (op == kOpPointMul) {
+    Words y = words_of(ry.get(), c.wp);
+    expected.insert(expected.end(), y.begin(), y.end());
+  }
+
+  Words operands = words_of(px.get(), c.wp);
+  for (auto [x, count] : {std::pair<const BIGNUM *, int>{py.get(), c.wp}, {k, c.wn}}) {
+    Words w = words_of(x, count);
+    operands.insert(operands.end(), w.begin(), w.end());
+  }
+  Outcome out = run_job(c, op, 0, operands);
+  std::string what = c.name + (op == kOpPointMul ? " point multiplication" : " ECDH");
+  std::printf("%s: status %d, %llu cycles\n", what.c_str(), out.status,
+              (unsigned long long)out.cycles);
+  check(out.status == kStatusOk, what + " status OK");
+  check(out.result == expected, what + " result equals OpenSSL");
+  if (out.result != expected) {
+    std::printf("  got      %s\n  expected %s\n", hex(out.result).c_str(), hex(expected).c_str());
+  }
+  return out.cycles;
+}
+
+// An OpenSSL signature and the same one with s + 1
+void verify(const Curve &c) {
+  std::vector<unsigned char> digest((BN_num_bits(c.n.get()) + 7) / 8);
+  for (auto &byte : digest) byte = rng();
+  EC_KEY *key = EC_KEY_new();
+  EC_KEY_set_group(key, c.group);
+  EC_KEY_generate_key(key);
+  ECDSA_SIG *signature = ECDSA_do_sign(digest.data(), digest.size(), key);
+  Bn r = bn(), s = bn(), qx = bn(), qy = bn(), e = bn();
+  BN_copy(r.get(), ECDSA_SIG_get0_r(signature));
+  BN_copy(s.get(), ECDSA_SIG_get0_s(signature));
+  EC_POINT_get_affine_coordinates(c.group, EC_KEY_get0_public_key(key), qx.get(), qy.get(), ctx);
+  BN_bin2bn(digest.data(), digest.size(), e.get());
+  int wd = (8 * int(digest.size()) + 63) / 64;
+
+  for (bool tampered : {false, true}) {
+    Bn s_used = bn();
+    BN_copy(s_used.get(), s.get());
+    if (tampered) {
+      BN_add_word(s_used.get(), 1);
+      BN_nnmod(s_used.get(), s_used.get(), c.n.get(), ctx);
+    }
+    ECDSA_SIG *copy = ECDSA_SIG_new();
+    ECDSA_SIG_set0(copy, BN_dup(r.get()), BN_dup(s_used.get()));
+    int expected =
+        ECDSA_do_verify(digest.data(), digest.size(), copy, key) == 1 ? kStatusOk
+                                                                        : kStatusSigInvalid;
+    ECDSA_SIG_free(copy);
+    Words operands = words_of(e.get(), wd);
+    for (auto [x, count] : {std::pair<const BIGNUM *, int>{r.get(), c.wn}, {s_used.get(), c.wn}, {qx.get(), c.wp},
+                            {qy.get(), c.wp}}) {
+      Words w = words_of(x, count);
+      operands.insert(operands.end(), w.begin(), w.end());
+    }
+    Outcome out = run_job(c, kOpVerify, 8 * digest.size(), operands);
+    std::string what = c.name + (tampered ? " tampered signature" : " OpenSSL signature");
+    std::printf("%s: status %d, expected %d, %llu cycles\n", what.c_str(), out.status, expected,
+                (unsigned long long)out.cycles);
+    check(out.status == expected, what);
+  }
+  ECDSA_SIG_free(signature);
+  EC_KEY_free(key);
+}
+
+// Two point multiplications of one length, then ECDH, and a verification on binary curves
+void run_curve(Curve c, bool with_verify) {
+  std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
+              BN_get_word(c.h.get()));
+  Bn small = bn();
+  BN_set_word(small.get(), 3);
+  Bn k = random_below(c.n.get());
+  uint64_t first = multiply(c, kOpPointMul, k.get());
+  uint64_t second = multiply(c, kOpPointMul, small.get());
+  check(first == second, c.name + " point multiplications of k and 3 take one length");
+  Bn d = random_below(c.n.get());
+  multiply(c, kOpEcdh, d.get());
+  if (with_verify) verify(c);
+  EC_GROUP_free(c.group);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  ctx = BN_CTX_new();
+  top = std::make_unique<Vtb_core>(context.get());
+  reset();
+  std::string part = "small";
+  for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], "+part=", 6) == 0) part = argv[i] + 6;
+  }
+  struct Entry {
+    const char *part;
+    const char *name;
+    bool with_verify;
+  };
+  const Entry entries[] = {{"small", "secp128r1", false}, {"small", "secp128r2", false},
+                           {"small", "sect163k1", true},  {"b233", "sect233k1", true},
+                           {"p521", "secp521r1", false},  {"b571", "sect571r1", true}};
+  for (const Entry &entry : entries) {
+    if (part == entry.part) run_curve(named(entry.name), entry.with_verify);
+  }
+  if (part == "b233") run_curve(montgomery_curve(), false);
+  std::printf("%d passed, %d failed\n", passed, failed);
+  top->final();
+  top.reset();
+  BN_CTX_free(ctx);
+  return failed ? 1 : 0;
+}
