@@ -14,6 +14,7 @@ TESTS :=
 include $(sort $(wildcard dv/*/unit.mk))
 include formal/mutants/rules.mk
 include syn/rules.mk
+include formal/keyind/rules.mk
 
 .PHONY: all lint elab test mutants model synth pnr clean $(TESTS)
 

@@ -1,0 +1,51 @@
+# Key-independence miter: the bounded proof, the same property in simulation, and the
+# planted leak that the proof must find
+SBY ?= sby
+KEYIND := $(BUILD)/keyind
+KEYIND_DIR := formal/keyind
+
+# ipk_core less the job controller and curve ROM, keeping the scalar register
+KEYIND_RTL = $(shell grep -v -E '/ipk_(core|curve_rom|ram_1p|proto[a-z_]*)\.sv$$' rtl/ipk_core.f) \
+  rtl/core/ipk_proto_scalar.sv
+KEYIND_OWN := $(addprefix $(KEYIND_DIR)/,ipk_keyind_pkg.sv ipk_keyind_core.sv ipk_keyind_miter.sv)
+
+.PHONY: formal formal-keyind formal-keyind-sim formal-keyind-planted
+
+formal: formal-keyind formal-keyind-sim
+
+# $(1) run folder, $(2) tree holding rtl/ and formal/
+define keyind_run
+	rm -rf $(1)
+	mkdir -p $(1)
+	for file in $(KEYIND_RTL) $(KEYIND_OWN); do echo "$(abspath $(2))/$$file"; done > $(1)/keyind.f
+	cd $(1) && $(YOSYS) -q -l cut.log $(abspath $(KEYIND_DIR))/keyind_cut.ys
+	cp $(KEYIND_DIR)/keyind.sby $(1)/
+	cd $(1) && $(SBY) -f keyind.sby > sby.log 2>&1; grep 'DONE' $(1)/sby.log || true
+endef
+
+# Bounded proof and its reach check. Anything but PASS in both is a failure.
+formal-keyind:
+	$(call keyind_run,$(KEYIND)/proof,.)
+	grep -q '^PASS' $(KEYIND)/proof/keyind_prove/status
+	grep -q '^PASS' $(KEYIND)/proof/keyind_reach/status
+
+# The same property as concurrent SVA in Verilator, on the real register file and multipliers
+formal-keyind-sim:
+	@mkdir -p $(KEYIND)/sim $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 2 -Irtl --x-initial unique \
+	  -Mdir $(KEYIND)/sim/obj -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
+	  $(KEYIND_RTL) $(KEYIND_OWN) $(KEYIND_DIR)/ipk_keyind_tb.sv --top-module ipk_keyind_tb \
+	  > $(BUILD)/results/$@.log 2>&1 \
+	  && $(KEYIND)/sim/obj/Vipk_keyind_tb +verilator+rand+reset+2 +verilator+seed+1 >> $(BUILD)/results/$@.log 2>&1 \
+	  && tail -1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
+	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
+
+# The planted leak of the side-channel test, on a copy of the tree. Passes when the proof fails.
+formal-keyind-planted:
+	rm -rf $(KEYIND)/planted
+	mkdir -p $(KEYIND)/planted/tree
+	cp -r rtl formal $(KEYIND)/planted/tree/
+	patch -d $(KEYIND)/planted/tree -p1 < dv/sca/planted_leak.patch
+	$(call keyind_run,$(KEYIND)/planted/run,$(KEYIND)/planted/tree)
+	grep -q '^FAIL' $(KEYIND)/planted/run/keyind_prove/status
