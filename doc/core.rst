@@ -271,12 +271,42 @@ the last request so that its answer is seen. A read asks for one word, waits
 for its answer and writes the word into s0. An answer with ``denied`` or
 ``stale`` ends the job with KEY_POLICY.
 
+ECDSA signing
+-------------
+
+Signing has one step table for both field types (``ipk_proto_steps_sign``, 26
+steps). It computes s = (beta k)^-1 (beta e + r (beta d)) mod n with the
+routines ``RtSignR`` and ``RtSignS``, so the public r never multiplies an
+unmasked d.
+
+.. csv-table:: Signing steps
+   :header: "Step", "Action", "Status if it fails"
+   :widths: 6, 60, 18
+
+   "0 to 3", "Copy Gx and Gy from the staged table into x1 and y1, z1 = 1, and ``RtToMontP`` on a prime curve", ""
+   "4 to 5", "Copy d into s3, checked to lie in [1, n - 1] (key from memory)", "SCALAR_INVALID"
+   "6 to 7", "Draw the nonce k into s0 and the mask beta into s1, each in [1, n - 1]", ""
+   "8 to 12", "Blind k into the scalar register as on the other secret tables, with the load mask in s2", ""
+   "13 to 14", "Draw lambda into z1, then the ladder (``RtLadderPrime`` or ``RtLadderBinary``)", ""
+   "15 to 17", "Affine R (``RtAffineP`` or ``RtYRecovery``), checked on the curve, and x(R) out of Montgomery form on a prime curve", "FAULT"
+   "18", "``RtSignR``: r = x(R) mod n into x2", ""
+   "19 to 20", "Copy the digest into s2, keeping its leftmost bitlen(n) bits, and d into s3 again, from memory or from the slot", "KEY_POLICY if refused"
+   "21", "``RtSignS``: s into s0", ""
+   "22 to 23", "r or s is zero: start over at step 0", ""
+   "24 to 25", "Store r and s into the result area", ""
+
+The ladder keeps k in s0 and beta in s1 but overwrites s2, s3 and G, so d and
+e are copied after it and G is taken from the staged table at step 0. A zero r
+or s sends the table back to step 0, which copies G again and draws a new
+nonce, a new beta, new blinding words and a new lambda. Both cases have a
+probability of about 1/n, so they do not occur in the tests. The wait they cause
+depends only on the random words.
+
 Other operations
 ----------------
 
-ECDSA signing is not built in the core yet, and on a loaded curve table only
-verification over a prime field runs. Such a job ends with BAD_DESCRIPTOR and
-writes nothing. Binary verification on B-233 and B-283 runs the step table
+On a loaded curve table only verification over a prime field runs. Any other
+job on a loaded table ends with BAD_DESCRIPTOR and writes nothing. Binary verification on B-233 and B-283 runs the step table
 ``ipk_proto_steps_verify_binary``, which is described in the microcode
 document. A NOP that reaches a core ends with OK.
 
@@ -402,16 +432,18 @@ point and key of one operation on one curve, with the rng port always valid.
 ``make test-core-secret-<curve>`` measured them from dispatch to done:
 
 .. csv-table:: Secret-scalar operations, dispatch to done
-   :header: "Curve", "Ladder slots", "Point multiplication", "ECDH", "Key load"
-   :widths: 10, 10, 16, 12, 12
+   :header: "Curve", "Ladder slots", "Point multiplication", "ECDH", "Key load", "Signing"
+   :widths: 10, 10, 16, 12, 12, 12
 
-   "P-256", "448", "141,717", "141,712", "141,588"
-   "P-224", "416", "131,445", "131,440", "131,316"
-   "B-233", "426", "25,571", "25,566", "25,494"
-   "B-283", "539", "57,487", "57,481", "57,353"
+   "P-256", "448", "141,717", "141,712", "141,588", "148,497"
+   "P-224", "416", "131,445", "131,440", "131,316", "137,425"
+   "B-233", "426", "25,571", "25,566", "25,494", "31,996"
+   "B-283", "539", "57,487", "57,481", "57,353", "67,630"
 
 Key generation takes as long as key load plus the time of its rejected
-candidates. ``make test-core-verify-b233`` measures a B-233 verification at
+candidates. Signing draws k and beta by rejection, so its figure holds for the
+test's random words. On B-233 and B-283 about half of all candidates are
+rejected, because n lies just above a power of two. ``make test-core-verify-b233`` measures a B-233 verification at
 49,755 cycles.
 
 Tests
@@ -463,7 +495,12 @@ generations, whose slot key must lie in [1, n - 1] and give the returned point.
 For the slot jobs the test checks the written words, the commit and the context,
 curve, usage and generation of every request, and that a failed job commits
 nothing. Every successful job of one operation must take the cycle count of
-the first. Last come an entropy failure of three cycles in the middle of a key
+the first. Signing runs with a key from memory and digests of 160, 256 and 528
+bits, with d = n - 1, with the key in a slot and in an empty slot (KEY_POLICY),
+and with d = 0 and d = n (SCALAR_INVALID). Each signature must have r and s in
+[1, n - 1] and pass OpenSSL's ``ECDSA_do_verify`` with Q = d G. The signing
+jobs start from the same random words, so they reject the same candidates, and
+those with a key from memory must all take the same number of cycles. Last come an entropy failure of three cycles in the middle of a key
 load (ENTROPY_FAIL, no result, no commit, core zeroized) and a point
 multiplication whose random words are held back for 3,000 cycles, which must
 still give the right point and then run its usual length.

@@ -589,7 +589,10 @@ package ipk_pkg;
     StepOperandScalarAfterPoint,
     StepOperandResultX,
     StepOperandResultY,
-    StepOperandCofactor
+    StepOperandCofactor,
+    StepOperandResultS,
+    StepOperandGx,
+    StepOperandGy
   } step_operand_e;
 
   typedef enum logic [2:0] {
@@ -598,7 +601,8 @@ package ipk_pkg;
     StepFlagSignature,
     StepFlagOrder,
     StepFlagScalar,
-    StepFlagLambda
+    StepFlagLambda,
+    StepFlagRedraw
   } step_flag_e;
 
   typedef enum logic [2:0] {

@@ -7,3 +7,5 @@ public_flat_rd -module "ipk_proto_scalar" -var "share1_q"
 public_flat_rw -module "ipk_seq" -var "pc_parity_q"
 public_flat_rw -module "ipk_chk" -var "state_parity_q"
 public_flat_rw -module "ipk_proto_stage" -var "bank_parity_q"
+public_flat_rw -module "ipk_proto_copy" -var "control_parity_q"
+public_flat_rw -module "ipk_proto_random" -var "parity_q"

@@ -32,6 +32,7 @@ enum Status {
   kAborted = 0x0b,
 };
 constexpr int kOpVerify = 0x02;
+constexpr int kOpSign = 0x01;
 constexpr int kOpEcdh = 0x03;
 constexpr int kOpKeyGen = 0x04;
 constexpr int kOpKeyLoad = 0x05;
@@ -283,10 +284,11 @@ class Harness {
   void Stage(int bank, const Job& job) {
     const Curve& c = *g_curves.at(job.curve);
     int wd = (job.digest_bits + 63) / 64;
-    if (job.raw) wd = 0;
+    bool digest = !job.raw || job.op == kOpSign;
+    if (!digest) wd = 0;
     uint64_t job_word = uint64_t(job.op) | uint64_t(job.curve) << 8 |
                         uint64_t(job.flags) << 16 | uint64_t(job.slot) << 24 |
-                        uint64_t(job.context) << 32 | uint64_t(job.raw ? 0 : job.digest_bits) << 48;
+                        uint64_t(job.context) << 32 | uint64_t(digest ? job.digest_bits : 0) << 48;
     uint64_t size_word = uint64_t(job.key_generation) | uint64_t(c.wp) << 8 |
                          uint64_t(c.wn) << 12 | uint64_t(wd) << 16;
     StageWrite(bank, 0, job_word);
@@ -405,8 +407,12 @@ class Harness {
       root->tb_core__DOT__u_core__DOT__u_seq__DOT__pc_parity_q ^= 1;
     } else if (site == 2) {
       root->tb_core__DOT__u_core__DOT__u_chk__DOT__state_parity_q ^= 1;
-    } else {
+    } else if (site == 3) {
       root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_stage__DOT__bank_parity_q ^= 1;
+    } else if (site == 4) {
+      root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_copy__DOT__control_parity_q ^= 1;
+    } else {
+      root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_random__DOT__parity_q ^= 1;
     }
   }
 
@@ -1025,6 +1031,82 @@ void SecretCase(Harness& h, const Curve& c, const std::string& name, int op, con
   }
 }
 
+// ECDSA signing: the signature must pass OpenSSL's verification with Q = d G. Every signature
+// of one curve starts from the same random words, so the same candidates are rejected and every
+// one must take the same number of cycles, whatever its key and digest.
+void SignCase(Harness& h, const Curve& c, const std::string& name, const BIGNUM* d,
+              size_t digest_bytes, bool in_slot, bool slot_filled, uint64_t* cycles) {
+  std::vector<unsigned char> digest = RandomBytes(digest_bytes);
+  Job job;
+  job.op = kOpSign;
+  job.curve = c.id;
+  job.raw = true;
+  job.digest_bits = digest_bytes * 8;
+  job.operands = DigestWords(digest);
+  job.operands.resize((job.digest_bits + 63) / 64, 0);
+  Words dw = ToWords(d, c.wn);
+  h.ClearKeys();
+  if (in_slot) {
+    job.flags = 0x1;
+    job.slot = 11;
+    job.context = 2;
+    if (slot_filled) {
+      for (int i = 0; i < c.wn; i++) h.key(11).words[i] = dw[i];
+      h.key(11).committed = true;
+    }
+  } else {
+    job.operands.insert(job.operands.end(), dw.begin(), dw.end());
+  }
+  int expected = kOk;
+  if (!in_slot && (BN_is_zero(d) || BN_cmp(d, c.n.get()) >= 0)) expected = kScalarInvalid;
+  if (in_slot && !slot_filled) expected = kKeyPolicy;
+  h.SeedRng(0x5157);
+  SecretOutcome res = RunSecret(h, job);
+  char line[256];
+  snprintf(line, sizeof line, "%s: status 0x%02x, expected 0x%02x, %llu cycles", name.c_str(),
+           res.out.status, expected, (unsigned long long)res.out.cycles);
+  printf("%s\n", line);
+  Check(res.out.status == expected, line);
+  Check(res.zeroized, name + ": core zeroized");
+  if (in_slot) Check(h.key_read_usage() == 1, name + ": slot read asks for sign use");
+  if (expected != kOk) {
+    Check(res.out.result_words == 0, name + ": no result");
+    return;
+  }
+  Check(res.out.result_words == 2 * c.wn, name + ": 2 wn result words");
+  if (res.result.size() != size_t(2 * c.wn)) return;
+  BnPtr r = NewBn(), sv = NewBn();
+  auto to_bn = [&](int offset, BIGNUM* out) {
+    std::vector<unsigned char> bytes(8 * c.wn);
+    for (int i = 0; i < c.wn; i++) {
+      for (int b = 0; b < 8; b++) bytes[8 * i + b] = (res.result[offset + i] >> (8 * b)) & 0xff;
+    }
+    BN_lebin2bn(bytes.data(), bytes.size(), out);
+  };
+  to_bn(0, r.get());
+  to_bn(c.wn, sv.get());
+  Check(!BN_is_zero(r.get()) && BN_cmp(r.get(), c.n.get()) < 0 && !BN_is_zero(sv.get()) &&
+            BN_cmp(sv.get(), c.n.get()) < 0,
+        name + ": r and s in [1, n - 1]");
+  EC_KEY* key = EC_KEY_new();
+  EC_KEY_set_group(key, c.group);
+  EC_POINT* q = EC_POINT_new(c.group);
+  EC_POINT_mul(c.group, q, d, nullptr, nullptr, nullptr);
+  EC_KEY_set_public_key(key, q);
+  ECDSA_SIG* sig = ECDSA_SIG_new();
+  ECDSA_SIG_set0(sig, BN_dup(r.get()), BN_dup(sv.get()));
+  int verdict = ECDSA_do_verify(digest.data(), digest.size(), sig, key);
+  Check(verdict == 1, name + ": OpenSSL accepts the signature");
+  ECDSA_SIG_free(sig);
+  EC_POINT_free(q);
+  EC_KEY_free(key);
+  if (*cycles == 0) {
+    *cycles = res.out.cycles;
+  } else {
+    Check(*cycles == res.out.cycles, name + ": same cycle count as the first signature");
+  }
+}
+
 void RunSecretCurve(Harness& h, const Curve& c, const char* name) {
   std::string curve_name = name;
   std::map<int, uint64_t> cycles;
@@ -1203,6 +1285,57 @@ void RunSecretCurve(Harness& h, const Curve& c, const char* name) {
           curve_name + " kP waits for entropy and then runs its usual length");
     h.Release(bank);
     Check(h.WaitBankFree(bank), "bank free after release");
+  }
+  // Parity flips in the copy engine while idle and in the random fill mid-job: the job that
+  // sees the flip ends FAULT, and the next one runs normally
+  for (int site : {4, 5}) {
+    Job job = SecretJob(c, kOpPointMul, {px.get(), py.get(), random_k.get()});
+    int bank = g_bank;
+    g_bank ^= 1;
+    if (site == 4) {
+      h.FlipParity(site);
+      h.Tick();
+    }
+    h.Stage(bank, job);
+    h.Dispatch(bank);
+    bool flipped = site == 4;
+    auto* top = h.top();
+    Outcome out = h.WaitDone([&](uint64_t) {
+      if (!flipped && top->rng_ready_o) {
+        h.FlipParity(site);
+        flipped = true;
+      }
+    });
+    std::string tag = curve_name + (site == 4 ? " copy engine parity flip while idle"
+                                              : " random fill parity flip mid-draw");
+    printf("%s: status 0x%02x\n", tag.c_str(), out.status);
+    Check(out.status == kFault && out.result_words == 0, tag + " gives FAULT and no result");
+    Check(h.CoreZeroized(), tag + " zeroizes the core");
+    h.Release(bank);
+    Check(h.WaitBankFree(bank), tag + ": bank free after release");
+    SecretCase(h, c, curve_name + " kP after the flip", kOpPointMul, random_k.get(), px.get(),
+               py.get(), &cycles);
+  }
+
+  // Signing with keys from memory and from a slot, digests of 160 to 528 bits
+  {
+    uint64_t sign_cycles = 0;
+    BnPtr key = RandomBelow(c.n.get());
+    SignCase(h, c, curve_name + " sign, 256-bit digest", key.get(), 32, false, false,
+             &sign_cycles);
+    SignCase(h, c, curve_name + " sign, 160-bit digest", key.get(), 20, false, false,
+             &sign_cycles);
+    SignCase(h, c, curve_name + " sign, 528-bit digest", key.get(), 66, false, false,
+             &sign_cycles);
+    SignCase(h, c, curve_name + " sign, d = n - 1", n_minus.get(), 32, false, false,
+             &sign_cycles);
+    // A key from a slot is read word by word over the key port, so it has its own length
+    uint64_t slot_cycles = 0;
+    SignCase(h, c, curve_name + " sign, key in slot", key.get(), 32, true, true, &slot_cycles);
+    SignCase(h, c, curve_name + " sign, empty slot", key.get(), 32, true, false, &slot_cycles);
+    SignCase(h, c, curve_name + " sign, d = 0", zero.get(), 32, false, false, &sign_cycles);
+    SignCase(h, c, curve_name + " sign, d = n", c.n.get(), 32, false, false, &sign_cycles);
+    cycles[kOpSign] = sign_cycles;
   }
   for (const auto& [op, count] : cycles) {
     printf("%s operation 0x%02x, dispatch to done: %llu cycles\n", name, op,

@@ -215,6 +215,7 @@ module ipk_proto
   // Curve and operand geometry
   stage_addr_t address_p;
   stage_addr_t address_n;
+  stage_addr_t address_g;
   stage_addr_t address_operand;
   word_count_t chunks_p;
   word_count_t chunks_n;
@@ -222,9 +223,11 @@ module ipk_proto
   bit_length_t digest_shift;
 
   assign address_p = StageCurveAddr + stage_addr_t'(1);
-  // A binary table has no p, so n follows four elements instead of five
+  // A binary table has no p, so G and n come one element earlier
   assign address_n = address_p + stage_addr_t'(ctrl_q.words_p) *
       ((setup_field_mode == FieldPrime) ? stage_addr_t'(5) : stage_addr_t'(4));
+  assign address_g = address_p + stage_addr_t'(ctrl_q.words_p) *
+      ((setup_field_mode == FieldPrime) ? stage_addr_t'(3) : stage_addr_t'(2));
   assign chunks_p = (ctrl_q.words_p + word_count_t'(3)) >> 2;
   assign chunks_n = (ctrl_q.words_n + word_count_t'(3)) >> 2;
   assign step_chunks = (step.kind == StepKindCofactor) ? word_count_t'(1) :
@@ -251,6 +254,9 @@ module ipk_proto
       StepOperandResultX: address_operand = StageResultAddr;
       StepOperandResultY: address_operand = StageResultAddr + stage_addr_t'(ctrl_q.words_p);
       StepOperandCofactor: address_operand = address_n + stage_addr_t'(ctrl_q.words_n);
+      StepOperandResultS: address_operand = StageResultAddr + stage_addr_t'(ctrl_q.words_n);
+      StepOperandGx: address_operand = address_g;
+      StepOperandGy: address_operand = address_g + stage_addr_t'(ctrl_q.words_p);
       default: address_operand = StageOperandAddr;
     endcase
   end
@@ -317,6 +323,7 @@ module ipk_proto
   ) u_copy (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .clear_i       (ctrl_q.state == StFinish),
       .start_i       (copy_start),
       .cmd_i         (copy_cmd),
       .busy_o        (copy_busy),
@@ -791,7 +798,7 @@ module ipk_proto
     step_fail = 1'b0;
     if (ctrl_q.state == StStep && !seq_busy_i && step.kind == StepKindFail) begin
       step_fail = flag_failed;
-    end else if (stream_last && step.kind == StepKindZero) begin
+    end else if (stream_last && step.kind == StepKindZero && step.flag != StepFlagRedraw) begin
       step_fail = ctrl_q.all_zero && chunk_zero;
     end
   end
@@ -1048,6 +1055,11 @@ module ipk_proto
             ctrl_d.state = StStep;
             ctrl_d.step  = ctrl_q.step + 1'b1;
             ctrl_d.count = '0;
+          end
+          // A zero r or s of a signature starts the table over with a new nonce. This depends
+          // only on the random words drawn.
+          if (stream_last && step.flag == StepFlagRedraw && ctrl_q.all_zero && chunk_zero) begin
+            ctrl_d.step = step_index_t'(step.dst);
           end
         end
 

@@ -12,6 +12,7 @@ module ipk_proto_copy
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic clear_i,
 
     input  logic start_i,
     input  cmd_t cmd_i,
@@ -107,12 +108,15 @@ module ipk_proto_copy
   assign out_word  = shifted;
   assign out_index = word_count_t'(pair - 1'b1);
 
-  // The command, the slot counter and busy carry one parity bit, recomputed on every change
+  // The command, the slot counter and busy carry one parity bit, recomputed on every change.
+  // The clear at the end of every job returns them to zero, so an upset of the command fails
+  // one job and not every later one.
   logic control_parity_q;
-
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      control_parity_q <= 1'b0;
+    end else if (clear_i) begin
       control_parity_q <= 1'b0;
     end else if (start_i) begin
       control_parity_q <= ^{cmd_i, 1'b1, slot_t'(0)};
@@ -125,6 +129,15 @@ module ipk_proto_copy
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cmd_q <= '0;
+      busy_q <= 1'b0;
+      done_q <= 1'b0;
+      slot_q <= '0;
+      previous_q <= '0;
+      modulus_q <= '0;
+      less_q <= 1'b0;
+      nonzero_q <= 1'b0;
+    end else if (clear_i) begin
       cmd_q <= '0;
       busy_q <= 1'b0;
       done_q <= 1'b0;
@@ -179,7 +192,7 @@ module ipk_proto_copy
   assign nonzero_o = nonzero_q;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q && !clear_i)
   else $error("copy started while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> cmd_i.words != '0 &&
                    32'(cmd_i.words) <= MaxWords)

@@ -37,6 +37,22 @@ module ipk_proto_steps
       .step_o (step_verify_binary)
   );
 
+  logic prime_rom;
+  logic binary_rom;
+  assign binary_rom = (curve_i == CurveB233) || (curve_i == CurveB283);
+
+  step_t step_sign;
+
+  ipk_proto_steps_sign #(
+      .step_t  (step_t),
+      .StepBits(StepBits)
+  ) u_sign (
+      .binary_i     (binary_rom),
+      .key_in_slot_i(key_in_slot_i),
+      .index_i      (index_i),
+      .step_o       (step_sign)
+  );
+
   step_t step_secret_prime;
 
   ipk_proto_steps_secret_prime #(
@@ -62,10 +78,7 @@ module ipk_proto_steps
       .step_o       (step_secret_binary)
   );
 
-  logic prime_rom;
-  logic binary_rom;
-  assign binary_rom = (curve_i == CurveB233) || (curve_i == CurveB283);
-  assign prime_rom  = (curve_i == CurveP256) || (curve_i == CurveP224);
+  assign prime_rom = (curve_i == CurveP256) || (curve_i == CurveP224);
 
   // Loaded curves run the tables of their field type
   logic prime_curve;
@@ -84,6 +97,12 @@ module ipk_proto_steps
           supported_o = 1'b1;
         end else if (binary_curve && field_i != FieldBinaryMont) begin
           step_o = step_verify_binary;
+          supported_o = 1'b1;
+        end
+      end
+      OpEcdsaSign: begin
+        if (prime_rom || binary_rom) begin
+          step_o = step_sign;
           supported_o = 1'b1;
         end
       end
