@@ -133,7 +133,9 @@ Planted leak
 ``make formal-keyind-planted`` applies the deliberate test bug of the
 side-channel test (``dv/sca/planted_leak.patch``, a secret ``SEL`` that reads
 the register picked by the key bit) to a copy of the tree and runs the proof
-there. The target passes when the proof fails.
+there. The target passes when the proof fails. On the loaded machine it timed
+out in the same way as the proof itself, at step 6 of 24, so the proof has not
+yet shown that it can fail (listed in dv/known_issues.txt).
 
 Limits
 ------

@@ -272,8 +272,12 @@ module ipk_keyind_tb;
       end
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
     $finish;
+  end
+
+  // Verdict after the simulator's own finish message
+  final begin
+    $display("%0d passed, %0d failed", passed, failed);
   end
 
 endmodule

@@ -37,7 +37,7 @@ formal-keyind-sim:
 	  -Mdir $(KEYIND)/sim/obj -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
 	  $(KEYIND_RTL) $(KEYIND_OWN) $(KEYIND_DIR)/ipk_keyind_tb.sv --top-module ipk_keyind_tb \
 	  > $(BUILD)/results/$@.log 2>&1 \
-	  && $(KEYIND)/sim/obj/Vipk_keyind_tb +verilator+rand+reset+2 +verilator+seed+1 >> $(BUILD)/results/$@.log 2>&1 \
+	  && $(KEYIND)/sim/obj/Vipk_keyind_tb +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
