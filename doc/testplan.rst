@@ -80,7 +80,7 @@ Top-level tests
    :header: "Test", "Drives", "Checks", "Cover points", "State"
    :widths: 16, 28, 32, 24, 7
 
-   "test-top-activity-trace", "The activity trace on a small probe design with three registers of known activity", "Hamming distance and the set of registers written in every cycle against the test's own copy of the registers, combinational nets left out", "200 cycles", "passes"
+   "test-top-activity-trace", "The activity trace on a small probe design with three registers of known activity, its register list made by dv/sca/trace_signals.py from the Yosys netlist of the probe", "Hamming distance and the set of registers written in every cycle against the test's own copy of the registers, combinational nets left out of the list", "200 cycles", "passes"
    "test-top-verify", "P-256 and P-224 verifications of OpenSSL signatures from two contexts, valid and with e, r, s or Q altered, digests of 160 bits, of the curve's length and of 384 bits", "OK or SIG_INVALID as OpenSSL decides, every record against the model, all four cores seen busy", "each curve, digest shorter, equal, longer", "passes"
    "test-top-verify-ranges", "r and s at 0, 1, n - 1 and n, Q off the curve, a coordinate of p (or of degree m) or more, the all-zero point, the binary point with x = 0, on every ROM curve", "SIG_INVALID or POINT_INVALID per the check order, records against the model", "each value on each ROM curve", "fails, known issue"
    "test-top-sum-infinity", "Q = G, e = 1, r = n - 1, s = 1, and r = -e/d for a random key, on P-256 and B-233", "OpenSSL rejects every case, the model predicts SIG_INVALID, records against the model", "prime and binary", "fails, known issue"
@@ -113,31 +113,124 @@ Top-level tests
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
    "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "fails, known issue"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
-   "test-top-const-time", "Secret jobs on each ROM curve with different scalars and points and the same entropy words", "Core time identical for every scalar and point of one operation and curve", "each secret operation on each ROM curve", "plan"
+   "test-top-const-time", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on each ROM curve, each job alone on an idle block from reset, scalars and keys 1, n - 1, one of 20 bits, 2, one of half length and random ones (the make target runs the first 2 on P-256 and P-224, 5 on B-233, 3 on B-283), three points, the same entropy words (new words for each KEY_GEN)", "One core time (ipk_proto busy) and one descriptor-to-completion time for every run of one operation and curve", "each secret operation on each ROM curve, edge scalars", "fails, known issue"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "plan"
-   "test-top-trace-hash", "POINT_MUL of 0x2cc G on B-233 repeated from reset with 64 scalars (1, n - 1 and random ones), the same bus timing and the same entropy words, on a model with every variable public", "Equal run length and equal hashes over the 64 scalars. The hash covers the port handshakes and the AXI addresses, lengths and IDs, and internal variables only when named with +control, which the make target does not do.", "point multiplication on B-233", "fails, known issue"
-   "test-top-dom", "Point multiplications on B-233, B-283, P-224 and P-256 with random scalars, activity trace recorded", "Difference-of-means test over the ladder slots, no key candidate at 85% correctness or more", "each ROM curve", "plan"
+   "test-top-trace-hash", "POINT_MUL of 0x2cc G repeated from reset with 64 scalars (1, n - 1 and 62 random ones) on B-233 and the first 4 of them on P-256, the same bus timing and the same entropy words, on a model with every variable public", "Equal run length and equal hashes of the control trace of the four cores and the block ports (see `Key-independent control`_)", "point multiplication on B-233 and P-256", "fails, known issue"
+   "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "fails, known issue"
+   "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "fails, known issue"
 
-Side-channel checks
--------------------
+Key-independent control
+-----------------------
 
-The control trace of a cycle is the set of control, address, write-enable and
-select signals of every core, that is everything but data. test-top-trace-hash
-hashes the trace of a whole secret job and repeats the job with 64 random
-scalars. The entropy model returns the same words each time, so any difference
-between hashes comes from the scalar, and one difference fails the test. Note
-that ``make test-top-trace-hash`` hashes only the port handshakes and the AXI
-addresses, lengths and IDs of ``ipk_top`` for now. Internal signals join the
-hash only when they are named with ``+control=REGEX``, and the make target
-names none, so the control signals inside the cores are not yet covered.
+During a secret job the cycle count and every control, address, write-enable
+and select signal must depend only on the operation and the curve. Three tests
+check this in simulation, on the scalars, keys and points that they vary, and
+one more shows that the difference-of-means test can fail.
+
+The signal lists are taken from the elaborated design, not from name patterns.
+``dv/sca/trace_signals.py`` reads the Yosys netlist of ``ipk_top`` after
+``read_slang`` and ``proc`` and Verilator's JSON tree of the same design, and
+writes two lists into ``$(BUILD)/sca``:
+
+* ``registers.tsv`` holds every register of the block: each wire driven by a
+  flip-flop or a latch (the register-file clock-gate enables) and each memory
+  with a write port (register-file words, multiplier arrays, FIFOs, staging
+  and key RAMs), mapped to Verilator's public names. The design has about
+  3,250 of them.
+* ``control.tsv`` holds the control trace of one core. It contains every field
+  of every port of ``ipk_core`` and of its instances (``ipk_proto``,
+  ``ipk_seq``, ``ipk_mul``, ``ipk_alu``, ``ipk_rf``, ``ipk_chk`` and the curve
+  ROM) except data fields, and every register of ``ipk_seq`` and ``ipk_chk``
+  and of the controller, set-up, copy and staging blocks of ``ipk_proto``. These
+  are the PC, return stack, loop counters and call state of the sequencer, the
+  job-controller state with the key and entropy handshakes, the register-file
+  addresses, chunks and word enables, the unit valids, opcodes, moduli and
+  destinations, and the multiplier's row-issue and dummy-row outputs. Struct
+  ports are split into their fields with the offsets of the elaborated type.
+
+Data is left out of the control trace, and the list names every such field.
+Data fields are those of type ``chunk_t`` or ``word_t`` (operands, results,
+staging, key, entropy and curve ROM words, the carry word), the ALU compare
+flags, and the two scalar shares of ``scalar_rsp_t`` and ``alu_req_t``, which
+are the masked select of the ladder. The data registers left out are those of
+the scalar register (shares, and the exponents p - 2 and n - 2), the copy
+engine's operand words and compare flags, and the staging RAM. Fields inside
+the cores are hashed in every cycle, whether their valid is high or not. The
+block's own ports add their handshakes and the AXI addresses, lengths and IDs
+while valid.
+
+test-top-trace-hash repeats POINT_MUL of 0x2cc G from reset with 64 scalars (1,
+n - 1 and 62 random ones) on B-233, with the same bus timing and the same
+entropy words, and hashes the control trace of all four cores from the doorbell
+to the completion. Every run must take the same number of cycles and give the
+same hash. The make target adds the first 4 of the same list on P-256, whose
+runs are five times longer.
+
+test-top-const-time runs each secret job alone on an idle block, from reset,
+and measures the core time (``busy_o`` of ``ipk_proto``, from dispatch until
+its done is taken) and the time from the first read of the descriptor to the
+write response of the completion record. It covers POINT_MUL, ECDH with a
+memory key, KEY_GEN and ECDSA_SIGN with a memory key on each ROM curve. The
+scalars (the key for ECDH and signing) are 1, n - 1, one of 20 bits, 2, one of
+half the length of n and 64 random ones, in that order, and the points rotate
+over three random points. A point multiplication takes about 26,000 cycles on
+B-233, 58,000 on B-283 and over 100,000 on the prime curves, and the simulator
+manages a few thousand cycles a second, so the make target cuts each list after
+its first runs: 2 on P-256 and P-224, 5 on B-233 and 3 on B-283. The whole list
+is run with ``+runs_CURVE=69``. Signing also gets a new digest each time. All jobs of
+one operation use the same entropy words, except KEY_GEN, whose key is drawn
+from entropy, so each of its runs gets other words. To keep rejected candidates
+out of these runs, the entropy model clears bit (bitlen(n) - 1) mod 32 of
+every word, so the first candidate of every rejection sampling is accepted.
+Every run of one operation and curve must take the same core time and the same
+block time.
+
+The test was run by parts with ``+curves`` and ``+runs_CURVE`` on the model of
+``make test-top-const-time``. Every run of one operation and curve gave the
+same core time and the same block time:
+
+.. csv-table:: Core cycles of secret jobs, dispatch to done taken
+   :header: "Curve", "POINT_MUL", "ECDH", "KEY_GEN", "Runs"
+   :widths: 10, 12, 12, 12, 8
+
+   "B-233", "25,586", "25,581", "", "8"
+   "B-283", "57,507", "57,501", "57,376", "3"
+   "P-224", "131,457", "131,452", "", "2"
+   "P-256", "141,729", "", "", "3"
+
+Signing is not in the core yet, so its runs end BAD_DESCRIPTOR. Empty cells
+were not reached in the time of the run. The model simulates about 2,900
+cycles a second, so the make target takes about a quarter of an hour.
+
+The activity trace is the Hamming distance of every register of
+``registers.tsv`` in every cycle, together with the set of registers whose
+value changed. A register rewritten with its own value does not show, because
+the trace reads values, while the register-file clock-gate enables show every
+write of the register file. test-top-activity-trace checks the trace on a
+probe design, with the probe's register list made by the same script.
 
 test-top-dom runs the difference-of-means test of SCA Resistant Implementation
-of the Montgomery kP-Algorithm, section 4.2, on the simulated activity trace in
-place of a power trace. The trace is cut into ladder slots, each point of the
-mean slot classifies every slot as a key bit, and each resulting key candidate
-is compared with the scalar the ladder actually processed (the blinded
-scalar). A candidate of 85% correctness or more on any of the four ROM curves
-fails the test.
+of the Montgomery kP-Algorithm, section 4.2, on the activity trace of one
+point multiplication with a random scalar and point on each of B-233, B-283,
+P-224 and P-256. The slots are cut where the ladder index of the sequencer's
+scalar request changes in ladder mode. The bit processed in each slot is read
+from the scalar response, where the two shares give k_i XOR k_i+1, and the
+blinded scalar rebuilt from these bits must equal k mod n, which shows that the
+slots and bits are those of the job. The test runs on the sum over all
+registers, on the sum over each unit of the core and each unit outside the
+cores, and on each register of the core, both its Hamming distance and whether
+it was written. For each point of the mean slot it forms a key candidate and
+compares it with the bit of the same slot, of the slot before and of the slot
+after (the section's models v1 to v3), for the scalar bits k_i and for the
+select bits k_i XOR k_i+1, and counts an inverted candidate as well. The first
+and last slots are left out. A candidate of 85% correctness or more fails the
+test.
+
+test-top-dom-planted shows that this test can fail. It copies the tree into
+``$(BUILD)/sca/planted``, applies ``dv/sca/planted_leak.patch`` (deliberate
+test bugs, listed in ``dv/sca/planted_bugs.tsv``, never part of the product),
+builds the copy, and runs test-top-dom on P-256 expecting a candidate of 85%
+or more.
 
 test-top-no-key-leak compares every register read and every DMA write beat
 with every private key the test created or loaded. Keys made by KEY_GEN are not
@@ -167,8 +260,8 @@ Cycle targets
 
    "P-256 verification per job and core, DMA included, two contexts, four cores busy", "80,000 cycles at most", "test-top-verify-cycles", "passes"
    "B-233 ladder slot with the multiplier busy in every cycle", "48 cycles", "test-seq-b233-slot", "fails, known issue"
-   "Secret-scalar operation time independent of scalar and point", "one count per operation and curve", "test-top-const-time", "plan"
-   "Difference-of-means key candidates, B-233, B-283, P-224, P-256", "below 85% correctness", "test-top-dom", "plan"
+   "Secret-scalar operation time independent of scalar and point", "one count per operation and curve", "test-top-const-time", "fails, known issue"
+   "Difference-of-means key candidates, B-233, B-283, P-224, P-256", "below 85% correctness", "test-top-dom", "fails, known issue"
 
 At 80 MHz the first target gives 4,000 P-256 verifications per second from
 four cores. A missed target is a failing check and goes into

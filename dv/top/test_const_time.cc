@@ -81,16 +81,15 @@ int count_option(int argc, char** argv, const std::string& prefix, int fallback)
   return fallback;
 }
 
-// Scalars 1, 2, n - 1, two with long runs of leading zeros, then random ones
-std::vector<Bn> scalar_list(Random& random, const Bn& n, int random_count) {
-  std::vector<Bn> scalars = {Bn(1), Bn(2), bn_sub(n, Bn(1))};
+// Scalars 1, n - 1, two with long runs of leading zeros and 2, then random ones, cut to the count
+std::vector<Bn> scalar_list(Random& random, const Bn& n, int count) {
   Bn short_scalar = random.bits(20);
   BN_set_bit(short_scalar.get(), 19);
-  scalars.push_back(short_scalar);
   Bn half = random.bits(n.bits() / 2);
   BN_set_bit(half.get(), n.bits() / 2 - 1);
-  scalars.push_back(half);
-  for (int i = 0; i < random_count; ++i) scalars.push_back(random.nonzero_below(n));
+  std::vector<Bn> scalars = {Bn(1), bn_sub(n, Bn(1)), short_scalar, Bn(2), half};
+  while (static_cast<int>(scalars.size()) < count) scalars.push_back(random.nonzero_below(n));
+  scalars.resize(count);
   return scalars;
 }
 
@@ -109,13 +108,14 @@ int test_const_time(int argc, char** argv, const Options& options) {
 
   std::set<std::string> curves = list_option(argc, argv, "+curves=");
   std::set<std::string> operations = list_option(argc, argv, "+operations=");
-  int default_count = options.jobs ? options.jobs : 64;
+  // Runs per operation and curve: the five edge scalars and 64 random ones unless +runs_CURVE= says less
+  int default_count = options.jobs ? options.jobs : 69;
 
   for (const CurveChoice& choice : kCurves) {
     if (!curves.empty() && !curves.count(choice.name)) continue;
     const Curve& curve = bench.curve(choice.id);
     const Bn& n = curve.order();
-    int random_count = count_option(argc, argv, std::string("+scalars_") + choice.name + "=", default_count);
+    int runs = count_option(argc, argv, std::string("+runs_") + choice.name + "=", default_count);
 
     // With the bit at bitlen(n) - 1 of every random word clear, the first candidate of every
     // rejection sampling is accepted, so key generation with new entropy has no extra draw.
@@ -130,7 +130,7 @@ int test_const_time(int argc, char** argv, const Options& options) {
     for (const char* operation : kOperations) {
       if (!operations.empty() && !operations.count(operation)) continue;
       std::string what = std::string(operation) + " on " + curve.name();
-      std::vector<Bn> scalars = scalar_list(random, n, random_count);
+      std::vector<Bn> scalars = scalar_list(random, n, runs);
       std::map<uint64_t, int> core_times;
       std::map<uint64_t, int> block_times;
       int completed = 0;

@@ -21,7 +21,7 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
   TopBench bench(argc, argv, options.seed);
   auto& h = bench.h;
   Checker& checker = h.checker;
-  int scalars = options.jobs ? options.jobs : 64;
+  int default_scalars = options.jobs ? options.jobs : 64;
 
   // The control list comes from the elaborated design (dv/sca/trace_signals.py)
   std::string control_file = path_option(argc, argv, "+control=");
@@ -49,6 +49,8 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
   const std::pair<const char*, uint8_t> kCurves[] = {{"p256", kCurveP256}, {"p224", kCurveP224}, {"b233", kCurveB233}, {"b283", kCurveB283}};
   for (const auto& [name, id] : kCurves) {
     if (list.find(name) == std::string::npos) continue;
+    std::string count = path_option(argc, argv, (std::string("+runs_") + name + "=").c_str());
+    int scalars = count.empty() ? default_scalars : std::atoi(count.c_str());
     const Curve& curve = bench.curve(id);
     Affine point = curve.mul_generator(Bn(0x2cc));
     std::set<uint64_t> hashes;

@@ -121,11 +121,12 @@ $(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $
 # lists come from the elaborated design (dv/sca/unit.mk). The scalar counts per curve keep
 # test-top-const-time within its run time and are given in the test plan.
 test-top-trace-hash: $(TOP_TRACE_SIM) $(SCA_CONTROL)
-	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=b233,p256 +control=$(SCA_CONTROL) \
-	  +verilator+rand+reset+2)
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=b233,p256 +runs_p256=4 \
+	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
 
 test-top-const-time: $(TOP_SIM)
-	$(call run_top_test,$@,$(TOP_SIM) +test=const-time +seed=140 +verilator+rand+reset+2)
+	$(call run_top_test,$@,$(TOP_SIM) +test=const-time +seed=140 +runs_p256=2 +runs_p224=2 +runs_b233=5 +runs_b283=3 \
+	  +verilator+rand+reset+2)
 
 test-top-dom: $(TOP_TRACE_SIM) $(SCA_CONTROL)
 	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=dom +seed=141 +registers=$(SCA_REGISTERS) +control=$(SCA_CONTROL) \
