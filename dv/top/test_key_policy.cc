@@ -12,13 +12,13 @@ int test_key_policy(int argc, char** argv, const Options& options) {
   // Ring r runs in context r
   bench.standard_setup(3, 3);
   const Curve& p256 = bench.curve(kCurveP256);
-  const Curve& b233 = bench.curve(kCurveB233);
+  const Curve& p224 = bench.curve(kCurveP224);
 
-  // Context 1 owns a signing key on P-256 in slot 3 and an ECDH key on B-233 in slot 4
+  // Context 1 owns a signing key on P-256 in slot 3 and an ECDH key on P-224 in slot 4
   Bn sign_key = bench.random.nonzero_below(p256.order());
-  Bn ecdh_key = bench.random.nonzero_below(b233.order());
+  Bn ecdh_key = bench.random.nonzero_below(p224.order());
   engine.submit(1, bench.key_load(1, kCurveP256, 3, sign_key, IPK_DESC_FLAG_USAGE_SIGN));
-  engine.submit(1, bench.key_load(1, kCurveB233, 4, ecdh_key, IPK_DESC_FLAG_USAGE_ECDH));
+  engine.submit(1, bench.key_load(1, kCurveP224, 4, ecdh_key, IPK_DESC_FLAG_USAGE_ECDH));
   engine.doorbell(1);
   engine.wait_all(1500000);
   uint32_t meta3 = h.read(IPK_KEY_META(3));
@@ -30,18 +30,18 @@ int test_key_policy(int argc, char** argv, const Options& options) {
   // would wipe its slot if it were ever dispatched.
   int bits = bench.digest_bits(kCurveP256);
   Affine p256_peer = p256.mul_generator(bench.random.nonzero_below(p256.order()));
-  Affine b233_peer = b233.mul_generator(bench.random.nonzero_below(b233.order()));
+  Affine p224_peer = p224.mul_generator(bench.random.nonzero_below(p224.order()));
   std::vector<int> refused;
   refused.push_back(engine.submit(2, bench.sign(2, kCurveP256, bench.random.bits(bits), bits, Bn(0), 3)));
-  refused.push_back(engine.submit(2, bench.ecdh(2, kCurveB233, b233_peer, Bn(0), 4)));
+  refused.push_back(engine.submit(2, bench.ecdh(2, kCurveP224, p224_peer, Bn(0), 4)));
   refused.push_back(engine.submit(2, bench.key_load(2, kCurveP256, 3, bench.random.nonzero_below(p256.order()),
                                                     IPK_DESC_FLAG_USAGE_SIGN)));
-  refused.push_back(engine.submit(2, bench.key_load(2, kCurveB233, 4, Bn(0), IPK_DESC_FLAG_USAGE_ECDH)));
+  refused.push_back(engine.submit(2, bench.key_load(2, kCurveP224, 4, Bn(0), IPK_DESC_FLAG_USAGE_ECDH)));
   refused.push_back(engine.submit(2, bench.key_gen(2, kCurveP256, 3, IPK_DESC_FLAG_USAGE_SIGN)));
 
   // The owner itself with the wrong usage, the wrong curve or an empty slot
   refused.push_back(engine.submit(1, bench.ecdh(1, kCurveP256, p256_peer, Bn(0), 3)));
-  refused.push_back(engine.submit(1, bench.sign(1, kCurveB233, bench.random.bits(240), 240, Bn(0), 4)));
+  refused.push_back(engine.submit(1, bench.sign(1, kCurveP224, bench.random.bits(224), 224, Bn(0), 4)));
   refused.push_back(engine.submit(1, bench.sign(1, kCurveP224, bench.random.bits(224), 224, Bn(0), 3)));
   refused.push_back(engine.submit(1, bench.sign(1, kCurveP256, bench.random.bits(bits), bits, Bn(0), 9)));
 
@@ -76,10 +76,9 @@ int test_key_policy(int argc, char** argv, const Options& options) {
   int sign_job = engine.submit(1, bench.sign(1, kCurveP256, bench.random.bits(bits), bits, Bn(0), 3));
   engine.jobs[sign_job].prediction.check = ResultCheck::kSignature;
   engine.jobs[sign_job].prediction.public_key = p256.mul_generator(sign_key);
-  Bn peer_log = bench.random.nonzero_below(b233.order());
-  Affine peer = b233.mul_generator(peer_log);
-  int ecdh_job = engine.submit(1, bench.ecdh(1, kCurveB233, peer, Bn(0), 4));
-  engine.jobs[ecdh_job].prediction.result = b233.mul(ecdh_key, peer).x.words(b233.field_words());
+  Affine peer = p224.mul_generator(bench.random.nonzero_below(p224.order()));
+  int ecdh_job = engine.submit(1, bench.ecdh(1, kCurveP224, peer, Bn(0), 4));
+  engine.jobs[ecdh_job].prediction.result = p224.mul(ecdh_key, peer).x.words(p224.field_words());
   engine.jobs[ecdh_job].prediction.check = ResultCheck::kExact;
   engine.doorbell(1);
   engine.wait_all(1500000);

@@ -31,12 +31,42 @@ int test_key_sweep(int argc, char** argv, const Options& options) {
   checker.check(bool(ram), "key RAM is public");
   CoreMonitor cores(h, access);
 
-  // Power-on reset: the sweep leaves the key RAM all zero
-  h.reset();
-  h.wait_until([&] { return !(h.read(IPK_STATUS) & IPK_STATUS_SWEEP); }, 20000, "reset sweep ends");
-  checker.check(key_ram_clear(ram), "key RAM all zero after the reset sweep");
-
   const Curve& p256 = bench.curve(kCurveP256);
+
+  // Power-on reset, then key loads queued while the reset sweep runs. No core may start before
+  // SWEEP reads 0, and every row of the key RAM that no load names is zero when it does.
+  h.reset();
+  bench.standard_setup(2, 2);
+  cores.clear();
+  Bn early[2];
+  for (int slot = 0; slot < 2; ++slot) {
+    early[slot] = bench.random.nonzero_below(p256.order());
+    engine.submit(0, bench.key_load(0, kCurveP256, slot, early[slot], IPK_DESC_FLAG_USAGE_SIGN));
+  }
+  engine.doorbell(0);
+  uint64_t reset_sweeping = 0;
+  bool reset_sweep_seen = false;
+  h.wait_until(
+      [&] {
+        bool sweeping = h.read(IPK_STATUS) & IPK_STATUS_SWEEP;
+        if (sweeping) {
+          reset_sweeping = h.cycle();
+          reset_sweep_seen = true;
+        }
+        return !sweeping;
+      },
+      20000, "reset sweep ends");
+  checker.check(reset_sweep_seen, "key loads queued while the reset sweep runs");
+  checker.check(ram && ram.zero(2 * 16), "key RAM rows of every other slot zero when the reset sweep ends");
+  for (int core = 0; core < kCores; ++core) {
+    checker.check(cores.first(core) == 0 || cores.first(core) > reset_sweeping,
+                  "no key job starts on core " + std::to_string(core) + " while the reset sweep runs");
+  }
+  engine.wait_all(1500000);
+  bench.engine.forget_all();
+  h.reset();
+  h.wait_until([&] { return !(h.read(IPK_STATUS) & IPK_STATUS_SWEEP); }, 20000, "second reset sweep ends");
+  checker.check(key_ram_clear(ram), "key RAM all zero after a reset sweep over loaded keys");
 
   // Key jobs queued during a zeroize sweep wait for it: no core starts before SWEEP reads 0
   bench.standard_setup(2, 2);

@@ -69,7 +69,7 @@ void start_secret_traffic(TopBench& bench, const CoreMonitor& cores, bool alone)
     bench.engine.submit(0, d);
   }
   bench.engine.doorbell(0);
-  bench.h.wait_until([&] { return alone ? cores.any_busy() : cores.all_busy(); }, 400000,
+  bench.h.wait_until([&] { return alone ? cores.any_busy() : cores.all_busy(); }, 100000,
                      alone ? "the lone secret job starts" : "every core runs a secret job");
 }
 
