@@ -284,7 +284,7 @@ unmasked d.
    :widths: 6, 60, 18
 
    "0 to 3", "Copy Gx and Gy from the staged table into x1 and y1, z1 = 1, and ``RtToMontP`` on a prime curve", ""
-   "4 to 5", "Copy d into s3, checked to lie in [1, n - 1] (key from memory)", "SCALAR_INVALID"
+   "4 to 5", "Copy d into s3, checked to lie in [1, n - 1], or read it from the slot", "SCALAR_INVALID, or KEY_POLICY if the slot refuses"
    "6 to 7", "Draw the nonce k into s0 and the mask beta into s1, each in [1, n - 1]", ""
    "8 to 12", "Blind k into the scalar register as on the other secret tables, with the load mask in s2", ""
    "13 to 14", "Draw lambda into z1, then the ladder (``RtLadderPrime`` or ``RtLadderBinary``)", ""
@@ -296,7 +296,10 @@ unmasked d.
    "24 to 25", "Store r and s into the result area", ""
 
 The ladder keeps k in s0 and beta in s1 but overwrites s2, s3 and G, so d and
-e are copied after it and G is taken from the staged table at step 0. A zero r
+e are copied after it and G is taken from the staged table at step 0. A key in
+a slot is therefore read twice, at step 4, so that the job reads its key at the
+start as the interface specification requires, and again at step 20. Both
+reads check the generation recorded at dispatch. A zero r
 or s sends the table back to step 0, which copies G again and draws a new
 nonce, a new beta, new blinding words and a new lambda. Both cases have a
 probability of about 1/n, so they do not occur in the tests. The wait they cause

@@ -35,8 +35,9 @@ module ipk_proto_steps_sign
     step.flag = StepFlagNone;
     step.status = StatusOk;
     unique case (index_i)
-      // G from the staged table, because a redraw finds the set-up copy overwritten, and d
-      // checked before anything is drawn
+      // G from the staged table, because a redraw finds the set-up copy overwritten. d is
+      // checked, or read from its slot so that a refused slot ends the job at once, before
+      // anything is drawn
       StepBits'(0): begin
         step.kind = StepKindCopy;
         step.operand = StepOperandGx;
@@ -58,11 +59,14 @@ module ipk_proto_steps_sign
         end
       end
       StepBits'(4): begin
-        if (!key_in_slot_i) begin
+        step.dst = RegS3;
+        if (key_in_slot_i) begin
+          step.kind  = StepKindKeyRead;
+          step.order = 1'b1;
+        end else begin
           step.kind = StepKindCopy;
           step.operand = StepOperandR;
           step.flag = StepFlagScalar;
-          step.dst = RegS3;
         end
       end
       StepBits'(5): begin
