@@ -245,16 +245,15 @@ chain is three four-cycle steps long (the multiplicand rows, digit 3, then
 digits 1 and 0), and the resolve takes one more cycle. For five words and
 more the interval is the row count, 2 w c.
 
-Closure at 12.5 ns has not been checked with ``make synth``. A quick mapping
-of single modules onto the SG13G2 slow-corner cells, with buffering but
-without wires, suggests that the accumulate stage fits and that a 64 x 64
-word multiply does not fit one cycle on its own. The row stages could not be
-judged this way, because their unbuffered register fanout dominated. The
-multiply concerns four places: the multiply by the modulus constant in the
-issue stage of a reduction row, the lookahead multiply in stage 2 and the two
-first-digit multiplies. A radix-4 Booth word multiplier, or one more stage in
-the reduction loop (five cycles instead of four, which lowers the
-throughput), are the ways out.
+Closure at 12.5 ns has not been checked yet, because no run of ``make synth``
+has completed. A quick mapping of single modules onto the SG13G2 slow-corner
+cells, with buffering but without wires, suggested that the accumulate stage
+fits and that a 64 x 64 word multiply does not fit one cycle on its own. Every
+such multiply is therefore split over two cycles: the lookahead multiply over
+stages 2 and 3, the reduction-digit multiply over the accumulate stage and the
+issue stage, and each first-digit multiply over two registered cycles. The row
+stages could not be judged by that mapping, because their unbuffered register
+fanout dominated.
 
 Secret mode
 -----------
