@@ -144,6 +144,55 @@ through a whole core on loaded secp128r1, secp128r2 (with x(R) at least 2 n),
 brainpoolP256r1, prime256v1, secp384r1 and secp521r1, and a table with b = 0 on
 each, which ends with CURVE_INVALID.
 
+Operations on loaded curves
+---------------------------
+
+After set-up a loaded curve runs the step tables of its field type. Point
+multiplication, ECDH with a key from memory and verification take the prime
+tables on a loaded prime curve and the binary tables on a loaded binary curve,
+with the lengths that set-up gives them (word counts, slot count from h n,
+windows of the exponents). Key load and key generation go through the same
+tables, but ipk_sched binds key slots to ROM curves only, so those jobs never
+reach a core with a loaded table. Signing takes its one table on loaded prime
+curves and loaded binary curves on the fast path.
+
+A binary polynomial off the fast path runs in carry-less Montgomery mode, where
+every element is held as x R mod f. The ALU squarer folds fast-path polynomials
+only, so in this mode ipk_seq sends SQR to the multiplier as a product of the
+operand with itself. The choice follows the curve's field mode and never the
+routine. The binary secret table adds two steps in this mode, ``RtToMontP``
+after the input point is copied (step 2) and ``RtFromMontP`` after the result
+check (step 20), and the rest of the table moves down by one or two. The
+binary inversion and the y-recovery start from one_p, which is R mod f in this
+mode and 1 on the fast path, rather than from an immediate 1. Verification and
+signing are selected on the fast path only. In Montgomery mode ``RtJointPrepB``
+sets wz with an immediate 1, ``RtCompareXB`` would reduce x(R) in Montgomery
+form, and the signing table copies G and x(R) without a conversion.
+
+.. csv-table:: Job cycles on loaded curves, dispatch to done (``make test-core-loaded-ops-*``)
+   :header: "Curve", "Mode", "wp, wn", "h", "Point multiplication", "Signing", "Verification"
+   :widths: 18, 18, 8, 5, 14, 10, 12
+
+   "secp128r1", "prime", "2, 2", "1", "60,810", "63,315", ""
+   "secp128r2", "prime", "2, 2", "4", "106,634", "109,139", ""
+   "sect163k1", "binary, fast path", "3, 3", "2", "20,997", "25,066", "33,251"
+   "sect233k1", "binary, fast path", "4, 4", "4", "27,636", "34,485", "51,119"
+   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "4", "71,289", "", ""
+   "secp521r1", "prime", "9, 9", "1", "1,512,523", "", ""
+   "sect571r1", "binary, fast path", "9, 9", "2", "236,155", "", "379,666"
+
+``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
+as OpenSSL gives it (the x^233 + x^159 + 1 curve is built in OpenSSL as in
+``make test-setup``) and run two point multiplications, one with a random k and
+one with k = 3, on random points, then ECDH with a random key. Each result must
+equal OpenSSL's ``EC_POINT_mul`` and both point multiplications must take the
+same number of cycles. Outside Montgomery mode a signature with a key from
+memory follows, and it must pass OpenSSL's ``ECDSA_do_verify`` with Q = d G. The nine-word curves (``-p521`` and ``-b571``) run one
+point multiplication only and no signing, to keep the run time down. On sect163k1, sect233k1
+and sect571r1 an OpenSSL signature is verified as it is and with s + 1, and the
+status must match ``ECDSA_do_verify``. The verification column gives the
+valid signature of one run, because its length depends on the public scalars.
+
 ECDSA verification
 ------------------
 
@@ -188,8 +237,9 @@ Point multiplication, ECDH and keys
 -----------------------------------
 
 Point multiplication, ECDH, key load and key generation share one step table
-per field type, ``ipk_proto_steps_secret_prime`` (23 steps, P-256 and P-224)
-and ``ipk_proto_steps_secret_binary`` (22 steps, B-233 and B-283). The four
+per field type, ``ipk_proto_steps_secret_prime`` (23 steps) and
+``ipk_proto_steps_secret_binary`` (22 steps, 24 in carry-less Montgomery mode).
+The four
 operations differ only in where the point and the scalar come from and in what
 is written at the end, so every job of one operation on one curve runs the
 same steps in the same cycles.
@@ -308,8 +358,9 @@ depends only on the random words.
 Other operations
 ----------------
 
-On a loaded curve table only verification over a prime field runs. Any other
-job on a loaded table ends with BAD_DESCRIPTOR and writes nothing. Binary verification on B-233 and B-283 runs the step table
+Verification and signing in carry-less Montgomery mode end with BAD_DESCRIPTOR
+and write nothing. Binary verification on B-233, B-283 and
+loaded fast-path curves runs the step table
 ``ipk_proto_steps_verify_binary``, which is described in the microcode
 document. A NOP that reaches a core ends with OK.
 

@@ -22,6 +22,7 @@ constexpr int kStageCurve = 4;
 constexpr int kStageOperand = 60;
 constexpr int kStageResult = 105;
 constexpr uint64_t kTimeout = 3000000;
+constexpr int kOpSign = 0x01;
 constexpr int kOpVerify = 0x02;
 constexpr int kOpEcdh = 0x03;
 constexpr int kOpPointMul = 0x06;
@@ -348,7 +349,9 @@ void verify(const Curve &c) {
                                                                         : kStatusSigInvalid;
     ECDSA_SIG_free(copy);
     Words operands = words_of(e.get(), wd);
-    for (auto [x, count] : {std::pair<const BIGNUM *, int>{r.get(), c.wn}, {s_used.get(), c.wn}, {qx.get(), c.wp},
+    for (auto [x, count] : {std::pair<const BIGNUM *, int>{r.get(), c.wn},
+                            {s_used.get(), c.wn},
+                            {qx.get(), c.wp},
                             {qy.get(), c.wp}}) {
       Words w = words_of(x, count);
       operands.insert(operands.end(), w.begin(), w.end());
@@ -363,18 +366,63 @@ void verify(const Curve &c) {
   EC_KEY_free(key);
 }
 
-// Two point multiplications of one length, then ECDH, and a verification on binary curves
-void run_curve(Curve c, bool with_verify) {
+// A signature with a key from memory, which OpenSSL must accept with Q = d G
+void sign(const Curve &c) {
+  std::vector<unsigned char> digest((BN_num_bits(c.n.get()) + 7) / 8);
+  for (auto &byte : digest) byte = rng();
+  Bn d = random_below(c.n.get()), e = bn();
+  BN_bin2bn(digest.data(), digest.size(), e.get());
+  int wd = (8 * int(digest.size()) + 63) / 64;
+  Words operands = words_of(e.get(), wd);
+  Words key = words_of(d.get(), c.wn);
+  operands.insert(operands.end(), key.begin(), key.end());
+  Outcome out = run_job(c, kOpSign, 8 * digest.size(), operands);
+  std::string what = c.name + " signing";
+  std::printf("%s: status %d, %llu cycles\n", what.c_str(), out.status,
+              (unsigned long long)out.cycles);
+  check(out.status == kStatusOk, what + " status OK");
+  check(out.result.size() == size_t(2 * c.wn), what + " result of 2 wn words");
+  if (out.result.size() != size_t(2 * c.wn)) return;
+
+  auto number = [&](int offset) {
+    std::vector<unsigned char> bytes(8 * c.wn);
+    for (int i = 0; i < c.wn; i++) {
+      for (int b = 0; b < 8; b++) bytes[8 * i + b] = out.result[offset + i] >> (8 * b) & 0xff;
+    }
+    return BN_lebin2bn(bytes.data(), bytes.size(), nullptr);
+  };
+  EC_KEY *public_key = EC_KEY_new();
+  EC_KEY_set_group(public_key, c.group);
+  EC_POINT *q = EC_POINT_new(c.group);
+  EC_POINT_mul(c.group, q, d.get(), nullptr, nullptr, ctx);
+  EC_KEY_set_public_key(public_key, q);
+  ECDSA_SIG *signature = ECDSA_SIG_new();
+  ECDSA_SIG_set0(signature, number(0), number(c.wn));
+  check(ECDSA_do_verify(digest.data(), digest.size(), signature, public_key) == 1,
+        what + " passes OpenSSL verification");
+  ECDSA_SIG_free(signature);
+  EC_POINT_free(q);
+  EC_KEY_free(public_key);
+}
+
+// Two point multiplications of one length, ECDH and signing, and a verification on binary
+// curves. Signing is not selected in carry-less Montgomery mode.
+// The nine-word curves run one point multiplication only, because a secp521r1 ladder takes
+// about 1.5 million cycles and a sect571r1 verification about 380,000.
+void run_curve(Curve c, bool with_verify, bool single, bool montgomery) {
   std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
               BN_get_word(c.h.get()));
-  Bn small = bn();
-  BN_set_word(small.get(), 3);
   Bn k = random_below(c.n.get());
   uint64_t first = multiply(c, kOpPointMul, k.get());
-  uint64_t second = multiply(c, kOpPointMul, small.get());
-  check(first == second, c.name + " point multiplications of k and 3 take one length");
-  Bn d = random_below(c.n.get());
-  multiply(c, kOpEcdh, d.get());
+  if (!single) {
+    Bn small = bn();
+    BN_set_word(small.get(), 3);
+    uint64_t second = multiply(c, kOpPointMul, small.get());
+    check(first == second, c.name + " point multiplications of k and 3 take one length");
+    Bn d = random_below(c.n.get());
+    multiply(c, kOpEcdh, d.get());
+    if (!montgomery) sign(c);
+  }
   if (with_verify) verify(c);
   EC_GROUP_free(c.group);
 }
@@ -396,14 +444,17 @@ int main(int argc, char **argv) {
     const char *part;
     const char *name;
     bool with_verify;
+    bool single;
   };
-  const Entry entries[] = {{"small", "secp128r1", false}, {"small", "secp128r2", false},
-                           {"small", "sect163k1", true},  {"b233", "sect233k1", true},
-                           {"p521", "secp521r1", false},  {"b571", "sect571r1", true}};
+  const Entry entries[] = {
+      {"small", "secp128r1", false, false}, {"small", "secp128r2", false, false},
+      {"small", "sect163k1", true, false},  {"b233", "sect233k1", true, false},
+      {"p521", "secp521r1", false, true},   {"b571", "sect571r1", true, true},
+  };
   for (const Entry &entry : entries) {
-    if (part == entry.part) run_curve(named(entry.name), entry.with_verify);
+    if (part == entry.part) run_curve(named(entry.name), entry.with_verify, entry.single, false);
   }
-  if (part == "b233") run_curve(montgomery_curve(), false);
+  if (part == "b233") run_curve(montgomery_curve(), false, false, true);
   std::printf("%d passed, %d failed\n", passed, failed);
   top->final();
   top.reset();

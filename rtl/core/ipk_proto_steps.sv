@@ -37,9 +37,15 @@ module ipk_proto_steps
       .step_o (step_verify_binary)
   );
 
+  // Loaded curves run the tables of their field type
   logic prime_rom;
   logic binary_rom;
+  logic prime_curve;
+  logic binary_curve;
+  assign prime_rom = (curve_i == CurveP256) || (curve_i == CurveP224);
   assign binary_rom = (curve_i == CurveB233) || (curve_i == CurveB283);
+  assign prime_curve = prime_rom || (curve_i == CurveLoaded && field_i == FieldPrime);
+  assign binary_curve = binary_rom || (curve_i == CurveLoaded && field_i != FieldPrime);
 
   step_t step_sign;
 
@@ -47,7 +53,7 @@ module ipk_proto_steps
       .step_t  (step_t),
       .StepBits(StepBits)
   ) u_sign (
-      .binary_i     (binary_rom),
+      .binary_i     (binary_curve),
       .key_in_slot_i(key_in_slot_i),
       .index_i      (index_i),
       .step_o       (step_sign)
@@ -78,14 +84,6 @@ module ipk_proto_steps
       .step_o       (step_secret_binary)
   );
 
-  assign prime_rom = (curve_i == CurveP256) || (curve_i == CurveP224);
-
-  // Loaded curves run the tables of their field type
-  logic prime_curve;
-  logic binary_curve;
-  assign prime_curve  = prime_rom || (curve_i == CurveLoaded && field_i == FieldPrime);
-  assign binary_curve = binary_rom || (curve_i == CurveLoaded && field_i != FieldPrime);
-
   always_comb begin
     step_o = '0;
     step_o.kind = StepKindEnd;
@@ -101,7 +99,7 @@ module ipk_proto_steps
         end
       end
       OpEcdsaSign: begin
-        if (prime_rom || binary_rom) begin
+        if (prime_curve || (binary_curve && field_i != FieldBinaryMont)) begin
           step_o = step_sign;
           supported_o = 1'b1;
         end
