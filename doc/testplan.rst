@@ -226,6 +226,15 @@ select bits k_i XOR k_i+1, and counts an inverted candidate as well. The first
 and last slots are left out. A candidate of 85% correctness or more fails the
 test.
 
+The first runs of both tests on B-233 fail. In test-top-trace-hash the point
+multiplications with k = 1 and k = n - 1 take the same 26,782 cycles, and
+their control traces differ only in the register-zero flag of ``ipk_seq``
+(``zero_q`` and its parity). test-top-dom finds a key candidate of 100%
+correctness against the select bits in the summed Hamming distance of
+``ipk_alu`` at point 26 of the 50-cycle slot. The test prints the best
+candidate with its unit or register and its point. Both results are listed in
+dv/known_issues.txt.
+
 test-top-dom-planted shows that this test can fail. It copies the tree into
 ``$(BUILD)/sca/planted``, applies ``dv/sca/planted_leak.patch`` (deliberate
 test bugs, listed in ``dv/sca/planted_bugs.tsv``, never part of the product),

@@ -108,14 +108,14 @@ int test_dom(int argc, char** argv, const Options& options) {
   bool expect_leak = !path_option(argc, argv, "+expect=").compare("leak");
 
   ActivityTrace trace;
-  if (!checker.check(trace.load(h.context(), path_option(argc, argv, "+registers=")),
-                     "register list bound to the model: " + trace.error())) {
+  bool loaded = trace.load(h.context(), path_option(argc, argv, "+registers="));
+  if (!checker.check(loaded, "register list bound to the model: " + trace.error())) {
     return bench.finish();
   }
   std::vector<std::vector<ControlField>> per_core;
   std::string error;
-  if (!checker.check(load_control_fields(h.context(), path_option(argc, argv, "+control="), 4, per_core, error),
-                     "control list bound to the model: " + error)) {
+  bool bound = load_control_fields(h.context(), path_option(argc, argv, "+control="), 4, per_core, error);
+  if (!checker.check(bound, "control list bound to the model: " + error)) {
     return bench.finish();
   }
   SlotProbe probes[4];
@@ -178,6 +178,11 @@ int test_dom(int argc, char** argv, const Options& options) {
           starts.push_back(t);
           indices.push_back(now.index);
         }
+      }
+      // SCAL switches to ladder mode a cycle before SETC loads the first index
+      if (starts.size() > 1 && starts[1] - starts[0] < 4) {
+        starts.erase(starts.begin());
+        indices.erase(indices.begin());
       }
       if (starts.size() > 16) {
         core = c;

@@ -33,9 +33,8 @@ def fail(message):
 
 
 def verilator_scope(top, path):
-    """g_core[0].u_core.u_rf.g_entry[3] -> TOP.ipk_top.g_core__BRA__0__KET__.u_core.u_rf.g_entry__BRA__3__KET__"""
-    scope = re.sub(r"\[(\d+)\]", r"__BRA__\1__KET__", path)
-    return "TOP." + top + ("." + scope if scope else "")
+    """g_core[0].u_core.u_rf.g_entry[3] -> TOP.ipk_top.g_core[0].u_core.u_rf.g_entry[3], as Verilator's symbol table names it"""
+    return "TOP." + top + ("." + path if path else "")
 
 
 def split_variable(path):
@@ -236,8 +235,14 @@ def main():
     parser.add_argument("--control-out")
     args = parser.parse_args()
 
+    # Variables of unnamed blocks get generated names in the netlist and none that the model's
+    # symbol table knows, so they are listed as comments
     registers = []
+    unnamed = []
     for wire, kind in read_registers(args.netlist, args.top).items():
+        if "$" in wire:
+            unnamed.append(wire)
+            continue
         scope, name = split_variable(wire)
         registers.append((verilator_scope(args.top, scope), name, kind, wire))
     if not registers:
@@ -247,6 +252,8 @@ def main():
         out.write("# scope\tvariable\tkind\tname in the elaborated design, from trace_signals.py\n")
         for scope, name, kind, wire in registers:
             out.write("%s\t%s\t%s\t%s\n" % (scope, name, kind, wire))
+        for wire in sorted(unnamed):
+            out.write("# in an unnamed block, not traced: %s\n" % wire)
 
     if not args.tree:
         print("trace_signals: %d registers" % len(registers))

@@ -60,9 +60,7 @@ PublicVariable find_variable(VerilatedContext& context, const std::string& scope
 }
 
 std::string model_scope(const std::string& top, const std::string& path) {
-  static const std::regex index(R"(\[(\d+)\])");
-  std::string scope = std::regex_replace(path, index, "__BRA__$1__KET__");
-  return "TOP." + top + (scope.empty() ? "" : "." + scope);
+  return "TOP." + top + (path.empty() ? "" : "." + path);
 }
 
 bool ActivityTrace::load(VerilatedContext& context, const std::string& list_file) {

@@ -42,8 +42,8 @@ struct PublicVariable {
 // The model must be built with --public-flat-rw, or the symbol table holds only ports.
 PublicVariable find_variable(VerilatedContext& context, const std::string& scope, const std::string& name);
 
-// Model scope of a name in the elaborated design: g_core[1].u_core becomes
-// TOP.<top>.g_core__BRA__1__KET__.u_core
+// Model scope of an instance path in the elaborated design: g_core[1].u_core becomes
+// TOP.<top>.g_core[1].u_core, as the symbol table names generate blocks
 std::string model_scope(const std::string& top, const std::string& path);
 
 // A field of the control-trace list, bound to one core

@@ -15,7 +15,11 @@ class ControlHash {
   // Control fields of the cores from the control list; data fields are skipped
   std::vector<ControlField> internal;
 
+  // Hash of each internal field on its own, to name the fields where two runs differ
+  std::vector<uint64_t> field_values;
+
   void start() {
+    field_values.assign(internal.size(), kOffset);
     value_ = kOffset;
     cycles_ = 0;
     running_ = true;
@@ -32,9 +36,12 @@ class ControlHash {
     if (t.m_axi_arvalid) mix(t.m_axi_araddr, t.m_axi_arlen, t.m_axi_arid);
 
     // Fields inside the cores count in every cycle, valid or not
-    for (const ControlField& field : internal) {
+    for (size_t index = 0; index < internal.size(); ++index) {
+      const ControlField& field = internal[index];
       if (field.data) continue;
       const PublicVariable& variable = field.variable;
+      uint64_t before = value_;
+      value_ = field_values[index];
       for (size_t element = 0; element < variable.elements; ++element) {
         if (field.width == 0) {
           const uint8_t* base = variable.data + element * variable.element_bytes;
@@ -46,6 +53,9 @@ class ControlHash {
           mix(variable.field(lsb, width, element));
         }
       }
+      field_values[index] = value_;
+      value_ = before;
+      mix(field_values[index]);
     }
     ++cycles_;
   }

@@ -27,8 +27,8 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
   std::string control_file = path_option(argc, argv, "+control=");
   std::vector<std::vector<ControlField>> per_core;
   std::string error;
-  if (!checker.check(load_control_fields(h.context(), control_file, 4, per_core, error),
-                     "control list bound to the model: " + error)) {
+  bool bound = load_control_fields(h.context(), control_file, 4, per_core, error);
+  if (!checker.check(bound, "control list bound to the model: " + error)) {
     return bench.finish();
   }
   ControlHash<Top> hash;
@@ -54,6 +54,7 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
     const Curve& curve = bench.curve(id);
     Affine point = curve.mul_generator(Bn(0x2cc));
     std::set<uint64_t> hashes;
+    std::vector<uint64_t> first_fields;
     uint64_t first_cycles = 0;
     bool equal_length = true;
     int completed = 0;
@@ -79,7 +80,13 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
       }
       ++completed;
       hashes.insert(hash.value());
-      if (run == 0) first_cycles = hash.cycles();
+      if (run == 0) first_cycles = hash.cycles(), first_fields = hash.field_values;
+      int named = 0;
+      for (size_t i = 0; i < first_fields.size() && named < 8; ++i) {
+        if (first_fields[i] == hash.field_values[i]) continue;
+        std::printf("     %s run %d differs from run 0 in %s\n", name, run, hash.internal[i].name.c_str());
+        ++named;
+      }
       equal_length &= hash.cycles() == first_cycles;
     }
     checker.check(completed == scalars, curve.name() + ": every run completed with OK");
