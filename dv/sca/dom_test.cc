@@ -269,6 +269,9 @@ int test_dom(int argc, char** argv, const Options& options) {
         }
       }
     }
+    // The best candidate of a single register is printed too, to point at the source
+    Candidate best_of_units = dom.best;
+    dom.best = Candidate();
     size_t active = 0;
     std::vector<double> distance_values(kept * points), written_values(kept * points);
     for (uint32_t i = 0; i < per_register.size(); ++i) {
@@ -287,6 +290,9 @@ int test_dom(int argc, char** argv, const Options& options) {
       dom.run(written_values, trace.variables()[i].name + " written");
     }
 
+    std::printf("     %s: best single register %.1f%% (%s, point %d, model %s)\n", curve.name().c_str(),
+                100 * dom.best.correctness, dom.best.trace.c_str(), dom.best.point, dom.best.model.c_str());
+    if (best_of_units.correctness > dom.best.correctness) dom.best = best_of_units;
     const Candidate& best = dom.best;
     std::printf("     %s: %zu slots of %d points, %zu registers active, %llu key candidates, best %.1f%% (%s, point %d, "
                 "model %s)\n",
