@@ -413,9 +413,11 @@ these bits (names under the core instance, ``u_core`` in ``tb_core``).
    "Blinding preparation", "u_proto.u_scalar.ctrl_q", "u_proto.u_scalar.parity_q"
    "Sequencer PC, stack, counters, call state, zero flags", "u_seq.pc_q and the others", "u_seq.pc_parity_q, stack_parity_q, counter_parity_q, call_parity_q, zero_parity_q"
    "Check unit state and curve mode", "u_chk.state_q", "u_chk.state_parity_q, mode_parity_q"
+   "Inversion exponents p - 2 and n - 2, one bit a word", "u_proto.u_scalar.exponent_p_q, exponent_n_q", "u_proto.u_scalar.exponent_p_parity_q, exponent_n_parity_q"
 
-The inversion exponents p - 2 and n - 2 in the scalar register
-(``u_proto.u_scalar.exponent_p_q`` and ``exponent_n_q``) carry no parity yet.
+The curve mode in ipk_chk is cleared at the start of every job with the check
+state. An upset of it fails the job it meets with FAULT and no later job,
+because that job can end before set-up writes the mode again.
 
 ipk_sched can end a job early with kill. A kill for the running bank stops it
 and reports the kill's status. A kill for a queued bank reports done for that

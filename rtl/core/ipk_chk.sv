@@ -89,7 +89,10 @@ module ipk_chk
     endcase
   end
 
-  assign parity_error = (^state_q != state_parity_q) || (^mode_q != mode_parity_q);
+  logic mode_error;
+
+  assign mode_error = ^mode_q != mode_parity_q;
+  assign parity_error = (^state_q != state_parity_q) || mode_error;
 
   // A compare that nobody armed means the step sequence and the microcode disagree, and a
   // closed check that saw no compare cannot have tested anything. Both count as faults.
@@ -120,6 +123,12 @@ module ipk_chk
     if (clear_i) begin
       state_d = '0;
       state_d.status = StatusOk;
+      // The mode is cleared with the check state, so an upset of it fails the job it meets
+      // and no later one, because that job can end before set-up writes the mode again
+      if (mode_error) begin
+        state_d.error  = 1'b1;
+        state_d.status = StatusFault;
+      end
     end else begin
       if (check_valid_i) begin
         state_d.armed = 1'b1;
@@ -167,6 +176,9 @@ module ipk_chk
   // Curve mode of the job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      mode_q <= '0;
+      mode_parity_q <= 1'b0;
+    end else if (clear_i) begin
       mode_q <= '0;
       mode_parity_q <= 1'b0;
     end else if (cfg_valid_i && cfg_i.sel == CfgMode) begin

@@ -83,6 +83,9 @@ module ipk_proto_scalar
   bank_t share1_q;
   exponent_t exponent_p_q;
   exponent_t exponent_n_q;
+  logic [MaxWords-1:0] exponent_p_parity_q;
+  logic [MaxWords-1:0] exponent_n_parity_q;
+  logic exponent_error;
   logic borrow_p_q;
   logic borrow_n_q;
   scalar_rsp_t rsp_q, rsp_d;
@@ -120,7 +123,7 @@ module ipk_proto_scalar
   word_t share0_word;
   word_t share1_word;
 
-  assign first_word = (ctrl_q.word == '0);
+  assign first_word  = (ctrl_q.word == '0);
   assign share0_word = share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
   assign share1_word = share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
 
@@ -229,8 +232,8 @@ module ipk_proto_scalar
           ctrl_d.word = ctrl_q.word + 1'b1;
           if (ctrl_q.word == word_index_t'(blind_words - 1'b1)) begin
             ctrl_d.phase = PhaseTimesH;
-            ctrl_d.word = '0;
-            ctrl_d.step = step_t'(WordBits - 1);
+            ctrl_d.word  = '0;
+            ctrl_d.step  = step_t'(WordBits - 1);
           end
         end
       end
@@ -288,7 +291,7 @@ module ipk_proto_scalar
     end
   end
 
-  assign parity_error_o = (^ctrl_q) != parity_q;
+  assign parity_error_o = ((^ctrl_q) != parity_q) || exponent_error;
   assign blind_busy_o = (ctrl_q.phase != PhaseIdle);
   assign slots_o = ctrl_q.slots;
 
@@ -331,8 +334,7 @@ module ipk_proto_scalar
         order_carry_q <= order_sum[WordBits];
       end
       if (ctrl_q.phase == PhaseTimesT && share0_word != '0) begin
-        product_bits_q <= LoopBits'({ctrl_q.word, 6'b0}) +
-            LoopBits'(word_bit_length(share0_word));
+        product_bits_q <= LoopBits'({ctrl_q.word, 6'b0}) + LoopBits'(word_bit_length(share0_word));
       end
       if (secret_load || tail) begin
         load_carry_q <= sum[ChunkBits] ^ carry_mask[sum_chunk+1'b1];
@@ -395,26 +397,43 @@ module ipk_proto_scalar
     if (!rst_ni) begin
       exponent_p_q <= '0;
       exponent_n_q <= '0;
-      borrow_p_q   <= 1'b0;
-      borrow_n_q   <= 1'b0;
+      exponent_p_parity_q <= '0;
+      exponent_n_parity_q <= '0;
+      borrow_p_q <= 1'b0;
+      borrow_n_q <= 1'b0;
     end else if (clear_i) begin
       exponent_p_q <= '0;
       exponent_n_q <= '0;
-      borrow_p_q   <= 1'b0;
-      borrow_n_q   <= 1'b0;
+      exponent_p_parity_q <= '0;
+      exponent_n_parity_q <= '0;
+      borrow_p_q <= 1'b0;
+      borrow_n_q <= 1'b0;
     end else begin
       if (cfg_valid_i && cfg_i.sel == CfgMode) begin
         exponent_p_q <= '0;
         exponent_n_q <= '0;
+        exponent_p_parity_q <= '0;
+        exponent_n_parity_q <= '0;
       end
       if (cfg_p) begin
         exponent_p_q[cfg_i.index*WordBits+:WordBits] <= difference[WordBits-1:0];
+        exponent_p_parity_q[cfg_i.index] <= ^difference[WordBits-1:0];
         borrow_p_q <= difference[WordBits];
       end
       if (cfg_n) begin
         exponent_n_q[cfg_i.index*WordBits+:WordBits] <= difference[WordBits-1:0];
+        exponent_n_parity_q[cfg_i.index] <= ^difference[WordBits-1:0];
         borrow_n_q <= difference[WordBits];
       end
+    end
+  end
+
+  // Word parity of the inversion exponents
+  always_comb begin
+    exponent_error = 1'b0;
+    for (int word = 0; word < MaxWords; word++) begin
+      exponent_error |= (^exponent_p_q[word*WordBits+:WordBits]) != exponent_p_parity_q[word];
+      exponent_error |= (^exponent_n_q[word*WordBits+:WordBits]) != exponent_n_parity_q[word];
     end
   end
 
