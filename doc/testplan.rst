@@ -231,8 +231,10 @@ multiplications with k = 1 and k = n - 1 take the same 26,782 cycles, and
 their control traces differ only in the register-zero flag of ``ipk_seq``
 (``zero_q`` and its parity). test-top-dom finds a key candidate of 100%
 correctness against the select bits in the Hamming distance of the ALU work
-register ``work0_q`` at point 26 of the 50-cycle slot. The test prints the best
-candidate of the units and of the single registers with its point. Both results are listed in
+register ``work0_q`` at point 26 of the 50-cycle slot, and on P-256 one in
+the Hamming distance of word 0 of r6 (x1) at point 4 of the 296-cycle slot.
+The test prints the best candidate of the units and of the single registers
+with its point. Both results are listed in
 dv/known_issues.txt.
 
 test-top-dom-planted shows that this test can fail. It copies the tree into
