@@ -399,15 +399,15 @@ module ipk_proto_scalar
       exponent_n_q <= '0;
       exponent_p_parity_q <= '0;
       exponent_n_parity_q <= '0;
-      borrow_p_q <= 1'b0;
-      borrow_n_q <= 1'b0;
+      borrow_p_q   <= 1'b0;
+      borrow_n_q   <= 1'b0;
     end else if (clear_i) begin
       exponent_p_q <= '0;
       exponent_n_q <= '0;
       exponent_p_parity_q <= '0;
       exponent_n_parity_q <= '0;
-      borrow_p_q <= 1'b0;
-      borrow_n_q <= 1'b0;
+      borrow_p_q   <= 1'b0;
+      borrow_n_q   <= 1'b0;
     end else begin
       if (cfg_valid_i && cfg_i.sel == CfgMode) begin
         exponent_p_q <= '0;
