@@ -29,6 +29,9 @@
     ; pass finish L = (lambda x : lambda) and D = (lambda : 0).
 binary_slot:
     mul     bx_l, b_px, bz_l
+    ; z2 is dead until the end, and each load of 0 into it clears the ALU's result
+    ; register, which would otherwise hold one of the two select inputs
+    ldi     z2, 0
     sel     bz_i, bz_d, bz_l
     xor     bx_d, r9, t4
     sqr     t3, bz_i
@@ -36,6 +39,7 @@ binary_slot:
     sqr     t4, t3
     mul     t4, b_m, t4
     xor     bx_l, bx_l, r10
+    ldi     z2, 0
     sel     bx_i, bx_d, bx_l
     mul     t0, bx_l, bz_d
     sqr     t2, bx_i
@@ -51,6 +55,7 @@ binary_slot:
     xor     bx_d, r9, t4
     xor     bx_l, bx_l, r10
     scal    bit
+    ldi     z2, 0
     sel     x1, bx_d, bx_l
     sel     z1, bz_d, bz_l
     sel     x2, bx_l, bx_d

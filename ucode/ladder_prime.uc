@@ -25,6 +25,11 @@
     scal    ladder
     setc    c0, bound-1
 ladder_slot:
+    ; x1 still holds the sum, so it is cleared first; otherwise the select would flip no
+    ; bits of x1 for one bit value and about half of them for the other
+    ldi     x1, 0
+    ldi     y1, 0
+    ldi     z1, 0
     sel     x1, dx, lx
     sel     y1, dy, ly
     sel     z1, dz, lz
@@ -49,6 +54,9 @@ ladder_slot:
 
     ; result is the sum when k_0 is set
     scal    bit
+    ldi     x1, 0
+    ldi     y1, 0
+    ldi     z1, 0
     sel     x1, dx, lx
     sel     y1, dy, ly
     sel     z1, dz, lz

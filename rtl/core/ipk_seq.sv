@@ -559,6 +559,10 @@ module ipk_seq
     if (rf_wr1_valid_o) begin
       zero_d[rf_wr1_o.addr] = wr1_zero && (rf_wr1_o.chunk == '0 || zero_q[rf_wr1_o.addr]);
     end
+    // A secret call never branches on data, and its values must not reach control state
+    if (mul_secret_o) begin
+      zero_d = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
