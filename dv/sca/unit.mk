@@ -51,7 +51,7 @@ sca-planted-tree:
 	@test -f dv/sca/planted_leak.patch || (echo "dv/sca/planted_leak.patch is missing"; false)
 	rm -rf $(SCA_COPY)
 	mkdir -p $(SCA_COPY)
-	cp -r Makefile rtl ucode scripts dv include formal $(SCA_COPY)
+	cp -r Makefile rtl ucode scripts dv include formal syn $(SCA_COPY)
 	cd $(SCA_COPY) && patch -p1 --no-backup-if-mismatch < dv/sca/planted_leak.patch
 	if grep -q '^+++ b/ucode/' dv/sca/planted_leak.patch; then $(MAKE) --no-print-directory -C $(SCA_COPY) ucode; fi
 
