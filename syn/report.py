@@ -36,8 +36,9 @@ def parse_stat(text):
         if current is None:
             continue
         fields = line.split()
-        if len(fields) == 2 and fields[0].isdigit() and fields[1] in ("cells", "submodules"):
-            section = fields[1]
+        # "N cells" or "N AREA cells", and "N submodules" or "N - submodules"
+        if len(fields) >= 2 and fields[0].isdigit() and fields[-1] in ("cells", "submodules"):
+            section = fields[-1]
             if section == "cells":
                 modules[current]["cells"] = int(fields[0])
             continue
@@ -83,6 +84,8 @@ def cells_section(work, top):
     if top not in modules:
         raise ReportError(f"{top} missing from the statistics")
     memo = {}
+    if total(modules, top, memo) == 0:
+        raise ReportError(f"{top}: no cells counted in the statistics")
     lines = [f"{top}: {total(modules, top, memo):,} cells"]
     rows = []
 
