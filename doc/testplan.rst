@@ -24,10 +24,8 @@ active while the block is in reset.
 The State column gives one of three states. "passes" means the test is in
 ``make test`` and passes. "fails, known issue" means it is in ``make test``,
 fails, and is listed with its reason in dv/known_issues.txt. "plan" means the
-test does not exist yet. Most top-level tests fail for now because point
-multiplication, signing, ECDH, key generation, key load and binary-curve
-verification are not built, and the core ends such jobs with BAD_DESCRIPTOR.
-Prime-curve verification runs end to end.
+test does not exist yet. The states below are those of the last full run of
+``make test``.
 
 Unit tests
 ----------
@@ -66,12 +64,26 @@ Unit tests
    "test-sched-arb", "The ring arbiter with random requests, priorities and weights", "Every grant against a model of the arbitration rules, each ring's share of the grants within one round of its weight over the sum of the weights", "each priority level, every ring of a level always requesting", "passes"
    "test-core-p256", "One ipk_core through its staging port, P-256 verifications with digests of 160, 256 and 528 bits", "Status against OpenSSL ECDSA_do_verify, or against the range and curve rules for a Q that OpenSSL cannot hold, register file and scalar register zero after every job, bank released and cleared, one P-256 verification within 80,000 cycles from dispatch to done", "valid and tampered signatures, r and s at 0, n and 2^(64 wn) - 1, a coordinate of p or more, Q off the curve and (0, 0), both sums at infinity", "passes"
    "test-core-p224", "One ipk_core, P-224 verifications with digests of 256 and 384 bits, then fault, kill, back-to-back and reset cases", "Verification status as in test-core-p256, FAULT with no result and a zeroized core for parity flips in ipk_proto, ipk_seq and ipk_chk, kill of the running and of a queued job, the next job started right after a done, stage write held off in the first cycle after reset, FAULT for a staged p or n that differs from the ROM, BAD_DESCRIPTOR for an operation not built", "flips during set-up, the inversion and the joint multiplication, a bank-state parity flip while idle, reset during the joint multiplication", "passes"
-   "test-core-worst", "One ipk_core, a P-256 verification with e = r = 2^255 - 1 and s = 1, so the joint multiplication adds in 255 of 256 slots", "Status against OpenSSL, cycles from dispatch to done within 80,000", "worst-case joint multiplication", "fails, known issue"
-   "test-core-sign-mask", "One core signing with a known key, a monitor on the multiplier operands", "No product takes d unmasked, and no product pairs r with d unmasked, and the signature verifies in OpenSSL", "slot key and memory key", "plan"
+   "test-core-worst", "One ipk_core, a P-256 verification with e = r = 2^255 - 1 and s = 1, so the joint multiplication adds in 255 of 256 slots", "Status against OpenSSL, cycles from dispatch to done within 80,000", "worst-case joint multiplication", "passes"
+   "test-core-sign-mask", "One core signing with a known key, a monitor on the multiplier operands", "No product takes d unmasked, and no product pairs r with d unmasked, and the signature verifies in OpenSSL", "slot key and memory key", "passes"
    "test-core-fault", "One core with parity faults forced in sequencer and controller state during every operation", "FAULT, no result in the result area, core state cleared", "fault in each protected register", "plan"
+   "test-secret", "The sequencer, register file, multiplier, ALU and scalar register on P-256, P-224, B-233 and B-283, running the blinded ladders and the signing routines", "kP, r and s against OpenSSL and the signatures through ECDSA_do_verify, equal cycle counts across scalars, a multiplier row in every ladder cycle", "k = 1 and n - 1, binary points with an order-two part", "passes"
+   "test-setup", "Curve set-up of one core for every ROM curve and for loaded secp128r1, secp128r2, sect131r1, sect163k1, sect233k1, prime256v1, secp384r1, secp521r1, sect571r1 and x^233 + x^159 + 1, and 15 tables that each break one rule", "Derived constants against OpenSSL BIGNUM, CURVE_INVALID for every broken rule, equal set-up length for two generators", "each acceptance rule, fast path and Montgomery mode, 2 and 9 words", "passes"
+   "test-core-loaded", "One core, verifications on loaded secp128r1, secp128r2, brainpoolP256r1, prime256v1, secp384r1 and secp521r1, and a table with b = 0 on each", "Status against ECDSA_do_verify for valid and tampered signatures, CURVE_INVALID", "x(R) at least 2 n on secp128r2, 2 and 9 words", "passes"
+   "test-core-loaded-ops-small", "One core, point multiplication, ECDH and signing on loaded secp128r1, secp128r2 and sect163k1", "Results against EC_POINT_mul, signatures through ECDSA_do_verify", "cofactors 1, 2 and 4", "passes"
+   "test-core-loaded-ops-b233", "One core, the same operations on loaded sect233k1 and on y^2 + xy = x^3 + 1 over x^233 + x^159 + 1", "As test-core-loaded-ops-small", "carry-less Montgomery mode with squarings on the multiplier", "passes"
+   "test-core-loaded-ops-p521", "One core, one point multiplication on loaded secp521r1", "The point against EC_POINT_mul", "nine-word prime field", "passes"
+   "test-core-loaded-ops-b571", "One core, one point multiplication and a valid and a tampered verification on loaded sect571r1", "Results against OpenSSL", "nine-word binary field", "passes"
+   "test-core-secret-p256", "One core with a random-word source and a key-port model, point multiplication, ECDH, key load, key generation and signing on P-256", "Results against OpenSSL, SCALAR_INVALID and POINT_INVALID inputs, equal cycle counts across scalars, slot writes and commit, ENTROPY_FAIL, parity flips in the copy engine and the random fill", "k = 1, n - 1, 0 and n, an entropy failure, waits for entropy, rejected random candidates", "passes"
+   "test-core-secret-p224", "As test-core-secret-p256 on P-224", "As test-core-secret-p256", "as test-core-secret-p256", "passes"
+   "test-core-secret-b233", "As test-core-secret-p256 on B-233", "As test-core-secret-p256, and x = 0 rejected", "as test-core-secret-p256", "passes"
+   "test-core-secret-b283", "As test-core-secret-p256 on B-283", "As test-core-secret-b233", "as test-core-secret-p256", "passes"
+   "test-core-verify-b233", "One core, B-233 verifications of OpenSSL signatures, valid and tampered", "Status against ECDSA_do_verify, SIG_INVALID for a sum at infinity", "intermediate doubling, sum at infinity", "passes"
+   "test-core-ladder-slots", "The model with every variable public, point multiplications on every ROM curve", "Field products on the multiplier port, at least six a slot on B-233 and B-283, and the slot count of the blinded ladder against bitlen(h n) + 64 rw", "each ROM curve", "passes"
 
-Nonce rejection sampling belongs to ipk_proto and is not built, so no test
-checks it yet. test-core-p224 forces parity faults during verification only.
+Nonce and key rejection sampling in ipk_proto is checked by the secret core
+tests, which feed the random-word port with words that fall outside [1, n - 1]
+as well as inside it.
 
 Top-level tests
 ---------------
@@ -82,42 +94,46 @@ Top-level tests
 
    "test-top-activity-trace", "The activity trace on a small probe design with three registers of known activity, its register list made by dv/sca/trace_signals.py from the Yosys netlist of the probe", "Hamming distance and the set of registers written in every cycle against the test's own copy of the registers, combinational nets left out of the list", "200 cycles", "passes"
    "test-top-verify", "P-256 and P-224 verifications of OpenSSL signatures from two contexts, valid and with e, r, s or Q altered, digests of 160 bits, of the curve's length and of 384 bits", "OK or SIG_INVALID as OpenSSL decides, every record against the model, all four cores seen busy", "each curve, digest shorter, equal, longer", "passes"
-   "test-top-verify-ranges", "r and s at 0, 1, n - 1 and n, Q off the curve, a coordinate of p (or of degree m) or more, the all-zero point, the binary point with x = 0, on every ROM curve", "SIG_INVALID or POINT_INVALID per the check order, records against the model", "each value on each ROM curve", "fails, known issue"
-   "test-top-sum-infinity", "Q = G, e = 1, r = n - 1, s = 1, and r = -e/d for a random key, on P-256 and B-233", "OpenSSL rejects every case, the model predicts SIG_INVALID, records against the model", "prime and binary", "fails, known issue"
+   "test-top-verify-ranges", "r and s at 0, 1, n - 1 and n, Q off the curve, a coordinate of p (or of degree m) or more, the all-zero point, the binary point with x = 0, on every ROM curve", "SIG_INVALID or POINT_INVALID per the check order, records against the model", "each value on each ROM curve", "passes"
+   "test-top-sum-infinity", "Q = G, e = 1, r = n - 1, s = 1, and r = -e/d for a random key, on P-256 and B-233", "OpenSSL rejects every case, the model predicts SIG_INVALID, records against the model", "prime and binary", "passes"
    "test-top-joint-doubling", "Verifications where the joint addition meets equal points (Q = G and chosen u1, u2)", "Status against OpenSSL", "doubling inside the addition on prime and binary curves", "plan"
    "test-top-verify-cofactor", "OpenSSL-signed verifications on loaded sect233k1, secp128r2 and c2pnb208w1 (large cofactor), each accepted and with e, r or s tampered, signatures picked so that x(R) = r + j n for every reachable j", "Status against OpenSSL and the model", "x(R) = r + j n for each j below the field bound, and a field bound above 5 n", "fails, known issue"
-   "test-top-sign", "ECDSA_SIGN on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Every signature passes OpenSSL verification", "each ROM curve, each key source", "fails, known issue"
-   "test-top-ecdh", "ECDH on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Shared x against the model's OpenSSL point multiplication", "each ROM curve, each key source", "fails, known issue"
-   "test-top-kp", "POINT_MUL on every ROM curve with k at 1, 2, n - 1, n and 0, a 20-bit scalar and a random one", "kP against the model's OpenSSL point multiplication, SCALAR_INVALID for 0 and n", "each edge scalar on each ROM curve", "fails, known issue"
-   "test-top-kp-thesis", "POINT_MUL with k = 0x2cc and G on B-233 (SCA Resistant Implementation of the Montgomery kP-Algorithm, section 4.3.1)", "kP against OpenSSL", "small key", "fails, known issue"
-   "test-top-kp-cofactor", "POINT_MUL and ECDH on B-233 and B-283 points with an order-two component over many seeds, and the point with x = 0", "Results against OpenSSL, POINT_INVALID for x = 0", "both cofactor curves", "plan"
-   "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "fails, known issue"
-   "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL and its shared x exact", "each refusal cause", "fails, known issue"
-   "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, signers holding a cleared slot ending KEY_POLICY with nothing written, a signer of another slot unaffected", "zeroize against running, staged and waiting readers, reset and zeroize sweeps", "fails, known issue"
+   "test-top-sign", "ECDSA_SIGN on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Every signature passes OpenSSL verification", "each ROM curve, each key source", "passes"
+   "test-top-ecdh", "ECDH on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Shared x against the model's OpenSSL point multiplication", "each ROM curve, each key source", "passes"
+   "test-top-kp", "POINT_MUL on every ROM curve with k at 1, 2, n - 1, n and 0, a 20-bit scalar and a random one", "kP against the model's OpenSSL point multiplication, SCALAR_INVALID for 0 and n", "each edge scalar on each ROM curve", "passes"
+   "test-top-kp-thesis", "POINT_MUL with k = 0x2cc and G on B-233 (SCA Resistant Implementation of the Montgomery kP-Algorithm, section 4.3.1)", "kP against OpenSSL", "small key", "passes"
+   "test-top-kp-cofactor", "POINT_MUL and ECDH on B-233 and B-283 points with an order-two component over many seeds, and the point with x = 0", "Results against OpenSSL, POINT_INVALID for x = 0", "both cofactor curves", "passes"
+   "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "passes"
+   "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL and its shared x exact", "each refusal cause", "passes"
+   "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, signers holding a cleared slot ending KEY_POLICY with nothing written, a signer of another slot unaffected", "zeroize against running, staged and waiting readers, reset and zeroize sweeps", "passes"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "fails, known issue"
    "test-top-curve-switch", "Eight kinds of job, four of each in a row and one at a time into an idle engine: P-224 verification, loaded sect131r1 and secp128r1 verifications, loaded sect571r1 and secp521r1 verifications with Q off the curve, B-233 verification and P-224 point multiplication, the core that starts each one recorded", "Every record and result against the model, and changes of field type, of curve source and between 2 and 9 words seen between back-to-back jobs on one core", "each kind of change", "fails, known issue"
-   "test-top-result-order", "A B-283 signature with r inside the window and s outside, a result write across a 4 KiB page with SLVERR on the second page, a failing KEY_LOAD over a valid key, a KEY_GEN meeting an entropy failure, an abort during a result write, a completion write with SLVERR", "BOUNDS with nothing written and the error captured, BUS_ERROR, the slot left empty and a later signer failing, ENTROPY_FAIL with the slot empty, OK after the abort, ring error with its interrupt and no pointer advance, then a ring reset", "each case", "fails, known issue"
-   "test-top-bounds-bus", "DECERR on an operand read, an operand block past the window, a loaded curve (secp128r2) with DECERR on the header, SLVERR in the body and the table past the window, DECERR on a descriptor fetch, a ring outside its context window", "Status, ERR_INFO and ERR_ADDR capture, TAG 0 with BUS_ERROR for a descriptor, ring error cause and nothing fetched for a ring outside its window", "each access kind", "fails, known issue"
+   "test-top-result-order", "A B-283 signature with r inside the window and s outside, a result write across a 4 KiB page with SLVERR on the second page, a failing KEY_LOAD over a valid key, a KEY_GEN meeting an entropy failure, an abort during a result write, a completion write with SLVERR", "BOUNDS with nothing written and the error captured, BUS_ERROR, the slot left empty and a later signer failing, ENTROPY_FAIL with the slot empty, OK after the abort, ring error with its interrupt and no pointer advance, then a ring reset", "each case", "passes"
+   "test-top-bounds-bus", "DECERR on an operand read, an operand block past the window, a loaded curve (secp128r2) with DECERR on the header, SLVERR in the body and the table past the window, DECERR on a descriptor fetch, a ring outside its context window", "Status, ERR_INFO and ERR_ADDR capture, TAG 0 with BUS_ERROR for a descriptor, ring error cause and nothing fetched for a ring outside its window", "each access kind", "passes"
    "test-top-bounds-context", "Jobs of context 1 with operands, result block or curve table in context 0's window, operand blocks one word past the end, one word below the start and wrapping past 2^40, and blocks exactly at both ends of the window", "BOUNDS before any access, ERR_INFO and ERR_ADDR capture of the first, no read or write in context 0's window, jobs at the edges accepted", "each range kind, each window edge", "passes"
    "test-top-abort", "RING_CTRL.ABORT on one of two rings of P-256 verifications with all four cores busy, an abort of a ring with nothing fetched, and an abort of a verification running alone followed by an ENABLE write in the cycle after the read that shows the abort over", "ABORTED or the job's own status, a record for exactly the descriptors before RING_HEAD, no fetch after the abort, ENABLE cleared, the other ring unaffected, ring 0 continuing from RING_HEAD after re-enable, the lone job ABORTED with its core zeroized (register file, scalar shares, ALU, multiplier accumulator, staging banks, read through the model), the next job passing", "abort at a random cycle under traffic, abort of a lone job, abort with nothing fetched", "passes"
-   "test-top-abort-secret", "RING_CTRL.ABORT while point multiplications, ECDH and signatures of ring 0 run on every core with more waiting, then one secret job on each ROM curve aborted alone, each abort followed by an access in the cycle after the read that shows it over", "ABORTED with nothing written, records for exactly the fetched descriptors, every core zeroized, ring 1 still usable", "abort in mid-traffic and alone, every core", "fails, known issue"
+   "test-top-abort-secret", "RING_CTRL.ABORT while point multiplications, ECDH and signatures of ring 0 run on every core with more waiting, then one secret job on each ROM curve aborted alone, each abort followed by an access in the cycle after the read that shows it over", "ABORTED with nothing written, records for exactly the fetched descriptors, every core zeroized, ring 1 still usable", "abort in mid-traffic and alone, every core", "passes"
    "test-top-ring-reset", "RING_CTRL.RESET under traffic and from the error state", "No record for discarded jobs, pointers 0, PHASE 1 on the next pass, other rings unaffected", "reset with each job state present", "plan"
-   "test-top-reset", "rst_ni between edges in the middle of traffic, once at a random cycle, once in the cycle of the first result or record beat, once with secret jobs on every core and once with one secret job alone, a write and a read in the first cycle after release, a KEY_LOAD right after reset and a signature with it", "Every register at its reset value after power-on and after each reset, the first access taken with the key sweep shown running, no bus traffic until software sets the block up, every core's register file, scalar shares and staging banks zero and the key RAM zero after the sweep (read through the model), the loaded slot valid after the sweep, later records against the model", "reset at a random cycle, on a write beat, under secret jobs on every core and alone", "fails, known issue"
-   "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "plan"
+   "test-top-reset", "rst_ni between edges in the middle of traffic, once at a random cycle, once in the cycle of the first result or record beat, once with secret jobs on every core and once with one secret job alone, a write and a read in the first cycle after release, a KEY_LOAD right after reset and a signature with it", "Every register at its reset value after power-on and after each reset, the first access taken with the key sweep shown running, no bus traffic until software sets the block up, every core's register file, scalar shares and staging banks zero and the key RAM zero after the sweep (read through the model), the loaded slot valid after the sweep, later records against the model", "reset at a random cycle, on a write beat, under secret jobs on every core and alone", "passes"
+   "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "fails, known issue"
    "test-top-irq", "Completions with IRQ_ENABLE masks and W1C clears, plus unmapped, read-only and partial-strobe accesses and ring configuration clamps", "irq_o follows IRQ_STATUS and IRQ_ENABLE, writing 0 clears nothing, irq_o stays low with every bit masked, the register port's rules for odd accesses", "a masked bit, another ring's enable, two rings with one cleared", "passes"
    "test-top-arbitration", "Sixteen rings of NOPs in four priority levels released at once, then all sixteen at one level with weights 1 to 15 (1 and 15 both present), kept topped up for three rounds", "No fetch of a higher level after one of a lower level, each ring's share of fetches within one run of WEIGHT / (sum of WEIGHT), every grant run exactly WEIGHT fetches and in ascending ring order", "each priority level, weights 1 and 15", "passes"
    "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, key loads with signatures from the loaded slot, verifications on loaded sect233k1 and secp384r1, point multiplications, ECDH and signatures on loaded secp384r1 and sect163k1, and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, ROM and loaded, completion out of ring order", "fails, known issue"
-   "test-top-no-key-leak", "Key generation, key load, signing and ECDH with slot and memory keys on every ROM curve, every mapped register read again and again while the jobs run", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "fails, known issue"
+   "test-top-no-key-leak", "Key generation, key load, signing and ECDH with slot and memory keys on every ROM curve, every mapped register read again and again while the jobs run", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "passes"
    "test-top-fault", "P-256 verifications with one bit flipped, through the model's public variables, in the sequencer call state, PC, a return-stack entry, the stack pointer and loop counters 0 and 3, each at a fixed delay into the inversion or the joint multiplication, and b R mod p in the register file flipped after the check of Q", "FAULT with nothing written, the core zeroized (register file, scalar shares, ALU work registers, multiplier accumulator, staging banks), then a later job on the same core passing, with one FAULT allowed on the next job for a parity error still present when done is taken", "each sequencer register, the result check", "passes"
-   "test-top-fault-proto", "The same with the flip in ipk_proto's controller, the set-up state (during set-up and idle), the copy engine command and busy, the bank state, the inversion exponent register and the check unit state and mode", "As test-top-fault", "each ipk_proto and ipk_chk register", "fails, known issue"
+   "test-top-fault-proto", "The same with the flip in ipk_proto's controller, the set-up state (during set-up and idle), the copy engine command and busy, the bank state, the inversion exponent register and the check unit state and mode", "As test-top-fault", "each ipk_proto and ipk_chk register", "passes"
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
-   "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "fails, known issue"
+   "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "passes"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
    "test-top-const-time", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on each ROM curve, each job alone on an idle block from reset, scalars and keys 1, n - 1, one of 20 bits, 2, one of half length and random ones (the make target runs the first 2 on P-256 and P-224, 5 on B-233, 3 on B-283), three points, the same entropy words (new words for each KEY_GEN)", "One core time (ipk_proto busy) and one descriptor-to-completion time for every run of one operation and curve", "each secret operation on each ROM curve, edge scalars", "fails, known issue"
-   "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "plan"
+   "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "passes"
    "test-top-trace-hash", "POINT_MUL of 0x2cc G repeated from reset with 64 scalars (1, n - 1 and 62 random ones) on B-233 and the first 4 of them on P-256, the same bus timing and the same entropy words, on a model with every variable public", "Equal run length and equal hashes of the control trace of the four cores and the block ports (see `Key-independent control`_)", "point multiplication on B-233 and P-256", "fails, known issue"
    "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "fails, known issue"
    "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "fails, known issue"
+   "test-top-keyload", "KEY_LOAD on every ROM curve followed by signing and ECDH with the slot, and loads that the specification refuses", "Q = dG against OpenSSL, the signature through ECDSA_do_verify, the shared secret, KEY_POLICY and SCALAR_INVALID for refused loads, slot state", "each ROM curve, each refusal", "fails, known issue"
+   "test-top-scalar-edges", "ECDH, KEY_LOAD and signing with scalars 1, 2, n - 1, n and 0 on every ROM curve", "Results against OpenSSL, SCALAR_INVALID for 0 and n with nothing written", "each edge scalar on each ROM curve", "passes"
+   "test-top-op-errors", "Descriptors of the secret operations with bad fields, bad points and missing usage bits", "BAD_DESCRIPTOR, POINT_INVALID and KEY_POLICY as the interface specification gives them, nothing written", "each error of the secret operations", "passes"
+   "test-top-curve-change", "Jobs on alternating curves and operations, one at a time and in a burst, on the same cores", "Every result against OpenSSL and the model", "prime after binary and back, verification after a secret job", "passes"
 
 Key-independent control
 -----------------------
@@ -279,16 +295,16 @@ four cores. A missed target is a failing check and goes into
 dv/known_issues.txt with its measured figure.
 
 The measured figures are these. ``make test-top-verify-cycles`` measures a
-throughput of 71,368 cycles per job and core. The target is met by this
+throughput of 69,541 cycles per job and core. The target is met by this
 sustained interval, because a job's wait behind its core's previous job is not
 part of its verification. The same test prints each job's span from its first
-descriptor read to its completion response, up to 144,107 cycles, since a job
+descriptor read to its completion response, up to 140,345 cycles, since a job
 is fetched into the free staging bank while its core still runs the previous
-one. On the core alone, ``make test-core-p256`` measures 71,339 cycles
+one. On the core alone, ``make test-core-p256`` measures 69,074 cycles
 from dispatch to done for one P-256 verification, and ``make test-core-worst``
-measures 80,496 cycles for the case with an addition in 255 of the 256 slots.
-``make test-seq-b233-slot`` measures 13,772 cycles for the 233 slots of a
-B-233 ladder, 59.1 cycles a slot with the longest slot at 68 cycles, while the
+measures 74,060 cycles for the case with an addition in 255 of the 256 slots.
+``make test-seq-b233-slot`` measures 11,685 cycles for the 233 slots of a
+B-233 ladder, 50.15 cycles a slot with slots of 46 to 50 cycles, while the
 multiplier issues a row in every cycle.
 
 Corner cases

@@ -120,8 +120,11 @@ $(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $
 # Control-trace hash, key-independent timing and the difference-of-means test. The signal
 # lists come from the elaborated design (dv/sca/unit.mk). The scalar counts per curve keep
 # test-top-const-time within its run time and are given in the test plan.
+# The curve list is a variable because a literal comma would split the call's arguments
+TRACE_HASH_CURVES := b233,p256
+
 test-top-trace-hash: $(TOP_TRACE_SIM) $(SCA_CONTROL)
-	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=b233,p256 +runs_p256=4 \
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=$(TRACE_HASH_CURVES) +runs_p256=4 \
 	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
 
 test-top-const-time: $(TOP_SIM)

@@ -935,6 +935,7 @@ module ipk_proto
             ctrl_d.queued = dispatch_take;
             ctrl_d.bank = ctrl_q.queued_bank;
             ctrl_d.killed = 1'b0;
+            ctrl_d.secret = 1'b0;
             ctrl_d.state = StHeader;
             ctrl_d.count = '0;
             ctrl_d.point_bad = 1'b0;

@@ -38,42 +38,57 @@ of the architecture is `doc/design_review.rst` and the test plan is
 
 What runs today, checked against OpenSSL:
 
-- ECDSA verification on P-256 and P-224, end to end through the register
-  port, the rings, the DMA and the cores (`make test-top-verify`), with
-  range, point and sum-at-infinity checks in the core.
+- ECDSA verification on the four ROM curves (P-256, P-224, B-233, B-283) and
+  on loaded prime and binary curves, end to end through the register port,
+  the rings, the DMA and the cores (`make test-top-verify`,
+  `make test-top-verify-ranges`, `make test-top-sum-infinity`,
+  `make test-core-loaded`).
+- Point multiplication, ECDH, key generation, key load and ECDSA signing on
+  the four ROM curves in the core (`make test-core-secret-p256` and its
+  P-224, B-233 and B-283 siblings, `make test-secret`), and point
+  multiplication, ECDH and signing on loaded curves from 2 to 9 words,
+  including a binary polynomial outside the fast reduction path in
+  carry-less Montgomery mode (`make test-core-loaded-ops-small` and its
+  siblings).
+- The secret-scalar countermeasures: the ladder runs bitlen(h n) + 64 rw
+  slots on k + t h n with a fresh t of rw = ceil(wn / 2) + 1 words, starts
+  from randomized projective coordinates, holds the scalar in two Boolean
+  shares, swaps by a masked select on data, and keeps the multiplier busy with
+  dummy rows. Signing computes s = (beta k)^-1 (beta e + r (beta d)).
+- Curve set-up of loaded tables, with every constant derived in hardware and
+  CURVE_INVALID for a table outside the acceptance rules (`make test-setup`).
 - Ring arbitration, descriptor checks, context windows, staging, completion
-  records, aborts, ring errors and interrupts (`ipk_sched`, `ipk_host` unit
-  tests, `make test-top-abort`, `make test-top-irq`).
-- The dual-field multiplier for prime, binary (fast path and carry-less
-  Montgomery) and mod-n products of 2 to 9 words, and the ALU with the
-  binary squarer, masked select and swap.
-- Microcode for the complete prime formulas, Fermat inversion, the joint
-  multiplication, the prime and binary Montgomery ladders and binary
-  y-recovery, run on the real units in the sequencer testbench.
+  records, aborts, ring errors, interrupts and parity faults (`ipk_sched`,
+  `ipk_host` unit tests, `make test-top-abort`, `make test-top-fault`).
 - Key slots with ownership rules, generation counts and the RAM sweep, and
-  the entropy intake with health-failure handling, at unit level.
+  the entropy intake with health-failure handling.
 
-Not built yet: signing, ECDH, key generation, key load and point
-multiplication in the core, binary-curve and loaded-curve jobs in the core,
-the secret-scalar countermeasures around the ladders (blinding, randomized
-coordinates, masked signing), the formal proof of key-independent control,
-coverage, synthesis and layout. Jobs asking for an operation that is not built
-end with BAD_DESCRIPTOR and write nothing.
+Not finished, each listed with its reason in `dv/known_issues.txt`: signing
+with a key loaded into a slot ends KEY_POLICY in two top-level tests,
+verification on loaded sect233k1 ends FAULT, a change from a loaded binary to
+a loaded prime curve fails, the difference-of-means, control-trace and
+constant-time tests at the top level have no passing run yet, the formal proof
+of key-independent control is undecided, and a binary polynomial off the fast
+path runs point multiplication and ECDH but not verification or signing.
+Coverage and layout are not written, and `make synth` exists but has not
+completed a run.
 
 ## Measured results
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| P-256 verification throughput, two contexts, four cores busy | 80,000 cycles per job and core | 71,368 cycles per job and core | `make test-top-verify-cycles` |
-| P-256 verification span, first descriptor read to completion response, including the wait behind the core's previous job | | 144,107 cycles | `make test-top-verify-cycles` |
-| P-256 verification in one core, typical signature, dispatch to done | | 71,339 cycles | `make test-core-p256` |
-| P-256 verification in one core, 255 additions | 80,000 cycles including DMA | 80,496 cycles (miss) | `make test-core-worst` |
-| P-224 verification in one core | | 63,095 cycles | `make test-core-p224` |
+| P-256 verification throughput, two contexts, four cores busy | 80,000 cycles per job and core | 69,541 cycles per job and core | `make test-top-verify-cycles` |
+| P-256 verification span, first descriptor read to completion response, including the wait behind the core's previous job | | up to 140,345 cycles | `make test-top-verify-cycles` |
+| P-256 verification in one core, typical signature, dispatch to done | | 69,074 cycles | `make test-core-p256` |
+| P-256 verification in one core, 255 additions | 80,000 cycles including DMA | 74,060 cycles | `make test-core-worst` |
+| P-224 verification in one core | | 61,586 cycles | `make test-core-p224` |
+| Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 147,339, P-224 136,635, B-233 25,571, B-283 57,488 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
-| Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 18 and 14 cycles | `make test-mul-latency` |
-| B-233 ladder slot | 48 cycles, multiplier busy every cycle | 59.1 cycles (longest 68), multiplier busy every cycle | `make test-seq-b233-slot` |
+| Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
+| B-233 ladder slot | 48 cycles, multiplier busy every cycle | 50.15 cycles (slots of 46 to 50), multiplier busy every cycle (miss) | `make test-seq-b233-slot` |
 
-Timing, area and layout have not been run.
+Timing, area and layout have not been measured: `make synth` (see
+`syn/README.rst`) has not completed a run on our machine yet.
 
 ## Building and testing
 
@@ -85,6 +100,8 @@ make lint      # Verilator -Wall and slang on every build in rtl/*.f
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # every unit and top-level test
 make mutants   # the RTL mutants of dv/mutants.tsv against their tests
+make synth     # OpenROAD flow synthesis and OpenSTA timing (outside CI)
+make formal    # SymbiYosys proof of key-independent control (outside CI)
 ```
 
 The test command used by CI is `make lint elab mutants test` (see
@@ -107,3 +124,5 @@ features not built yet, a line and a reason each.
 | include/ | register header |
 | ucode/ | microcode sources, assembled by `scripts/ucasm` into `rtl/core/ipk_ucode_rom.sv` |
 | scripts/ | microcode assembler, curve ROM generator, test summary, mutant runner |
+| syn/ | synthesis and timing: flow config, SDC, STA script, report |
+| formal/ | SymbiYosys and eqy proofs: the key-independence miter and the mutant equivalence proofs |
