@@ -112,6 +112,12 @@ bool header_ok(uint64_t header, Shape& shape) {
   shape.degree = m;
   if (!shape.binary) return !penta && !m && !k1 && !k2 && !k3;
   if (m < 128 || m > 576 || shape.wp != words_for_bits(m)) return false;
+
+  // "A polynomial off the fast path needs m below 64 wp, because carry-less Montgomery mode
+  // holds f in wp words." M, K3 and WP are all in the header, so this is a header rule.
+  bool fast_path = m - k3 >= 64 && 3 * (m - k3) >= m - 1;
+  if (!fast_path && m >= 64 * shape.wp) return false;
+
   if (penta) return m > k3 && k3 > k2 && k2 > k1 && k1 >= 1;
   return !k1 && !k2 && m > k3 && k3 >= 1;
 }

@@ -388,6 +388,22 @@ void test_loaded_curves(Checker& checker) {
   bench.memory.put(kTable, table);
   Descriptor job = verify_job(bench, p224, kCurveLoaded, openssl_sign(p224, Bn(9), random), p224.mul_generator(Bn(9)));
   checker.check(predict_job(job, bench.setting).status == Status::kCurveInvalid, "secp224r1 table with even p");
+
+  // Off the fast path, m must be below 64 wp: x^256 + x^250 + 1 in four words is refused from its
+  // header, and x^255 + x^250 + 1 passes the header
+  Curve b233 = Curve::named("sect233r1");
+  table = encode_curve_table(b233, 4, 4);
+  auto with_polynomial = [&](uint64_t m, uint64_t k3) {
+    std::vector<uint64_t> bent = table;
+    bent[0] = (bent[0] & ~(IPK_CURVE_M_MASK | IPK_CURVE_K3_MASK)) | m << IPK_CURVE_M_SHIFT | k3 << IPK_CURVE_K3_SHIFT;
+    bench.memory.put(kTable, bent);
+    return predict_job(verify_job(bench, b233, kCurveLoaded, openssl_sign(b233, Bn(9), random), b233.mul_generator(Bn(9))),
+                       bench.setting)
+        .status;
+  };
+  checker.check(with_polynomial(256, 250) == Status::kCurveInvalid, "x^256 + x^250 + 1 in four words refused");
+  checker.check(with_polynomial(255, 250) != Status::kCurveInvalid, "x^255 + x^250 + 1 in four words passes");
+  checker.check(with_polynomial(256, 160) != Status::kCurveInvalid, "x^256 + x^160 + 1 on the fast path passes");
 }
 
 void test_key_slots(Checker& checker) {
