@@ -39,8 +39,12 @@ module ipk_alu_setup
       mod_n_o <= '0;
     end else if (cfg_valid_i) begin
       unique case (cfg_i.sel)
+        // Moduli are cleared with the mode, because a chunk of p or n is read whole and a
+        // shorter curve would keep the top words of the previous one
         CfgMode: begin
           mode <= cfg_i.data[$bits(curve_mode_t)-1:0];
+          mod_p_o <= '0;
+          mod_n_o <= '0;
         end
         CfgModP: begin
           for (int w = 0; w < Words; w++) begin
