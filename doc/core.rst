@@ -153,8 +153,8 @@ tables on a loaded prime curve and the binary tables on a loaded binary curve,
 with the lengths that set-up gives them (word counts, slot count from h n,
 windows of the exponents). Key load and key generation go through the same
 tables, but ipk_sched binds key slots to ROM curves only, so those jobs never
-reach a core with a loaded table. Signing takes its one table on loaded prime
-curves and loaded binary curves on the fast path.
+reach a core with a loaded table. Signing takes its one table on every loaded
+curve.
 
 A binary polynomial off the fast path runs in carry-less Montgomery mode, where
 every element is held as x R mod f. The ALU squarer folds fast-path polynomials
@@ -165,9 +165,13 @@ after the input point is copied (step 2) and ``RtFromMontP`` after the result
 check (step 20), and the rest of the table moves down by one or two. The
 binary inversion and the y-recovery start from one_p, which is R mod f in this
 mode and 1 on the fast path, rather than from an immediate 1. Verification and
-signing are selected on the fast path only. In Montgomery mode ``RtJointPrepB``
-sets wz with an immediate 1, ``RtCompareXB`` would reduce x(R) in Montgomery
-form, and the signing table copies G and x(R) without a conversion.
+signing convert in the same way. The binary verification table runs ``RtToMontP`` on Q after the x = 0 test
+(step 8, the rest of the table moves down by one), and G comes from set-up in
+Montgomery form already. ``RtJointPrepB`` sets wz to one_p, and ``RtCompareXB``
+takes the affine x out of Montgomery form with a product by 1 before it reduces
+x mod n. On the fast path that product returns x unchanged. The signing table
+runs ``RtToMontP`` on G (step 3) and ``RtFromMontP`` on R (step 17), the steps
+that a prime curve runs as well.
 
 .. csv-table:: Job cycles on loaded curves, dispatch to done (``make test-core-loaded-ops-*``)
    :header: "Curve", "Mode", "wp, wn", "h", "Point multiplication", "Signing", "Verification"
@@ -176,8 +180,8 @@ form, and the signing table copies G and x(R) without a conversion.
    "secp128r1", "prime", "2, 2", "1", "60,810", "63,315", ""
    "secp128r2", "prime", "2, 2", "4", "106,634", "109,139", ""
    "sect163k1", "binary, fast path", "3, 3", "2", "20,997", "25,066", "33,251"
-   "sect233k1", "binary, fast path", "4, 4", "4", "27,636", "34,485", "51,119"
-   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "4", "71,289", "", ""
+   "sect233k1", "binary, fast path", "4, 4", "4", "27,636", "34,485", "52,221"
+   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "4", "71,289", "78,057", "90,161"
    "secp521r1", "prime", "9, 9", "1", "1,512,523", "", ""
    "sect571r1", "binary, fast path", "9, 9", "2", "236,155", "", "379,666"
 
@@ -186,10 +190,11 @@ as OpenSSL gives it (the x^233 + x^159 + 1 curve is built in OpenSSL as in
 ``make test-setup``) and run two point multiplications, one with a random k and
 one with k = 3, on random points, then ECDH with a random key. Each result must
 equal OpenSSL's ``EC_POINT_mul`` and both point multiplications must take the
-same number of cycles. Outside Montgomery mode a signature with a key from
-memory follows, and it must pass OpenSSL's ``ECDSA_do_verify`` with Q = d G. The nine-word curves (``-p521`` and ``-b571``) run one
-point multiplication only and no signing, to keep the run time down. On sect163k1, sect233k1
-and sect571r1 an OpenSSL signature is verified as it is and with s + 1, and the
+same number of cycles. A signature with a key from memory follows, and it must
+pass OpenSSL's ``ECDSA_do_verify`` with Q = d G. The nine-word curves
+(``-p521`` and ``-b571``) run one point multiplication only and no signing, to
+keep the run time down. On sect163k1, sect233k1, x^233 + x^159 + 1 and
+sect571r1 an OpenSSL signature is verified as it is and with s + 1, and the
 status must match ``ECDSA_do_verify``. The verification column gives the
 valid signature of one run, because its length depends on the public scalars.
 
@@ -333,12 +338,12 @@ unmasked d.
    :header: "Step", "Action", "Status if it fails"
    :widths: 6, 60, 18
 
-   "0 to 3", "Copy Gx and Gy from the staged table into x1 and y1, z1 = 1, and ``RtToMontP`` on a prime curve", ""
+   "0 to 3", "Copy Gx and Gy from the staged table into x1 and y1, z1 = 1, and ``RtToMontP`` on a prime curve or in carry-less Montgomery mode", ""
    "4 to 5", "Copy d into s3, checked to lie in [1, n - 1], or read it from the slot", "SCALAR_INVALID, or KEY_POLICY if the slot refuses"
    "6 to 7", "Draw the nonce k into s0 and the mask beta into s1, each in [1, n - 1]", ""
    "8 to 12", "Blind k into the scalar register as on the other secret tables, with the load mask in s2", ""
    "13 to 14", "Draw lambda into z1, then the ladder (``RtLadderPrime`` or ``RtLadderBinary``)", ""
-   "15 to 17", "Affine R (``RtAffineP`` or ``RtYRecovery``), checked on the curve, and x(R) out of Montgomery form on a prime curve", "FAULT"
+   "15 to 17", "Affine R (``RtAffineP`` or ``RtYRecovery``), checked on the curve, and x(R) out of Montgomery form on a prime curve or in carry-less Montgomery mode", "FAULT"
    "18", "``RtSignR``: r = x(R) mod n into x2", ""
    "19 to 20", "Copy the digest into s2, keeping its leftmost bitlen(n) bits, and d into s3 again, from memory or from the slot", "KEY_POLICY if refused"
    "21", "``RtSignS``: s into s0", ""
@@ -358,9 +363,8 @@ depends only on the random words.
 Other operations
 ----------------
 
-Verification and signing in carry-less Montgomery mode end with BAD_DESCRIPTOR
-and write nothing. Binary verification on B-233, B-283 and
-loaded fast-path curves runs the step table
+Binary verification on B-233, B-283 and every loaded binary curve runs the step
+table
 ``ipk_proto_steps_verify_binary``, which is described in the microcode
 document. A NOP that reaches a core ends with OK.
 
@@ -500,7 +504,7 @@ Key generation takes as long as key load plus the time of its rejected
 candidates. Signing draws k and beta by rejection, so its figure holds for the
 test's random words. On B-233 and B-283 about half of all candidates are
 rejected, because n lies just above a power of two. ``make test-core-verify-b233`` measures a B-233 verification at
-49,755 cycles.
+50,396 cycles.
 
 Tests
 -----

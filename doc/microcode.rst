@@ -355,7 +355,7 @@ The table is one steady-state slot as ``make test-seq-b233-slot`` logs it (the t
 Binary verification
 -------------------
 
-Binary curves verify in Lopez-Dahab coordinates, where (X : Y : Z) stands for x = X / Z and y = Y / Z^2, and every value is a plain field element (a in r1, b in r2, one_p = 1). The steps follow the prime verification, with three changes. Q with x = 0 is refused, the joint multiplication is split into two calls, and the compare makes x affine.
+Binary curves verify in Lopez-Dahab coordinates, where (X : Y : Z) stands for x = X / Z and y = Y / Z^2. On the fast path every value is a plain field element (a in r1, b in r2, one_p = 1). In carry-less Montgomery mode every value is in Montgomery form, the constants as set-up writes them and Q after ``RtToMontP``, and the routines run unchanged because every product is a Montgomery product there. The steps follow the prime verification, with three changes. Q with x = 0 is refused, the joint multiplication is split into two calls, and the compare makes x affine.
 
 ``RtJointPrepB`` forms W = G + Q in affine form with one inversion, so that every addition of the main loop is a mixed addition with an affine point. G = Q takes the slope of the doubling, and Q = -G leaves wz = 0, which makes the main loop skip W. The inversion needs its own call bound (windows of 2^m - 2), which is why the preparation is a call of its own.
 
@@ -367,18 +367,18 @@ Binary curves verify in Lopez-Dahab coordinates, where (X : Y : Z) stands for x 
 
 A result at infinity is (1 : 0 : 0), so the infinity step of ipk_proto sees Z = 0.
 
-``RtCompareXB`` makes x affine with a second inversion and reduces it mod n with two Montgomery products (x R^2 / R, then times 1). This is exact for every x below 2^(64 wn), so it covers every cofactor without a loop over j, and holds whenever wp is at most wn (B-233 and B-283 have wp = wn). Its compares are Z with Z and then x mod n with r, which is the order of the prime compare with a bound of 0, so ipk_chk takes it with ``CheckCompare``.
+``RtCompareXB`` makes x affine with a second inversion, takes it out of carry-less Montgomery form with a field product by 1 (which leaves x unchanged on the fast path), and reduces it mod n with two Montgomery products (x R^2 / R, then times 1). This is exact for every x below 2^(64 wn), so it covers every cofactor without a loop over j, and holds whenever wp is at most wn (B-233 and B-283 have wp = wn). Its compares are Z with Z and then x mod n with r, which is the order of the prime compare with a bound of 0, so ipk_chk takes it with ``CheckCompare``.
 
 .. csv-table:: Register contract of the binary verification routines
    :header: "Routine", "In", "Out"
    :widths: 16, 40, 40
 
    "RtOnCurveB", "x1, y1, z1 (z1 = 1 for an affine point)", "t0 = Y^2 + X Y Z, t1 = X^3 Z + a X^2 Z^2 + b Z^4, one compare"
-   "RtJointPrepB", "gx, gy = G and qx, qy = Q, affine", "s0, s1 = G, s2, s3 = Q, wx, wy = W affine, wz = 1, or wz = 0 for W at infinity"
+   "RtJointPrepB", "gx, gy = G and qx, qy = Q, affine", "s0, s1 = G, s2, s3 = Q, wx, wy = W affine, wz = one_p, or wz = 0 for W at infinity"
    "RtJointMulB", "the output of RtJointPrepB, u1 and u2 in the scalar register", "x1, y1, z1 = u1 G + u2 Q, z1 = 0 at infinity"
    "RtCompareXB", "x1, z1 = the joint result, s1 = r plain", "two compares"
 
-The binary step table (``ipk_proto_steps_verify_binary``) differs from the prime one in steps 7 and 8 (x = 0 test, ``RtOnCurveB``), 19 and 20 (the two joint calls), 22 (``RtOnCurveB`` on the result) and 24 (``RtCompareXB`` with the inversion bound). It expects the curve set-up to leave G in z2 and s3, as on prime curves.
+The binary step table (``ipk_proto_steps_verify_binary``) differs from the prime one in steps 7 and 8 (x = 0 test, ``RtOnCurveB``), 19 and 20 (the two joint calls), 22 (``RtOnCurveB`` on the result) and 24 (``RtCompareXB`` with the inversion bound). In carry-less Montgomery mode it calls ``RtToMontP`` on Q as step 8, and every later step moves down by one. It expects the curve set-up to leave G in z2 and s3, as on prime curves.
 
 Compare results
 ---------------

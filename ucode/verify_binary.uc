@@ -22,7 +22,7 @@
 
 ; W = G + Q in affine form, for the joint multiplication. G and Q come affine in gx, gy and
 ; qx, qy, and go to s0, s1 and s2, s3, because the inversion uses gx to qy for its table.
-; wz = 1, or wz = 0 when W is the point at infinity (Q = -G). The call bound is the number
+; wz = one_p, or wz = 0 when W is the point at infinity (Q = -G). The call bound is the number
 ; of windows of 2^m - 2. G = Q takes the doubling slope (x^2 + y) / x, and the rest of the
 ; formula is the same for both.
 .routine RtJointPrepB
@@ -33,7 +33,7 @@
     xor     r11, s0, s2
     xor     r9, s1, s3
     mov     r10, r11
-    ldi     wz, 1
+    mov     wz, one_p
     jmp.rnonzero r11, prep_slope
     jmp.rnonzero r9, prep_infinity
 
@@ -181,13 +181,16 @@ madd_done:
 ; Signature compare on a binary curve: Z with Z (a_zero flags infinity), then x = X / Z
 ; reduced mod n with r in s1, both plain. The reduction is exact for any x below
 ; 2^(64 wn), so it holds for every cofactor. The call bound is the number of windows of
-; 2^m - 2.
+; 2^m - 2. The product with 1 takes x out of carry-less Montgomery form, and is x itself on
+; the fast path.
 .routine RtCompareXB
     cmp     z1, z1
     mov     x2, x1
     mov     inv_in, z1
     call    inv_b
     mul     t0, x2, inv_acc
+    ldi     t1, 1
+    mul     t0, t0, t1
     ldi.n   t1, 1
     mul.n   t0, t0, r2_n
     mul.n   t0, t0, t1

@@ -406,10 +406,9 @@ void sign(const Curve &c) {
 }
 
 // Two point multiplications of one length, ECDH and signing, and a verification on binary
-// curves. Signing is not selected in carry-less Montgomery mode.
-// The nine-word curves run one point multiplication only, because a secp521r1 ladder takes
+// curves. The nine-word curves run one point multiplication only, because a secp521r1 ladder takes
 // about 1.5 million cycles and a sect571r1 verification about 380,000.
-void run_curve(Curve c, bool with_verify, bool single, bool montgomery) {
+void run_curve(Curve c, bool with_verify, bool single) {
   std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
               BN_get_word(c.h.get()));
   Bn k = random_below(c.n.get());
@@ -421,7 +420,7 @@ void run_curve(Curve c, bool with_verify, bool single, bool montgomery) {
     check(first == second, c.name + " point multiplications of k and 3 take one length");
     Bn d = random_below(c.n.get());
     multiply(c, kOpEcdh, d.get());
-    if (!montgomery) sign(c);
+    sign(c);
   }
   if (with_verify) verify(c);
   EC_GROUP_free(c.group);
@@ -452,9 +451,16 @@ int main(int argc, char **argv) {
       {"p521", "secp521r1", false, true},   {"b571", "sect571r1", true, true},
   };
   for (const Entry &entry : entries) {
-    if (part == entry.part) run_curve(named(entry.name), entry.with_verify, entry.single, false);
+    if (part == entry.part) run_curve(named(entry.name), entry.with_verify, entry.single);
   }
-  if (part == "b233") run_curve(montgomery_curve(), false, false, true);
+  if (part == "b233") run_curve(montgomery_curve(), true, false);
+  if (part == "switch") {
+    for (const char *name : {"sect131r1", "secp128r1", "sect233k1", "secp128r2"}) {
+      Curve c = named(name);
+      verify(c);
+      EC_GROUP_free(c.group);
+    }
+  }
   std::printf("%d passed, %d failed\n", passed, failed);
   top->final();
   top.reset();

@@ -33,6 +33,7 @@ module ipk_proto_steps
       .step_t  (step_t),
       .StepBits(StepBits)
   ) u_verify_binary (
+      .field_i(field_i),
       .index_i(index_i),
       .step_o (step_verify_binary)
   );
@@ -47,6 +48,9 @@ module ipk_proto_steps
   assign prime_curve = prime_rom || (curve_i == CurveLoaded && field_i == FieldPrime);
   assign binary_curve = binary_rom || (curve_i == CurveLoaded && field_i != FieldPrime);
 
+  logic montgomery;
+  assign montgomery = (field_i == FieldBinaryMont);
+
   step_t step_sign;
 
   ipk_proto_steps_sign #(
@@ -54,6 +58,7 @@ module ipk_proto_steps
       .StepBits(StepBits)
   ) u_sign (
       .binary_i     (binary_curve),
+      .montgomery_i (montgomery),
       .key_in_slot_i(key_in_slot_i),
       .index_i      (index_i),
       .step_o       (step_sign)
@@ -93,13 +98,13 @@ module ipk_proto_steps
         if (prime_curve) begin
           step_o = step_verify;
           supported_o = 1'b1;
-        end else if (binary_curve && field_i != FieldBinaryMont) begin
+        end else if (binary_curve) begin
           step_o = step_verify_binary;
           supported_o = 1'b1;
         end
       end
       OpEcdsaSign: begin
-        if (prime_curve || (binary_curve && field_i != FieldBinaryMont)) begin
+        if (prime_curve || binary_curve) begin
           step_o = step_sign;
           supported_o = 1'b1;
         end

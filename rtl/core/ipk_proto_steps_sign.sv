@@ -1,7 +1,8 @@
-// Step table of ECDSA signing on a ROM curve, prime or binary. d is range-checked first, then
-// the nonce k and the mask beta are drawn, R = k G runs on the blinded ladder from a random
-// lambda, and r and s come from the masked mod-n routines. A zero r or s sends the table back
-// to its first step, so the job draws a new nonce.
+// Step table of ECDSA signing, prime or binary. d is range-checked first, then the nonce k and
+// the mask beta are drawn, R = k G runs on the blinded ladder from a random lambda, and r and
+// s come from the masked mod-n routines. A zero r or s sends the table back to its first step,
+// so the job draws a new nonce. G and x(R) are converted on a prime field and in carry-less
+// Montgomery mode.
 module ipk_proto_steps_sign
   import ipk_pkg::*;
 #(
@@ -9,6 +10,7 @@ module ipk_proto_steps_sign
     parameter int unsigned StepBits = 5
 ) (
     input  logic                 binary_i,
+    input  logic                 montgomery_i,
     input  logic                 key_in_slot_i,
     input  logic  [StepBits-1:0] index_i,
     output step_t                step_o
@@ -26,6 +28,9 @@ module ipk_proto_steps_sign
 
   // A redraw starts over at step 0, which is also where the target field points
   localparam rf_addr_t RedrawStep = 5'd0;
+
+  logic convert;
+  assign convert = !binary_i || montgomery_i;
 
   step_t step;
 
@@ -53,7 +58,7 @@ module ipk_proto_steps_sign
         step.dst  = RegZ1;
       end
       StepBits'(3): begin
-        if (!binary_i) begin
+        if (convert) begin
           step.kind = StepKindCall;
           step.routine = RtToMontP;
         end
@@ -137,7 +142,7 @@ module ipk_proto_steps_sign
         step.check = '{pred: CheckEqual, any: 1'b0, fail_status: StatusFault};
       end
       StepBits'(17): begin
-        if (!binary_i) begin
+        if (convert) begin
           step.kind = StepKindCall;
           step.routine = RtFromMontP;
         end

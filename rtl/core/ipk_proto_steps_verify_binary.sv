@@ -1,15 +1,17 @@
-// Step table of ECDSA verification on a binary ROM curve (B-233, B-283). Q is range-checked
-// while it is copied in, refused with x = 0, and checked on the curve. The joint
-// multiplication runs in Lopez-Dahab coordinates after W = G + Q is formed, and the compare
-// makes x affine and reduces it mod n, which covers every cofactor.
+// Step table of ECDSA verification on a binary curve. Q is range-checked while it is copied
+// in, refused with x = 0, and checked on the curve. The joint multiplication runs in
+// Lopez-Dahab coordinates after W = G + Q is formed, and the compare makes x affine and
+// reduces it mod n, which covers every cofactor. In carry-less Montgomery mode Q is converted
+// after the x = 0 test, and the rest of the table moves down by one.
 module ipk_proto_steps_verify_binary
   import ipk_pkg::*;
 #(
     parameter type step_t = ipk_pkg::step_t,
     parameter int unsigned StepBits = 5
 ) (
-    input  logic  [StepBits-1:0] index_i,
-    output step_t                step_o
+    input  field_mode_e                field_i,
+    input  logic        [StepBits-1:0] index_i,
+    output step_t                      step_o
 );
 
   // Register allocation of the microcode
@@ -28,6 +30,13 @@ module ipk_proto_steps_verify_binary
   localparam rf_addr_t RegS2 = 5'd30;
   localparam rf_addr_t RegS3 = 5'd31;
 
+  // Montgomery-mode step 8 shifts the rest of the table
+  logic montgomery;
+  logic [StepBits-1:0] index;
+
+  assign montgomery = (field_i == FieldBinaryMont);
+  assign index = (montgomery && index_i > StepBits'(8)) ? index_i - StepBits'(1) : index_i;
+
   step_t step;
 
   // Verification
@@ -35,7 +44,7 @@ module ipk_proto_steps_verify_binary
     step = '0;
     step.kind = StepKindEnd;
     step.status = StatusOk;
-    unique case (index_i)
+    unique case (index)
       StepBits'(0): begin
         step.kind = StepKindCopy;
         step.operand = StepOperandDigest;
@@ -174,6 +183,14 @@ module ipk_proto_steps_verify_binary
         step.kind = StepKindEnd;
       end
     endcase
+
+    // Q into carry-less Montgomery form, z1 = 1 becoming one_p
+    if (montgomery && index_i == StepBits'(8)) begin
+      step = '0;
+      step.kind = StepKindCall;
+      step.status = StatusOk;
+      step.routine = RtToMontP;
+    end
   end
 
   assign step_o = step;
