@@ -92,6 +92,7 @@ Top-level tests
    :header: "Test", "Drives", "Checks", "Cover points", "State"
    :widths: 16, 28, 32, 24, 7
 
+   "test-top-harness", "The harness's memory model, register driver, reset check and key scanner against a C++ stand-in with the ports of ipk_top that replays scripted bursts and answers register accesses, with no design", "Each deliberately illegal transfer reported exactly once: a 4 KiB crossing, an unaligned address, 17 beats, size 2, a FIXED burst, cache 0000, prot 001, an address above 40 bits, partial write strobes, a missing WLAST, an AR address changed before ready, a ninth outstanding read, a stray write response and a register read answered SLVERR. A port ready during reset is reported, legal bursts of 1 and 16 beats are not, and a planted key is found aligned and shifted in DMA write data and as a 32-bit piece in register read data", "each bus rule, each scanner path", "passes"
    "test-top-activity-trace", "The activity trace on a small probe design with three registers of known activity, its register list made by dv/sca/trace_signals.py from the Yosys netlist of the probe", "Hamming distance and the set of registers written in every cycle against the test's own copy of the registers, combinational nets left out of the list", "200 cycles", "passes"
    "test-top-verify", "P-256 and P-224 verifications of OpenSSL signatures from two contexts, valid and with e, r, s or Q altered, digests of 160 bits, of the curve's length and of 384 bits", "OK or SIG_INVALID as OpenSSL decides, every record against the model, all four cores seen busy", "each curve, digest shorter, equal, longer", "passes"
    "test-top-verify-ranges", "r and s at 0, 1, n - 1 and n, Q off the curve, a coordinate of p (or of degree m) or more, the all-zero point, the binary point with x = 0, on every ROM curve", "SIG_INVALID or POINT_INVALID per the check order, records against the model", "each value on each ROM curve", "passes"

@@ -28,6 +28,24 @@ $(TOP_BUILD)/probe/Vtrace_probe_test: dv/top/trace_probe.sv dv/top/trace_probe_t
 test-top-activity-trace: $(TOP_BUILD)/probe/Vtrace_probe_test $(SCA_BUILD)/probe/registers.tsv
 	$(call run_top_test,$@,$< +registers=$(SCA_BUILD)/probe/registers.tsv)
 
+# Self-test of the harness's bus rules and key scanner on a C++ stand-in, with no design.
+# Verilator's runtime is compiled here without our warnings, for the harness's context.
+TESTS += test-top-harness
+HARNESS_TEST := $(TOP_BUILD)/harness/harness_test
+
+$(TOP_BUILD)/harness/%.o: $(VERILATOR_ROOT_DIR)/include/%.cpp
+	@mkdir -p $(dir $@)
+	$(MODEL_CXX) -std=c++17 -O2 -w $(VERILATOR_INCLUDES) -c $< -o $@
+
+$(HARNESS_TEST): dv/top/test_harness.cc $(TOP_HEADERS) $(MODEL_LIB) $(TOP_BUILD)/harness/verilated.o \
+  $(TOP_BUILD)/harness/verilated_threads.o
+	$(MODEL_CXX) $(TOP_CXXFLAGS) -DIPK_HARNESS_TEST $(VERILATOR_INCLUDES) dv/top/test_harness.cc \
+	  $(TOP_BUILD)/harness/verilated.o $(TOP_BUILD)/harness/verilated_threads.o $(MODEL_LIB) -lcrypto -pthread -o $@
+
+.PHONY: test-top-harness
+test-top-harness: $(HARNESS_TEST)
+	$(call run_top_test,$@,$<)
+
 # Top-level tests: target name, then the runner's +test name and its fixed seed
 TOP_TESTS := \
   test-top-verify:verify:101 \
