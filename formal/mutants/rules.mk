@@ -4,9 +4,11 @@ SBY ?= sby
 EQUIV := $(BUILD)/equiv
 PROOFS := formal/mutants
 
-.PHONY: mutant-proofs mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older
+.PHONY: mutant-proofs mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older \
+  mutant-proof-random-abort
 
-mutant-proofs: mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older
+mutant-proofs: mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older \
+  mutant-proof-random-abort
 
 # Row 5, ipk_keys
 mutant-proof-keys-stale:
@@ -32,3 +34,19 @@ mutant-proof-mul-older:
 	cd $(EQUIV)/mul_older && $(SBY) -f mul_older.sby > sby.log 2>&1; \
 	  grep 'DONE' sby.log; \
 	  for task in original mutant reach; do grep -q '^PASS' mul_older_$$task/status || exit 1; done
+
+# Row 32, ipk_proto_random. Both copies are renamed so that one miter holds them, and the
+# reach task must find its cover, so a vacuous proof fails.
+mutant-proof-random-abort:
+	rm -rf $(EQUIV)/random_abort
+	$(PROOFS)/mutate 32 $(EQUIV)/random_abort
+	cp $(PROOFS)/random_abort.sby $(PROOFS)/ipk_proto_random_miter.sv rtl/ipk_pkg.sv $(EQUIV)/random_abort/
+	sed 's/^module ipk_proto_random$$/module ipk_proto_random_gold/' rtl/core/ipk_proto_random.sv \
+	  > $(EQUIV)/random_abort/ipk_proto_random_gold.sv
+	sed 's/^module ipk_proto_random$$/module ipk_proto_random_gate/' $(EQUIV)/random_abort/ipk_proto_random.sv \
+	  > $(EQUIV)/random_abort/ipk_proto_random_gate.sv
+	grep -q '^module ipk_proto_random_gold$$' $(EQUIV)/random_abort/ipk_proto_random_gold.sv
+	grep -q '^module ipk_proto_random_gate$$' $(EQUIV)/random_abort/ipk_proto_random_gate.sv
+	cd $(EQUIV)/random_abort && $(SBY) -f random_abort.sby > sby.log 2>&1; \
+	  grep 'DONE' sby.log; \
+	  for task in miter reach; do grep -q '^PASS' random_abort_$$task/status || exit 1; done
