@@ -4,6 +4,7 @@
 #include <openssl/err.h>
 #include <openssl/objects.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -187,7 +188,23 @@ uint64_t clmul_low(uint64_t x, uint64_t y) {
 struct Job {
   uint64_t cycles = 0;
   bool done = false;
+  int table_reads = 0;
+  bool read_outside = false;
 };
+
+// Staged table reads of a set-up that passes. The multiplier takes p (prime field only) and n
+// from the table. A loaded curve then has a, b, Gx and Gy read once each, n with its cofactor
+// word, and on a prime field p as the modulus, b three more times for 3 b = b + b + b and p
+// again over max(wp, wn) words for the compare bound.
+int expected_reads(const Curve &curve) {
+  int wp = curve.words_p;
+  int wn = curve.words_n;
+  int config = (curve.binary ? 0 : wp) + wn;
+  if (curve.id != kLoaded) return config;
+  int derive = 4 * wp + wn + 1;
+  if (!curve.binary) derive += wp + 3 * wp + std::max(wp, wn);
+  return config + derive;
+}
 
 void reset() {
   top->start_i = 0;
@@ -228,6 +245,11 @@ Job run(const Curve &curve, const std::vector<uint64_t> &table, int words_p, int
   Job job;
   for (job.cycles = 1; job.cycles < kTimeout; job.cycles++) {
     top->eval();
+    if (top->table_read_o) {
+      job.table_reads++;
+      int offset = int(top->table_read_addr_o) - kCurveAddr;
+      job.read_outside = job.read_outside || offset < 0 || offset >= int(table.size());
+    }
     if (top->done_o) {
       job.done = true;
       break;
@@ -293,7 +315,11 @@ void check_windows(const Curve &curve, int mode, const BIGNUM *exponent, const c
 void check_setup(const Curve &curve, const Job &job) {
   check(job.done, curve.name + " set-up finishes");
   if (!job.done) return;
-  std::printf("%s: set-up %llu cycles\n", curve.name.c_str(), (unsigned long long)job.cycles);
+  std::printf("%s: set-up %llu cycles, %d table reads\n", curve.name.c_str(),
+              (unsigned long long)job.cycles, job.table_reads);
+  check(job.table_reads == expected_reads(curve),
+        curve.name + " " + std::to_string(expected_reads(curve)) + " table reads");
+  check(!job.read_outside, curve.name + " reads inside the staged table");
   check(!top->mismatch_o && !top->invalid_o, curve.name + " table accepted");
   check(!top->parity_error_o, curve.name + " no parity error");
   check(top->field_mode_o == curve.mode(), curve.name + " field mode");

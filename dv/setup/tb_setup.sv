@@ -28,6 +28,10 @@ module tb_setup
     input stage_addr_t table_addr_i,
     input word_t       table_data_i,
 
+    // Set-up reads of the staged table
+    output logic        table_read_o,
+    output stage_addr_t table_read_addr_o,
+
     // Register file read-back and clear
     input  logic        rf_clear_i,
     input  rf_addr_t    rf_addr_i,
@@ -74,6 +78,9 @@ module tb_setup
       ram_rdata <= bank[ram_addr];
     end
   end
+
+  assign table_read_o = ram_valid;
+  assign table_read_addr_o = ram_addr;
 
   // Curve ROM
   curve_item_e rom_item;
