@@ -38,10 +38,14 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/$(1).f --top $(1); \
   select -assert-none */t:$$dlatch */t:$$adlatch %u */t:$$dlatchsr %u */a:src=*ipk_clock_gate.sv* %d; \
   check -assert -noinit
 
+# The longest tests start first, so that short ones fill the cores around them
+TESTS_FIRST := test-top-const-time test-top-dom test-top-dom-planted test-top-trace-hash \
+  test-core-loaded-ops-p521 test-core-loaded-ops-b571 test-top-loaded-curves test-top-random-mix
+
 test:
 	@rm -rf $(BUILD)/results
 	@mkdir -p $(BUILD)/results
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(TESTS)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
 	@scripts/summarize $(BUILD)/results dv/known_issues.txt $(TESTS)
 
 # Survivors proved equivalent in dv/mutants_proved.tsv are proved again first
