@@ -21,6 +21,7 @@ rtl/core/ipk_alu_fold_narrow.sv
 rtl/core/ipk_alu_squarer.sv
 rtl/core/ipk_alu.sv
 rtl/core/ipk_chk.sv
+rtl/core/ipk_proto_pkg.sv
 rtl/core/ipk_proto_stage.sv
 rtl/core/ipk_proto_copy.sv
 rtl/core/ipk_proto_scalar.sv
@@ -33,6 +34,8 @@ rtl/core/ipk_proto_random.sv
 rtl/core/ipk_proto_steps.sv
 rtl/core/ipk_proto_derive.sv
 rtl/core/ipk_proto_setup.sv
+rtl/core/ipk_proto_path.sv
+rtl/core/ipk_proto_ctrl.sv
 rtl/core/ipk_proto.sv
 rtl/core/ipk_core.sv
 rtl/common/ipk_fifo.sv
