@@ -153,69 +153,95 @@ every test is also checked against the cycle that this table predicts.
 Binary squarer
 --------------
 
-The squarer works on the whole element at full width (576 bits). The operand
-is spread to even bit positions, giving a polynomial of degree at most
-2m - 2, and the part at and above x^m is folded back three times. With
-f(x) = x^m + x^k3 + x^k2 + x^k1 + 1, one fold splits the value v into its low
-part L (below x^m) and its high part H x^m, and returns
-
-   L + H + H x^k1 + H x^k2 + H x^k3
-
-Each term is the masked high part shifted right by m, m - k1, m - k2 or m - k3,
-so a fold is four run-time right shifts and an XOR. For a trinomial the two
-middle terms are switched off. A fold lowers the degree bound by m - k3, so
-three folds reach degree m - 1 when 3(m - k3) >= m - 1, and every shift is at
+The squarer works on the whole element at full width (576 bits). Squaring
+spreads the operand a to even bit positions, which gives s = a^2 of degree at
+most 2m - 2, and the squarer returns s mod f. We write
+f(x) = x^m + g(x) with g(x) = x^k3 + x^k2 + x^k1 + 1. One fold replaces the
+part H x^m at and above x^m by H g(x) and lowers the degree bound by m - k3,
+so three folds reduce s when 3(m - k3) >= m - 1, and every shift below is at
 least 64 when m - k3 >= 64. That is the fast-path rule. The set-up asserts it
 whenever the field mode is ``FieldBinaryFast``. Curves outside the rule run in
 ``FieldBinaryMont``, where the ALU does not square.
 
-The first fold is taken before the spread. Shifting the spread value right by
-s is the same as shifting the operand right by s/2 and spreading the result,
-one bit position lower when s is odd. Its four shifters therefore have 480
-output bits and 9-bit shift amounts instead of 959 and 10. On B-233, for
-example, the term for x^74 shifts by m - k3 = 159. Operand bit 117 (spread bit
-234) moves down by 79 to position 38, and because 159 is odd it lands on spread
-bit 2 x 38 - 1 = 75, which is 234 - 159.
+The folds are not run in series. Each fold adds a multiple of f, so three
+folds add q f, where q = H1 + H2 + H3 is the sum of their high parts, and the
+result is
 
-After two folds the part above x^m has degree at most 2 k3 - m - 2, which is
-at most 190 for every polynomial that the rule allows. The last fold therefore
-extracts that part once with a right shift by m and shifts it left by 0, k1,
-k2 and k3. The two shifts are in series, but they are narrow, and the second
-stage has time for them.
+   s mod f = (s + q g) mod x^m
 
-The fold outputs are cut to the degree bounds at m = 576 and m - k3 = 192, the
-smallest gap that the rule allows there:
+The three high parts follow from the first one. With d = m - k for each
+middle term x^k of f (x^k3, and x^k1 and x^k2 on a pentanomial),
+
+   H1 = s >> m
+   H2 = sum over the middle terms of H1 >> d
+   H3 = sum over the middle terms of H1 >> 2 d
+
+In H3 every product of two different terms appears twice and cancels, so
+only the shifts by 2 d are left. A fourth high part would be H1 shifted down
+by at least 3 (m - k3), which is zero under the rule.
+
+Shifting a spread value down by 2u is the same as shifting the operand down
+by u and spreading the result. H1 is therefore the spread of the operand's
+upper half a >> ceil(m/2), one position up when m is odd, and the shifts by d
+and 2 d work on that upper half (288 bits at m = 576). The parities of m and
+d decide whether a part lands on even or odd positions, and an odd d with an
+even m costs one more shift by one. No shifter sees the spread value or waits
+for a fold.
+
+B-233 (x^233 + x^74 + 1, d = 159) with a = x^232 shows the steps. The upper
+half is a >> 117 = x^115. Spread and moved up by one because m is odd, it
+gives H1 = x^231. H2 = H1 >> 159 = x^72, and H3 = H1 >> 318 = 0. So
+q = x^231 + x^72, and (x^464 + q (x^74 + 1)) mod x^233 is
+x^231 + x^146 + x^72, the same square that the multiplier document works
+through.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Output width (bits)
+   * - Part
+     - Width (bits)
      - Stage
-   * - fold 1, on the unspread operand
-     - 959
+   * - upper half a >> ceil(m/2)
+     - 288
      - 1
-   * - fold 2
-     - 767
-     - 1, registered
-   * - fold 3, on a high part of 191 bits
+   * - H1
+     - 575
+     - 1
+   * - H2, one per middle term
+     - 383
+     - 1
+   * - H3, one per middle term
+     - 191
+     - 1
+   * - q and the low 288 bits of a, registered
+     - 863
+     - 1
+   * - (spread low half + q g) mod x^m
      - 576
      - 2
 
-The three folds in series, with the register-file read before them and the
-register-file write after them, were expected to miss 12.5 ns, so the squarer
-is built as two pipeline stages from the start. Stage 1 (folds 1 and 2) runs
-in the cycle of the last operand beat and loads a 767-bit register. Stage 2
-(fold 3) is combinational from that register to the result multiplexer and is
-read in the following c cycles, one chunk a cycle. The square therefore keeps
-the latency and issue rate of every other operation. Whether both stages close
-at 12.5 ns at the slow corner is shown by the synthesis timing report
-(``make synth``), not by the tests.
+The widths are the degree bounds at m = 576 and m - k3 = 192, the smallest
+gap that the rule allows there. Stage 1 runs in the cycle of the last operand
+beat and loads q and the low half of the operand. Stage 2 is combinational
+from that register to the result multiplexer and is read in the following c
+cycles, one chunk a cycle. It adds q and q shifted up by k1, k2 and k3 to the
+spread low half and masks the sum below x^m. The rule keeps k3 at or below
+384, so these three shifts take nine bits of shift amount. The square
+therefore keeps the latency and issue rate of every other operation. Whether
+both stages close at 12.5 ns at the slow corner is shown by the synthesis
+timing report (``make synth``), not by the tests.
 
-The shift amounts m, m - k1, m - k2 and m - k3, the degrees k1 to k3, the two
-term enables and a 576-bit mask of the bits below x^m are decoded into
-registers at curve set-up, so no subtraction or comparison sits in the
-squarer's path.
+The squarer uses the set-up registers m, m - k1 to m - k3 and k1 to k3
+as they are. Halving a shift amount takes its upper bits, and the odd cases
+are the extra shift by one, so no subtraction or comparison sits in the
+squarer's path. The enables of the two pentanomial terms and a 576-bit mask
+of the bits below x^m are decoded at set-up as well.
+
+We chose this form for area. Three folds in series need four shifters each,
+most of them as wide as the 959 and 767 bits left after the first and second
+fold. Here one shifter forms the upper half and each middle term adds one for
+H2 and one for H3, all on 288 bits or fewer, and only the three left shifts
+of stage 2 are 576 bits wide.
 
 Curve set-up
 ------------

@@ -1,36 +1,54 @@
-// Reduction fold for a value whose part above x^m is known to be narrow. The
-// high part is extracted once and shifted up onto each term of the
-// polynomial, which puts two shifts in series but needs far fewer
-// multiplexers than shifting the whole value once per term.
+// High parts of the second and third folds of a binary square for one middle
+// term x^k of the polynomial, taken directly from the operand's upper half.
+// With d = m - k the second fold's high part holds the first fold's high part
+// shifted down by d, and the third fold's holds it shifted down by 2 d.
 module ipk_alu_fold_narrow
   import ipk_pkg::*;
 #(
-    parameter int unsigned InBits   = 767,
-    parameter int unsigned HighBits = 191,
-    parameter int unsigned OutBits  = 576,
-    parameter int unsigned MaskBits = 576
+    parameter int unsigned UpperBits  = 288,
+    parameter int unsigned SecondBits = 383,
+    parameter int unsigned ThirdBits  = 191
 ) (
-    input  logic    [  InBits-1:0] value_i,
-    input  logic    [MaskBits-1:0] low_mask_i,
-    input  degree_t                degree_i,
-    input  degree_t                term_degree_i[4],
-    input  logic    [         3:0] term_enable_i,
-    output logic    [ OutBits-1:0] value_o
+    input  logic    [ UpperBits-1:0] upper_i,
+    input  logic                     odd_m_i,
+    input  degree_t                  gap_i,
+    input  logic                     enable_i,
+    output logic    [SecondBits-1:0] second_o,
+    output logic    [ ThirdBits-1:0] third_o
 );
 
-  logic [MaskBits-1:0] low;
-  logic [InBits-1:0] high;
-  logic [HighBits-1:0] high_part;
-  logic [OutBits-1:0] terms[4];
+  localparam int unsigned SecondHalfBits = (SecondBits + 1) / 2;
+  localparam int unsigned ThirdHalfBits = (ThirdBits + 1) / 2;
 
-  assign low = value_i[MaskBits-1:0] & low_mask_i;
-  assign high = value_i & ~InBits'(low_mask_i);
-  assign high_part = HighBits'(high >> degree_i);
+  logic [SecondHalfBits-1:0] second_half;
+  logic [ ThirdHalfBits-1:0] third_half;
+  logic                      second_odd;
 
-  for (genvar t = 0; t < 4; t++) begin : g_term
-    assign terms[t] = term_enable_i[t] ? OutBits'(high_part) << term_degree_i[t] : '0;
+  // The first fold's high part is the spread upper half, one position up
+  // when m is odd. Shifting it down by an odd amount moves it to the other
+  // parity, and one step of the shift is lost when m is even and d odd.
+  assign second_half = SecondHalfBits'((upper_i >> gap_i[DegreeBits-1:1]) >> (gap_i[0] & ~odd_m_i));
+  assign second_odd  = gap_i[0] ^ odd_m_i;
+  assign third_half  = ThirdHalfBits'(upper_i >> gap_i);
+
+  always_comb begin
+    second_o = '0;
+    for (int i = 0; i < SecondHalfBits; i++) begin
+      if (2 * i + 1 < SecondBits) begin
+        second_o[2*i+1] = enable_i & second_odd & second_half[i];
+      end
+      second_o[2*i] = enable_i & ~second_odd & second_half[i];
+    end
   end
 
-  assign value_o = OutBits'(low) ^ terms[0] ^ terms[1] ^ terms[2] ^ terms[3];
+  always_comb begin
+    third_o = '0;
+    for (int i = 0; i < ThirdHalfBits; i++) begin
+      if (2 * i + 1 < ThirdBits) begin
+        third_o[2*i+1] = enable_i & odd_m_i & third_half[i];
+      end
+      third_o[2*i] = enable_i & ~odd_m_i & third_half[i];
+    end
+  end
 
 endmodule
