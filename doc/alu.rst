@@ -328,7 +328,9 @@ Every word has its own clock gate, enabled by a write on either port that names
 it, or by zeroize. We gate per word rather than per chunk because the word
 enables would otherwise need a hold multiplexer on every partially written
 chunk, which is what the gates are there to avoid. The data input of each word
-is a plain select between the two ports and zero. The read data registers are
+is a plain select between the two ports. The write data of both ports is
+forced to zero once, at the port, while zeroize is high, so no word needs a
+third input for it. The read data registers are
 gated by their read valid in the same way and hold their value between reads.
 
 .. list-table::

@@ -42,6 +42,14 @@ module ipk_rf
     end
   end
 
+  // Write data is cleared once per port during zeroize, so every word loads
+  // zero whichever port its select names and needs only a two-way select.
+  chunk_t write_data[Ports];
+
+  for (genvar p = 0; p < Ports; p++) begin : g_write_data
+    assign write_data[p] = zeroize_i ? '0 : wr_i[p].data;
+  end
+
   // Storage words
   for (genvar e = 0; e < Entries; e++) begin : g_entry
     for (genvar w = 0; w < Words; w++) begin : g_word
@@ -53,16 +61,7 @@ module ipk_rf
 
       assign write0 = entry_hit[0][e] && word_hit[0][w];
       assign write1 = entry_hit[1][e] && word_hit[1][w];
-
-      always_comb begin
-        if (zeroize_i) begin
-          next_value = '0;
-        end else if (write1) begin
-          next_value = wr_i[1].data[(w%ChunkWords)*WordBits+:WordBits];
-        end else begin
-          next_value = wr_i[0].data[(w%ChunkWords)*WordBits+:WordBits];
-        end
-      end
+      assign next_value = write_data[write1][(w%ChunkWords)*WordBits+:WordBits];
 
       ipk_clock_gate u_gate (
           .clk_i        (clk_i),
