@@ -41,7 +41,8 @@ binary_slot:
     xor     bx_l, bx_l, r10
     ldi     z2, 0
     sel     bx_i, bx_d, bx_l
-    mul     t0, bx_l, bz_d
+    ; bz_d goes to port 0 here, so the port does not read bx_l just before bx_i
+    mul     t0, bz_d, bx_l
     sqr     t2, bx_i
     sqr     r9, t2
     mul     bz_d, t2, t3

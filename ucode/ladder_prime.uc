@@ -30,9 +30,12 @@ ladder_slot:
     ldi     x1, 0
     ldi     y1, 0
     ldi     z1, 0
+    ; y1 is selected last because the doubling starts by reading z1 or x1 on both read
+    ; ports, and a port that reads a select input and then its result flips no bits for
+    ; one of the bit values
     sel     x1, dx, lx
-    sel     y1, dy, ly
     sel     z1, dz, lz
+    sel     y1, dy, ly
     call    point_dbl
     mov     nx, x1
     mov     ny, y1

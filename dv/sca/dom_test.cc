@@ -2,6 +2,7 @@
 // section 4.2, run on the activity trace of a point multiplication on each ROM curve
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <functional>
 #include <set>
@@ -57,8 +58,8 @@ struct Candidate {
 
 class DifferenceOfMeans {
  public:
-  DifferenceOfMeans(const std::vector<int>& key_bits, const std::vector<int>& select_bits, int points)
-      : points_(points) {
+  DifferenceOfMeans(const std::vector<int>& key_bits, const std::vector<int>& select_bits, int points, double listed)
+      : points_(points), listed_(listed) {
     // Slot s processes bit index (slots - 1 - s); models compare with that bit, the one before and the one after
     int slots = static_cast<int>(key_bits.size());
     for (int s = 1; s + 1 < slots; ++s) {
@@ -87,15 +88,19 @@ class DifferenceOfMeans {
         correctness = std::max(correctness, 1.0 - correctness);
         ++candidates;
         if (correctness > best.correctness) best = Candidate{correctness, trace, j, kModels[model]};
+        if (listed_ > 0 && correctness >= listed_) strong.push_back(Candidate{correctness, trace, j, kModels[model]});
       }
     }
   }
 
   Candidate best;
   uint64_t candidates = 0;
+  // Candidates at or above the +list= level, printed to find the source of a leak
+  std::vector<Candidate> strong;
 
  private:
   int points_;
+  double listed_;
   std::vector<int> truth_[6];
 };
 
@@ -106,6 +111,8 @@ int test_dom(int argc, char** argv, const Options& options) {
   auto& h = bench.h;
   Checker& checker = h.checker;
   bool expect_leak = !path_option(argc, argv, "+expect=").compare("leak");
+  std::string list_level = path_option(argc, argv, "+list=");
+  double listed = list_level.empty() ? 0.0 : std::atof(list_level.c_str()) / 100.0;
 
   ActivityTrace trace;
   bool loaded = trace.load(h.context(), path_option(argc, argv, "+registers="));
@@ -231,7 +238,7 @@ int test_dom(int argc, char** argv, const Options& options) {
     // Values of the kept slots, point by point
     int points = static_cast<int>(shortest);
     size_t kept = slots - 2;
-    DifferenceOfMeans dom(key_bits, select_bits, points);
+    DifferenceOfMeans dom(key_bits, select_bits, points, listed);
     const auto& cycles = trace.cycles();
     auto run_values = [&](const std::string& name, const std::function<double(const CycleActivity&)>& value) {
       std::vector<double> values(kept * points);
@@ -298,6 +305,13 @@ int test_dom(int argc, char** argv, const Options& options) {
                 "model %s)\n",
                 curve.name().c_str(), kept, points, active, static_cast<unsigned long long>(dom.candidates),
                 100 * best.correctness, best.trace.c_str(), best.point, best.model.c_str());
+    std::sort(dom.strong.begin(), dom.strong.end(),
+              [](const Candidate& a, const Candidate& b) { return a.correctness > b.correctness; });
+    for (size_t i = 0; i < dom.strong.size() && i < 40; ++i) {
+      const Candidate& c = dom.strong[i];
+      std::printf("       %.1f%% %s, point %d, model %s\n", 100 * c.correctness, c.trace.c_str(), c.point, c.model.c_str());
+    }
+    if (dom.strong.size() > 40) std::printf("       and %zu more\n", dom.strong.size() - 40);
     if (expect_leak) {
       checker.check(best.correctness >= kLimit, curve.name() + ": the planted leak gives a key candidate of 85% or more");
     } else {
