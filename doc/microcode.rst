@@ -325,7 +325,7 @@ The table is one steady-state slot as ``make test-seq-b233-slot`` logs it (the t
    "23", "", "context 0 mult", ""
    "24", "", "context 1 fold", ""
    "25", "sel bx_i, bx_d, bx_l", "context 0 mult", ""
-   "26", "mul t0, bx_l, bz_d", "context 1 fold", ""
+   "26", "mul t0, bz_d, bx_l", "context 1 fold", ""
    "27", "", "context 1 mult", "XL ZD in"
    "28", "sqr t2, bx_i", "context 0 mult", ""
    "29", "", "context 0 fold", ""
@@ -394,6 +394,14 @@ Secret calls
 ------------
 
 In a call with the secret flag set, ``mul_secret_o`` is high from the cycle after the call is accepted until ``done_o``, and the multiplier fills idle row slots with dummy rows. The scalar shares reach only the select of ``SEL`` and ``SWAP``. Branches and register addresses never depend on them. A ``pair``, ``rzero`` or ``rnonzero`` branch, or a window operand while the scalar mode is ``PublicPair``, raises a fault in a secret call.
+
+Equal control is not enough for the ladders, because every register keeps its value until it is written again, and the Hamming distance of that change is what a power trace shows. A register that holds one input of a select and then takes the select's result flips no bits for one bit value and about half of its bits for the other. This holds for the destination of the select, for the ALU's work registers and for the data register of each register-file read port. The ladders therefore follow three rules:
+
+- The destination of a select is cleared before the select, or, where the destination is reused, an ``LDI`` to a dead register clears the ALU's work register first (z2 in the binary slot).
+- A read port never reads a select input in the instruction before the one that reads the select's result. The binary slot passes bz_d on port 0 in the product after the select of bx_i, so port 0 goes from bx_d to bz_d to bx_i.
+- The prime slot selects y1 last, because the doubling starts with z1 (a = -3) or x1 on both ports, so neither port goes straight from the last select input to its result.
+
+A port that reads the same select input twice, or the same register in two instructions, flips no bits whatever the bit value, which is harmless. ``make test-top-dom`` is the check for these rules.
 
 Faults
 ------

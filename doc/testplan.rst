@@ -243,16 +243,20 @@ select bits k_i XOR k_i+1, and counts an inverted candidate as well. The first
 and last slots are left out. A candidate of 85% correctness or more fails the
 test.
 
-The first runs of both tests on B-233 fail. In test-top-trace-hash the point
-multiplications with k = 1 and k = n - 1 take the same 26,782 cycles, and
-their control traces differ only in the register-zero flag of ``ipk_seq``
-(``zero_q`` and its parity). test-top-dom finds a key candidate of 100%
-correctness against the select bits in the Hamming distance of the ALU work
-register ``work0_q`` at point 26 of the 50-cycle slot, and on P-256 one in
-the Hamming distance of word 0 of r6 (x1) at point 4 of the 296-cycle slot.
-The test prints the best candidate of the units and of the single registers
-with its point. Both results are listed in
-dv/known_issues.txt.
+The first runs of both tests on B-233 failed. In test-top-trace-hash the point
+multiplications with k = 1 and k = n - 1 took the same 26,782 cycles, and
+their control traces differed only in the register-zero flag of ``ipk_seq``
+(``zero_q`` and its parity), which now stays clear in secret calls.
+test-top-dom found a key candidate of 100% correctness against the select
+bits as the best candidate of three runs in turn, each on a ladder changed
+after the run before: the ALU work register ``work0_q`` (B-233, point 26),
+word 0 of r6 (x1, P-256, point 4) and the data register of register-file read
+port 0 (P-256 and P-224 at point 11, B-233 at point 28). Each time a register
+went from one input of the masked select to its result, which flips no bits
+for one bit value. The rules that the ladders now follow against this are
+given in the microcode document (Secret calls). The test prints the best candidate of the units and of the single
+registers with its point, and ``+list=70`` prints every candidate of 70% or
+more. The state of both tests is listed in dv/known_issues.txt.
 
 test-top-dom-planted shows that this test can fail. It copies the tree into
 ``$(BUILD)/sca/planted``, applies ``dv/sca/planted_leak.patch`` (deliberate
