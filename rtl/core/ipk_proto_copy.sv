@@ -180,11 +180,26 @@ module ipk_proto_copy
     end
   end
 
+  // The last word also clears the words above it in its chunk. The units can work mod n in
+  // more words than n has (wp > wn), and a shorter operand must not leave the top words of an
+  // earlier value in its register.
+  logic last_write;
+
+  assign last_write = (out_index == cmd_q.words - 1'b1);
+
   assign rf_wr_valid_o = write_slot;
   assign rf_wr_o.addr = cmd_q.dst;
   assign rf_wr_o.chunk = chunk_index_t'(out_index >> 2);
-  assign rf_wr_o.word_enable = ChunkWords'(1) << out_index[1:0];
-  assign rf_wr_o.data = {ChunkWords{out_word}};
+
+  always_comb begin
+    rf_wr_o.word_enable = ChunkWords'(1) << out_index[1:0];
+    if (last_write) begin
+      rf_wr_o.word_enable = ~((ChunkWords'(1) << out_index[1:0]) - 1'b1);
+    end
+    for (int unsigned lane = 0; lane < ChunkWords; lane++) begin
+      rf_wr_o.data[lane*WordBits+:WordBits] = (out_index[1:0] == 2'(lane)) ? out_word : '0;
+    end
+  end
 
   assign busy_o = busy_q;
   assign done_o = done_q;

@@ -14,6 +14,7 @@ module ipk_proto_derive
     input  logic              start_i,
     input  logic              abort_i,
     input  curve_mode_t       mode_i,
+    input  word_count_t       order_words_i,
     input  stage_addr_t       address_p_i,
     input  stage_addr_t       address_n_i,
     output logic              done_o,
@@ -163,8 +164,8 @@ module ipk_proto_derive
   assign step = program_step(derive_q.pc);
 
   // A fast binary field has no Montgomery factor, so its doublings and 3 b are skipped. The
-  // order's load reads one word more, the cofactor, and the compare bound runs over the wider
-  // of p and n.
+  // order's load reads its staged words and one more, the cofactor, and the words up to the
+  // units' count of n stay zero. The compare bound runs over the wider of p and n.
   assign derive_skip = (step.prime_only && binary) ||
       (!step.order && step.op == DeriveDouble && !montgomery);
   assign derive_ram = (step.op inside {DeriveLoad, DeriveAdd} &&
@@ -175,6 +176,7 @@ module ipk_proto_derive
   assign derive_repeat = (step.op == DeriveDouble) ||
       (step.op == DeriveAdd && step.item == ItemZero);
   assign derive_words = derive_wide ? ((words_n > words_p) ? words_n : words_p) :
+      (step.order && step.op == DeriveModulus) ? order_words_i :
       (step.order ? words_n : words_p);
   assign derive_cycles = derive_words + word_count_t'(derive_ram) +
       word_count_t'(derive_words_extra);

@@ -158,10 +158,12 @@ module ipk_proto_setup
     end
   end
 
+  // The units work mod n in at least wp words, so that x(R) of a curve with wp > wn can be
+  // reduced mod n by Montgomery products. The staged table keeps wn.
   always_comb begin
     header_mode = '0;
     header_mode.words_p = header_wp;
-    header_mode.words_n = header_wn;
+    header_mode.words_n = (header_wp > header_wn) ? header_wp : header_wn;
     if (header_field == 4'd1) begin
       header_mode.field_mode = header_fast ? FieldBinaryFast : FieldBinaryMont;
       header_mode.m = degree_t'(header_m);
@@ -237,6 +239,7 @@ module ipk_proto_setup
       .start_i        (derive_start),
       .abort_i        (abort_i),
       .mode_i         (mode),
+      .order_words_i  (words_n_i),
       .address_p_i    (address_p),
       .address_n_i    (address_n),
       .done_o         (derive_done),
@@ -355,8 +358,8 @@ module ipk_proto_setup
           cfg_valid_o = !config_read;
           cfg_o.sel   = CfgModN;
           cfg_o.index = config_word;
-          cfg_o.data  = ram_rdata_i;
-          ram_valid_o = config_read;
+          cfg_o.data  = (config_word < words_n_i) ? ram_rdata_i : '0;
+          ram_valid_o = config_read && (config_word < words_n_i);
           ram_addr_o  = address_n + stage_addr_t'(config_word);
         end
         ConfigSeed: begin
@@ -417,7 +420,9 @@ module ipk_proto_setup
             ConfigN: begin
               if (!config_read && config_word == words_n_i - 1'b1) begin
                 setup_d.bits_n = element_bits(words_n_i, ram_rdata_i);
-                setup_d.count  = {3'(ConfigSeed), 5'd0};
+              end
+              if (!config_read && config_word == mode.words_n - 1'b1) begin
+                setup_d.count = {3'(ConfigSeed), 5'd0};
               end
             end
             default: begin
