@@ -22,12 +22,10 @@ export SYNTH_HIERARCHICAL = 1
 # buffering in layout, and the pre-placement figures are the pessimistic side.
 export ABC_AREA = 1
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/rom.tcl
-ifeq ($(SYN_TOP),ipk_top)
-export SYNTH_BLACKBOXES   = ipk_core
-endif
 
-# Staging banks (256 x 64) and key slots (512 x 64)
-SRAM_MACROS = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist
+# Staging banks (256 x 64), key slots (512 x 64) and the DMA read buffer (256 x 32, two columns)
+SRAM_MACROS = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist
 
 export CORNERS = slow fast
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
