@@ -108,7 +108,9 @@ the number of j from 1 to 7 with j n at most p. It loads p and subtracts n seven
 times, only while the value is not negative, over max(wp, wn) words. A loaded
 prime curve takes its bound from here, and a ROM curve keeps the controller's
 own n < p flag. On secp128r2 (cofactor 4) the bound is 4, on every cofactor-1
-curve it is 1 or 0.
+curve it is 1 or 0. A bound of 5 or more means that p is at least 5 n, and then
+the verification table uses the affine compare (see `ECDSA verification`_), so
+the count never needs to go past 7.
 
 The set-up length depends on the word counts and the field class only:
 
@@ -223,7 +225,7 @@ Verification runs on P-256, P-224 and loaded prime curves with this table.
    "20", "Z of the result is zero", "SIG_INVALID"
    "21", "``RtOnCurveP`` on the result", "FAULT"
    "22 to 23", "Copy r into s1 and n into s2, and note whether n is below p", ""
-   "24", "``RtCompareX``: X against (r + j n) Z", "SIG_INVALID"
+   "24", "``RtCompareX``: X against (r + j n) Z, or ``RtCompareXA`` when p is at least 5 n", "SIG_INVALID"
 
 The steps run in the order of the status checks in the interface
 specification, so the first failing check gives the status. Range checks are
@@ -236,7 +238,24 @@ of D bits and bitlen(n) = L with D > L, word j of e is made of bits
 right by 272 bits.
 
 The compare bound is the largest j with j n below p. It is 1 when n is below p
-and 0 otherwise, which is exact for cofactor 1 because p is then below 2 n.
+and 0 otherwise, which is exact for cofactor 1 because p is then below 2 n. A
+loaded curve takes the bound that set-up counts, and the projective compare
+covers it up to a bound of 4. When p is 5 n or more the table calls
+``RtCompareXA`` instead. It makes x affine with one inversion mod p, takes it
+out of Montgomery form and reduces it mod n with two Montgomery products, then
+compares it with r. The reduction is exact for an x that fits the units' word
+count of n, which curve set-up makes max(wp, wn).
+
+None of OpenSSL's built-in prime curves of 128 to 576 bits has p of 5 n or
+more. The largest cofactor among them is 4 (secp128r2), which takes the
+projective compare with a bound of 4. ``make test-core-loaded-ops-cofactor``
+therefore builds a curve in OpenSSL for the affine compare: y^2 = x^3 + b over
+a 128-bit p = 12 n - 1 with n and p prime. Because p = 2 mod 3 the curve is
+supersingular with p + 1 = 12 n points, so its cofactor is 12. The test
+verifies three OpenSSL signatures, as they are and with s + 1, the first one
+with x(R) = r + j n for some j of 8 or more, which lies past the bound of 7
+that set-up counts. It then signs once with a key from memory. Every status
+must match ``ECDSA_do_verify``, and the signature must pass it.
 
 Point multiplication, ECDH and keys
 -----------------------------------

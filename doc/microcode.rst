@@ -209,6 +209,7 @@ Number  Routine             Operation                                    Bound  
 12      RtJointMul          first point = u1 G + u2 Q                    bit length of n             r6 to r17, r22 to r27
 13      RtOnCurveP          compare Y^2 Z with X^3 + a X Z^2 + b Z^3                                 t0 to t4
 14      RtCompareX          compare X with (r + j n) Z                   largest j with j n < p      t0 to t3
+48      RtCompareXA         compare x mod n with r, when p >= 5 n        windows of p - 2            r6 to r9, r12 to r27
 15      RtLadderPrime       first point = k times the first point        slot count                  r9 to r27, s2, s3
 16      RtLadderBinary      x1, z1 = kP and x2, z2 = (k + 1)P, x only    slot count                  r9 to r24
 17      RtYRecovery         x1, y1 = kP affine, after RtLadderBinary     windows of 2^m - 2          r9, r10, r12 to r27, s2, s3
@@ -389,6 +390,8 @@ Compare results
 * RtCompareX first compares Z with itself, and ``a_zero`` means the joint multiplication ended at infinity (SIG_INVALID). Then it compares X with r Z. For each j from 1 to the bound it compares r with p - j n and then X with (r + j n) Z. The signature is valid when Z is not zero and either the first ``equal`` is set, or for some j both ``less`` of the first compare and ``equal`` of the second are set.
 
 For P-256 and P-224 the bound is 1, so RtCompareX issues four compares.
+
+* RtCompareXA and RtCompareXB compare Z with itself and then x mod n with r, which is the sequence of RtCompareX with a bound of 0.
 
 Secret calls
 ------------

@@ -367,6 +367,7 @@ package ipk_pkg;
     RtJointPrepB   = 6'd32,
     RtJointMulB    = 6'd33,
     RtCompareXB    = 6'd34,
+    RtCompareXA    = 6'd48,
     RtSelfTest     = 6'd63
   } seq_routine_e;
 

@@ -212,3 +212,21 @@ compare_next:
     loop    c1, compare_next
 compare_done:
     end
+
+; Signature compare through the affine x, for a field bound of 5 n or more: Z with Z (a_zero
+; flags infinity), then x = X / Z out of Montgomery form, reduced mod n and compared with r
+; in s1. The call bound is the number of windows of p - 2. The reduction is exact for any x
+; below 2^(64 wn).
+.routine RtCompareXA
+    cmp     z1, z1
+    mov     x2, x1
+    mov     inv_in, z1
+    call    inv_p
+    mul     t0, x2, inv_acc
+    ldi     t1, 1
+    mul     t0, t0, t1
+    ldi.n   t1, 1
+    mul.n   t0, t0, r2_n
+    mul.n   t0, t0, t1
+    cmp.n   t0, s1
+    end

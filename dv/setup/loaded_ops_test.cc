@@ -194,6 +194,51 @@ Curve montgomery_curve() {
   return from_group("x^233+x^159+1", group);
 }
 
+// y^2 = x^3 + b over a 128-bit p = 12 n - 1 with n and p prime. As p = 2 mod 3 the curve is
+// supersingular with p + 1 = 12 n points, so its cofactor is 12 and p lies above 8 n, which
+// no built-in OpenSSL prime curve of 128 to 576 bits has (secp128r2, cofactor 4, is the
+// largest)
+Curve cofactor12_curve() {
+  Bn n = bn(), p = bn(), a = bn(), b = bn(), x = bn(), h = bn();
+  std::vector<unsigned char> bytes(16);
+  for (;;) {
+    for (auto &byte : bytes) byte = rng();
+    BN_bin2bn(bytes.data(), bytes.size(), n.get());
+    BN_mask_bits(n.get(), 125);
+    BN_set_bit(n.get(), 124);
+    BN_set_bit(n.get(), 0);
+    BN_copy(p.get(), n.get());
+    BN_mul_word(p.get(), 12);
+    BN_sub_word(p.get(), 1);
+    if (BN_num_bits(p.get()) == 128 && BN_check_prime(n.get(), ctx, nullptr) == 1 &&
+        BN_check_prime(p.get(), ctx, nullptr) == 1) {
+      break;
+    }
+  }
+  BN_zero(a.get());
+  BN_bin2bn(bytes.data(), 8, b.get());
+  BN_set_word(h.get(), 12);
+  EC_GROUP *group = EC_GROUP_new_curve_GFp(p.get(), a.get(), b.get(), ctx);
+  EC_POINT *point = EC_POINT_new(group);
+  for (;;) {
+    for (auto &byte : bytes) byte = rng();
+    BN_bin2bn(bytes.data(), bytes.size(), x.get());
+    BN_nnmod(x.get(), x.get(), p.get(), ctx);
+    if (EC_POINT_set_compressed_coordinates(group, point, x.get(), 0, ctx)) {
+      EC_POINT_mul(group, point, nullptr, point, h.get(), ctx);
+      if (!EC_POINT_is_at_infinity(group, point)) break;
+    }
+    ERR_clear_error();
+  }
+  EC_POINT *order_check = EC_POINT_new(group);
+  EC_POINT_mul(group, order_check, nullptr, point, n.get(), ctx);
+  check(EC_POINT_is_at_infinity(group, order_check), "cofactor-12 generator of order n");
+  EC_GROUP_set_generator(group, point, n.get(), h.get());
+  EC_POINT_free(order_check);
+  EC_POINT_free(point);
+  return from_group("cofactor-12", group);
+}
+
 Words table_of(const Curve &c) {
   Words table;
   if (c.binary) {
@@ -320,20 +365,47 @@ uint64_t multiply(const Curve &c, int op, const BIGNUM *k) {
   return out.cycles;
 }
 
-// An OpenSSL signature and the same one with s + 1
-void verify(const Curve &c) {
+// x(R) = x of u1 G + u2 Q, as the verification forms it
+void sum_x(const Curve &c, const std::vector<unsigned char> &digest, const BIGNUM *r,
+           const BIGNUM *s, const EC_POINT *q, BIGNUM *x) {
+  int shift = 8 * int(digest.size()) - BN_num_bits(c.n.get());
+  Bn e = bn(), w = bn(), u1 = bn(), u2 = bn();
+  BN_bin2bn(digest.data(), digest.size(), e.get());
+  if (shift > 0) BN_rshift(e.get(), e.get(), shift);
+  BN_mod_inverse(w.get(), s, c.n.get(), ctx);
+  BN_mod_mul(u1.get(), e.get(), w.get(), c.n.get(), ctx);
+  BN_mod_mul(u2.get(), r, w.get(), c.n.get(), ctx);
+  EC_POINT *sum = EC_POINT_new(c.group);
+  EC_POINT_mul(c.group, sum, u1.get(), q, u2.get(), ctx);
+  EC_POINT_get_affine_coordinates(c.group, sum, x, nullptr, ctx);
+  EC_POINT_free(sum);
+}
+
+// An OpenSSL signature and the same one with s + 1. Signatures are drawn again until x(R)
+// is at least multiple n.
+void verify(const Curve &c, int multiple = 0) {
   std::vector<unsigned char> digest((BN_num_bits(c.n.get()) + 7) / 8);
-  for (auto &byte : digest) byte = rng();
   EC_KEY *key = EC_KEY_new();
   EC_KEY_set_group(key, c.group);
   EC_KEY_generate_key(key);
-  ECDSA_SIG *signature = ECDSA_do_sign(digest.data(), digest.size(), key);
-  Bn r = bn(), s = bn(), qx = bn(), qy = bn(), e = bn();
-  BN_copy(r.get(), ECDSA_SIG_get0_r(signature));
-  BN_copy(s.get(), ECDSA_SIG_get0_s(signature));
+  Bn r = bn(), s = bn(), qx = bn(), qy = bn(), e = bn(), x = bn(), floor = bn();
+  BN_copy(floor.get(), c.n.get());
+  BN_mul_word(floor.get(), multiple);
+  ECDSA_SIG *signature = nullptr;
+  do {
+    ECDSA_SIG_free(signature);
+    for (auto &byte : digest) byte = rng();
+    signature = ECDSA_do_sign(digest.data(), digest.size(), key);
+    BN_copy(r.get(), ECDSA_SIG_get0_r(signature));
+    BN_copy(s.get(), ECDSA_SIG_get0_s(signature));
+    sum_x(c, digest, r.get(), s.get(), EC_KEY_get0_public_key(key), x.get());
+  } while (BN_cmp(x.get(), floor.get()) < 0);
   EC_POINT_get_affine_coordinates(c.group, EC_KEY_get0_public_key(key), qx.get(), qy.get(), ctx);
   BN_bin2bn(digest.data(), digest.size(), e.get());
   int wd = (8 * int(digest.size()) + 63) / 64;
+  Bn quotient = bn();
+  BN_div(quotient.get(), nullptr, x.get(), c.n.get(), ctx);
+  std::printf("%s: x(R) = r + %lu n\n", c.name.c_str(), BN_get_word(quotient.get()));
 
   for (bool tampered : {false, true}) {
     Bn s_used = bn();
@@ -454,6 +526,19 @@ int main(int argc, char **argv) {
     if (part == entry.part) run_curve(named(entry.name), entry.with_verify, entry.single);
   }
   if (part == "b233") run_curve(montgomery_curve(), true, false);
+
+  // The affine compare, once with x(R) of r + 8 n or more, which lies past the projective
+  // compare's bound of 7
+  if (part == "cofactor") {
+    Curve c = cofactor12_curve();
+    std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp,
+                c.wn, BN_get_word(c.h.get()));
+    verify(c, 8);
+    verify(c);
+    verify(c);
+    sign(c);
+    EC_GROUP_free(c.group);
+  }
   if (part == "switch") {
     for (const char *name : {"sect131r1", "secp128r1", "sect233k1", "secp128r2"}) {
       Curve c = named(name);

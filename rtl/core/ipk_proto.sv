@@ -121,6 +121,7 @@ module ipk_proto
   bit_length_t bits_n;
 
   logic steps_supported;
+  logic [2:0] setup_compare_bound;
   logic loaded;
   field_mode_e setup_field_mode;
 
@@ -131,13 +132,14 @@ module ipk_proto
       .step_t  (step_t),
       .StepBits(StepBits)
   ) u_steps (
-      .op_i         (ctrl_q.op),
-      .curve_i      (ctrl_q.curve),
-      .key_in_slot_i(ctrl_q.key_in_slot),
-      .field_i      (setup_field_mode),
-      .index_i      (ctrl_q.step),
-      .step_o       (step),
-      .supported_o  (steps_supported)
+      .op_i           (ctrl_q.op),
+      .curve_i        (ctrl_q.curve),
+      .key_in_slot_i  (ctrl_q.key_in_slot),
+      .field_i        (setup_field_mode),
+      .compare_bound_i(setup_compare_bound),
+      .index_i        (ctrl_q.step),
+      .step_o         (step),
+      .supported_o    (steps_supported)
   );
 
   // Curve and operand geometry
@@ -274,7 +276,6 @@ module ipk_proto
   logic setup_mismatch;
   logic setup_invalid;
   logic setup_a_minus_3;
-  logic [2:0] setup_compare_bound;
   logic setup_parity_error;
   logic setup_ram_valid;
   stage_addr_t setup_ram_addr;

@@ -11,10 +11,16 @@ module ipk_proto_steps
     input  curve_id_e                  curve_i,
     input  logic                       key_in_slot_i,
     input  field_mode_e                field_i,
+    input  logic        [         2:0] compare_bound_i,
     input  logic        [StepBits-1:0] index_i,
     output step_t                      step_o,
     output logic                       supported_o
 );
+
+  // A loaded prime curve with p of 5 n or more compares through the affine x, because its
+  // projective compare would need a loop bound past the seven that set-up counts
+  logic compare_affine;
+  assign compare_affine = (curve_i == CurveLoaded) && (compare_bound_i >= 3'd5);
 
   // Operation families
   step_t step_verify;
@@ -23,8 +29,9 @@ module ipk_proto_steps
       .step_t  (step_t),
       .StepBits(StepBits)
   ) u_verify (
-      .index_i(index_i),
-      .step_o (step_verify)
+      .affine_i(compare_affine),
+      .index_i (index_i),
+      .step_o  (step_verify)
   );
 
   step_t step_verify_binary;

@@ -1,14 +1,16 @@
-// Step table of ECDSA verification on a prime curve of cofactor 1. Q is range-checked while
-// it is copied in and checked on the curve, then the scalars, the joint multiplication, the
-// infinity test, the result check and the compare follow.
+// Step table of ECDSA verification on a prime curve. Q is range-checked while it is copied in
+// and checked on the curve, then the scalars, the joint multiplication, the infinity test, the
+// result check and the compare follow. The compare is projective, or affine when p is 5 n or
+// more.
 module ipk_proto_steps_verify
   import ipk_pkg::*;
 #(
     parameter type step_t = ipk_pkg::step_t,
     parameter int unsigned StepBits = 5
 ) (
-    input  logic    [StepBits-1:0] index_i,
-    output step_t               step_o
+    input  logic                 affine_i,
+    input  logic  [StepBits-1:0] index_i,
+    output step_t                step_o
 );
 
   // Register allocation of the microcode
@@ -164,8 +166,8 @@ module ipk_proto_steps_verify
       end
       StepBits'(24): begin
         step.kind = StepKindCall;
-        step.routine = RtCompareX;
-        step.bound = StepBoundCompare;
+        step.routine = affine_i ? RtCompareXA : RtCompareX;
+        step.bound = affine_i ? StepBoundWindowsP : StepBoundCompare;
         step.checked = 1'b1;
         step.check = '{pred: CheckCompare, any: 1'b0, fail_status: StatusSigInvalid};
       end
