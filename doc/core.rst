@@ -10,6 +10,15 @@ sets up the curve, runs the operation as a fixed list of steps, zeroizes the
 core and reports done with the status. The staging layout and the handshake
 with ipk_sched are described in the staging document.
 
+ipk_proto holds the control register with its parity, the staging banks, the
+copy, set-up and random engines and the scalar register. Its step decisions
+(next state, start strobes, routine calls, failure status and zeroize) are made
+in ``ipk_proto_ctrl``. The operand addresses, the copy command, the secret load,
+the result store, the key port and the staging and register-file accesses are
+formed in ``ipk_proto_path``. ipk_seq keeps fetch, decode and its control state,
+and its operand stage (``ipk_seq_operand``) holds the register-file and unit
+ports and the zero flags.
+
 Job flow
 --------
 
@@ -434,7 +443,7 @@ these bits (names under the core instance, ``u_core`` in ``tb_core``).
    "Random fill command, word index and draw state", "u_proto.u_random.state_q", "u_proto.u_random.parity_q"
    "Bank states", "u_proto.u_stage.bank_q", "u_proto.u_stage.bank_parity_q"
    "Blinding preparation", "u_proto.u_scalar.ctrl_q", "u_proto.u_scalar.parity_q"
-   "Sequencer PC, stack, counters, call state, zero flags", "u_seq.pc_q and the others", "u_seq.pc_parity_q, stack_parity_q, counter_parity_q, call_parity_q, zero_parity_q"
+   "Sequencer PC, stack, counters, call state, zero flags", "u_seq.pc_q and the others", "u_seq.pc_parity_q, stack_parity_q, counter_parity_q, call_parity_q, u_seq.u_operand.zero_parity_q"
    "Check unit state and curve mode", "u_chk.state_q", "u_chk.state_parity_q, mode_parity_q"
    "Inversion exponents p - 2 and n - 2, one bit a word", "u_proto.u_scalar.exponent_p_q, exponent_n_q", "u_proto.u_scalar.exponent_p_parity_q, exponent_n_parity_q"
 

@@ -3,6 +3,8 @@ rtl/common/ipk_ram_1p.sv
 rtl/common/ipk_clock_gate.sv
 rtl/core/ipk_curve_rom.sv
 rtl/core/ipk_ucode_rom.sv
+rtl/core/ipk_seq_pkg.sv
+rtl/core/ipk_seq_operand.sv
 rtl/core/ipk_seq.sv
 rtl/core/ipk_rf.sv
 rtl/core/ipk_mul_pkg.sv

@@ -1,12 +1,12 @@
 // Microcoded sequencer of one core.
 // We fetch from the microcode ROM into an issue register, check the scoreboard there, and
-// read the operand chunks of a unit instruction from the register file one chunk a cycle.
-// The chunks reach ipk_mul or ipk_alu one cycle later from the operand stage, which freezes
-// the whole pipe while its unit is not ready. Control state carries parity, and any mismatch
-// stops issue and raises fault_o until ipk_proto aborts the call. A zero flag per register,
-// formed from the chunks as they are written, lets public calls branch on a value.
+// issue a unit instruction one chunk a cycle to the operand stage (ipk_seq_operand), which
+// reads the register file and freezes the whole pipe while its unit is not ready. Control
+// state carries parity, and any mismatch stops issue and raises fault_o until ipk_proto aborts
+// the call. A zero flag per register lets public calls branch on a value.
 module ipk_seq
   import ipk_pkg::*;
+  import ipk_seq_pkg::*;
 #(
     parameter ipk_cfg_t Cfg = IpkCfg,
     parameter type call_t = ipk_pkg::seq_call_t,
@@ -71,99 +71,15 @@ module ipk_seq
     input  alu_rsp_t alu_rsp_i
 );
 
-  localparam int unsigned AddrBits = UcodeAddrBits;
   localparam int unsigned Registers = Cfg.rf_entries;
   localparam int unsigned Counters = 4;
   localparam int unsigned StackDepth = 4;
   localparam int unsigned StackPtrBits = $clog2(StackDepth + 1);
-  localparam int unsigned InstrBits = 48;
-  localparam int unsigned ImmBits = 16;
-  localparam int unsigned CompareWaitBits = 3;
-
-  typedef logic [AddrBits-1:0] ucode_addr_t;
-  typedef logic [InstrBits-1:0] instr_t;
-
-  typedef enum logic [4:0] {
-    OpcNop  = 5'd0,
-    OpcMul  = 5'd1,
-    OpcAdd  = 5'd2,
-    OpcSub  = 5'd3,
-    OpcDbl  = 5'd4,
-    OpcXor  = 5'd5,
-    OpcSqr  = 5'd6,
-    OpcMov  = 5'd7,
-    OpcSel  = 5'd8,
-    OpcSwap = 5'd9,
-    OpcCmp  = 5'd10,
-    OpcLdi  = 5'd11,
-    OpcJmp  = 5'd16,
-    OpcCall = 5'd17,
-    OpcRet  = 5'd18,
-    OpcLoop = 5'd19,
-    OpcSetc = 5'd20,
-    OpcScal = 5'd21,
-    OpcSync = 5'd22,
-    OpcEnd  = 5'd23
-  } opcode_e;
-
-  typedef enum logic [3:0] {
-    CondAlways  = 4'd0,
-    CondZero    = 4'd1,
-    CondNonzero = 4'd2,
-    CondFlag    = 4'd3,
-    CondNoflag  = 4'd4,
-    CondBinary  = 4'd5,
-    CondPrime   = 4'd6,
-    CondPair    = 4'd7,
-    CondRzero   = 4'd8,
-    CondRnonzero = 4'd9
-  } cond_e;
 
   typedef enum logic {
     StateIdle = 1'b0,
     StateRun  = 1'b1
   } state_e;
-
-  // Fields of the issue register
-  typedef struct packed {
-    logic               parity;
-    opcode_e            opcode;
-    mod_sel_e           mod_sel;
-    rf_addr_t           dst;
-    rf_addr_t           a;
-    rf_addr_t           b;
-    rf_addr_t           dst2;
-    logic               window;
-    logic [3:0]         reserved;
-    logic [ImmBits-1:0] imm;
-  } unit_instr_t;
-
-  typedef struct packed {
-    logic        parity;
-    opcode_e     opcode;
-    cond_e       cond;
-    logic [1:0]  sel;
-    ucode_addr_t target;
-    loop_count_t imm;
-    logic        bound;
-    logic [14:0] reserved;
-  } ctrl_instr_t;
-
-  // Operand stage contents, one chunk of one instruction
-  typedef struct packed {
-    logic               to_mul;
-    opcode_e            opcode;
-    mod_sel_e           mod_sel;
-    rf_addr_t           dst;
-    rf_addr_t           dst2;
-    rf_addr_t           a;
-    rf_addr_t           b;
-    chunk_index_t       chunk;
-    logic               last;
-    logic               read_a;
-    logic               read_b;
-    logic [ImmBits-1:0] imm;
-  } beat_t;
 
   // Call state, covered by one parity bit
   typedef struct packed {
@@ -195,12 +111,9 @@ module ipk_seq
   instr_t ir_q, ir_d;
   chunk_index_t beat_q, beat_d;
   logic scalar_settling_q, scalar_settling_d;
-  logic o_valid_q, o_valid_d;
-  beat_t o_q, o_d;
   logic [Registers-1:0] busy_q, busy_d;
-  logic [CompareWaitBits-1:0] compare_wait_q;
-  logic [Registers-1:0] zero_q, zero_d;
-  logic zero_parity_q;
+  logic [Registers-1:0] zero;
+  logic zero_parity_error;
   logic fault_q;
   logic done_q;
 
@@ -330,7 +243,7 @@ module ipk_seq
 
   assign parity_bad = (^{call_q, call_parity_q}) || (^{pc_q, pc_parity_q})
                     || (^{stack_ptr_q, stack_ptr_parity_q}) || (|counter_bad) || (|stack_bad)
-                    || (^{zero_q, zero_parity_q});
+                    || zero_parity_error;
   assign rom_bad = ir_valid_q && (^ir_q);
   assign misuse = ir_valid_q && (illegal || (is_unit && ui.reserved != '0)
                 || (is_ctrl && ci.reserved != '0)
@@ -342,6 +255,7 @@ module ipk_seq
 
   // Issue conditions
   logic freeze;
+  logic stage_empty;
   logic hazard;
   logic settle_wait;
   logic drained;
@@ -359,11 +273,10 @@ module ipk_seq
   assign stack_top = stack_ptr_q[StackPtrBits-2:0] - 1'b1;
 
   assign active = (call_q.state != StateIdle);
-  assign freeze = o_valid_q && (o_q.to_mul ? !mul_req_ready_i : !alu_req_ready_i);
   assign hazard = (uses_a && busy_q[ui.a]) || (uses_b && busy_q[b_eff])
                 || (has_dst && busy_q[ui.dst]) || (has_dst2 && busy_q[ui.dst2]);
   assign settle_wait = uses_public && scalar_settling_q;
-  assign drained = (busy_q == '0) && !o_valid_q && (compare_wait_q == '0);
+  assign drained = (busy_q == '0) && stage_empty;
   assign can_act = active && ir_valid_q && !halted && !freeze && !settle_wait;
   assign beat_go = can_act && is_unit && ((beat_q != '0) || !hazard);
   // A value branch waits until the register's last chunk is written
@@ -379,8 +292,8 @@ module ipk_seq
       CondBinary:   cond_true = call_q.binary;
       CondPrime:    cond_true = !call_q.binary;
       CondPair:     cond_true = (scalar_rsp_i.public_bits[1:0] == ci.sel);
-      CondRzero:    cond_true = zero_q[branch_reg];
-      CondRnonzero: cond_true = !zero_q[branch_reg];
+      CondRzero:    cond_true = zero[branch_reg];
+      CondRnonzero: cond_true = !zero[branch_reg];
       default:      cond_true = 1'b0;
     endcase
   end
@@ -396,8 +309,6 @@ module ipk_seq
     ir_d = ir_q;
     beat_d = beat_q;
     scalar_settling_d = 1'b0;
-    o_valid_d = o_valid_q;
-    o_d = o_q;
     busy_d = busy_q;
     retire = 1'b0;
     redirect = 1'b0;
@@ -414,26 +325,8 @@ module ipk_seq
       busy_d[alu_rsp_i.dst] = 1'b0;
     end
 
-    // Operand stage
-    if (!freeze) begin
-      o_valid_d = 1'b0;
-    end
-
     // Unit instruction beats
     if (beat_go) begin
-      o_valid_d = 1'b1;
-      o_d.to_mul = to_mul;
-      o_d.opcode = ui.opcode;
-      o_d.mod_sel = ui.mod_sel;
-      o_d.dst = ui.dst;
-      o_d.dst2 = ui.dst2;
-      o_d.a = ui.a;
-      o_d.b = b_eff;
-      o_d.chunk = beat_q;
-      o_d.last = (beat_q == last_chunk);
-      o_d.read_a = uses_a;
-      o_d.read_b = uses_b;
-      o_d.imm = ui.imm;
       if (beat_q == '0) begin
         if (has_dst) begin
           busy_d[ui.dst] = 1'b1;
@@ -533,45 +426,12 @@ module ipk_seq
       call_d.binary = (curve_mode_i.field_mode != FieldPrime);
       pc_d = entry_addr;
       ir_valid_d = 1'b0;
-      o_d = '0;
       beat_d = '0;
       stack_ptr_d = '0;
       for (int i = 0; i < Counters; i++) begin
         counter_d[i] = '0;
       end
       scalar_settling_d = 1'b1;
-    end
-  end
-
-  // Register zero flags. Chunk 0 starts a value and every later chunk can only clear the flag.
-  // A host write with some words disabled leaves the value unknown, and counts as nonzero.
-  logic wr0_zero;
-  logic wr1_zero;
-
-  assign wr0_zero = (rf_wr0_o.data == '0);
-  assign wr1_zero = (rf_wr1_o.data == '0) && (&rf_wr1_o.word_enable);
-
-  always_comb begin
-    zero_d = zero_q;
-    if (rf_wr0_valid_o) begin
-      zero_d[rf_wr0_o.addr] = wr0_zero && (rf_wr0_o.chunk == '0 || zero_q[rf_wr0_o.addr]);
-    end
-    if (rf_wr1_valid_o) begin
-      zero_d[rf_wr1_o.addr] = wr1_zero && (rf_wr1_o.chunk == '0 || zero_q[rf_wr1_o.addr]);
-    end
-    // A secret call never branches on data, and its values must not reach control state
-    if (mul_secret_o) begin
-      zero_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      zero_q <= '0;
-      zero_parity_q <= 1'b0;
-    end else begin
-      zero_q <= zero_d;
-      zero_parity_q <= ^zero_d;
     end
   end
 
@@ -590,10 +450,7 @@ module ipk_seq
       ir_q <= '0;
       beat_q <= '0;
       scalar_settling_q <= 1'b0;
-      o_valid_q <= 1'b0;
-      o_q <= '0;
       busy_q <= '0;
-      compare_wait_q <= '0;
       fault_q <= 1'b0;
       done_q <= 1'b0;
       for (int i = 0; i < Counters; i++) begin
@@ -614,9 +471,7 @@ module ipk_seq
       ir_valid_q <= 1'b0;
       beat_q <= '0;
       scalar_settling_q <= 1'b0;
-      o_valid_q <= 1'b0;
       busy_q <= '0;
-      compare_wait_q <= '0;
       fault_q <= 1'b0;
       done_q <= 1'b0;
       for (int i = 0; i < Counters; i++) begin
@@ -630,13 +485,6 @@ module ipk_seq
           || stack_underflow;
       done_q <= finish;
       busy_q <= busy_d;
-      // Compare flags reach ipk_chk a few cycles after the last chunk, and a call
-      // must not finish before they are out
-      if (alu_req_valid_o && alu_req_ready_i && o_q.opcode == OpcCmp && o_q.last) begin
-        compare_wait_q <= CompareWaitBits'(o_q.chunk) + CompareWaitBits'(3);
-      end else if (compare_wait_q != '0) begin
-        compare_wait_q <= compare_wait_q - 1'b1;
-      end
       if (!halted) begin
         call_q <= call_d;
         call_parity_q <= ^call_d;
@@ -656,11 +504,6 @@ module ipk_seq
         ir_q <= ir_d;
         beat_q <= beat_d;
         scalar_settling_q <= scalar_settling_d;
-        o_valid_q <= o_valid_d;
-        o_q <= o_d;
-      end else if (o_valid_q && !freeze) begin
-        // A fault stops new beats, but the beat already offered to a unit stays until taken
-        o_valid_q <= 1'b0;
       end
     end
   end
@@ -669,97 +512,82 @@ module ipk_seq
   assign scalar_req_o.mode  = call_q.mode;
   assign scalar_req_o.index = counter_q[0];
 
-  // Register file reads, repeated from the operand stage while it is frozen
-  logic idle;
-  logic read_a;
-  logic read_b;
-  rf_addr_t read_a_addr;
-  rf_addr_t read_b_addr;
-  chunk_index_t read_chunk;
+  // Operand stage, register file and unit ports
+  logic  idle;
+  logic  call_start;
+  beat_t beat;
 
   assign idle = (call_q.state == StateIdle);
-  assign read_a = freeze ? o_q.read_a : (beat_go && uses_a);
-  assign read_b = freeze ? o_q.read_b : (beat_go && uses_b);
-  assign read_a_addr = freeze ? o_q.a : ui.a;
-  assign read_b_addr = freeze ? o_q.b : b_eff;
-  assign read_chunk = freeze ? o_q.chunk : beat_q;
-
-  always_comb begin
-    rf_rd0_valid_o = read_a;
-    rf_rd0_o.addr  = read_a_addr;
-    rf_rd0_o.chunk = read_chunk;
-    if (idle) begin
-      rf_rd0_valid_o = host_rd_valid_i;
-      rf_rd0_o = host_rd_i;
-    end
-  end
-
-  assign rf_rd1_valid_o = read_b;
-  assign rf_rd1_o.addr = read_b_addr;
-  assign rf_rd1_o.chunk = read_chunk;
-  assign host_rd_data_o = rf_rd0_data_i;
-
-  // Register file writes. The address fields are zero without a result, so the units' stale
-  // outputs from an earlier call never show on the write ports.
-  assign rf_wr0_valid_o = mul_rsp_valid_i;
-  assign rf_wr0_o.addr = mul_rsp_valid_i ? mul_rsp_i.dst : '0;
-  assign rf_wr0_o.chunk = mul_rsp_valid_i ? mul_rsp_i.chunk : '0;
-  assign rf_wr0_o.word_enable = {ChunkWords{mul_rsp_valid_i}};
-  assign rf_wr0_o.data = mul_rsp_i.data;
-
-  always_comb begin
-    rf_wr1_valid_o = alu_rsp_valid_i;
-    rf_wr1_o.addr = alu_rsp_valid_i ? alu_rsp_i.dst : '0;
-    rf_wr1_o.chunk = alu_rsp_valid_i ? alu_rsp_i.chunk : '0;
-    rf_wr1_o.word_enable = {ChunkWords{alu_rsp_valid_i}};
-    rf_wr1_o.data = alu_rsp_i.data;
-    if (idle) begin
-      rf_wr1_valid_o = host_wr_valid_i;
-      rf_wr1_o = host_wr_i;
-    end
-  end
-
-  // Unit requests
-  logic   secret_select;
-  chunk_t imm_chunk;
-
-  assign secret_select = (o_q.opcode == OpcSel) || (o_q.opcode == OpcSwap);
-  assign imm_chunk = (o_q.chunk == '0) ? chunk_t'(o_q.imm) : '0;
-
-  assign mul_req_valid_o = o_valid_q && o_q.to_mul;
-  assign mul_req_o.mod_sel = o_q.mod_sel;
-  assign mul_req_o.plain = 1'b0;
-  assign mul_req_o.dst = o_q.dst;
-  assign mul_req_o.chunk = o_q.chunk;
-  assign mul_req_o.last = o_q.last;
-  assign mul_req_o.a = rf_rd0_data_i;
-  assign mul_req_o.b = rf_rd1_data_i;
+  assign call_start = call_valid_i && call_ready_o;
   assign mul_secret_o = call_q.secret && !idle;
 
   always_comb begin
-    unique case (o_q.opcode)
-      OpcAdd:  alu_req_o.op = AluAdd;
-      OpcSub:  alu_req_o.op = AluSub;
-      OpcDbl:  alu_req_o.op = AluDouble;
-      OpcXor:  alu_req_o.op = AluXor;
-      OpcSqr:  alu_req_o.op = AluSquare;
-      OpcSel:  alu_req_o.op = AluSelect;
-      OpcSwap: alu_req_o.op = AluSwap;
-      OpcCmp:  alu_req_o.op = AluCmp;
-      default: alu_req_o.op = AluMove;
-    endcase
+    beat = '0;
+    beat.to_mul = to_mul;
+    beat.opcode = ui.opcode;
+    beat.mod_sel = ui.mod_sel;
+    beat.dst = ui.dst;
+    beat.dst2 = ui.dst2;
+    beat.a = ui.a;
+    beat.b = b_eff;
+    beat.chunk = beat_q;
+    beat.last = (beat_q == last_chunk);
+    beat.read_a = uses_a;
+    beat.read_b = uses_b;
+    beat.imm = ui.imm;
   end
 
-  assign alu_req_valid_o = o_valid_q && !o_q.to_mul;
-  assign alu_req_o.mod_sel = o_q.mod_sel;
-  assign alu_req_o.dst = o_q.dst;
-  assign alu_req_o.dst2 = o_q.dst2;
-  assign alu_req_o.chunk = o_q.chunk;
-  assign alu_req_o.last = o_q.last;
-  assign alu_req_o.share0 = secret_select && scalar_rsp_i.share0;
-  assign alu_req_o.share1 = secret_select && scalar_rsp_i.share1;
-  assign alu_req_o.a = (o_q.opcode == OpcLdi) ? imm_chunk : rf_rd0_data_i;
-  assign alu_req_o.b = rf_rd1_data_i;
+  ipk_seq_operand #(
+      .Cfg         (Cfg),
+      .beat_t      (beat_t),
+      .scalar_rsp_t(scalar_rsp_t),
+      .rf_rd_req_t (rf_rd_req_t),
+      .rf_wr_t     (rf_wr_t),
+      .mul_req_t   (mul_req_t),
+      .mul_rsp_t   (mul_rsp_t),
+      .alu_req_t   (alu_req_t),
+      .alu_rsp_t   (alu_rsp_t)
+  ) u_operand (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .beat_valid_i       (beat_go),
+      .beat_i             (beat),
+      .call_start_i       (call_start),
+      .halted_i           (halted),
+      .abort_i            (abort_i),
+      .idle_i             (idle),
+      .secret_i           (mul_secret_o),
+      .freeze_o           (freeze),
+      .empty_o            (stage_empty),
+      .zero_o             (zero),
+      .zero_parity_error_o(zero_parity_error),
+      .scalar_rsp_i       (scalar_rsp_i),
+      .host_rd_valid_i    (host_rd_valid_i),
+      .host_rd_i          (host_rd_i),
+      .host_rd_data_o     (host_rd_data_o),
+      .host_wr_valid_i    (host_wr_valid_i),
+      .host_wr_i          (host_wr_i),
+      .rf_rd0_valid_o     (rf_rd0_valid_o),
+      .rf_rd0_o           (rf_rd0_o),
+      .rf_rd0_data_i      (rf_rd0_data_i),
+      .rf_rd1_valid_o     (rf_rd1_valid_o),
+      .rf_rd1_o           (rf_rd1_o),
+      .rf_rd1_data_i      (rf_rd1_data_i),
+      .rf_wr0_valid_o     (rf_wr0_valid_o),
+      .rf_wr0_o           (rf_wr0_o),
+      .rf_wr1_valid_o     (rf_wr1_valid_o),
+      .rf_wr1_o           (rf_wr1_o),
+      .mul_req_valid_o    (mul_req_valid_o),
+      .mul_req_ready_i    (mul_req_ready_i),
+      .mul_req_o          (mul_req_o),
+      .mul_rsp_valid_i    (mul_rsp_valid_i),
+      .mul_rsp_i          (mul_rsp_i),
+      .alu_req_valid_o    (alu_req_valid_o),
+      .alu_req_ready_i    (alu_req_ready_i),
+      .alu_req_o          (alu_req_o),
+      .alu_rsp_valid_i    (alu_rsp_valid_i),
+      .alu_rsp_i          (alu_rsp_i)
+  );
 
   // Status
   assign call_ready_o = idle && !fault_q;
@@ -771,24 +599,13 @@ module ipk_seq
   logic unused_inputs;
 
   assign unused_inputs = ^{curve_mode_i.m, curve_mode_i.k1, curve_mode_i.k2, curve_mode_i.k3,
-                           curve_mode_i.pentanomial, mul_rsp_i.carry_word, ui.parity, ci.parity};
+                           curve_mode_i.pentanomial, ui.parity, ci.parity};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) (host_rd_valid_i || host_wr_valid_i) |-> idle)
   else $error("register file access by ipk_proto while a call runs");
   assert property (@(posedge clk_i) disable iff (!rst_ni) call_valid_i && call_ready_o |-> entry_valid)
   else $error("call of a routine with no entry");
-  // An abort drops the offered beat, and ipk_proto zeroizes the units with it
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) mul_req_valid_o && !mul_req_ready_i
-                   |=> mul_req_valid_o && $stable(
-      mul_req_o
-  ))
-  else $error("multiplier request changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i) alu_req_valid_o && !alu_req_ready_i
-                   |=> alu_req_valid_o && $stable(
-      alu_req_o
-  ))
-  else $error("ALU request changed while stalled");
   // Results of an aborted call may still arrive until the next call starts
   logic after_abort_q;
 
