@@ -1,8 +1,9 @@
 // Scalar register of one core.
 // A secret scalar is held as two Boolean shares and read share by share, so no flop holds a
-// scalar bit or a ladder select bit in the clear. A preparation draws t and the mask from
-// random words and forms t h n word by word, and the secret load then adds k to it, leaving
-// k + t h n in shares. A verification keeps u1 and u2 in the two banks instead.
+// scalar bit or a ladder select bit in the clear. A preparation draws t from random words,
+// forms t h n word by word and masks it with fresh mask words, and the secret load then adds
+// k to it, leaving k + t h n in shares. A verification keeps u1 and u2 in the two banks
+// instead.
 module ipk_proto_scalar
   import ipk_pkg::*;
 #(
@@ -180,8 +181,8 @@ module ipk_proto_scalar
   assign sum_chunk = tail ? ctrl_q.chunk : load_chunk_i;
   assign sum_data = tail ? '0 : load_data_i;
   assign sum_mask = tail ? '0 : load_mask_i;
-  assign blind_chunk = ctrl_q.prepared ? share1_q[sum_chunk*ChunkBits+:ChunkBits] : '0;
   assign mask_chunk = ctrl_q.prepared ? share0_q[sum_chunk*ChunkBits+:ChunkBits] : '0;
+  assign blind_chunk = ctrl_q.prepared ? share1_q[sum_chunk*ChunkBits+:ChunkBits] ^ mask_chunk : '0;
   assign share0_chunk = mask_chunk ^ sum_mask;
   logic [ScalarChunks-1:0] carry_mask;
 
@@ -359,6 +360,7 @@ module ipk_proto_scalar
       share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= acc_sum[WordBits-1:0];
     end else if (ctrl_q.phase == PhaseDrawMask && take) begin
       share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= rand_i.data;
+      share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share1_word ^ rand_i.data;
     end else if (secret_load || tail) begin
       share0_q[sum_chunk*ChunkBits+:ChunkBits] <= share0_chunk;
       share1_q[sum_chunk*ChunkBits+:ChunkBits] <= sum[ChunkBits-1:0] ^ share0_chunk;
@@ -399,15 +401,15 @@ module ipk_proto_scalar
       exponent_n_q <= '0;
       exponent_p_parity_q <= '0;
       exponent_n_parity_q <= '0;
-      borrow_p_q   <= 1'b0;
-      borrow_n_q   <= 1'b0;
+      borrow_p_q <= 1'b0;
+      borrow_n_q <= 1'b0;
     end else if (clear_i) begin
       exponent_p_q <= '0;
       exponent_n_q <= '0;
       exponent_p_parity_q <= '0;
       exponent_n_parity_q <= '0;
-      borrow_p_q   <= 1'b0;
-      borrow_n_q   <= 1'b0;
+      borrow_p_q <= 1'b0;
+      borrow_n_q <= 1'b0;
     end else begin
       if (cfg_valid_i && cfg_i.sel == CfgMode) begin
         exponent_p_q <= '0;
