@@ -255,6 +255,29 @@ issue stage, and each first-digit multiply over two registered cycles. The row
 stages could not be judged by that mapping, because their unbuffered register
 fanout dominated.
 
+Area
+----
+
+The accumulator banks have no hold multiplexers. Each bank is clocked through
+clock-gate wrappers (``ipk_clock_gate``) that zeroize opens as well. Its sum
+and carry are enabled by a real row of its context, its reduction-digit
+vectors by such a row that forms the next digit, and its fast-path high part
+by such a row of a binary fast-path product. The written values are cleared
+once, ahead of both banks, while zeroize is high. Dummy rows never enable a
+bank, so the gate enables follow the row schedule and never the operands. The
+row's stage registers keep their enables, because gating them showed no
+saving in a mapping of the row alone.
+
+Most of the multiplier's area is the row's compression tree, which adds 64
+partial products of 256 bits with roughly 16,000 dual-field full adders. Each
+of them is two XOR gates, a majority gate and the AND that clears its carry in
+carry-less mode, and the SG13G2 library has no full-adder cell. The tree's
+size follows from the 64 x 256 row of the architecture, so it is not reduced
+by restructuring. The accumulator adds a 4:2 step over 18 words, two 18-word
+word-offset shifters that place the row, the shift by m that keeps the
+fast-path high part, and the two register banks (sum, carry, digit vectors and
+high part of each context).
+
 Secret mode
 -----------
 

@@ -1,4 +1,5 @@
 rtl/ipk_pkg.sv
+rtl/common/ipk_clock_gate.sv
 rtl/core/ipk_mul_pkg.sv
 rtl/core/ipk_mul_adder.sv
 rtl/core/ipk_mul_word.sv

@@ -59,12 +59,14 @@ module ipk_mul_acc
     return word_add3(first.sum, first.carry, d, carryless);
   endfunction
 
-  acc_t sum[NumContexts];
-  acc_t carry[NumContexts];
+  // Bank views. The testbenches check them after zeroize, so Verilator must
+  // keep them although the banks are separate registers.
+  acc_t sum[NumContexts]  /* verilator public_flat_rd */;
+  acc_t carry[NumContexts]  /* verilator public_flat_rd */;
   logic carry_in[NumContexts];
-  word_t digit_vector[NumContexts][DigitVectors];
+  word_t digit_vector[NumContexts][DigitVectors]  /* verilator public_flat_rd */;
   logic digit_carryless[NumContexts];
-  high_t high[NumContexts];
+  high_t high[NumContexts]  /* verilator public_flat_rd */;
   context_t bank;
 
   assign bank = row_tag_i.context_id;
@@ -180,19 +182,36 @@ module ipk_mul_acc
     end
   end
 
-  // Register banks. Zeroize wins over any row in the same cycle.
+  // Register banks. Each bank clocks only when its row or zeroize arrives,
+  // through clock gates instead of hold multiplexers. The written values are
+  // cleared once, ahead of both banks, so zeroize wins over any row in the
+  // same cycle.
   acc_t  written_sum;
   acc_t  written_carry;
   high_t written_high;
+  word_t written_digit[DigitVectors];
+  logic  written_carryless;
 
   always_comb begin
-    written_sum   = row_tag_i.shift ? next_sum >> WordBits : next_sum;
+    written_sum = row_tag_i.shift ? next_sum >> WordBits : next_sum;
     written_carry = row_tag_i.shift ? next_carry >> WordBits : next_carry;
-    written_high  = high_t'(next_sum >> m_i);
+    written_high = high_t'(next_sum >> m_i);
+    written_digit = digit_level2;
+    written_carryless = carryless;
+    if (zeroize_i) begin
+      written_sum = '0;
+      written_carry = '0;
+      written_high = '0;
+      written_digit = '{default: '0};
+      written_carryless = 1'b0;
+    end
   end
 
   for (genvar x = 0; x < NumContexts; x++) begin : g_bank
     logic write;
+    logic bank_clk;
+    logic digit_clk;
+    logic high_clk;
 
     assign write = row_valid_i && bank == context_t'(x);
 
@@ -206,29 +225,52 @@ module ipk_mul_acc
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (zeroize_i) begin
-        sum[x]   <= '0;
-        carry[x] <= '0;
-        for (int unsigned i = 0; i < DigitVectors; i++) begin
-          digit_vector[x][i] <= '0;
-        end
-        digit_carryless[x] <= 1'b0;
-        high[x] <= '0;
-      end else if (write) begin
-        sum[x]   <= written_sum;
-        carry[x] <= written_carry;
-        if (row_tag_i.form_q) begin
-          for (int unsigned i = 0; i < DigitVectors; i++) begin
-            digit_vector[x][i] <= digit_level2[i];
-          end
-          digit_carryless[x] <= carryless;
-        end
-        if (row_tag_i.info.prog == ProgFast) begin
-          high[x] <= written_high;
-        end
-      end
+    ipk_clock_gate u_bank_gate (
+        .clk_i        (clk_i),
+        .enable_i     (zeroize_i || write),
+        .test_enable_i(1'b0),
+        .gated_clk_o  (bank_clk)
+    );
+
+    ipk_clock_gate u_digit_gate (
+        .clk_i        (clk_i),
+        .enable_i     (zeroize_i || (write && row_tag_i.form_q)),
+        .test_enable_i(1'b0),
+        .gated_clk_o  (digit_clk)
+    );
+
+    ipk_clock_gate u_high_gate (
+        .clk_i        (clk_i),
+        .enable_i     (zeroize_i || (write && row_tag_i.info.prog == ProgFast)),
+        .test_enable_i(1'b0),
+        .gated_clk_o  (high_clk)
+    );
+
+    acc_t  bank_sum;
+    acc_t  bank_carry;
+    word_t bank_digit     [DigitVectors];
+    logic  bank_carryless;
+    high_t bank_high;
+
+    always_ff @(posedge bank_clk) begin
+      bank_sum   <= written_sum;
+      bank_carry <= written_carry;
     end
+
+    always_ff @(posedge digit_clk) begin
+      bank_digit <= written_digit;
+      bank_carryless <= written_carryless;
+    end
+
+    always_ff @(posedge high_clk) begin
+      bank_high <= written_high;
+    end
+
+    assign sum[x] = bank_sum;
+    assign carry[x] = bank_carry;
+    assign digit_vector[x] = bank_digit;
+    assign digit_carryless[x] = bank_carryless;
+    assign high[x] = bank_high;
 
     assign sum_o[x] = sum[x];
     assign carry_o[x] = carry[x];
