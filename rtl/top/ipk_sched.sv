@@ -375,10 +375,12 @@ module ipk_sched
   logic ds_reserved;
   logic ds_dispatched;
   logic [NumEntries-1:0] entry_staged;
+  logic [NumEntries-1:0] entry_dispatched;
 
   always_comb begin
     for (int entry = 0; entry < NumEntries; entry++) begin
       entry_staged[entry] = entry_state_q[entry] == EnStaged;
+      entry_dispatched[entry] = entry_state_q[entry] == EnDispatched;
     end
   end
 
@@ -393,6 +395,7 @@ module ipk_sched
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .entry_staged_i        (entry_staged),
+      .entry_dispatched_i    (entry_dispatched),
       .entry_job_i           (entry_job_q),
       .entry_discard_i       (entry_discard_q),
       .entry_kill_i          (entry_kill_q),

@@ -19,6 +19,7 @@ module ipk_sched_dispatch
     input  logic                                    rst_ni,
     // Job table
     input  logic            [       NumEntries-1:0] entry_staged_i,
+    input  logic            [       NumEntries-1:0] entry_dispatched_i,
     input  job_t            [       NumEntries-1:0] entry_job_i,
     input  logic            [       NumEntries-1:0] entry_discard_i,
     input  logic            [       NumEntries-1:0] entry_kill_i,
@@ -75,6 +76,7 @@ module ipk_sched_dispatch
   job_t scan_job;
   key_meta_t scan_meta;
   logic scan_older_waiting;
+  logic scan_reader_running;
   logic scan_staged;
   logic scan_key_wait;
   logic scan_key_fail;
@@ -100,6 +102,18 @@ module ipk_sched_dispatch
     end
   end
 
+  // A signing job reads its slot again after the ladder, so a writer waits until every
+  // dispatched reader of the slot is done. Otherwise its reservation would make that read stale.
+  always_comb begin
+    scan_reader_running = 1'b0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      if (entry_t'(entry) != scan && entry_dispatched_i[entry] && entry_job_i[entry].uses_slot &&
+          !entry_job_i[entry].writer && entry_job_i[entry].slot == scan_job.slot) begin
+        scan_reader_running = 1'b1;
+      end
+    end
+  end
+
   // Slot rules at dispatch
   always_comb begin
     scan_key_wait = 1'b0;
@@ -110,7 +124,7 @@ module ipk_sched_dispatch
       end else if (scan_job.writer) begin
         if ((scan_meta.valid || scan_meta.pending) && scan_meta.owner != scan_job.context_id) begin
           scan_key_fail = 1'b1;
-        end else if (scan_meta.pending) begin
+        end else if (scan_meta.pending || scan_reader_running) begin
           scan_key_wait = 1'b1;
         end
       end else if (scan_meta.pending) begin
