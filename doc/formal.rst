@@ -65,53 +65,96 @@ Environment
 Reset is asserted in the first cycle and released after it. Every write of the
 curve mode sets ``words_p`` and ``words_n`` to 2, and every call has the secret
 flag set, as every call of a secret job does. All other inputs are free in
-every cycle, so the solver also tries aborts, zeroizes, set-up writes and new
-calls at any time.
+every cycle, so the solver also tries aborts, zeroizes, set-up writes, scalar
+loads and new calls at any time and in any order.
 
 Cut points
 ----------
 
-The proof replaces the outputs of the wide data paths with cut points, which
-give a free value in each copy and cycle. A cut value can only differ more
-between the copies than the real one, so a path from data to control through
-a cut is still seen, and no control signal is cut.
+The proof replaces data signals with cut points, which give a free value in
+each copy and cycle. A cut value covers every value that the real signal can
+take, and the two copies get theirs independently, so a cut can only add
+behaviour. A path from data to control through a cut is still seen as a
+difference, and the worst a needless cut can do is a false counterexample. No
+signal of the control trace is cut.
 
 .. csv-table:: Cut points
-   :header: "Signal", "Reason"
+   :header: "Signal", "What it carries"
    :widths: 40, 60
 
-   "ipk_rf read data", "operand data only, and 32 registers of 576 bits in each copy"
-   "ipk_mul row sum, carry and lookahead word", "the 64 x 256 row multiplier, data only"
+   "ipk_rf read data", "operand words, so the 32 registers of 576 bits drop out"
+   "ipk_mul row sum, carry and lookahead word", "the 64 x 256 row product"
    "ipk_mul accumulator outputs (sum, carry, carry in, reduction digit, high words)", "carry-save data of both contexts"
-   "ipk_alu squarer output", "the binary squaring and its folds, data only"
+   "ipk_mul output stage result chunk (current_data)", "the data field of a result beat"
+   "ipk_alu work buffers (work0, work1) and squarer output", "the data field of a result beat"
+   "ipk_alu choice of the reduced sum (out_use_work1)", "picks between the two work buffers, data only"
+   "ipk_seq zero tests of both write ports (wr0_zero, wr1_zero)", "one bit a port, the only place where result data meets the sequencer's own state"
+   "ipk_proto_scalar share 1 bank and its word read", "the second share of the blinded scalar"
+   "ipk_proto_scalar chunk reads of the blinding (blind_chunk, mask_chunk)", "the addend and the mask of a secret load"
 
-The row's valid and tag pipeline, the row sequencing of both contexts, the
-output stage and the ALU's adders and compare stay as they are.
+The zero flags are the one data path into sequencer state. A secret call
+clears them and faults on a branch that reads them, and the cut checks that
+claim for every possible result value. The scalar register keeps share 0,
+because the slot count of the blinded scalar is the bit length of h n, which
+the preparation forms in share 0. It also keeps the inversion exponents and
+their parity, which steer the window addresses of ``RtInvP`` and ``RtInvN``.
 
-Depth and run time
-------------------
+After the cuts, ``keyind_cut.ys`` keeps only the input cone of the assertion,
+the assumptions and the covers, and maps the microcode ROM to logic. The
+front end turns a variable part select into a shift by a 34-bit signed
+amount, so the script maps these shifts itself and removes their out-of-range
+x inputs as synthesis does. Any x left after that becomes 0, as the
+synthesis script of the reference flow does (``setundef -zero``). Such an x
+is a constant of the netlist, so it must be the same in both copies, and a
+free value per copy would only give the solver two different netlists to
+compare.
 
-``make formal`` first elaborates the miter and places the cut points with
-Yosys (``formal/keyind/keyind_cut.ys``). SymbiYosys then runs two tasks side by
-side on the result, each with a time-out of 420 seconds.
+Proof and reach check
+---------------------
 
-* ``prove`` is the bounded proof with smtbmc and Bitwuzla, to a depth of 24
-  cycles after reset.
-* ``reach`` is a cover task that must reach, within the same depth, a masked
-  select (``SEL``) of the first slot of ``RtLadderBinary`` going to the ALU.
-  It shows that the depth gets past the set-up, the call and the prologue of
-  the ladder into the slot.
+``make formal-keyind`` elaborates the miter and places the cut points with
+Yosys, then runs two SymbiYosys tasks on the result, each with a time-out of
+1,200 seconds.
 
-A time-out or an unknown result fails the target. In the simulation below, the
-first slot of a two-word binary ladder ends 51 cycles after the call and a slot
-takes about 42 cycles, so a whole slot would need a depth of about 55. A prime
-ladder slot takes several hundred cycles.
+* ``prove`` runs ABC's PDR engine. A pass is an unbounded proof: the
+  assertion holds in every reachable state of the miter, at any depth after
+  reset, so every slot of every ladder is covered, not only the first.
+* ``reach`` is a cover task with smtbmc and Yices to a depth of 64. It must
+  reach the first masked select of ``RtLadderBinary`` and its third select,
+  which starts the second slot, so a whole binary ladder slot lies inside the
+  explored depth. The simulation below gives the first binary slot about 50
+  cycles after the call. A prime slot takes several hundred cycles and has no cover
+  here.
 
-The depth of 24 is not yet decided. On a shared machine with a load average
-near 30 on 8 cores, the elaboration took about 2 minutes, the two tasks timed
-out after 7 minutes (``make formal-keyind``, 9 minutes 19 seconds in all), and
-the proof had checked steps 0 to 5 with no counterexample. The target fails
-and is listed in dv/known_issues.txt.
+A time-out or an unknown result fails the target.
+
+Results
+-------
+
+These figures come from one run of each target's steps on a copy of the
+committed tree, on the shared machine with a load average near 40 on 8 cores.
+Neither task decides yet, so ``make formal-keyind`` and
+``make formal-keyind-planted`` both fail (dv/known_issues.txt).
+
+.. csv-table:: Run of the proof, the reach check and the planted leak
+   :header: "Step", "Result"
+   :widths: 40, 60
+
+   "Yosys, ``keyind_cut.ys``", "4 minutes"
+   "SymbiYosys model and AIG", "5 minutes, 11,558 inputs, 6,432 flops, 198,690 AND nodes"
+   "``prove`` (PDR)", "time-out at 1,200 seconds, PDR in frame 2"
+   "``reach`` (smtbmc, Yices)", "time-out at 1,200 seconds at step 30 of 64, no cover reached"
+   "``prove`` on the planted leak", "time-out at 1,200 seconds, PDR in frame 2"
+
+To see how deep a bounded proof would get, we also ran ABC's ``bmc3`` by
+hand on the AIG that SymbiYosys wrote. It had checked step 4 after 72
+seconds, step 5 after 270 and step 6 after 762 seconds, with no
+counterexample in the proof or in the planted copy, so a
+bounded proof to the end of the first binary slot (about 55 cycles after
+reset) is out of reach as well. The cost is in the unsatisfiable steps, since
+the cover search gets much deeper in the same time. A run on a copy with the
+sequencer's zero tests tied to 0 was just as slow, so the zero flags are not
+the cause. We have not found it yet.
 
 Simulation
 ----------
@@ -132,10 +175,9 @@ Planted leak
 
 ``make formal-keyind-planted`` applies the deliberate test bug of the
 side-channel test (``dv/sca/planted_leak.patch``, a secret ``SEL`` that reads
-the register picked by the key bit) to a copy of the tree and runs the proof
-there. The target passes when the proof fails. On the loaded machine it timed
-out in the same way as the proof itself, at step 6 of 24, so the proof has not
-yet shown that it can fail (listed in dv/known_issues.txt).
+the register picked by the key bit) to a copy of the tree and runs the
+``prove`` task there. The target passes when the proof fails with a
+counterexample trace.
 
 Limits
 ------

@@ -129,19 +129,31 @@ module ipk_keyind_miter
     assume (!call_valid_i || call_i.secret);
   end
 
-  // Reach: a masked select of a binary ladder slot goes to the ALU
-  logic ladder_q;
+  // Reach: masked selects of the binary ladder going to the ALU. A slot has two selects, so
+  // the third comes after a whole slot.
+  localparam int unsigned SelectCountBits = 3;
+
+  seq_routine_e routine_q;
+  logic [SelectCountBits-1:0] selects_q;
+  logic select_issued;
+
+  assign select_issued = control_a_o.running && control_a_o.alu_req_valid
+      && control_a_o.alu_req_ready && control_a_o.alu_op == AluSelect;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ladder_q <= 1'b0;
+      routine_q <= seq_routine_e'('0);
+      selects_q <= '0;
     end else if (call_valid_i && control_a_o.call_ready) begin
-      ladder_q <= (call_i.routine == RtLadderBinary);
+      routine_q <= call_i.routine;
+      selects_q <= '0;
+    end else if (select_issued && selects_q != '1) begin
+      selects_q <= selects_q + 1'b1;
     end
   end
 
-  cover property (@(posedge clk_i) rst_ni && ladder_q && control_a_o.running
-                  && control_a_o.alu_req_valid && control_a_o.alu_op == AluSelect);
+  cover property (@(posedge clk_i) rst_ni && routine_q == RtLadderBinary && selects_q == 3'd1);
+  cover property (@(posedge clk_i) rst_ni && routine_q == RtLadderBinary && selects_q == 3'd3);
 `endif
 
   // Key independence

@@ -3,13 +3,14 @@ prove
 reach
 
 [options]
-prove: mode bmc
+prove: mode prove
 reach: mode cover
-depth 24
-timeout 420
+reach: depth 64
+timeout 1200
 
 [engines]
-smtbmc bitwuzla
+prove: abc pdr
+reach: smtbmc yices
 
 [script]
 read_rtlil keyind.il

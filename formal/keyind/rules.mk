@@ -1,5 +1,5 @@
-# Key-independence miter: the bounded proof, the same property in simulation, and the
-# planted leak that the proof must find
+# Key-independence miter: the unbounded proof with its reach check, the same property in
+# simulation, and the planted leak that the proof must find
 SBY ?= sby
 KEYIND := $(BUILD)/keyind
 KEYIND_DIR := formal/keyind
@@ -13,19 +13,19 @@ KEYIND_OWN := $(addprefix $(KEYIND_DIR)/,ipk_keyind_pkg.sv ipk_keyind_core.sv ip
 
 formal: formal-keyind formal-keyind-sim
 
-# $(1) run folder, $(2) tree holding rtl/ and formal/
+# $(1) run folder, $(2) tree holding rtl/ and formal/, $(3) SymbiYosys tasks
 define keyind_run
 	rm -rf $(1)
 	mkdir -p $(1)
 	for file in $(KEYIND_RTL) $(KEYIND_OWN); do echo "$(abspath $(2))/$$file"; done > $(1)/keyind.f
 	cd $(1) && $(YOSYS) -q -l cut.log $(abspath $(KEYIND_DIR))/keyind_cut.ys
 	cp $(KEYIND_DIR)/keyind.sby $(1)/
-	cd $(1) && $(SBY) -f keyind.sby > sby.log 2>&1; grep 'DONE' $(1)/sby.log || true
+	cd $(1) && $(SBY) -f keyind.sby $(3) > sby.log 2>&1; grep 'DONE' $(1)/sby.log || true
 endef
 
-# Bounded proof and its reach check. Anything but PASS in both is a failure.
+# Proof and its reach check. Anything but PASS in both is a failure.
 formal-keyind:
-	$(call keyind_run,$(KEYIND)/proof,.)
+	$(call keyind_run,$(KEYIND)/proof,.,prove reach)
 	grep -q '^PASS' $(KEYIND)/proof/keyind_prove/status
 	grep -q '^PASS' $(KEYIND)/proof/keyind_reach/status
 
@@ -41,11 +41,13 @@ formal-keyind-sim:
 	  && tail -1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
-# The planted leak of the side-channel test, on a copy of the tree. Passes when the proof fails.
+# The planted leak of the side-channel test, on a copy of the tree. Passes when the proof fails
+# with a counterexample trace.
 formal-keyind-planted:
 	rm -rf $(KEYIND)/planted
 	mkdir -p $(KEYIND)/planted/tree
 	cp -r rtl formal $(KEYIND)/planted/tree/
 	patch -d $(KEYIND)/planted/tree -p1 < dv/sca/planted_leak.patch
-	$(call keyind_run,$(KEYIND)/planted/run,$(KEYIND)/planted/tree)
+	$(call keyind_run,$(KEYIND)/planted/run,$(KEYIND)/planted/tree,prove)
 	grep -q '^FAIL' $(KEYIND)/planted/run/keyind_prove/status
+	test -s $(KEYIND)/planted/run/keyind_prove/engine_0/trace.vcd
