@@ -52,11 +52,20 @@ void every_operation(TopBench& bench, const Curve& curve, const uint64_t table[2
   Affine q = curve.mul_generator(d);
   Bn digest = random.bits(bits);
   Signature signature = openssl_sign(curve, d, random.nonzero_below(n), digest, bits);
+  // The model's verdicts must be OpenSSL's, so the engine is held to accept OpenSSL's signature
+  Checker& checker = bench.h.checker;
+  auto agrees = [&](int job, const Bn& s) {
+    bool valid = openssl_verify(curve, digest, bits, signature.r, s, q) == 1;
+    checker.check(bench.engine.jobs[job].prediction.status == (valid ? Status::kOk : Status::kSigInvalid),
+                  curve.name() + ": model verdict on a verification equals OpenSSL's");
+  };
   int r = next();
-  bench.engine.submit(r, bench.verify_loaded(r, curve, table[r], digest, bits, signature.r, signature.s, q));
+  agrees(bench.engine.submit(r, bench.verify_loaded(r, curve, table[r], digest, bits, signature.r, signature.s, q)),
+         signature.s);
   r = next();
-  bench.engine.submit(r, bench.verify_loaded(r, curve, table[r], digest, bits, signature.r,
-                                             bn_mod(bn_add(signature.s, Bn(1)), n), q));
+  Bn tampered = bn_mod(bn_add(signature.s, Bn(1)), n);
+  agrees(bench.engine.submit(r, bench.verify_loaded(r, curve, table[r], digest, bits, signature.r, tampered, q)),
+         tampered);
 
   r = next();
   bench.engine.submit(r, bench.point_mul_loaded(r, curve, table[r], q, random.nonzero_below(n)));
@@ -65,7 +74,10 @@ void every_operation(TopBench& bench, const Curve& curve, const uint64_t table[2
   r = next();
   bench.engine.submit(r, bench.ecdh_loaded(r, curve, table[r], q, random.nonzero_below(n)));
   r = next();
-  bench.engine.submit(r, bench.sign_loaded(r, curve, table[r], random.bits(bits), bits, d));
+  int sign = bench.engine.submit(r, bench.sign_loaded(r, curve, table[r], random.bits(bits), bits, d));
+  const Prediction& prediction = bench.engine.jobs[sign].prediction;
+  checker.check(prediction.status == Status::kOk && prediction.check == ResultCheck::kSignature,
+                curve.name() + ": the signature is checked by OpenSSL against d G");
 }
 
 }  // namespace
