@@ -44,6 +44,8 @@ int test_ladder_length(int argc, char** argv, const Options& options);
 int test_kp_cofactor(int argc, char** argv, const Options& options);
 int test_sign_mask(int argc, char** argv, const Options& options);
 int test_ladder_slots(int argc, char** argv, const Options& options);
+int test_sign_order_words(int argc, char** argv, const Options& options);
+int test_sign_field_words(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -91,6 +93,8 @@ int main(int argc, char** argv) {
       {"const-time", ipk::test_const_time},
       {"bounds-context", ipk::test_bounds_context},
       {"arbitration", ipk::test_arbitration},
+      {"sign-order-words", ipk::test_sign_order_words},
+      {"sign-field-words", ipk::test_sign_field_words},
   };
 
 #ifdef IPK_TRACE_BUILD

@@ -84,6 +84,9 @@ TOP_TESTS := \
   test-top-loaded-curves:loaded-curves:126 \
   test-top-curve-switch:curve-switch:127
 
+# Signing on loaded curves whose field and order word counts differ (quadratic twists)
+TOP_TESTS += test-top-sign-order-words:sign-order-words:150 test-top-sign-field-words:sign-field-words:151
+
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
 TOP_TEST_TARGETS += test-core-sign-mask test-core-ladder-slots

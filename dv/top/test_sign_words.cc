@@ -1,0 +1,145 @@
+// Signing on loaded curves whose field and group order take different word counts
+#include <memory>
+
+#include "bench.h"
+
+namespace ipk {
+
+namespace {
+
+// Odd prime factors below this bound go into the cofactor of a twist
+constexpr unsigned kSmallPrimes = 100000;
+
+// Quadratic twist of an OpenSSL curve. Its group has order 2 (q + 1) - h n for a field of q
+// elements, and we take the largest prime factor of that as n. No OpenSSL curve of 128 to 576
+// bits has wp != wn, but the twists of secp384r1 (n of 385 bits) and of secp160r2 and
+// sect131r2 (n of 124 and 111 bits) do. Returns nullptr when the order has no such factor.
+std::shared_ptr<Curve> quadratic_twist(const Curve& base, Random& random) {
+  BnCtx ctx;
+  Bn field_size(0);
+  if (base.binary()) {
+    BN_set_bit(field_size.get(), base.degree());
+  } else {
+    field_size = base.field();
+  }
+  Bn order;
+  BN_mul(order.get(), base.cofactor().get(), base.order().get(), ctx.get());
+  Bn twist_order = bn_add(field_size, Bn(1));
+  BN_lshift1(twist_order.get(), twist_order.get());
+  twist_order = bn_sub(twist_order, order);
+
+  // A prime field is twisted by a non-residue c, a binary field of odd degree by a + 1. We
+  // try c = -1 first, which keeps a = -3 where the base curve has it.
+  Bn a = base.a();
+  Bn b = base.b();
+  if (base.binary()) {
+    if (base.degree() % 2 == 0) return nullptr;
+    BN_GF2m_add(a.get(), a.get(), Bn(1).get());
+  } else {
+    Bn c = bn_sub(base.field(), Bn(1));
+    if (BN_kronecker(c.get(), base.field().get(), ctx.get()) != -1) c = Bn(2);
+    while (BN_kronecker(c.get(), base.field().get(), ctx.get()) != -1) BN_add_word(c.get(), 1);
+    Bn c2 = bn_mod_mul(c, c, base.field());
+    a = bn_mod_mul(a, c2, base.field());
+    b = bn_mod_mul(b, bn_mod_mul(c2, c, base.field()), base.field());
+  }
+
+  Bn n = twist_order;
+  Bn cofactor(1);
+  for (unsigned factor = 2; factor < kSmallPrimes; ++factor) {
+    while (BN_mod_word(n.get(), factor) == 0) {
+      BN_div_word(n.get(), factor);
+      BN_mul_word(cofactor.get(), factor);
+    }
+  }
+  if (cofactor.bits() > 64 || BN_check_prime(n.get(), ctx.get(), nullptr) != 1) return nullptr;
+
+  std::unique_ptr<EC_GROUP, GroupFree> group(
+      base.binary() ? EC_GROUP_new_curve_GF2m(base.field().get(), a.get(), b.get(), ctx.get())
+                    : EC_GROUP_new_curve_GFp(base.field().get(), a.get(), b.get(), ctx.get()));
+  if (!group) return nullptr;
+  PointPtr point(EC_POINT_new(group.get()));
+  PointPtr generator(EC_POINT_new(group.get()));
+  PointPtr check(EC_POINT_new(group.get()));
+  for (int attempt = 0; attempt < 64; ++attempt) {
+    Bn x = random.bits(base.degree() - 1);
+    if (!EC_POINT_set_compressed_coordinates(group.get(), point.get(), x.get(), 0, ctx.get())) continue;
+    EC_POINT_mul(group.get(), generator.get(), nullptr, point.get(), cofactor.get(), ctx.get());
+    if (EC_POINT_is_at_infinity(group.get(), generator.get())) continue;
+
+    // n G = O shows that the twist's order is the one computed from the base curve
+    EC_POINT_mul(group.get(), check.get(), nullptr, generator.get(), n.get(), ctx.get());
+    if (!EC_POINT_is_at_infinity(group.get(), check.get())) return nullptr;
+    Affine g;
+    EC_POINT_get_affine_coordinates(group.get(), generator.get(), g.x.get(), g.y.get(), ctx.get());
+    return Curve::from_parameters(base.binary(), base.field(), a, b, g, n, cofactor);
+  }
+  return nullptr;
+}
+
+// Memory-key signatures on each twist, with a guard after every result block. The model
+// checks RESULT_WORDS (2 wn) and has OpenSSL verify r from words [0, wn) and s from
+// [wn, 2 wn) against d G.
+int sign_on_twists(int argc, char** argv, const Options& options, const std::vector<const char*>& names,
+                   int signatures) {
+  TopBench bench(argc, argv, options.seed);
+  auto& h = bench.h;
+  Checker& checker = h.checker;
+  h.reset();
+  bench.standard_setup(2, 2);
+
+  struct Guard {
+    uint64_t address;
+    uint64_t pattern;
+  };
+  std::vector<Guard> guards;
+  int ring = 0;
+  for (const char* name : names) {
+    std::shared_ptr<Curve> twist = quadratic_twist(Curve::named(name), bench.random);
+    if (!checker.check(twist != nullptr, std::string("quadratic twist of ") + name + " with a prime n")) continue;
+    const Curve& curve = *twist;
+    checker.check(curve.field_words() != curve.order_words(), std::string("twist of ") + name + " has wp != wn");
+    std::printf("     twist of %s: wp %d, wn %d, n of %d bits, h %s\n", name, curve.field_words(),
+                curve.order_words(), curve.order_bits(), curve.cofactor().hex().c_str());
+    uint64_t table[2] = {bench.place_table(0, curve), bench.place_table(1, curve)};
+    int bits = ((curve.order_bits() + 7) / 8) * 8;
+    for (int i = 0; i < signatures; ++i) {
+      Bn d = bench.random.nonzero_below(curve.order());
+      Descriptor descriptor = bench.sign_loaded(ring, curve, table[ring], bench.random.bits(bits), bits, d);
+      uint64_t after = descriptor.result_addr + 8 * 2 * curve.order_words();
+      uint64_t guard = bench.engine.allocate(ring, 2);
+      checker.check(guard >= after, "guard words follow the result block");
+      for (uint64_t at = after; at < guard + 16; at += 8) {
+        guards.push_back({at, 0x6775617264000000ull ^ at});
+        h.memory.set(at, guards.back().pattern);
+      }
+      int job = bench.engine.submit(ring, descriptor);
+      const Prediction& prediction = bench.engine.jobs[job].prediction;
+      checker.check(prediction.status == Status::kOk && prediction.check == ResultCheck::kSignature &&
+                        prediction.result_words == 2 * curve.order_words(),
+                    std::string("model predicts an OpenSSL-checked signature of 2 wn words on the twist of ") + name);
+      ring ^= 1;
+    }
+  }
+
+  for (int r = 0; r < 2; ++r) bench.engine.doorbell(r);
+  bench.engine.wait_all(4000000, 1024);
+  int overwritten = 0;
+  for (const Guard& guard : guards) overwritten += h.memory.word(guard.address) != guard.pattern;
+  checker.check(overwritten == 0, "no word written past a result block (" + std::to_string(overwritten) + " written)");
+  return bench.finish();
+}
+
+}  // namespace
+
+// wn = wp + 1: the twist of secp384r1, six field words and seven order words
+int test_sign_order_words(int argc, char** argv, const Options& options) {
+  return sign_on_twists(argc, argv, options, {"secp384r1"}, 2);
+}
+
+// wp = wn + 1: twists of secp160r2 and sect131r2, three field words and two order words
+int test_sign_field_words(int argc, char** argv, const Options& options) {
+  return sign_on_twists(argc, argv, options, {"secp160r2", "sect131r2"}, 2);
+}
+
+}  // namespace ipk
