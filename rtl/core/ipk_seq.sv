@@ -512,7 +512,9 @@ module ipk_seq
   assign scalar_req_o.mode  = call_q.mode;
   assign scalar_req_o.index = counter_q[0];
 
-  // Operand stage, register file and unit ports
+  // Operand stage, register file and unit ports. The zero flags take the call state's secret
+  // flag, which stays set after a secret call until the abort at the end of the job, so the
+  // host moves between the calls of a secret job are covered too.
   logic  idle;
   logic  call_start;
   beat_t beat;
@@ -556,7 +558,7 @@ module ipk_seq
       .halted_i           (halted),
       .abort_i            (abort_i),
       .idle_i             (idle),
-      .secret_i           (mul_secret_o),
+      .secret_i           (call_q.secret),
       .freeze_o           (freeze),
       .empty_o            (stage_empty),
       .zero_o             (zero),

@@ -218,23 +218,29 @@ module ipk_seq_operand
 
   // Register zero flags. Chunk 0 starts a value and every later chunk can only clear the flag.
   // A host write with some words disabled leaves the value unknown, and counts as nonzero.
-  logic wr0_zero;
-  logic wr1_zero;
+  // From a secret call to the end of its job the write data is held off the compare and the
+  // flags stay clear, because no flag may follow a secret value and no value branch runs there.
+  chunk_t wr0_data;
+  chunk_t wr1_data;
+  logic   wr0_zero;
+  logic   wr1_zero;
 
-  assign wr0_zero = (rf_wr0_o.data == '0);
-  assign wr1_zero = (rf_wr1_o.data == '0) && (&rf_wr1_o.word_enable);
+  assign wr0_data = secret_i ? '0 : rf_wr0_o.data;
+  assign wr1_data = secret_i ? '0 : rf_wr1_o.data;
+  assign wr0_zero = (wr0_data == '0);
+  assign wr1_zero = (wr1_data == '0) && (&rf_wr1_o.word_enable);
 
   always_comb begin
     zero_d = zero_q;
-    if (rf_wr0_valid_o) begin
-      zero_d[rf_wr0_o.addr] = wr0_zero && (rf_wr0_o.chunk == '0 || zero_q[rf_wr0_o.addr]);
-    end
-    if (rf_wr1_valid_o) begin
-      zero_d[rf_wr1_o.addr] = wr1_zero && (rf_wr1_o.chunk == '0 || zero_q[rf_wr1_o.addr]);
-    end
-    // A secret call never branches on data, and its values must not reach control state
     if (secret_i) begin
       zero_d = '0;
+    end else begin
+      if (rf_wr0_valid_o) begin
+        zero_d[rf_wr0_o.addr] = wr0_zero && (rf_wr0_o.chunk == '0 || zero_q[rf_wr0_o.addr]);
+      end
+      if (rf_wr1_valid_o) begin
+        zero_d[rf_wr1_o.addr] = wr1_zero && (rf_wr1_o.chunk == '0 || zero_q[rf_wr1_o.addr]);
+      end
     end
   end
 
@@ -269,6 +275,8 @@ module ipk_seq_operand
       alu_req_o
   ))
   else $error("ALU request changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) secret_i |=> zero_q == '0)
+  else $error("zero flag set during a secret call");
 `endif
 
 endmodule
