@@ -104,6 +104,22 @@ before its doublings, R^2 mod p continues from R mod p, and R^2 mod n is 1
 doubled 128 wn times mod n. On a binary field a doubling is a shift by x, folded
 by f when bit m - 1 was set. On the fast path only R^2 mod n needs doublings.
 
+A loaded curve whose field needs more words than its order (wp > wn) is set up
+so that the units work mod n in wp words. The mode on the set-up bus carries
+max(wp, wn) as the word count of n, the words of n above wn go out as zero, and
+R^2 mod n is formed for R = 2^(64 max(wp, wn)). Every mod-n product then
+accepts an x of wp words, so ``RtSignR``, ``RtCompareXB`` and ``RtCompareXA``
+reduce x(R) mod n exactly. The sequencer, the multiplier, the ALU and the scalar
+register all see the wider count, so the blinding words and the slot count of
+the ladder follow it as well. The staged table, the operands and the results
+keep wn words. The copy engine clears the words above an operand in the
+operand's last chunk, because a register that held a field value must not keep
+its top words under a shorter value of n's size. No built-in curve of OpenSSL
+has wp > wn (c2pnb208w1, with h = 0xFE48, has wp = wn = 4), so
+``make test-core-loaded-ops-wide`` builds two such curves (see
+`Operations on loaded curves`_). A curve where wp needs more 256-bit chunks
+than wn is not handled yet (see the known issues).
+
 The engine also checks every body rule of the curve table in the interface
 specification while it reads the table (p odd with its top word nonzero and at
 least 128 bits, a, b, Gx and Gy below p or of degree below m, b nonzero, n odd
@@ -140,7 +156,7 @@ The set-up length depends on the word counts and the field class only:
 
 That is about 448 wp^2 + 128 wn^2 cycles on a prime curve, 384 wp^2 +
 128 wn^2 in Montgomery mode and 128 wn^2 on the fast path, plus the table reads
-and register writes.
+and register writes, with max(wp, wn) in place of wn when wp > wn.
 
 ``make test-setup`` runs set-up with the real multiplier, ALU and scalar
 register set-up on every ROM curve and on loaded secp128r1, secp128r2,
@@ -195,6 +211,9 @@ that a prime curve runs as well.
    "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "4", "71,289", "78,057", "90,161"
    "secp521r1", "prime", "9, 9", "1", "1,512,523", "", ""
    "sect571r1", "binary, fast path", "9, 9", "2", "236,155", "", "379,666"
+   "c2pnb208w1", "binary, fast path", "4, 4", "0xFE48", "31,472", "37,289", "50,454"
+   "y^2 = x^3 + 1 mod 6 n - 1", "prime", "3, 2", "6", "165,443", "168,650", "64,671"
+   "x^130 + x^3 + 1, b in GF(2^10)", "binary, fast path", "3, 2", "137,288", "21,695", "24,632", "27,523"
 
 ``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
 as OpenSSL gives it (the x^233 + x^159 + 1 curve is built in OpenSSL as in
@@ -208,6 +227,25 @@ keep the run time down. On sect163k1, sect233k1, x^233 + x^159 + 1 and
 sect571r1 an OpenSSL signature is verified as it is and with s + 1, and the
 status must match ``ECDSA_do_verify``. The verification column gives the
 valid signature of one run, because its length depends on the public scalars.
+
+``make test-core-loaded-ops-wide`` runs the same sequence on c2pnb208w1 and on
+two curves with wp > wn, which the test builds and OpenSSL then holds as its
+own groups. The prime one is y^2 = x^3 + 1 over p = 6 n - 1 with n and p prime.
+It is supersingular with p + 1 = 6 n points, and n lies just below 2^130 / 6,
+so that lambda is almost never drawn twice and the two point multiplications
+keep one length. The binary one is y^2 + x y = x^3 + x^2 + b over
+GF(2)[x]/(x^130 + x^3 + 1) with b in the subfield GF(2^10). The test counts
+its points over GF(2^10) by traces, lifts the count to GF(2^130), and takes the
+first b that leaves a prime n of 65 to 128 bits once the points over GF(2^10)
+and the factors below 1,000 are divided out. OpenSSL checks n G = O on both.
+The prime curve has p of 5 n or more, so its verification takes ``RtCompareXA``.
+
+``make test-core-loaded-ops-switch`` verifies an OpenSSL signature, as it is
+and with s + 1, on sect131r1, secp128r1, sect233k1 and secp128r2 in this order
+on one core, so that each loaded prime curve of two words follows a loaded
+binary curve of three or four. The ALU clears its copies of p and n when the
+curve mode arrives, because it reads them in whole chunks and a shorter curve
+would otherwise keep the top words of the previous one.
 
 ECDSA verification
 ------------------

@@ -271,7 +271,7 @@ Bank 1 holds t h n in the clear only while the preparation forms it. The last st
 
 The ladder starts from a random projective representative. ipk_proto puts the affine point in x1, y1 and a fresh nonzero field element lambda in z1, and the ladder starts from (lambda x : lambda y : lambda) on prime curves and from (lambda x : lambda) on binary curves. On a prime curve x1 and y1 are in Montgomery form and lambda is any value in [1, p - 1]. Its Montgomery products with x1, y1 and one_p give the representative for lambda R^-1, which is just as random.
 
-ECDSA signing computes s = (beta k)^-1 (beta e + r (beta d)) mod n with a fresh beta in [1, n - 1], so the public r never multiplies an unmasked d. Every mod-n step is a Montgomery product or an ``add.n``, and the inversion is the one of ``RtInvN``. A plain value times beta R mod n gives a plain product, so only beta, r and beta k are taken into Montgomery form. r = x(R) mod n comes from two products, x R^2 / R and then times 1, which is exact for any x below R = 2^(64 wn).
+ECDSA signing computes s = (beta k)^-1 (beta e + r (beta d)) mod n with a fresh beta in [1, n - 1], so the public r never multiplies an unmasked d. Every mod-n step is a Montgomery product or an ``add.n``, and the inversion is the one of ``RtInvN``. A plain value times beta R mod n gives a plain product, so only beta, r and beta k are taken into Montgomery form. r = x(R) mod n comes from two products, x R^2 / R and then times 1, which is exact for any x below R = 2^(64 wn), where wn is the units' word count of n.
 
 .. csv-table:: Routines of the secret operations
    :header: "Number", "Routine", "In", "Out", "Clobbers", "Bound", "Secret"
@@ -284,7 +284,7 @@ ECDSA signing computes s = (beta k)^-1 (beta e + r (beta d)) mod n with a fresh 
 
 No routine of this section draws random words itself. ipk_proto draws lambda, beta and the scalar register's words from its random-word port, and the routines see them as register values. RtLadderPrime keeps s0 and s1, so a signing job can hold k and beta across it. RtAffineP keeps s0 to s3 and z2. A zero r or s is left to ipk_proto, which tests the register and draws a new nonce.
 
-The value x must fit the word count of n, which holds whenever wp is at most wn. That is the case for the four ROM curves.
+The value x must fit the units' word count of n. Curve set-up makes that count max(wp, wn) on a loaded curve, so it holds for every curve whose wp and wn need the same number of chunks (see the core document).
 
 ``test-proto-scalar`` drives the scalar register alone. It prepares and loads k on random orders of 2 to 9 words with cofactors from 1 to 2^64 - 1, with and without stalls of the random words, and compares both shares, every ladder bit and the slot count with k + t h n formed in the testbench. It checks the preparation's cycle count against the formula above, the slot counts of the four ROM curves (n and h read from the curve ROM) against the interface specification's table, a clear and a reset in the middle of a preparation, and the parity output. ``test-secret`` runs the real sequencer, register file, multiplier, ALU and scalar register on P-256, P-224, B-233 and B-283. For k at random, 1 and n - 1 (on P-224 and B-283 two of the four cases), with G or a random point and random lambda and beta, it blinds and loads k, runs the ladder and its affine conversion (RtLadderPrime, RtAffineP and RtFromMontP, or RtLadderBinary and RtYRecovery), then RtSignR and RtSignS, and checks k P, r and s against OpenSSL, the signature with OpenSSL's verification, the kept registers, a multiplier row in every ladder cycle and equal cycle counts for every scalar. On the binary curves one point has a component of order two, (0, sqrt(b)) added to a multiple of G, and k P still matches OpenSSL because the blinding uses h n.
 
@@ -368,7 +368,7 @@ Binary curves verify in Lopez-Dahab coordinates, where (X : Y : Z) stands for x 
 
 A result at infinity is (1 : 0 : 0), so the infinity step of ipk_proto sees Z = 0.
 
-``RtCompareXB`` makes x affine with a second inversion, takes it out of carry-less Montgomery form with a field product by 1 (which leaves x unchanged on the fast path), and reduces it mod n with two Montgomery products (x R^2 / R, then times 1). This is exact for every x below 2^(64 wn), so it covers every cofactor without a loop over j, and holds whenever wp is at most wn (B-233 and B-283 have wp = wn). Its compares are Z with Z and then x mod n with r, which is the order of the prime compare with a bound of 0, so ipk_chk takes it with ``CheckCompare``.
+``RtCompareXB`` makes x affine with a second inversion, takes it out of carry-less Montgomery form with a field product by 1 (which leaves x unchanged on the fast path), and reduces it mod n with two Montgomery products (x R^2 / R, then times 1). This is exact for every x below 2^(64 wn), so it covers every cofactor without a loop over j. The units' wn is at least wp (see the core document), so every x of the field fits. Its compares are Z with Z and then x mod n with r, which is the order of the prime compare with a bound of 0, so ipk_chk takes it with ``CheckCompare``.
 
 .. csv-table:: Register contract of the binary verification routines
    :header: "Routine", "In", "Out"

@@ -239,6 +239,180 @@ Curve cofactor12_curve() {
   return from_group("cofactor-12", group);
 }
 
+// G = h P for the first P found from small x, checked to have order n
+Curve with_generator(const std::string &name, EC_GROUP *group, const BIGNUM *n, const BIGNUM *h) {
+  EC_POINT *point = EC_POINT_new(group);
+  EC_POINT *order_check = EC_POINT_new(group);
+  Bn x = bn();
+  for (unsigned long start = 2;; start++) {
+    BN_set_word(x.get(), start);
+    if (EC_POINT_set_compressed_coordinates(group, point, x.get(), 0, ctx)) {
+      EC_POINT_mul(group, point, nullptr, point, h, ctx);
+      if (!EC_POINT_is_at_infinity(group, point)) break;
+    }
+    ERR_clear_error();
+  }
+  EC_POINT_mul(group, order_check, nullptr, point, n, ctx);
+  check(EC_POINT_is_at_infinity(group, order_check), name + " generator of order n");
+  EC_GROUP_set_generator(group, point, n, h);
+  EC_POINT_free(order_check);
+  EC_POINT_free(point);
+  return from_group(name, group);
+}
+
+// Curves whose field needs more words than n (wp > wn). OpenSSL has none built in, so we build
+// two whose order we can count without it, and OpenSSL checks n G = O for each.
+
+// y^2 = x^3 + 1 over a p of 6 n - 1 with n a prime of 128 bits. Such a curve is supersingular
+// with p + 1 points, so its cofactor is 6, and p takes three words. n is taken just below
+// 2^130 / 6, so that p lies just below 2^130 and the draws of lambda below p are almost never
+// rejected, which keeps the job lengths equal.
+Curve wide_prime_curve() {
+  Bn n = bn(), p = bn(), zero = bn(), one = bn(), top = bn();
+  BN_zero(zero.get());
+  BN_one(one.get());
+  BN_zero(top.get());
+  BN_set_bit(top.get(), 130);
+  BN_div_word(top.get(), 6);
+  for (;;) {
+    BN_copy(n.get(), top.get());
+    BN_sub_word(n.get(), rng() >> 1);
+    BN_set_bit(n.get(), 0);
+    BN_copy(p.get(), n.get());
+    BN_mul_word(p.get(), 6);
+    BN_sub_word(p.get(), 1);
+    if (BN_check_prime(n.get(), ctx, nullptr) == 1 && BN_check_prime(p.get(), ctx, nullptr) == 1) {
+      break;
+    }
+  }
+  Bn h = bn();
+  BN_set_word(h.get(), 6);
+  EC_GROUP *group = EC_GROUP_new_curve_GFp(p.get(), zero.get(), one.get(), ctx);
+  return with_generator("y^2=x^3+1 mod 6n-1", group, n.get(), h.get());
+}
+
+// Trace over GF(2^d) of an element of the subfield, as an element of the big field
+Bn subfield_trace(const BIGNUM *z, int d, const BIGNUM *f) {
+  Bn sum = bn(), power = bn();
+  BN_zero(sum.get());
+  BN_copy(power.get(), z);
+  for (int i = 0; i < d; i++) {
+    BN_GF2m_add(sum.get(), sum.get(), power.get());
+    BN_GF2m_mod_sqr(power.get(), power.get(), f, ctx);
+  }
+  return sum;
+}
+
+// y^2 + xy = x^3 + x^2 + b over GF(2^130) = GF(2)[x]/(x^130 + x^3 + 1), with b in the subfield
+// GF(2^10). We count the points over GF(2^10) by their traces, lift the count to GF(2^130)
+// by t_(i+1) = t_1 t_i - 2^10 t_(i-1), and take the first b whose count over GF(2^130), with
+// the points over GF(2^10) and small factors divided out, leaves a prime n of 65 to 128 bits.
+// m = 130 takes three words and n two.
+Curve wide_binary_curve() {
+  constexpr int kDegree = 130;
+  constexpr int kSub = 10;
+  constexpr int kSubOrder = (1 << kSub) - 1;
+  int terms[] = {kDegree, 3, 0, -1};
+  Bn f = bn(), x = bn(), power = bn(), difference = bn(), exponent = bn(), beta = bn(), one = bn();
+  BN_GF2m_arr2poly(terms, f.get());
+  BN_one(one.get());
+
+  // Rabin's test: x^(2^130) = x, and x^(2^(130/q)) - x prime to f for q = 2, 5, 13
+  BN_set_word(x.get(), 2);
+  BN_copy(power.get(), x.get());
+  for (int i = 1; i <= kDegree; i++) {
+    BN_GF2m_mod_sqr(power.get(), power.get(), f.get(), ctx);
+    if (i == kDegree / 2 || i == kDegree / 5 || i == kDegree / 13) {
+      BN_GF2m_add(difference.get(), power.get(), x.get());
+      Bn inverse = bn();
+      bool prime_to_f = !BN_is_zero(difference.get()) &&
+                        BN_GF2m_mod_inv(inverse.get(), difference.get(), f.get(), ctx) == 1;
+      ERR_clear_error();
+      check(prime_to_f, "x^130 + x^3 + 1 has no factor of degree 130/q");
+    }
+  }
+  check(BN_cmp(power.get(), x.get()) == 0, "x^130 + x^3 + 1 divides x^(2^130) - x");
+
+  // beta of order 2^10 - 1 generates GF(2^10)*
+  BN_zero(exponent.get());
+  BN_set_bit(exponent.get(), kDegree);
+  BN_sub_word(exponent.get(), 1);
+  BN_div_word(exponent.get(), kSubOrder);
+  for (unsigned long start = 2;; start++) {
+    Bn base = bn();
+    BN_set_word(base.get(), start);
+    BN_GF2m_mod_exp(beta.get(), base.get(), exponent.get(), f.get(), ctx);
+    bool full = true;
+    for (int q : {3, 11, 31}) {
+      Bn part = bn(), e = bn();
+      BN_set_word(e.get(), kSubOrder / q);
+      BN_GF2m_mod_exp(part.get(), beta.get(), e.get(), f.get(), ctx);
+      full = full && !BN_is_one(part.get());
+    }
+    if (full) break;
+  }
+  std::vector<Bn> elements;
+  std::vector<Bn> inverse_squares;
+  Bn element = bn();
+  BN_one(element.get());
+  for (int j = 0; j < kSubOrder; j++) {
+    Bn inverse = bn();
+    BN_GF2m_mod_inv(inverse.get(), element.get(), f.get(), ctx);
+    BN_GF2m_mod_sqr(inverse.get(), inverse.get(), f.get(), ctx);
+    elements.push_back(bn());
+    BN_copy(elements.back().get(), element.get());
+    inverse_squares.push_back(std::move(inverse));
+    BN_GF2m_mod_mul(element.get(), element.get(), beta.get(), f.get(), ctx);
+  }
+
+  Bn b = bn(), n = bn(), h = bn(), term = bn(), small_count = bn(), total = bn();
+  for (int index = 1; index < kSubOrder; index++) {
+    BN_copy(b.get(), elements[index].get());
+
+    // Points over GF(2^10): infinity, (0, sqrt b), and two for each x with Tr(x + 1 + b / x^2) = 0
+    long count = 2;
+    for (int j = 0; j < kSubOrder; j++) {
+      BN_GF2m_mod_mul(term.get(), b.get(), inverse_squares[j].get(), f.get(), ctx);
+      BN_GF2m_add(term.get(), term.get(), elements[j].get());
+      BN_GF2m_add(term.get(), term.get(), one.get());
+      if (BN_is_zero(subfield_trace(term.get(), kSub, f.get()).get())) count += 2;
+    }
+
+    // Trace over GF(2^130), then the count with the small factors taken out
+    Bn t1 = bn(), previous = bn(), current = bn(), next = bn(), scaled = bn();
+    BN_set_word(t1.get(), (1 << kSub) + 1);
+    BN_sub_word(t1.get(), count);
+    BN_set_word(previous.get(), 2);
+    BN_copy(current.get(), t1.get());
+    for (int i = 1; i < kDegree / kSub; i++) {
+      BN_mul(next.get(), t1.get(), current.get(), ctx);
+      BN_copy(scaled.get(), previous.get());
+      BN_lshift(scaled.get(), scaled.get(), kSub);
+      BN_sub(next.get(), next.get(), scaled.get());
+      BN_copy(previous.get(), current.get());
+      BN_copy(current.get(), next.get());
+    }
+    BN_zero(total.get());
+    BN_set_bit(total.get(), kDegree);
+    BN_add_word(total.get(), 1);
+    BN_sub(total.get(), total.get(), current.get());
+    BN_set_word(small_count.get(), count);
+    Bn remainder = bn();
+    BN_div(n.get(), remainder.get(), total.get(), small_count.get(), ctx);
+    check(BN_is_zero(remainder.get()), "points over GF(2^10) divide the points over GF(2^130)");
+    for (BN_ULONG q = 2; q < 1000; q++) {
+      while (BN_mod_word(n.get(), q) == 0 && !BN_is_word(n.get(), q)) BN_div_word(n.get(), q);
+    }
+    if (BN_num_bits(n.get()) > 64 && BN_num_bits(n.get()) <= 128 &&
+        BN_check_prime(n.get(), ctx, nullptr) == 1) {
+      break;
+    }
+  }
+  BN_div(h.get(), nullptr, total.get(), n.get(), ctx);
+  EC_GROUP *group = EC_GROUP_new_curve_GF2m(f.get(), one.get(), b.get(), ctx);
+  return with_generator("x^130+x^3+1 subfield", group, n.get(), h.get());
+}
+
 Words table_of(const Curve &c) {
   Words table;
   if (c.binary) {
@@ -539,6 +713,17 @@ int main(int argc, char **argv) {
     sign(c);
     EC_GROUP_free(c.group);
   }
+  if (part == "wide") {
+    run_curve(named("c2pnb208w1"), true, false);
+    Curve prime = wide_prime_curve();
+    check(prime.wp > prime.wn, prime.name + " field words above order words");
+    run_curve(std::move(prime), true, false);
+    Curve binary = wide_binary_curve();
+    check(binary.wp > binary.wn, binary.name + " field words above order words");
+    run_curve(std::move(binary), true, false);
+  }
+
+  // A loaded binary verification, then a loaded prime one of fewer words on the same core
   if (part == "switch") {
     for (const char *name : {"sect131r1", "secp128r1", "sect233k1", "secp128r2"}) {
       Curve c = named(name);

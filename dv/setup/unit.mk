@@ -46,7 +46,8 @@ test-core-loaded: $(LOADED_SIM)
 
 # Secret operations and binary verification on loaded tables
 TESTS += test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
-  test-core-loaded-ops-b571 test-core-loaded-ops-cofactor
+  test-core-loaded-ops-b571 test-core-loaded-ops-cofactor test-core-loaded-ops-wide \
+  test-core-loaded-ops-switch
 
 LOADED_OPS_SIM := $(BUILD)/setup/ops/Vtb_core
 
@@ -60,7 +61,8 @@ $(LOADED_OPS_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.v
 	  || (tail -30 $(BUILD)/setup/ops_build.log; false)
 
 test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
-  test-core-loaded-ops-b571 test-core-loaded-ops-cofactor: \
+  test-core-loaded-ops-b571 test-core-loaded-ops-cofactor test-core-loaded-ops-wide \
+  test-core-loaded-ops-switch: \
   test-core-loaded-ops-%: $(LOADED_OPS_SIM)
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
