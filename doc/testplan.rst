@@ -108,6 +108,8 @@ Top-level tests
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL and its shared x exact", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, signers holding a cleared slot ending KEY_POLICY with nothing written, a signer of another slot unaffected", "zeroize against running, staged and waiting readers, reset and zeroize sweeps", "passes"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "fails, known issue"
+   "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
+   "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "fails, known issue"
    "test-top-curve-switch", "Eight kinds of job, four of each in a row and one at a time into an idle engine: P-224 verification, loaded sect131r1 and secp128r1 verifications, loaded sect571r1 and secp521r1 verifications with Q off the curve, B-233 verification and P-224 point multiplication, the core that starts each one recorded", "Every record and result against the model, and changes of field type, of curve source and between 2 and 9 words seen between back-to-back jobs on one core", "each kind of change", "fails, known issue"
    "test-top-result-order", "A B-283 signature with r inside the window and s outside, a result write across a 4 KiB page with SLVERR on the second page, a failing KEY_LOAD over a valid key, a KEY_GEN meeting an entropy failure, an abort during a result write, a completion write with SLVERR", "BOUNDS with nothing written and the error captured, BUS_ERROR, the slot left empty and a later signer failing, ENTROPY_FAIL with the slot empty, OK after the abort, ring error with its interrupt and no pointer advance, then a ring reset", "each case", "passes"
    "test-top-bounds-bus", "DECERR on an operand read, an operand block past the window, a loaded curve (secp128r2) with DECERR on the header, SLVERR in the body and the table past the window, DECERR on a descriptor fetch, a ring outside its context window", "Status, ERR_INFO and ERR_ADDR capture, TAG 0 with BUS_ERROR for a descriptor, ring error cause and nothing fetched for a ring outside its window", "each access kind", "passes"
