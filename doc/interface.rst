@@ -696,7 +696,9 @@ Every job that names a slot waits in the scheduler while a sweep runs. A
 KEY_GEN or KEY_LOAD job is a writer of its slot. It is checked at dispatch.
 If the slot is VALID or PENDING and its OWNER is another context, the job ends
 with KEY_POLICY and the slot's key and metadata stay as they were. If the slot
-is PENDING for the same context, the job waits until it is not. Otherwise the
+is PENDING for the same context, the job waits until it is not. It also waits
+while a reader of the slot that was dispatched before it is still running,
+because a signing job reads its key a second time after the ladder. Otherwise the
 slot becomes PENDING with OWNER set to the ring's context, CURVE to the job's
 curve and the usage bits from the descriptor, and VALID becomes 0. A writer may
 replace a valid key of its own context.
@@ -724,8 +726,9 @@ slot is PENDING, whatever the owner. At dispatch the slot must be VALID, its
 OWNER must be the ring's context, its CURVE must equal the descriptor's CURVE,
 and USAGE_SIGN must be set for ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise the
 job ends with KEY_POLICY. The job records GEN at dispatch. The core reads the
-key at job start and compares GEN at the end of the read, and any change in
-between ends the job with KEY_POLICY. A reader therefore uses the key that was
+key at job start, and ECDSA_SIGN reads it again after the point multiplication
+of its nonce. GEN is compared at the end of each read, and any change since
+dispatch ends the job with KEY_POLICY. A reader therefore uses the key that was
 valid when it was dispatched, or it fails. Two readers of one slot do not
 interact.
 
