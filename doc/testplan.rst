@@ -71,7 +71,10 @@ Unit tests
    "test-setup", "Curve set-up of one core for every ROM curve and for loaded secp128r1, secp128r2, sect131r1, sect163k1, sect233k1, prime256v1, secp384r1, secp521r1, sect571r1 and x^233 + x^159 + 1, and 15 tables that each break one rule", "Derived constants against OpenSSL BIGNUM, CURVE_INVALID for every broken rule, equal set-up length for two generators", "each acceptance rule, fast path and Montgomery mode, 2 and 9 words", "passes"
    "test-core-loaded", "One core, verifications on loaded secp128r1, secp128r2, brainpoolP256r1, prime256v1, secp384r1 and secp521r1, and a table with b = 0 on each", "Status against ECDSA_do_verify for valid and tampered signatures, CURVE_INVALID", "x(R) at least 2 n on secp128r2, 2 and 9 words", "passes"
    "test-core-loaded-ops-small", "One core, point multiplication, ECDH and signing on loaded secp128r1, secp128r2 and sect163k1", "Results against EC_POINT_mul, signatures through ECDSA_do_verify", "cofactors 1, 2 and 4", "passes"
-   "test-core-loaded-ops-b233", "One core, the same operations on loaded sect233k1 and on y^2 + xy = x^3 + 1 over x^233 + x^159 + 1", "As test-core-loaded-ops-small", "carry-less Montgomery mode with squarings on the multiplier", "passes"
+   "test-core-loaded-ops-b233", "One core, the same operations and verification on loaded sect233k1 and on y^2 + xy = x^3 + 1 over x^233 + x^159 + 1", "As test-core-loaded-ops-small, and valid and tampered verifications against ECDSA_do_verify", "carry-less Montgomery mode with squarings on the multiplier", "passes"
+   "test-core-loaded-ops-cofactor", "One core, verification on a 128-bit prime curve y^2 = x^3 + b with p = 12 n - 1 built in OpenSSL (cofactor 12), valid and tampered signatures", "Status against ECDSA_do_verify, one signature with x(R) = r + 8 n", "the affine compare for p of 5 n or more", "passes"
+   "test-core-loaded-ops-wide", "One core, point multiplication, ECDH, signing and verification on c2pnb208w1 and on two curves built in OpenSSL whose field needs more words than the order (a prime curve with p = 6 n - 1, a binary curve over GF(2^130))", "Results against EC_POINT_mul, signatures through ECDSA_do_verify, OpenSSL signatures as they are and with s + 1", "wp > wn on prime and binary fields", "passes"
+   "test-core-loaded-ops-switch", "One core, verifications on loaded sect131r1, secp128r1, sect233k1 and secp128r2 in that order", "Status against ECDSA_do_verify after each curve change", "binary to prime and back with fewer words", "passes"
    "test-core-loaded-ops-p521", "One core, one point multiplication on loaded secp521r1", "The point against EC_POINT_mul", "nine-word prime field", "passes"
    "test-core-loaded-ops-b571", "One core, one point multiplication and a valid and a tampered verification on loaded sect571r1", "Results against OpenSSL", "nine-word binary field", "passes"
    "test-core-secret-p256", "One core with a random-word source and a key-port model, point multiplication, ECDH, key load, key generation and signing on P-256", "Results against OpenSSL, SCALAR_INVALID and POINT_INVALID inputs, equal cycle counts across scalars, slot writes and commit, ENTROPY_FAIL, parity flips in the copy engine and the random fill", "k = 1, n - 1, 0 and n, an entropy failure, waits for entropy, rejected random candidates", "passes"
