@@ -42,7 +42,9 @@ $(SCA_BUILD)/probe/registers.tsv: $(SCA_BUILD)/probe/netlist.json dv/sca/trace_s
 TESTS += test-top-dom-planted
 SCA_PLANTED := $(abspath $(SCA_BUILD)/planted)
 SCA_COPY := $(SCA_PLANTED)/tree
-SCA_COPY_BUILD := $(SCA_PLANTED)/build
+# The copy builds inside its own tree, so that its compile lines match the main build's
+# relative to the working folder and ccache can reuse the unchanged objects
+SCA_COPY_BUILD := $(SCA_COPY)/build
 SCA_COPY_SIM := $(SCA_COPY_BUILD)/top/trace/Vipk_top_trace
 
 .PHONY: test-top-dom-planted sca-planted-tree

@@ -1,7 +1,7 @@
 # Top-level testbench: the ipk_top tests need rtl/ipk_top.f
 TOP_BUILD := $(BUILD)/top
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
-TOP_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wno-deprecated-declarations -Idv/top -Idv/model -Iinclude
+TOP_CXXFLAGS := -std=c++17 -O2 -Wall -Wno-deprecated-declarations -Idv/top -Idv/model -Iinclude
 TOP_HEADERS := $(wildcard dv/top/*.h) $(MODEL_HEADERS)
 
 # One line of log per test; the pass file appears only when the run exits 0
