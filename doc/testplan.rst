@@ -124,7 +124,7 @@ Top-level tests
    "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "fails, known issue"
    "test-top-irq", "Completions with IRQ_ENABLE masks and W1C clears, plus unmapped, read-only and partial-strobe accesses and ring configuration clamps", "irq_o follows IRQ_STATUS and IRQ_ENABLE, writing 0 clears nothing, irq_o stays low with every bit masked, the register port's rules for odd accesses", "a masked bit, another ring's enable, two rings with one cleared", "passes"
    "test-top-arbitration", "Sixteen rings of NOPs in four priority levels released at once, then all sixteen at one level with weights 1 to 15 (1 and 15 both present), kept topped up for three rounds", "No fetch of a higher level after one of a lower level, each ring's share of fetches within one run of WEIGHT / (sum of WEIGHT), every grant run exactly WEIGHT fetches and in ascending ring order", "each priority level, weights 1 and 15", "passes"
-   "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, key loads with signatures from the loaded slot, verifications on loaded sect233k1 and secp384r1, point multiplications, ECDH and signatures on loaded secp384r1 and sect163k1, and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, ROM and loaded, completion out of ring order", "fails, known issue"
+   "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, key loads with signatures from the loaded slot, verifications on loaded sect233k1 and secp384r1, point multiplications, ECDH and signatures on loaded secp384r1 and sect163k1, and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, ROM and loaded, completion out of ring order", "passes"
    "test-top-no-key-leak", "Key generation, key load, signing and ECDH with slot and memory keys on every ROM curve, every mapped register read again and again while the jobs run", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "passes"
    "test-top-fault", "P-256 verifications with one bit flipped, through the model's public variables, in the sequencer call state, PC, a return-stack entry, the stack pointer and loop counters 0 and 3, each at a fixed delay into the inversion or the joint multiplication, and b R mod p in the register file flipped after the check of Q", "FAULT with nothing written, the core zeroized (register file, scalar shares, ALU work registers, multiplier accumulator, staging banks), then a later job on the same core passing, with one FAULT allowed on the next job for a parity error still present when done is taken", "each sequencer register, the result check", "passes"
    "test-top-fault-proto", "The same with the flip in ipk_proto's controller, the set-up state (during set-up and idle), the copy engine command and busy, the bank state, the inversion exponent register and the check unit state and mode", "As test-top-fault", "each ipk_proto and ipk_chk register", "passes"
@@ -135,7 +135,7 @@ Top-level tests
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "passes"
    "test-top-trace-hash", "POINT_MUL of 0x2cc G repeated from reset with 64 scalars (1, n - 1 and 62 random ones) on B-233 and the first 4 of them on P-256, the same bus timing and the same entropy words, on a model with every variable public", "Equal run length and equal hashes of the control trace of the four cores and the block ports (see `Key-independent control`_)", "point multiplication on B-233 and P-256", "fails, known issue"
    "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "fails, known issue"
-   "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "fails, known issue"
+   "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "passes"
    "test-top-keyload", "KEY_LOAD on every ROM curve followed by signing and ECDH with the slot, and loads that the specification refuses", "Q = dG against OpenSSL, the signature through ECDSA_do_verify, the shared secret, KEY_POLICY and SCALAR_INVALID for refused loads, slot state", "each ROM curve, each refusal", "fails, known issue"
    "test-top-scalar-edges", "ECDH, KEY_LOAD and signing with scalars 1, 2, n - 1, n and 0 on every ROM curve", "Results against OpenSSL, SCALAR_INVALID for 0 and n with nothing written", "each edge scalar on each ROM curve", "passes"
    "test-top-op-errors", "Descriptors of the secret operations with bad fields, bad points and missing usage bits", "BAD_DESCRIPTOR, POINT_INVALID and KEY_POLICY as the interface specification gives them, nothing written", "each error of the secret operations", "passes"
@@ -207,22 +207,20 @@ every word, so the first candidate of every rejection sampling is accepted.
 Every run of one operation and curve must take the same core time and the same
 block time.
 
-The test was run by parts with ``+curves`` and ``+runs_CURVE`` on the model of
-``make test-top-const-time``. Every run of one operation and curve gave the
-same core time and the same block time:
+A run of the make target's arguments on a model of the current ladders gave
+the same core time and the same block time for every run of one operation and
+curve:
 
 .. csv-table:: Core cycles of secret jobs, dispatch to done taken
-   :header: "Curve", "POINT_MUL", "ECDH", "KEY_GEN", "Runs"
-   :widths: 10, 12, 12, 12, 8
+   :header: "Curve", "POINT_MUL", "ECDH", "KEY_GEN", "ECDSA_SIGN"
+   :widths: 10, 12, 12, 12, 12
 
-   "B-233", "25,586", "25,581", "", "8"
-   "B-283", "57,507", "57,501", "57,376", "3"
-   "P-224", "131,457", "131,452", "", "2"
-   "P-256", "141,729", "", "", "3"
+   "B-233", "25,586", "25,581", "25,511", "32,509"
+   "B-283", "57,508", "57,502", "57,377", "68,022"
+   "P-224", "137,063", "137,058", "136,926", "143,636"
+   "P-256", "147,799", "147,794", "147,662", "155,252"
 
-Signing is not in the core yet, so its runs end BAD_DESCRIPTOR. Empty cells
-were not reached in the time of the run. The model simulates about 2,900
-cycles a second, so the make target takes about a quarter of an hour.
+That run took about 18 minutes on a loaded machine.
 
 The activity trace is the Hamming distance of every register of
 ``registers.tsv`` in every cycle, together with the set of registers whose

@@ -42,14 +42,16 @@ What runs today, checked against OpenSSL:
   on loaded prime and binary curves, end to end through the register port,
   the rings, the DMA and the cores (`make test-top-verify`,
   `make test-top-verify-ranges`, `make test-top-sum-infinity`,
-  `make test-core-loaded`).
+  `make test-top-verify-cofactor`, `make test-core-loaded`).
 - Point multiplication, ECDH, key generation, key load and ECDSA signing on
-  the four ROM curves in the core (`make test-core-secret-p256` and its
-  P-224, B-233 and B-283 siblings, `make test-secret`), and point
-  multiplication, ECDH and signing on loaded curves from 2 to 9 words,
-  including a binary polynomial outside the fast reduction path in
-  carry-less Montgomery mode (`make test-core-loaded-ops-small` and its
-  siblings).
+  the four ROM curves (`make test-top-kp`, `make test-top-sign`,
+  `make test-top-ecdh`, `make test-top-keygen-sign`, `make test-top-keyload`,
+  `make test-core-secret-p256` and its P-224, B-233 and B-283 siblings), and
+  every operation on loaded curves from 2 to 9 words
+  (`make test-top-loaded-curves`, `make test-core-loaded-ops-small` and its
+  siblings), including a binary polynomial outside the fast reduction path in
+  carry-less Montgomery mode, fields that need more words than the group
+  order, and the affine signature compare of large-cofactor curves.
 - The secret-scalar countermeasures: the ladder runs bitlen(h n) + 64 rw
   slots on k + t h n with a fresh t of rw = ceil(wn / 2) + 1 words, starts
   from randomized projective coordinates, holds the scalar in two Boolean
@@ -61,17 +63,21 @@ What runs today, checked against OpenSSL:
   records, aborts, ring errors, interrupts and parity faults (`ipk_sched`,
   `ipk_host` unit tests, `make test-top-abort`, `make test-top-fault`).
 - Key slots with ownership rules, generation counts and the RAM sweep, and
-  the entropy intake with health-failure handling.
+  the entropy intake with health-failure handling (`make test-top-key-policy`,
+  `make test-top-key-sweep`, `make test-top-entropy-fail`).
 
-Not finished, each listed with its reason in `dv/known_issues.txt`: signing
-with a key loaded into a slot ends KEY_POLICY in two top-level tests,
-verification on loaded sect233k1 ends FAULT, a change from a loaded binary to
-a loaded prime curve fails, the difference-of-means, control-trace and
-constant-time tests at the top level have no passing run yet, the formal proof
-of key-independent control is undecided, and a binary polynomial off the fast
-path runs point multiplication and ECDH but not verification or signing.
-Coverage and layout are not written, and `make synth` exists but has not
-completed a run.
+The difference-of-means test finds the planted leak of a copy of the design
+(`make test-top-dom-planted`). On the design itself the difference-of-means,
+control-trace and constant-time tests passed in direct runs of their make
+arguments (best key candidate 62.9%, on B-233), but they have no verdict from
+`make` on the final tree yet.
+
+Not finished, each listed with its reason in `dv/known_issues.txt`: the formal
+proof of key-independent control is undecided, signatures on
+two loaded curves whose field needs more words than the group order were
+rejected by OpenSSL in a run before the last change to signing
+(`make test-top-sign-field-words`), the B-233 ladder slot misses 48 cycles, and the core has
+not been synthesized by `make synth`. Coverage and layout are not written.
 
 ## Measured results
 
@@ -82,13 +88,17 @@ completed a run.
 | P-256 verification in one core, typical signature, dispatch to done | | 69,074 cycles | `make test-core-p256` |
 | P-256 verification in one core, 255 additions | 80,000 cycles including DMA | 74,060 cycles | `make test-core-worst` |
 | P-224 verification in one core | | 61,586 cycles | `make test-core-p224` |
-| Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 147,339, P-224 136,635, B-233 25,571, B-283 57,488 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
+| Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 147,787, P-224 137,051, B-233 25,571, B-283 57,488 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 50.15 cycles (slots of 46 to 50), multiplier busy every cycle (miss) | `make test-seq-b233-slot` |
+| Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 112,031 cells, worst setup slack +2.348 ns | `make synth-ipk_top` |
 
-Timing, area and layout have not been measured: `make synth` (see
-`syn/README.rst`) has not completed a run on our machine yet.
+`make synth-ipk_top` (the top level with the cores as boxes, see
+`syn/README.rst`) gives 112,031 cells and a worst setup slack of +2.348 ns at
+12.5 ns before placement. The core's synthesis (`make synth-ipk_core`) has not
+completed a run on our machine, so the core's timing and area are not
+measured by the target. Layout has not been run.
 
 ## Building and testing
 
@@ -104,8 +114,8 @@ make synth     # OpenROAD flow synthesis and OpenSTA timing (outside CI)
 make formal    # SymbiYosys proof of key-independent control (outside CI)
 ```
 
-The test command used by CI is `make lint elab mutants test` (see
-`.ci/run`). `make test` ends with a line "N passed, N failed". A test that
+CI runs `make -j4 lint elab` and then `make -k -j2 mutants test` (see
+`.ci/run`), with ccache behind Verilator's C++ builds. `make test` ends with a line "N passed, N failed". A test that
 fails on the current design and is listed in `dv/known_issues.txt` is
 reported as KNOWN and does not fail the run.
 
