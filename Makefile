@@ -39,7 +39,7 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/$(1).f --top $(1); \
   check -assert -noinit
 
 # The longest tests start first, so that short ones fill the cores around them
-TESTS_FIRST := test-top-const-time test-top-dom test-top-dom-planted test-top-trace-hash \
+TESTS_FIRST := test-top-trace-hash test-top-dom test-top-const-time test-top-dom-planted \
   test-core-loaded-ops-p521 test-core-loaded-ops-b571 test-top-loaded-curves test-top-random-mix
 
 test:
