@@ -110,7 +110,7 @@ Top-level tests
    "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "passes"
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL and its shared x exact", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, signers holding a cleared slot ending KEY_POLICY with nothing written, a signer of another slot unaffected", "zeroize against running, staged and waiting readers, reset and zeroize sweeps", "passes"
-   "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "fails, known issue"
+   "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
    "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "fails, known issue"
    "test-top-curve-switch", "Eight kinds of job, four of each in a row and one at a time into an idle engine: P-224 verification, loaded sect131r1 and secp128r1 verifications, loaded sect571r1 and secp521r1 verifications with Q off the curve, B-233 verification and P-224 point multiplication, the core that starts each one recorded", "Every record and result against the model, and changes of field type, of curve source and between 2 and 9 words seen between back-to-back jobs on one core", "each kind of change", "fails, known issue"
@@ -121,7 +121,7 @@ Top-level tests
    "test-top-abort-secret", "RING_CTRL.ABORT while point multiplications, ECDH and signatures of ring 0 run on every core with more waiting, then one secret job on each ROM curve aborted alone, each abort followed by an access in the cycle after the read that shows it over", "ABORTED with nothing written, records for exactly the fetched descriptors, every core zeroized, ring 1 still usable", "abort in mid-traffic and alone, every core", "passes"
    "test-top-ring-reset", "RING_CTRL.RESET under traffic and from the error state", "No record for discarded jobs, pointers 0, PHASE 1 on the next pass, other rings unaffected", "reset with each job state present", "plan"
    "test-top-reset", "rst_ni between edges in the middle of traffic, once at a random cycle, once in the cycle of the first result or record beat, once with secret jobs on every core and once with one secret job alone, a write and a read in the first cycle after release, a KEY_LOAD right after reset and a signature with it", "Every register at its reset value after power-on and after each reset, the first access taken with the key sweep shown running, no bus traffic until software sets the block up, every core's register file, scalar shares and staging banks zero and the key RAM zero after the sweep (read through the model), the loaded slot valid after the sweep, later records against the model", "reset at a random cycle, on a write beat, under secret jobs on every core and alone", "passes"
-   "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "fails, known issue"
+   "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "passes"
    "test-top-irq", "Completions with IRQ_ENABLE masks and W1C clears, plus unmapped, read-only and partial-strobe accesses and ring configuration clamps", "irq_o follows IRQ_STATUS and IRQ_ENABLE, writing 0 clears nothing, irq_o stays low with every bit masked, the register port's rules for odd accesses", "a masked bit, another ring's enable, two rings with one cleared", "passes"
    "test-top-arbitration", "Sixteen rings of NOPs in four priority levels released at once, then all sixteen at one level with weights 1 to 15 (1 and 15 both present), kept topped up for three rounds", "No fetch of a higher level after one of a lower level, each ring's share of fetches within one run of WEIGHT / (sum of WEIGHT), every grant run exactly WEIGHT fetches and in ascending ring order", "each priority level, weights 1 and 15", "passes"
    "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, key loads with signatures from the loaded slot, verifications on loaded sect233k1 and secp384r1, point multiplications, ECDH and signatures on loaded secp384r1 and sect163k1, and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, ROM and loaded, completion out of ring order", "passes"
@@ -131,12 +131,12 @@ Top-level tests
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
    "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "passes"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
-   "test-top-const-time", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on each ROM curve, each job alone on an idle block from reset, scalars and keys 1, n - 1, one of 20 bits, 2, one of half length and random ones (the make target runs the first 2 on P-256 and P-224, 5 on B-233, 3 on B-283), three points, the same entropy words (new words for each KEY_GEN)", "One core time (ipk_proto busy) and one descriptor-to-completion time for every run of one operation and curve", "each secret operation on each ROM curve, edge scalars", "fails, known issue"
+   "test-top-const-time", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on each ROM curve, each job alone on an idle block from reset, scalars and keys 1, n - 1, one of 20 bits, 2, one of half length and random ones (the make target runs the first 2 on P-256 and P-224, 5 on B-233, 3 on B-283), three points, the same entropy words (new words for each KEY_GEN)", "One core time (ipk_proto busy) and one descriptor-to-completion time for every run of one operation and curve", "each secret operation on each ROM curve, edge scalars", "passes"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "passes"
    "test-top-trace-hash", "POINT_MUL of 0x2cc G repeated from reset with 64 scalars (1, n - 1 and 62 random ones) on B-233 and the first 4 of them on P-256, the same bus timing and the same entropy words, on a model with every variable public", "Equal run length and equal hashes of the control trace of the four cores and the block ports (see `Key-independent control`_)", "point multiplication on B-233 and P-256", "fails, known issue"
    "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "fails, known issue"
    "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "passes"
-   "test-top-keyload", "KEY_LOAD on every ROM curve followed by signing and ECDH with the slot, and loads that the specification refuses", "Q = dG against OpenSSL, the signature through ECDSA_do_verify, the shared secret, KEY_POLICY and SCALAR_INVALID for refused loads, slot state", "each ROM curve, each refusal", "fails, known issue"
+   "test-top-keyload", "KEY_LOAD on every ROM curve followed by signing and ECDH with the slot, and loads that the specification refuses", "Q = dG against OpenSSL, the signature through ECDSA_do_verify, the shared secret, KEY_POLICY and SCALAR_INVALID for refused loads, slot state", "each ROM curve, each refusal", "passes"
    "test-top-scalar-edges", "ECDH, KEY_LOAD and signing with scalars 1, 2, n - 1, n and 0 on every ROM curve", "Results against OpenSSL, SCALAR_INVALID for 0 and n with nothing written", "each edge scalar on each ROM curve", "passes"
    "test-top-op-errors", "Descriptors of the secret operations with bad fields, bad points and missing usage bits", "BAD_DESCRIPTOR, POINT_INVALID and KEY_POLICY as the interface specification gives them, nothing written", "each error of the secret operations", "passes"
    "test-top-curve-change", "Jobs on alternating curves and operations, one at a time and in a burst, on the same cores", "Every result against OpenSSL and the model", "prime after binary and back, verification after a secret job", "passes"
@@ -295,7 +295,7 @@ Cycle targets
 
    "P-256 verification per job and core, DMA included, two contexts, four cores busy", "80,000 cycles at most", "test-top-verify-cycles", "passes"
    "B-233 ladder slot with the multiplier busy in every cycle", "48 cycles", "test-seq-b233-slot", "fails, known issue"
-   "Secret-scalar operation time independent of scalar and point", "one count per operation and curve", "test-top-const-time", "fails, known issue"
+   "Secret-scalar operation time independent of scalar and point", "one count per operation and curve", "test-top-const-time", "passes"
    "Difference-of-means key candidates, B-233, B-283, P-224, P-256", "below 85% correctness", "test-top-dom", "fails, known issue"
 
 At 80 MHz the first target gives 4,000 P-256 verifications per second from

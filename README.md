@@ -66,11 +66,13 @@ What runs today, checked against OpenSSL:
   the entropy intake with health-failure handling (`make test-top-key-policy`,
   `make test-top-key-sweep`, `make test-top-entropy-fail`).
 
-The difference-of-means test finds the planted leak of a copy of the design
-(`make test-top-dom-planted`). On the design itself the difference-of-means,
-control-trace and constant-time tests passed in direct runs of their make
-arguments (best key candidate 62.9%, on B-233), but they have no verdict from
-`make` on the final tree yet.
+Every secret-scalar job of one operation and curve takes the same core time
+(`make test-top-const-time`, with fewer scalars than the specification's 64,
+see the known issues). The difference-of-means test finds the planted leak of
+a copy of the design (`make test-top-dom-planted`). On the design itself the
+difference-of-means and control-trace tests passed in direct runs of their
+make arguments (best key candidate 62.9%, on B-233), but they have no verdict
+from `make` on the final tree yet.
 
 Not finished, each listed with its reason in `dv/known_issues.txt`: the formal
 proof of key-independent control is undecided, signatures on
