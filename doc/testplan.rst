@@ -101,7 +101,7 @@ Top-level tests
    "test-top-verify-ranges", "r and s at 0, 1, n - 1 and n, Q off the curve, a coordinate of p (or of degree m) or more, the all-zero point, the binary point with x = 0, on every ROM curve", "SIG_INVALID or POINT_INVALID per the check order, records against the model", "each value on each ROM curve", "passes"
    "test-top-sum-infinity", "Q = G, e = 1, r = n - 1, s = 1, and r = -e/d for a random key, on P-256 and B-233", "OpenSSL rejects every case, the model predicts SIG_INVALID, records against the model", "prime and binary", "passes"
    "test-top-joint-doubling", "Verifications where the joint addition meets equal points (Q = G and chosen u1, u2)", "Status against OpenSSL", "doubling inside the addition on prime and binary curves", "plan"
-   "test-top-verify-cofactor", "OpenSSL-signed verifications on loaded sect233k1, secp128r2 and c2pnb208w1 (large cofactor), each accepted and with e, r or s tampered, signatures picked so that x(R) = r + j n for every reachable j", "Status against OpenSSL and the model", "x(R) = r + j n for each j below the field bound, and a field bound above 5 n", "fails, known issue"
+   "test-top-verify-cofactor", "OpenSSL-signed verifications on loaded sect233k1, secp128r2 and c2pnb208w1 (large cofactor), each accepted and with e, r or s tampered, signatures picked so that x(R) = r + j n for every reachable j", "Status against OpenSSL and the model", "x(R) = r + j n for each j below the field bound, and a field bound above 5 n", "passes"
    "test-top-sign", "ECDSA_SIGN on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Every signature passes OpenSSL verification", "each ROM curve, each key source", "passes"
    "test-top-ecdh", "ECDH on every ROM curve from two contexts, with memory keys and with a slot filled by KEY_LOAD", "Shared x against the model's OpenSSL point multiplication", "each ROM curve, each key source", "passes"
    "test-top-kp", "POINT_MUL on every ROM curve with k at 1, 2, n - 1, n and 0, a 20-bit scalar and a random one", "kP against the model's OpenSSL point multiplication, SCALAR_INVALID for 0 and n", "each edge scalar on each ROM curve", "passes"
@@ -112,7 +112,7 @@ Top-level tests
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, signers holding a cleared slot ending KEY_POLICY with nothing written, a signer of another slot unaffected", "zeroize against running, staged and waiting readers, reset and zeroize sweeps", "passes"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
-   "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "fails, known issue"
+   "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "passes"
    "test-top-curve-switch", "Eight kinds of job, four of each in a row and one at a time into an idle engine: P-224 verification, loaded sect131r1 and secp128r1 verifications, loaded sect571r1 and secp521r1 verifications with Q off the curve, B-233 verification and P-224 point multiplication, the core that starts each one recorded", "Every record and result against the model, and changes of field type, of curve source and between 2 and 9 words seen between back-to-back jobs on one core", "each kind of change", "fails, known issue"
    "test-top-result-order", "A B-283 signature with r inside the window and s outside, a result write across a 4 KiB page with SLVERR on the second page, a failing KEY_LOAD over a valid key, a KEY_GEN meeting an entropy failure, an abort during a result write, a completion write with SLVERR", "BOUNDS with nothing written and the error captured, BUS_ERROR, the slot left empty and a later signer failing, ENTROPY_FAIL with the slot empty, OK after the abort, ring error with its interrupt and no pointer advance, then a ring reset", "each case", "passes"
    "test-top-bounds-bus", "DECERR on an operand read, an operand block past the window, a loaded curve (secp128r2) with DECERR on the header, SLVERR in the body and the table past the window, DECERR on a descriptor fetch, a ring outside its context window", "Status, ERR_INFO and ERR_ADDR capture, TAG 0 with BUS_ERROR for a descriptor, ring error cause and nothing fetched for a ring outside its window", "each access kind", "passes"

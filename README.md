@@ -75,10 +75,8 @@ make arguments (best key candidate 62.9%, on B-233), but they have no verdict
 from `make` on the final tree yet.
 
 Not finished, each listed with its reason in `dv/known_issues.txt`: the formal
-proof of key-independent control is undecided, signatures on
-two loaded curves whose field needs more words than the group order were
-rejected by OpenSSL in a run before the last change to signing
-(`make test-top-sign-field-words`), the B-233 ladder slot misses 48 cycles, and the core has
+proof of key-independent control is undecided, a loaded curve whose field
+needs more 256-bit chunks than its group order is not handled, the B-233 ladder slot misses 48 cycles, and the core has
 not been synthesized by `make synth`. Coverage and layout are not written.
 
 ## Measured results
