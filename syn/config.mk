@@ -23,9 +23,7 @@ export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/rom.tcl
 
-# Staging banks (256 x 64), key slots (512 x 64) and the DMA read buffer (256 x 32, two columns)
-SRAM_MACROS = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
-  RM_IHPSG13_2P_256x32_c2_bm_bist
+include $(SYN_DIR)/macros.mk
 
 export CORNERS = slow fast
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)

@@ -8,11 +8,11 @@ SYN_TOPS := ipk_core ipk_top
 SYN_CONFIG := $(abspath syn/config.mk)
 SYN_PLATFORM = $(FLOW_HOME)/platforms/ihp-sg13g2
 SYN_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SYN_MACROS = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist
+include syn/macros.mk
 SYN_SLOW_LIBS = $(SYN_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
-  $(foreach m,$(SYN_MACROS),$(SYN_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+  $(foreach m,$(SRAM_MACROS),$(SYN_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
 SYN_LEFS = $(SYN_PLATFORM)/lef/sg13g2_tech.lef $(SYN_PLATFORM)/lef/sg13g2_stdcell.lef \
-  $(foreach m,$(SYN_MACROS),$(SYN_SRAM)/lef/$(m).lef)
+  $(foreach m,$(SRAM_MACROS),$(SYN_SRAM)/lef/$(m).lef)
 
 # The flow stops at the netlist: its database step needs a LEF view of every box.
 # For the same reason OpenROAD cannot load ipk_top with its core boxes, so the top
