@@ -703,6 +703,17 @@ slot becomes PENDING with OWNER set to the ring's context, CURVE to the job's
 curve and the usage bits from the descriptor, and VALID becomes 0. A writer may
 replace a valid key of its own context.
 
+A writer is waiting at dispatch from the time it is staged and every earlier job
+of its ring has been dispatched or has ended. From then on no reader of its slot
+is dispatched, from any ring, until the writer has been dispatched or has ended,
+apart from one reader whose dispatch had already begun. The writer's wait for
+readers therefore lasts at most until the readers dispatched before it started
+waiting, and that one, have finished. For example, with signing
+jobs on slot 3 arriving from rings 1 and 2 in a steady stream and a KEY_GEN for
+slot 3 staged from ring 0, the KEY_GEN is dispatched as soon as the signatures
+already on the cores are done, and the signatures staged after it wait for the
+new key.
+
 The core writes the key into the slot during the job. The key becomes VALID
 (and PENDING 0) when the core reports the writer done with OK, that is once
 every check of the job has passed, and the writer then writes Q. A dispatched
@@ -722,7 +733,8 @@ Readers
 ~~~~~~~
 
 A reader (ECDSA_SIGN or ECDH with KEY_IN_SLOT) waits in the scheduler while its
-slot is PENDING, whatever the owner. At dispatch the slot must be VALID, its
+slot is PENDING, whatever the owner, and while a writer of its slot is waiting at
+dispatch (`Writers`_). At dispatch the slot must be VALID, its
 OWNER must be the ring's context, its CURVE must equal the descriptor's CURVE,
 and USAGE_SIGN must be set for ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise the
 job ends with KEY_POLICY. The job records GEN at dispatch. The core reads the
@@ -853,7 +865,7 @@ This section collects every case where requests meet on one resource.
    "Abort against a running job", "ABORTED with nothing written if the abort comes before the job's status is final, otherwise the job's own status and result. Which one a job near the boundary gets is free."
    "Abort against a result write", "The write and its completion finish with OK."
    "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation finishes. It then signs with the new key, or ends KEY_POLICY if the key generation failed."
-   "Writer and reader of one slot in different rings", "Dispatch order decides. A reader dispatched first uses the old key, or ends KEY_POLICY if the writer is dispatched before the reader's read ends. A reader dispatched later waits for the writer."
+   "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits for the writer and then uses the new key, or ends KEY_POLICY if the writer failed."
    "Zeroize against slot use", "Metadata is cleared the cycle after the command. Every dispatched job holding the slot whose status is not final ends KEY_POLICY, and no job is dispatched on it until the sweep ends."
    "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
    "Doorbell write against a fetch", "Each descriptor between RING_HEAD and the final RING_TAIL is fetched exactly once. Which fetch sees the new RING_TAIL first is free."

@@ -77,11 +77,26 @@ while a sweep runs. A reader waits while its slot is pending and then needs a
 valid slot of its own context, curve and usage. A writer waits while its own
 context has the slot pending or a dispatched reader of the slot still runs on a
 core, ends with KEY_POLICY if another context owns it, and otherwise asks
-ipk_keys to reserve the slot. A stream of readers of one slot can hold a writer
-back for as long as it lasts. ipk_keys repeats the owner
-check when it takes the reservation and can deny it, which also gives
-KEY_POLICY. The generation count that the reservation returns goes into the
-size word.
+ipk_keys to reserve the slot. ipk_keys repeats the owner check when it takes the
+reservation and can deny it, which also gives KEY_POLICY. The generation count
+that the reservation returns goes into the size word.
+
+A staged writer with no older staged job in its ring holds back every reader of
+its slot that has not been dispatched yet. The dispatcher works this out for all
+eight entries every cycle, from the same sequence numbers that keep ring order,
+so the hold starts in the first cycle the writer is staged and not when the scan
+first reaches it. A reader that the dispatcher took just before that cycle still
+finishes its dispatch. Of the readers, the writer then waits only for those
+already dispatched, and a steady stream of signing jobs from other rings cannot
+starve it.
+
+We only let a writer at the head of its ring hold readers back, because a reader
+ahead of it in its own ring has to be dispatched first. With that rule the waits
+cannot form a cycle. A held reader waits for the writer, and the writer waits
+only for dispatched jobs (running readers, or another writer that made the slot
+pending), which finish without waiting for anything staged. A held reader keeps
+its bank, but the other bank of that core stays usable, and a writer staged on
+the same core is dispatched to it as usual.
 
 The completion writer asks ipk_keys to wipe the slot of a writer that had
 reserved it and then ends with any status but OK, including a failed write of
@@ -150,7 +165,11 @@ BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on an operand
 read and on a result write, a failing completion write and the ring reset after
 it, a ring abort with jobs in every state, a key generation followed by two
 signatures on its slot in one ring, a key load from another context on an owned
-slot, a zeroize during a running signature, the start gap of saturated cores,
+slot, a key generation behind a stream of 24 readers of its slot from two other
+rings (every reader staged after the writer must be dispatched after it, every
+reader dispatched before it must be done first, and the writer must be
+dispatched within 64 cycles of the last of those finishing), a zeroize during a
+running signature, the start gap of saturated cores,
 a ring reset with jobs in flight, a key load whose operand read fails and a key
 generation whose Q write fails (both wipe their slot), a reader of a foreign
 slot whose read also fails (KEY_POLICY wins), and a reset in mid-traffic with

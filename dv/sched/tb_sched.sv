@@ -1288,6 +1288,51 @@ module tb_sched;
     end
   end
 
+  // Staging, dispatch and done times of the writer and readers of one slot
+  typedef struct {
+    logic        active;
+    logic        writer;
+    int unsigned staged;
+    int unsigned dispatched;
+    int unsigned done;
+  } slot_job_t;
+
+  int unsigned cycle_count;
+  int stream_slot;
+  slot_job_t slot_now[NumCores][2];
+  slot_job_t slot_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle_count++;
+      for (int core = 0; core < NumCores; core++) begin
+        if (stage_wr_valid[core] && stage_wr_ready[core] && stage_wr[core].addr == StageJobAddr) begin
+          stage_job_word_t job_word;
+          job_word = stage_wr[core].data;
+          if (int'(job_word.slot) == stream_slot && (job_word.op == OpKeyGen ||
+              ((job_word.op == OpEcdsaSign || job_word.op == OpEcdh) && job_word.flags[0]))) begin
+            slot_now[core][stage_wr[core].bank] = '{
+                active: 1'b1,
+                writer: job_word.op == OpKeyGen,
+                staged: cycle_count,
+                dispatched: 0,
+                done: 0
+            };
+          end
+        end
+        if (dispatch_valid[core] && dispatch_ready[core] && slot_now[core][dispatch[core].bank].active)
+        begin
+          slot_now[core][dispatch[core].bank].dispatched = cycle_count;
+        end
+        if (done_valid[core] && done_ready[core] && slot_now[core][done[core].bank].active) begin
+          slot_now[core][done[core].bank].done = cycle_count;
+          slot_log.push_back(slot_now[core][done[core].bank]);
+          slot_now[core][done[core].bank].active = 1'b0;
+        end
+      end
+    end
+  end
+
   int unsigned fetch_order[$];
   int unsigned records_before;
 
@@ -1302,6 +1347,8 @@ module tb_sched;
     dispatch_count = 0;
     consume = 1'b1;
     next_tag = 32'h1000_0001;
+    cycle_count = 0;
+    stream_slot = -1;
 `ifndef IPK_SCHED_REAL_UNITS
     key_sweep = 1'b0;
     key_meta  = '0;
@@ -1563,6 +1610,78 @@ module tb_sched;
     check(key_meta[5].valid && key_meta[5].owner == 4'd2, "foreign reader leaves the slot");
     check_records("writers");
     check_all_seen("writers");
+
+    $display("phase: key writer behind a stream of readers of its slot from other rings");
+    setup_ring(12, 2, 0, 1);
+    setup_ring(13, 2, 0, 1);
+    submit(8, OpKeyGen, CurveP256, 1'b0, 12);
+    wait_idle(40000, "stream key");
+    check(key_meta[12].valid && key_meta[12].owner == 4'd2, "slot 12 holds a key of context 2");
+    stream_slot = 12;
+    slot_log.delete();
+    min_run = 400;
+    max_run = 200;
+    dispatch_count = 0;
+    for (int job = 0; job < 24; job++) begin
+      submit((job % 2) ? 13 : 12, (job % 3 == 2) ? OpEcdh : OpEcdsaSign, CurveP256, 1'b1, 12);
+    end
+    begin
+      int waited;
+      waited = 0;
+      while (dispatch_count < 6 && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    submit(8, OpKeyGen, CurveP256, 1'b0, 12);
+    wait_idle(100000, "reader stream");
+    check_records("reader stream");
+    check_all_seen("reader stream");
+    check(key_meta[12].valid && key_meta[12].owner == 4'd2, "slot 12 holds the second key");
+    begin
+      int writers;
+      int earlier;
+      int later;
+      int unsigned last_done;
+      slot_job_t writer;
+      writers = 0;
+      foreach (slot_log[i]) begin
+        if (slot_log[i].writer) begin
+          writer = slot_log[i];
+          writers++;
+        end
+      end
+      check(writers == 1, "one writer in the stream");
+      earlier = 0;
+      later = 0;
+      last_done = 0;
+      foreach (slot_log[i]) begin
+        if (!slot_log[i].writer && writers == 1) begin
+          if (slot_log[i].dispatched < writer.dispatched) begin
+            earlier++;
+            if (slot_log[i].done > last_done) last_done = slot_log[i].done;
+            check(slot_log[i].done < writer.dispatched,
+                  "reader dispatched before the writer is done before the writer is dispatched");
+          end
+          if (slot_log[i].staged > writer.staged) begin
+            later++;
+            check(slot_log[i].dispatched > writer.dispatched, $sformatf(
+                  "reader staged at %0d after the writer (%0d) dispatched at %0d, after the writer (%0d)",
+                  slot_log[i].staged, writer.staged, slot_log[i].dispatched, writer.dispatched));
+          end
+        end
+      end
+      check(earlier > 0 && later > 0, $sformatf(
+            "readers run before (%0d) and are staged after (%0d) the writer", earlier, later));
+      check(writer.dispatched <= last_done + 64, $sformatf(
+            "writer dispatched at %0d, within 64 cycles of the last earlier reader done at %0d",
+            writer.dispatched, last_done));
+      $display("writer staged at %0d, dispatched at %0d after %0d readers (last done at %0d), %0d readers after it",
+               writer.staged, writer.dispatched, earlier, last_done, later);
+    end
+    stream_slot = -1;
+    min_run = 10;
+    max_run = 150;
 
     $display("phase: zeroize against a running signature");
     max_run = 1000;

@@ -1,7 +1,9 @@
 // Dispatcher of the scheduler: it scans the job table one entry a cycle, applies the key-slot
 // rules to a staged job, reserves the slot of a writer, writes the size word into the bank and
 // dispatches the job to its core. Jobs of one ring leave in ring order, and a job whose slot is
-// pending or swept waits where it is.
+// pending or swept waits where it is. A writer also waits for the readers of its slot that are
+// already dispatched, and from the cycle it is staged at the head of its ring no further reader
+// of that slot is dispatched.
 module ipk_sched_dispatch
   import ipk_pkg::*;
 #(
@@ -87,17 +89,42 @@ module ipk_sched_dispatch
   assign scan_meta = key_meta_i[scan_job.slot];
   assign scan_staged = entry_staged_i[scan] && !entry_discard_i[scan] && !entry_kill_i[scan];
 
-  // Ring order within a ring
+  // Ring order. A job is at the head of its ring when no older job of the ring is staged.
+  logic [NumEntries-1:0] older_waiting;
+
   always_comb begin
-    scan_older_waiting = 1'b0;
     for (int entry = 0; entry < NumEntries; entry++) begin
-      logic [JobSeqBits-1:0] distance;
-      distance = scan_job.seq - entry_job_i[entry].seq;
-      if (entry_t'(entry) != scan && entry_staged_i[entry] &&
-          entry_job_i[entry].ring == scan_job.ring) begin
-        if (distance != '0 && !distance[JobSeqBits-1]) begin
-          scan_older_waiting = 1'b1;
+      older_waiting[entry] = 1'b0;
+      for (int other = 0; other < NumEntries; other++) begin
+        logic [JobSeqBits-1:0] distance;
+        distance = entry_job_i[entry].seq - entry_job_i[other].seq;
+        if (other != entry && entry_staged_i[other] &&
+            entry_job_i[other].ring == entry_job_i[entry].ring) begin
+          if (distance != '0 && !distance[JobSeqBits-1]) begin
+            older_waiting[entry] = 1'b1;
+          end
         end
+      end
+    end
+  end
+
+  assign scan_older_waiting = older_waiting[scan];
+
+  // A staged writer at the head of its ring holds back every reader of its slot that has not
+  // been dispatched, so a stream of readers from other rings cannot starve it. Only a writer at
+  // the head of its ring counts, because a reader ahead of it in the same ring must still go.
+  logic [NumEntries-1:0] writer_waiting;
+  logic scan_writer_waiting;
+
+  always_comb begin
+    scan_writer_waiting = 1'b0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      writer_waiting[entry] = entry_staged_i[entry] && !entry_discard_i[entry] &&
+          !entry_kill_i[entry] && entry_job_i[entry].uses_slot && entry_job_i[entry].writer &&
+          !older_waiting[entry];
+      if (entry_t'(entry) != scan && writer_waiting[entry] &&
+          entry_job_i[entry].slot == scan_job.slot) begin
+        scan_writer_waiting = 1'b1;
       end
     end
   end
@@ -127,7 +154,7 @@ module ipk_sched_dispatch
         end else if (scan_meta.pending || scan_reader_running) begin
           scan_key_wait = 1'b1;
         end
-      end else if (scan_meta.pending) begin
+      end else if (scan_meta.pending || scan_writer_waiting) begin
         scan_key_wait = 1'b1;
       end else begin
         scan_key_fail = !scan_meta.valid || scan_meta.owner != scan_job.context_id ||
@@ -261,5 +288,28 @@ module ipk_sched_dispatch
   logic unused_meta;
 
   assign unused_meta = ^{scan_meta, scan_job};
+
+`ifndef SYNTHESIS
+  // No reader of the slot is running when its writer is dispatched
+  logic dispatch_overlap;
+
+  always_comb begin
+    dispatch_overlap = 1'b0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      if (entry_t'(entry) != ds_entry_q && entry_dispatched_i[entry] &&
+          entry_job_i[entry].uses_slot && !entry_job_i[entry].writer &&
+          entry_job_i[entry].slot == entry_job_i[ds_entry_q].slot) begin
+        dispatch_overlap = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o &&
+      entry_job_i[ds_entry_q].uses_slot && entry_job_i[ds_entry_q].writer |-> !dispatch_overlap)
+  else $error("writer dispatched while a reader of its slot runs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ds_state_q != DsScan |-> entry_staged_i[ds_entry_q])
+  else $error("dispatcher holds an entry that is not staged");
+`endif
 
 endmodule
