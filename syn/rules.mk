@@ -14,6 +14,8 @@ SYN_SLOW_LIBS = $(SYN_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
 SYN_LEFS = $(SYN_PLATFORM)/lef/sg13g2_tech.lef $(SYN_PLATFORM)/lef/sg13g2_stdcell.lef \
   $(foreach m,$(SRAM_MACROS),$(SYN_SRAM)/lef/$(m).lef)
 
+# Yosys's abc hangs when TERM is unset or dumb or TMPDIR is long, so the flow gets both.
+
 # The flow stops at the netlist: its database step needs a LEF view of every box.
 # For the same reason OpenROAD cannot load ipk_top with its core boxes, so the top
 # is timed by OpenSTA alone, without the buffering that repair_design gives the core.
@@ -35,7 +37,7 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%: synth-check
 	@rm -rf $(SYN_WORK)/$* $(SYN_WORK)/$*.log $(SYN_WORK)/$*.sta
 	@mkdir -p $(SYN_WORK)
 	@echo "synthesis of $*"
-	@$(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) SYN_TOP=$* \
+	@TERM=xterm TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) SYN_TOP=$* \
 	  WORK_HOME=$(SYN_WORK)/$* NUM_CORES=$(SYN_THREADS) $(call syn_netlist,$*) > $(SYN_WORK)/$*.log 2>&1 \
 	  || { tail -30 $(SYN_WORK)/$*.log; exit 1; }
 	@echo "timing of $*"
