@@ -198,6 +198,23 @@ def variable_fields(types, module, name, path):
     return types.fields(address, 0, name, names)
 
 
+def module_at(types, top, path):
+    """Source module name of the instance that holds a variable, such as ipk_rf for
+    g_core[0].u_core.u_rf.g_entry[3].g_word[1]; generate blocks stay in their module."""
+    module = top
+    items = top["stmtsp"]
+    for name in path.split(".") if path else []:
+        found = [item for item in items if item["type"] in ("CELL", "GENBLOCK") and item["name"] == name]
+        if len(found) != 1:
+            fail("instance %s not found below %s" % (path, top.get("origName")))
+        if found[0]["type"] == "CELL":
+            module = types.node(found[0]["modp"])
+            items = module["stmtsp"]
+        else:
+            items = found[0].get("itemsp", [])
+    return module.get("origName", module["name"])
+
+
 def core_port_fields(tree, types):
     core = elaborated_core(tree)
 
@@ -233,6 +250,7 @@ def main():
     parser.add_argument("--tree", help="Verilator --json-only tree, for the control list of ipk_top")
     parser.add_argument("--registers-out", required=True)
     parser.add_argument("--control-out")
+    parser.add_argument("--vlt-out", help="Verilator configuration that makes every listed variable public")
     args = parser.parse_args()
 
     # Variables of unnamed blocks get generated names in the netlist and none that the model's
@@ -300,6 +318,20 @@ def main():
             out.write("%s\t%s\t%d\t%d\tdata\t%s\n" % (scope, name, lsb, width, what))
         for name in left_out:
             out.write("# data register, not hashed: u_core.%s\n" % name)
+    if args.vlt_out:
+        tops = [module for module in tree["modulesp"] if module["type"] == "MODULE" and module.get("origName") == args.top]
+        if len(tops) != 1:
+            fail("expected one elaborated %s, found %d" % (args.top, len(tops)))
+        public = set()
+        for _, name, _, wire in registers:
+            public.add((module_at(types, tops[0], split_variable(wire)[0]), name))
+        for scope, name, _, _, _ in control + state + data:
+            public.add((module_at(types, tops[0], "g_core[0]." + scope), name))
+        with open(args.vlt_out, "w") as out:
+            out.write("`verilator_config\n// Variables of the activity trace and the control trace, from trace_signals.py\n")
+            for module, name in sorted(public):
+                out.write('public_flat_rd -module "%s" -var "%s"\n' % (module, name))
+
     print("trace_signals: %d registers, %d control port fields, %d state register fields, %d data fields and "
           "%d data registers left out" % (len(registers), len(control), len(state), len(data), len(left_out)))
 

@@ -3,6 +3,7 @@
 SCA_BUILD := $(BUILD)/sca
 SCA_REGISTERS := $(SCA_BUILD)/registers.tsv
 SCA_CONTROL := $(SCA_BUILD)/control.tsv
+SCA_VLT := $(SCA_BUILD)/trace_public.vlt
 SCA_TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 SCA_REGISTER_CELLS := t:$$dff t:$$dffe t:$$adff t:$$adffe t:$$aldff t:$$aldffe t:$$sdff t:$$sdffe t:$$sdffce \
   t:$$dffsr t:$$dffsre t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$memwr t:$$memwr_v2
@@ -24,11 +25,12 @@ $(SCA_BUILD)/json/Vipk_top.tree.json: rtl/ipk_top.f $(SCA_TOP_RTL)
 
 $(SCA_REGISTERS): $(SCA_BUILD)/netlist.json $(SCA_BUILD)/json/Vipk_top.tree.json dv/sca/trace_signals.py
 	python3 dv/sca/trace_signals.py --netlist $< --tree $(SCA_BUILD)/json/Vipk_top.tree.json \
-	  --registers-out $@.new --control-out $(SCA_CONTROL).new
+	  --registers-out $@.new --control-out $(SCA_CONTROL).new --vlt-out $(SCA_VLT).new
+	mv $(SCA_VLT).new $(SCA_VLT)
 	mv $(SCA_CONTROL).new $(SCA_CONTROL)
 	mv $@.new $@
 
-$(SCA_CONTROL): $(SCA_REGISTERS)
+$(SCA_CONTROL) $(SCA_VLT): $(SCA_REGISTERS)
 
 # Register list of the probe design of test-top-activity-trace
 $(SCA_BUILD)/probe/netlist.json: dv/top/trace_probe.sv

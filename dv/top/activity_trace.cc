@@ -1,5 +1,6 @@
 #include "activity_trace.h"
 
+#include <cstring>
 #include <fstream>
 #include <regex>
 #include <sstream>
@@ -37,13 +38,12 @@ std::string block_of(const std::string& design_name) {
 }  // namespace
 
 uint64_t PublicVariable::field(uint32_t lsb, uint32_t width, size_t element) const {
+  if (width == 0) return 0;
   const uint8_t* base = data + element * element_bytes;
-  uint64_t value = 0;
-  for (uint32_t bit = 0; bit < width; ++bit) {
-    uint32_t at = lsb + bit;
-    value |= uint64_t((base[at / 8] >> (at % 8)) & 1) << bit;
-  }
-  return value;
+  unsigned __int128 gathered = 0;
+  for (uint32_t at = (lsb + width - 1) / 8 + 1; at-- > lsb / 8;) gathered = gathered << 8 | base[at];
+  uint64_t value = static_cast<uint64_t>(gathered >> (lsb % 8));
+  return width < 64 ? value & ((uint64_t(1) << width) - 1) : value;
 }
 
 PublicVariable find_variable(VerilatedContext& context, const std::string& scope, const std::string& name) {
@@ -110,11 +110,20 @@ void ActivityTrace::sample(uint64_t cycle) {
   activity.cycle = cycle;
   for (uint32_t index = 0; index < variables_.size(); ++index) {
     TracedVariable& variable = variables_[index];
+    uint8_t* previous = variable.previous.data();
     uint32_t distance = 0;
-    for (size_t i = 0; i < variable.bytes; ++i) {
-      uint8_t now = variable.data[i];
-      distance += __builtin_popcount(now ^ variable.previous[i]);
-      variable.previous[i] = now;
+    size_t i = 0;
+    for (; i + 8 <= variable.bytes; i += 8) {
+      uint64_t now, before;
+      std::memcpy(&now, variable.data + i, 8);
+      std::memcpy(&before, previous + i, 8);
+      if (now == before) continue;
+      distance += __builtin_popcountll(now ^ before);
+      std::memcpy(previous + i, &now, 8);
+    }
+    for (; i < variable.bytes; ++i) {
+      distance += __builtin_popcount(variable.data[i] ^ previous[i]);
+      previous[i] = variable.data[i];
     }
     if (distance) {
       activity.written.emplace_back(index, distance);

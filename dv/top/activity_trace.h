@@ -39,7 +39,7 @@ struct PublicVariable {
   uint64_t value() const { return field(0, bits < 64 ? bits : 64); }
 };
 
-// The model must be built with --public-flat-rw, or the symbol table holds only ports.
+// Only variables made public in the model are found: those of trace_public.vlt in the trace model.
 PublicVariable find_variable(VerilatedContext& context, const std::string& scope, const std::string& name);
 
 // Model scope of an instance path in the elaborated design: g_core[1].u_core becomes

@@ -1,4 +1,4 @@
-// Hash of the control trace: block port handshakes and addresses, and every control field inside the cores
+// Hash of the control trace: the block port handshakes and addresses, or the control fields of one core
 #pragma once
 
 #include <cstdint>
@@ -12,8 +12,11 @@ namespace ipk {
 template <class Top>
 class ControlHash {
  public:
-  // Control fields of the cores from the control list; data fields are skipped
+  // Control fields of one core from the control list; data fields are skipped
   std::vector<ControlField> internal;
+
+  // The hash of the block's own ports instead of core fields
+  bool block_ports = false;
 
   // Hash of each internal field on its own, to name the fields where two runs differ
   std::vector<uint64_t> field_values;
@@ -28,12 +31,14 @@ class ControlHash {
 
   void sample(const Top& t) {
     if (!running_) return;
-    // Block port payloads count only while their valid is high, because idle values are don't-care
-    mix(t.s_axil_awready, t.s_axil_wready, t.s_axil_bvalid, t.s_axil_arready, t.s_axil_rvalid);
-    mix(t.m_axi_awvalid, t.m_axi_wvalid, t.m_axi_bready, t.m_axi_arvalid, t.m_axi_rready, t.ent_ready_o, t.irq_o);
-    if (t.m_axi_awvalid) mix(t.m_axi_awaddr, t.m_axi_awlen, t.m_axi_awid, t.m_axi_awsize, t.m_axi_awburst);
-    if (t.m_axi_wvalid) mix(t.m_axi_wlast, t.m_axi_wstrb);
-    if (t.m_axi_arvalid) mix(t.m_axi_araddr, t.m_axi_arlen, t.m_axi_arid);
+    if (block_ports) {
+      // Payloads count only while their valid is high, because idle values are don't-care
+      mix(t.s_axil_awready, t.s_axil_wready, t.s_axil_bvalid, t.s_axil_arready, t.s_axil_rvalid);
+      mix(t.m_axi_awvalid, t.m_axi_wvalid, t.m_axi_bready, t.m_axi_arvalid, t.m_axi_rready, t.ent_ready_o, t.irq_o);
+      if (t.m_axi_awvalid) mix(t.m_axi_awaddr, t.m_axi_awlen, t.m_axi_awid, t.m_axi_awsize, t.m_axi_awburst);
+      if (t.m_axi_wvalid) mix(t.m_axi_wlast, t.m_axi_wstrb);
+      if (t.m_axi_arvalid) mix(t.m_axi_araddr, t.m_axi_arlen, t.m_axi_arid);
+    }
 
     // Fields inside the cores count in every cycle, valid or not
     for (size_t index = 0; index < internal.size(); ++index) {
