@@ -61,6 +61,7 @@ module tb_seq;
   logic call_valid;
   seq_call_t call;
   curve_mode_t curve_mode;
+  logic job_secret;
   logic abort;
   logic host_rd_valid;
   rf_rd_req_t host_rd;
@@ -121,6 +122,7 @@ module tb_seq;
       .call_ready_o   (call_ready),
       .call_i         (call),
       .curve_mode_i   (curve_mode),
+      .job_secret_i   (job_secret),
       .abort_i        (abort),
       .busy_o         (busy),
       .done_o         (done),
@@ -873,6 +875,20 @@ module tb_seq;
     drain_and_abort();
   endtask
 
+  // A host write of zero sets the register's zero flag only while no secret job runs
+  task automatic job_flags();
+    write_register(1, '0);
+    check(dut.zero[1], "zero flag set by a host write of zero");
+    job_secret = 1'b1;
+    @(negedge clk);
+    check(dut.zero == '0, "zero flags cleared by the job's secret flag");
+    write_register(2, '0);
+    check(dut.zero == '0, "no zero flag from a host write in a secret job");
+    job_secret = 1'b0;
+    write_register(2, '0);
+    check(dut.zero[2], "zero flag set by a host write after the secret job");
+  endtask
+
   // A branch on a register value in a secret call must fault
   task automatic misuse_value();
     bit finished;
@@ -979,6 +995,7 @@ module tb_seq;
     call_valid = 1'b0;
     call = '0;
     abort = 1'b0;
+    job_secret = 1'b0;
     host_rd_valid = 1'b0;
     host_rd = '0;
     host_wr_valid = 1'b0;
@@ -994,6 +1011,10 @@ module tb_seq;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(negedge clk);
+
+`ifndef SEQ_SLOT
+    job_flags();
+`endif
 
 `ifdef SEQ_SLOT
     measure_slots("bladder");

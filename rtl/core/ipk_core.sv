@@ -79,6 +79,7 @@ module ipk_core
   logic call_ready;
   seq_call_t call;
   logic seq_abort;
+  logic job_secret;
   logic seq_busy;
   logic seq_done;
   logic seq_fault;
@@ -185,6 +186,7 @@ module ipk_core
       .call_ready_i         (call_ready),
       .call_o               (call),
       .seq_abort_o          (seq_abort),
+      .job_secret_o         (job_secret),
       .seq_busy_i           (seq_busy),
       .seq_done_i           (seq_done),
       .mul_req_valid_i      (mul_req_valid),
@@ -228,6 +230,7 @@ module ipk_core
       .call_ready_o   (call_ready),
       .call_i         (call),
       .curve_mode_i   (curve_mode),
+      .job_secret_i   (job_secret),
       .abort_i        (seq_abort),
       .busy_o         (seq_busy),
       .done_o         (seq_done),

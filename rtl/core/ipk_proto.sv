@@ -85,6 +85,7 @@ module ipk_proto
     input  logic        call_ready_i,
     output call_t       call_o,
     output logic        seq_abort_o,
+    output logic        job_secret_o,
     input  logic        seq_busy_i,
     input  logic        seq_done_i,
     input  logic        mul_req_valid_i,
@@ -567,6 +568,7 @@ module ipk_proto
   assign kill_ready_o = 1'b1;
   assign release_ready_o = 1'b1;
   assign busy_o = (ctrl_q.state != StIdle);
+  assign job_secret_o = ctrl_q.secret;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_busy |-> ctrl_q.state == StCopy ||

@@ -27,6 +27,7 @@ module ipk_seq
     output logic        call_ready_o,
     input  call_t       call_i,
     input  curve_mode_t curve_mode_i,
+    input  logic        job_secret_i = 1'b0,
     input  logic        abort_i,
     output logic        busy_o,
     output logic        done_o,
@@ -512,16 +513,19 @@ module ipk_seq
   assign scalar_req_o.mode  = call_q.mode;
   assign scalar_req_o.index = counter_q[0];
 
-  // Operand stage, register file and unit ports. The zero flags take the call state's secret
-  // flag, which stays set after a secret call until the abort at the end of the job, so the
-  // host moves between the calls of a secret job are covered too.
+  // Operand stage, register file and unit ports. The zero flags are held clear by the job's
+  // secret flag from ipk_proto, which covers the register moves of a secret job before its
+  // first call, and by the call state's secret flag, which stays set after a secret call until
+  // the abort.
   logic  idle;
   logic  call_start;
+  logic  flags_secret;
   beat_t beat;
 
   assign idle = (call_q.state == StateIdle);
   assign call_start = call_valid_i && call_ready_o;
   assign mul_secret_o = call_q.secret && !idle;
+  assign flags_secret = call_q.secret || job_secret_i;
 
   always_comb begin
     beat = '0;
@@ -558,7 +562,7 @@ module ipk_seq
       .halted_i           (halted),
       .abort_i            (abort_i),
       .idle_i             (idle),
-      .secret_i           (call_q.secret),
+      .secret_i           (flags_secret),
       .freeze_o           (freeze),
       .empty_o            (stage_empty),
       .zero_o             (zero),
@@ -629,6 +633,8 @@ module ipk_seq
   else $error("ALU result for a register that is not busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> busy_q == '0)
   else $error("call finished with results outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_secret_i |=> zero == '0)
+  else $error("zero flag set during a secret job");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({call_q, pc_q, fault_q}))
   else $error("unknown sequencer control state");
 `endif
