@@ -111,14 +111,31 @@ R^2 mod n is formed for R = 2^(64 max(wp, wn)). Every mod-n product then
 accepts an x of wp words, so ``RtSignR``, ``RtCompareXB`` and ``RtCompareXA``
 reduce x(R) mod n exactly. The sequencer, the multiplier, the ALU and the scalar
 register all see the wider count, so the blinding words and the slot count of
-the ladder follow it as well. The staged table, the operands and the results
-keep wn words. The copy engine clears the words above an operand in the
-operand's last chunk, because a register that held a field value must not keep
-its top words under a shorter value of n's size. No built-in curve of OpenSSL
-has wp > wn (c2pnb208w1, with h = 0xFE48, has wp = wn = 4), so
-``make test-core-loaded-ops-wide`` builds two such curves (see
-`Operations on loaded curves`_). A curve where wp needs more 256-bit chunks
-than wn is not handled yet (see the known issues).
+the ladder follow it as well.
+
+The staged table, the operands and the results keep wn words, but inside the
+core every value mod n is handled in the units' chunk count, ceil(max(wp, wn) /
+4). The secret load and the public loads of the scalar register, and the zero
+tests of r and s, read that many chunks, so the scalar register's blinding sum
+runs over the same chunks as its own count. The copy engine writes an operand's
+own words and clears the words above it in its last chunk. It also clears every
+whole chunk from ceil(min(wp, wn) / 4) up to the units' count, in slots 0 and 2
+of the copy, which write nothing else, so the copy takes no extra cycle. We need
+this because a register that held a field value must not keep its top chunk
+under a shorter value of n's size. For example, set-up parks Gy in s3, and a
+signature then copies d into s3 (step 4). With p of five words and n of four,
+d would otherwise be read with the top words of Gy. A random fill of a value mod
+n writes only its own wn words. That is enough, because in every step table the
+registers it fills (s0, s1 and s2) hold zero or a value of at most wn words when
+the fill starts. The
+results are stored in wn words, which hold every value below n. A ROM curve has
+wp = wn, so none of this adds a cycle or a register write to a ROM-curve job.
+
+No built-in curve of OpenSSL has wp > wn (c2pnb208w1, with h = 0xFE48, has
+wp = wn = 4), so ``make test-core-loaded-ops-wide`` builds two such curves, and
+``make test-core-loaded-ops-chunks5`` and ``make test-core-loaded-ops-chunks9-*``
+build two whose field needs more chunks than the order (see `Operations on
+loaded curves`_).
 
 The engine also checks every body rule of the curve table in the interface
 specification while it reads the table (p odd with its top word nonzero and at
@@ -212,7 +229,9 @@ that a prime curve runs as well.
    "secp521r1", "prime", "9, 9", "1", "1,512,523", "", ""
    "sect571r1", "binary, fast path", "9, 9", "2", "236,155", "", "379,666"
    "c2pnb208w1", "binary, fast path", "4, 4", "0xFE48", "31,472", "37,289", "50,454"
-   "y^2 = x^3 + 1 mod 6 n - 1", "prime", "3, 2", "6", "165,443", "168,650", "64,671"
+   "y^2 = x^3 + 1 mod 6 n - 1, p of 130 bits", "prime", "3, 2", "6", "165,443", "168,650", "64,671"
+   "y^2 = x^3 + 1 mod 6 n - 1, p of 258 bits", "prime", "5, 4", "6", "521,301", "530,776", "240,127"
+   "y^2 = x^3 + 1 mod 6 n - 1, p of 514 bits", "prime", "9, 8", "6", "2,035,270", "2,076,081", "1,075,885"
    "x^130 + x^3 + 1, b in GF(2^10)", "binary, fast path", "3, 2", "137,288", "21,695", "24,632", "27,523"
 
 ``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
@@ -239,6 +258,22 @@ its points over GF(2^10) by traces, lifts the count to GF(2^130), and takes the
 first b that leaves a prime n of 65 to 128 bits once the points over GF(2^10)
 and the factors below 1,000 are divided out. OpenSSL checks n G = O on both.
 The prime curve has p of 5 n or more, so its verification takes ``RtCompareXA``.
+
+The curves whose field needs more 256-bit chunks than the order are built the
+same way, as y^2 = x^3 + 1 over p = 6 n - 1 with n just below 2^258 / 6 (p of
+five words, n of four) and just below 2^514 / 6 (p of nine words, n of eight).
+A cofactor fits one word, so n can be at most one word shorter than the field,
+and these are the two chunk boundaries that allows. ``make
+test-core-loaded-ops-chunks5-kp`` multiplies random points by a random k and by
+n - 1, which must take one length, and runs ECDH. ``-chunks5-sign`` signs with
+a key from memory and verifies an OpenSSL signature as it is and with s + 1.
+Each nine-word job takes one to two million cycles, so ``-chunks9-kp``
+(k = n - 1), ``-chunks9-ecdh``, ``-chunks9-sign`` and ``-chunks9-verify`` run one
+operation each. Every result is checked against OpenSSL as above, and both
+verifications take ``RtCompareXA``. The projective compare on such a curve
+(p below 5 n) is not tested. The supersingular prime curves that we can build
+without counting points have b = 0 or a cofactor that is a multiple of 6, and a
+table with b = 0 (y^2 = x^3 + x, for example) is CURVE_INVALID.
 
 ``make test-core-loaded-ops-switch`` verifies an OpenSSL signature, as it is
 and with s + 1, on sect131r1, secp128r1, sect233k1 and secp128r2 in this order

@@ -17,6 +17,7 @@ Port                   Dir    Use
 ``call_ready_o``       out    idle and no fault
 ``call_i``             in     ``seq_call_t``: routine, secret, bound, flags
 ``curve_mode_i``       in     field mode and word counts of the current curve
+``job_secret_i``       in     the running job is a secret one, holds the zero flags clear
 ``abort_i``            in     return to idle, clear the scoreboard and the fault
 ``busy_o``             out    a call is running
 ``done_o``             out    one-cycle pulse when a call has finished and every result is written
@@ -124,7 +125,7 @@ Code  Name            Taken when
 9     rnonzero        register imm is not zero (public calls only)
 ====  ==============  ===========================================================
 
-ipk_seq keeps a zero flag for every register. It is formed from the chunks as the write ports write them (chunk 0 starts the value, later chunks can only clear the flag), so it costs no read port. A ``rzero`` or ``rnonzero`` branch waits until its register is not busy. A host write with some words disabled leaves the flag clear. The binary joint multiplication uses these branches for its special cases, because the Lopez-Dahab formulas are not complete.
+ipk_seq keeps a zero flag for every register. It is formed from the chunks as the write ports write them (chunk 0 starts the value, later chunks can only clear the flag), so it costs no read port. A ``rzero`` or ``rnonzero`` branch waits until its register is not busy. A host write with some words disabled leaves the flag clear. The binary joint multiplication uses these branches for its special cases, because the Lopez-Dahab formulas are not complete. While ``job_secret_i`` is high, and from a secret call until the abort that ends its job, every flag is held clear and the write data is kept off the compare. ipk_proto holds ``job_secret_i`` high from the header of a secret job until the next job starts, so the register moves before the first call of a secret job (the input point, for instance) set no flag either.
 
 Counter 0 is the scalar index. Its value goes to ipk_proto with the scalar mode, and the share bits and public bits come back one cycle later. ipk_seq waits one cycle after ``SETC`` or ``LOOP`` on counter 0, or after ``SCAL``, before it issues an instruction that uses them. In a call with the secret flag set, a ``pair``, ``rzero`` or ``rnonzero`` branch, or a window-indexed ``MUL`` on the pair mode, raises a fault.
 
@@ -284,7 +285,7 @@ ECDSA signing computes s = (beta k)^-1 (beta e + r (beta d)) mod n with a fresh 
 
 No routine of this section draws random words itself. ipk_proto draws lambda, beta and the scalar register's words from its random-word port, and the routines see them as register values. RtLadderPrime keeps s0 and s1, so a signing job can hold k and beta across it. RtAffineP keeps s0 to s3 and z2. A zero r or s is left to ipk_proto, which tests the register and draws a new nonce.
 
-The value x must fit the units' word count of n. Curve set-up makes that count max(wp, wn) on a loaded curve, so it holds for every curve whose wp and wn need the same number of chunks (see the core document).
+The value x must fit the units' word count of n. Curve set-up makes that count max(wp, wn) on a loaded curve, so it holds for every curve, and ipk_proto copies, loads and tests the values mod n in the chunk count of that word count (see the core document).
 
 ``test-proto-scalar`` drives the scalar register alone. It prepares and loads k on random orders of 2 to 9 words with cofactors from 1 to 2^64 - 1, with and without stalls of the random words, and compares both shares, every ladder bit and the slot count with k + t h n formed in the testbench. It checks the preparation's cycle count against the formula above, the slot counts of the four ROM curves (n and h read from the curve ROM) against the interface specification's table, a clear and a reset in the middle of a preparation, and the parity output. ``test-secret`` runs the real sequencer, register file, multiplier, ALU and scalar register on P-256, P-224, B-233 and B-283. For k at random, 1 and n - 1 (on P-224 and B-283 two of the four cases), with G or a random point and random lambda and beta, it blinds and loads k, runs the ladder and its affine conversion (RtLadderPrime, RtAffineP and RtFromMontP, or RtLadderBinary and RtYRecovery), then RtSignR and RtSignS, and checks k P, r and s against OpenSSL, the signature with OpenSSL's verification, the kept registers, a multiplier row in every ladder cycle and equal cycle counts for every scalar. On the binary curves one point has a component of order two, (0, sqrt(b)) added to a multiple of G, and k P still matches OpenSSL because the blinding uses h n.
 

@@ -554,6 +554,8 @@ package ipk_pkg;
     degree_t       degree;
     stage_addr_t   modulus;
     rf_addr_t      dst;
+    chunk_index_t  clear_chunk;
+    logic [1:0]    clear_count;
   } copy_cmd_t;
 
   // Job steps of ipk_proto, one table per operation

@@ -263,33 +263,38 @@ Curve with_generator(const std::string &name, EC_GROUP *group, const BIGNUM *n, 
 // Curves whose field needs more words than n (wp > wn). OpenSSL has none built in, so we build
 // two whose order we can count without it, and OpenSSL checks n G = O for each.
 
-// y^2 = x^3 + 1 over a p of 6 n - 1 with n a prime of 128 bits. Such a curve is supersingular
-// with p + 1 points, so its cofactor is 6, and p takes three words. n is taken just below
-// 2^130 / 6, so that p lies just below 2^130 and the draws of lambda below p are almost never
-// rejected, which keeps the job lengths equal.
-Curve wide_prime_curve() {
+// y^2 = x^3 + 1 over p = h n - 1 with n and p prime, h a multiple of 6 and p of the given bit
+// length. As p = 2 mod 3 the curve is supersingular with p + 1 points, so its cofactor is h.
+// n is taken just below 2^bits / h, so that p lies just below 2^bits and the draws of lambda
+// below p are almost never rejected, which keeps the job lengths equal. A curve of this kind
+// with b = 0 (y^2 = x^3 + x over p = 3 mod 4) would be simpler, but a table with b = 0 is
+// CURVE_INVALID.
+Curve supersingular_curve(const std::string &name, int bits, unsigned long h_word) {
   Bn n = bn(), p = bn(), zero = bn(), one = bn(), top = bn();
   BN_zero(zero.get());
   BN_one(one.get());
   BN_zero(top.get());
-  BN_set_bit(top.get(), 130);
-  BN_div_word(top.get(), 6);
+  BN_set_bit(top.get(), bits);
+  BN_div_word(top.get(), h_word);
   for (;;) {
     BN_copy(n.get(), top.get());
     BN_sub_word(n.get(), rng() >> 1);
     BN_set_bit(n.get(), 0);
     BN_copy(p.get(), n.get());
-    BN_mul_word(p.get(), 6);
+    BN_mul_word(p.get(), h_word);
     BN_sub_word(p.get(), 1);
     if (BN_check_prime(n.get(), ctx, nullptr) == 1 && BN_check_prime(p.get(), ctx, nullptr) == 1) {
       break;
     }
   }
   Bn h = bn();
-  BN_set_word(h.get(), 6);
+  BN_set_word(h.get(), h_word);
   EC_GROUP *group = EC_GROUP_new_curve_GFp(p.get(), zero.get(), one.get(), ctx);
-  return with_generator("y^2=x^3+1 mod 6n-1", group, n.get(), h.get());
+  return with_generator(name, group, n.get(), h.get());
 }
+
+// p = 6 n - 1 of 130 bits with n of 128 bits, so p takes three words and n two
+Curve wide_prime_curve() { return supersingular_curve("y^2=x^3+1 mod 6n-1", 130, 6); }
 
 // Trace over GF(2^d) of an element of the subfield, as an element of the big field
 Bn subfield_trace(const BIGNUM *z, int d, const BIGNUM *f) {
@@ -721,6 +726,33 @@ int main(int argc, char **argv) {
     Curve binary = wide_binary_curve();
     check(binary.wp > binary.wn, binary.name + " field words above order words");
     run_curve(std::move(binary), true, false);
+  }
+
+  // Fields that need more 256-bit chunks than the order: p of 258 bits (five words) with n of
+  // 256 bits (four), and p of 514 bits (nine words) with n of 512 bits (eight). The jobs take
+  // half a million to two million cycles, so the operations are spread over several parts. The
+  // point multiplications by k and n - 1 must take one length.
+  if (part.rfind("chunks", 0) == 0) {
+    bool nine = part.rfind("chunks9-", 0) == 0;
+    Curve c = nine ? supersingular_curve("y^2=x^3+1, 9 field words", 514, 6)
+                   : supersingular_curve("y^2=x^3+1, 5 field words", 258, 6);
+    check((c.wp + 3) / 4 > (c.wn + 3) / 4, c.name + " field chunks above order chunks");
+    std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
+                BN_get_word(c.h.get()));
+    Bn k = random_below(c.n.get()), last = bn();
+    BN_copy(last.get(), c.n.get());
+    BN_sub_word(last.get(), 1);
+    if (part == "chunks5-kp") {
+      uint64_t first = multiply(c, kOpPointMul, k.get());
+      uint64_t second = multiply(c, kOpPointMul, last.get());
+      check(first == second, c.name + " point multiplications of k and n - 1 take one length");
+      multiply(c, kOpEcdh, k.get());
+    }
+    if (part == "chunks9-kp") multiply(c, kOpPointMul, last.get());
+    if (part == "chunks9-ecdh") multiply(c, kOpEcdh, k.get());
+    if (part == "chunks5-sign" || part == "chunks9-sign") sign(c);
+    if (part == "chunks5-sign" || part == "chunks9-verify") verify(c);
+    EC_GROUP_free(c.group);
   }
 
   // A loaded binary verification, then a loaded prime one of fewer words on the same core

@@ -180,24 +180,32 @@ module ipk_proto_copy
     end
   end
 
-  // The last word also clears the words above it in its chunk. The units can work mod n in
-  // more words than n has (wp > wn), and a shorter operand must not leave the top words of an
+  // The last word also clears the words above it in its chunk, and the even slots 0 and 2,
+  // which write nothing else, clear whole chunks above it. The units can work mod n in more
+  // words than n has (wp > wn), and a shorter operand must not leave the top words of an
   // earlier value in its register.
   logic last_write;
+  logic clear_slot;
 
   assign last_write = (out_index == cmd_q.words - 1'b1);
+  assign clear_slot = busy_q && !slot_q[0] && (pair < (SlotBits - 1)'(cmd_q.clear_count));
 
-  assign rf_wr_valid_o = write_slot;
+  assign rf_wr_valid_o = write_slot || clear_slot;
   assign rf_wr_o.addr = cmd_q.dst;
-  assign rf_wr_o.chunk = chunk_index_t'(out_index >> 2);
 
   always_comb begin
+    rf_wr_o.chunk = chunk_index_t'(out_index >> 2);
     rf_wr_o.word_enable = ChunkWords'(1) << out_index[1:0];
     if (last_write) begin
       rf_wr_o.word_enable = ~((ChunkWords'(1) << out_index[1:0]) - 1'b1);
     end
     for (int unsigned lane = 0; lane < ChunkWords; lane++) begin
       rf_wr_o.data[lane*WordBits+:WordBits] = (out_index[1:0] == 2'(lane)) ? out_word : '0;
+    end
+    if (clear_slot) begin
+      rf_wr_o.chunk = cmd_q.clear_chunk + chunk_index_t'(pair);
+      rf_wr_o.word_enable = '1;
+      rf_wr_o.data = '0;
     end
   end
 
@@ -212,6 +220,11 @@ module ipk_proto_copy
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> cmd_i.words != '0 &&
                    32'(cmd_i.words) <= MaxWords)
   else $error("copy word count out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> cmd_i.clear_count <= 2'd2 &&
+                   32'(cmd_i.clear_chunk) + 32'(cmd_i.clear_count) <= MaxChunks)
+  else $error("copy clears chunks outside a register");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_slot |-> !write_slot)
+  else $error("chunk clear and operand word in one cycle");
 `endif
 
 endmodule

@@ -87,6 +87,8 @@ module ipk_proto_path
   stage_addr_t address_operand;
   word_count_t chunks_p;
   word_count_t chunks_n;
+  word_count_t chunks_low;
+  word_count_t chunks_work;
   word_count_t step_chunks;
   bit_length_t digest_shift;
 
@@ -98,8 +100,13 @@ module ipk_proto_path
       ((field_mode_i == FieldPrime) ? stage_addr_t'(3) : stage_addr_t'(2));
   assign chunks_p = (ctrl_i.words_p + word_count_t'(3)) >> 2;
   assign chunks_n = (ctrl_i.words_n + word_count_t'(3)) >> 2;
+  // A loaded curve's units work mod n in max(wp, wn) words, so every register of an order value
+  // is read, loaded and tested in the larger chunk count, and a copy clears the chunks above
+  // the smaller one. A ROM curve has wp = wn, so nothing changes there.
+  assign chunks_low = (chunks_p < chunks_n) ? chunks_p : chunks_n;
+  assign chunks_work = (chunks_p > chunks_n) ? chunks_p : chunks_n;
   assign step_chunks = (step_i.kind == StepKindCofactor) ? word_count_t'(1) :
-      step_i.order ? chunks_n : chunks_p;
+      step_i.order ? chunks_work : chunks_p;
   assign digest_shift = (ctrl_i.digest_bits > 16'(bits_n_i)) ?
       bit_length_t'(ctrl_i.digest_bits - 16'(bits_n_i)) : '0;
 
@@ -138,6 +145,8 @@ module ipk_proto_path
     copy_cmd.dst = step_i.dst;
     copy_cmd.top_bits = 7'd64;
     copy_cmd.compare = 1'b1;
+    copy_cmd.clear_chunk = chunk_index_t'(chunks_low);
+    copy_cmd.clear_count = 2'(chunks_work - chunks_low);
     unique case (step_i.operand)
       StepOperandDigest: begin
         copy_cmd.words = ctrl_i.words_n;
@@ -182,8 +191,9 @@ module ipk_proto_path
   chunk_t mask_q;
   logic secret_mask_read;
 
-  assign secret_mask_read = !ctrl_i.count[0] && (ctrl_i.count < count_t'({chunks_n, 1'b0}));
-  assign secret_last = (ctrl_i.state == StSecret) && (ctrl_i.count == count_t'({chunks_n, 1'b0}));
+  assign secret_mask_read = !ctrl_i.count[0] && (ctrl_i.count < count_t'({chunks_work, 1'b0}));
+  assign secret_last = (ctrl_i.state == StSecret) &&
+      (ctrl_i.count == count_t'({chunks_work, 1'b0}));
   assign scalar_chunk_load = (ctrl_i.state == StSecret) && !ctrl_i.count[0] && (ctrl_i.count != '0);
   assign scalar_load = (stream_data_i && (step_i.kind inside {StepKindScalar, StepKindCofactor})) ||
       scalar_chunk_load;
