@@ -133,8 +133,8 @@ wp = wn, so none of this adds a cycle or a register write to a ROM-curve job.
 
 No built-in curve of OpenSSL has wp > wn (c2pnb208w1, with h = 0xFE48, has
 wp = wn = 4), so ``make test-core-loaded-ops-wide`` builds two such curves, and
-``make test-core-loaded-ops-chunks5`` and ``make test-core-loaded-ops-chunks9-*``
-build two whose field needs more chunks than the order (see `Operations on
+``make test-core-loaded-ops-chunks5-*`` and ``make test-core-loaded-ops-chunks9-*``
+build three whose field needs more chunks than the order (see `Operations on
 loaded curves`_).
 
 The engine also checks every body rule of the curve table in the interface
@@ -232,6 +232,7 @@ that a prime curve runs as well.
    "y^2 = x^3 + 1 mod 6 n - 1, p of 130 bits", "prime", "3, 2", "6", "165,443", "168,650", "64,671"
    "y^2 = x^3 + 1 mod 6 n - 1, p of 258 bits", "prime", "5, 4", "6", "521,301", "530,776", "240,127"
    "y^2 = x^3 + 1 mod 6 n - 1, p of 514 bits", "prime", "9, 8", "6", "2,035,270", "2,076,081", "1,075,885"
+   "y^2 = x^3 + b, p of 257 bits", "prime", "5, 4", "3", "", "", "232,545"
    "x^130 + x^3 + 1, b in GF(2^10)", "binary, fast path", "3, 2", "137,288", "21,695", "24,632", "27,523"
 
 ``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
@@ -259,8 +260,8 @@ first b that leaves a prime n of 65 to 128 bits once the points over GF(2^10)
 and the factors below 1,000 are divided out. OpenSSL checks n G = O on both.
 The prime curve has p of 5 n or more, so its verification takes ``RtCompareXA``.
 
-The curves whose field needs more 256-bit chunks than the order are built the
-same way, as y^2 = x^3 + 1 over p = 6 n - 1 with n just below 2^258 / 6 (p of
+Two of the curves whose field needs more 256-bit chunks than the order are
+built the same way, as y^2 = x^3 + 1 over p = 6 n - 1 with n just below 2^258 / 6 (p of
 five words, n of four) and just below 2^514 / 6 (p of nine words, n of eight).
 A cofactor fits one word, so n can be at most one word shorter than the field,
 and these are the two chunk boundaries that allows. ``make
@@ -270,10 +271,15 @@ a key from memory and verifies an OpenSSL signature as it is and with s + 1.
 Each nine-word job takes one to two million cycles, so ``-chunks9-kp``
 (k = n - 1), ``-chunks9-ecdh``, ``-chunks9-sign`` and ``-chunks9-verify`` run one
 operation each. Every result is checked against OpenSSL as above, and both
-verifications take ``RtCompareXA``. The projective compare on such a curve
-(p below 5 n) is not tested. The supersingular prime curves that we can build
-without counting points have b = 0 or a cofactor that is a multiple of 6, and a
-table with b = 0 (y^2 = x^3 + x, for example) is CURVE_INVALID.
+verifications take ``RtCompareXA``. A cofactor that is a multiple of 6 puts p
+above 5 n, so ``-chunks5-compare`` builds an ordinary curve for the projective
+compare. For a prime p = 1 mod 3 just above 2^256, written as x^2 + 3 y^2 by
+Cornacchia's algorithm, the six curves y^2 = x^3 + b have p + 1 - t points
+for t in {+-2 x, +-(x + 3 y), +-(x - 3 y)}. The test keeps the first count h n
+with h from 2 to 4 and n a prime of four words, finds b by checking n G = O,
+and verifies two OpenSSL signatures as they are and with s + 1, the first with
+x(R) at least r + n. (A supersingular curve with b = 0, such as y^2 = x^3 + x,
+would give other cofactors as well, but its table is CURVE_INVALID.)
 
 ``make test-core-loaded-ops-switch`` verifies an OpenSSL signature, as it is
 and with s + 1, on sect131r1, secp128r1, sect233k1 and secp128r2 in this order

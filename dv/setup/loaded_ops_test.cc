@@ -296,6 +296,119 @@ Curve supersingular_curve(const std::string &name, int bits, unsigned long h_wor
 // p = 6 n - 1 of 130 bits with n of 128 bits, so p takes three words and n two
 Curve wide_prime_curve() { return supersingular_curve("y^2=x^3+1 mod 6n-1", 130, 6); }
 
+// Integer square root, rounded down, by Newton's iteration from above
+Bn integer_sqrt(const BIGNUM *v) {
+  Bn x = bn(), y = bn(), quotient = bn();
+  BN_zero(x.get());
+  if (BN_is_zero(v)) return x;
+  BN_set_bit(x.get(), (BN_num_bits(v) + 1) / 2);
+  for (;;) {
+    BN_div(quotient.get(), nullptr, v, x.get(), ctx);
+    BN_add(y.get(), x.get(), quotient.get());
+    BN_rshift1(y.get(), y.get());
+    if (BN_cmp(y.get(), x.get()) >= 0) return x;
+    BN_copy(x.get(), y.get());
+  }
+}
+
+// x^2 + 3 y^2 = p for a prime p = 1 mod 3, by Cornacchia's algorithm
+bool norm_form(const BIGNUM *p, BIGNUM *x, BIGNUM *y) {
+  Bn minus3 = bn(), a = bn(), b = bn(), t = bn(), rest = bn(), half = bn();
+  BN_copy(minus3.get(), p);
+  BN_sub_word(minus3.get(), 3);
+  if (!BN_mod_sqrt(b.get(), minus3.get(), p, ctx)) {
+    ERR_clear_error();
+    return false;
+  }
+  BN_rshift1(half.get(), p);
+  if (BN_cmp(b.get(), half.get()) < 0) BN_sub(b.get(), p, b.get());
+  BN_copy(a.get(), p);
+  for (;;) {
+    BN_sqr(t.get(), b.get(), ctx);
+    if (BN_cmp(t.get(), p) < 0) break;
+    BN_mod(t.get(), a.get(), b.get(), ctx);
+    BN_copy(a.get(), b.get());
+    BN_copy(b.get(), t.get());
+  }
+  BN_sqr(t.get(), b.get(), ctx);
+  BN_sub(rest.get(), p, t.get());
+  if (BN_mod_word(rest.get(), 3) != 0) return false;
+  BN_div_word(rest.get(), 3);
+  Bn root = integer_sqrt(rest.get());
+  BN_sqr(t.get(), root.get(), ctx);
+  if (BN_cmp(t.get(), rest.get()) != 0) return false;
+  BN_copy(x, b.get());
+  BN_copy(y, root.get());
+  return true;
+}
+
+// Ordinary curve y^2 = x^3 + b over a p = 1 mod 3 just above 2^256 (five words) with a cofactor
+// of 2 to 4, so that n takes four words and p lies below 5 n, where the verification takes the
+// projective compare. With p = x^2 + 3 y^2 the six curves y^2 = x^3 + b have p + 1 - t points
+// for t in {+-2 x, +-(x + 3 y), +-(x - 3 y)}. We keep a count h n with n prime and find b by
+// checking n G = O on the curves of small b.
+Curve cube_root_curve() {
+  Bn p = bn(), x = bn(), y = bn(), count = bn(), n = bn(), h = bn(), b = bn(), zero = bn();
+  Bn traces[3] = {bn(), bn(), bn()};
+  BN_zero(zero.get());
+  std::vector<unsigned char> bytes(31);
+  for (;;) {
+    for (auto &byte : bytes) byte = rng();
+    BN_bin2bn(bytes.data(), bytes.size(), p.get());
+    BN_set_bit(p.get(), 256);
+    BN_sub_word(p.get(), BN_mod_word(p.get(), 6));
+    BN_add_word(p.get(), 1);
+    if (BN_check_prime(p.get(), ctx, nullptr) != 1 || !norm_form(p.get(), x.get(), y.get())) {
+      continue;
+    }
+    BN_lshift1(traces[0].get(), x.get());
+    BN_mul_word(y.get(), 3);
+    BN_add(traces[1].get(), x.get(), y.get());
+    BN_sub(traces[2].get(), x.get(), y.get());
+    for (const Bn &trace : traces) {
+      for (bool plus : {false, true}) {
+        BN_copy(count.get(), p.get());
+        BN_add_word(count.get(), 1);
+        if (plus) {
+          BN_add(count.get(), count.get(), trace.get());
+        } else {
+          BN_sub(count.get(), count.get(), trace.get());
+        }
+        for (unsigned long cofactor : {2ul, 3ul, 4ul}) {
+          if (BN_mod_word(count.get(), cofactor) != 0) continue;
+          BN_copy(n.get(), count.get());
+          BN_div_word(n.get(), cofactor);
+          if (BN_num_bits(n.get()) > 256 || BN_check_prime(n.get(), ctx, nullptr) != 1) continue;
+          BN_set_word(h.get(), cofactor);
+          for (unsigned long small = 1; small < 64; small++) {
+            BN_set_word(b.get(), small);
+            EC_GROUP *group = EC_GROUP_new_curve_GFp(p.get(), zero.get(), b.get(), ctx);
+            EC_POINT *point = EC_POINT_new(group);
+            EC_POINT *order_check = EC_POINT_new(group);
+            bool found = false;
+            for (unsigned long start = 2; start < 64; start++) {
+              BN_set_word(x.get(), start);
+              if (EC_POINT_set_compressed_coordinates(group, point, x.get(), 0, ctx)) {
+                EC_POINT_mul(group, point, nullptr, point, h.get(), ctx);
+                if (EC_POINT_is_at_infinity(group, point)) continue;
+                EC_POINT_mul(group, order_check, nullptr, point, n.get(), ctx);
+                found = EC_POINT_is_at_infinity(group, order_check);
+                break;
+              }
+              ERR_clear_error();
+            }
+            if (found) EC_GROUP_set_generator(group, point, n.get(), h.get());
+            EC_POINT_free(order_check);
+            EC_POINT_free(point);
+            if (found) return from_group("y^2=x^3+b, cofactor " + std::to_string(cofactor), group);
+            EC_GROUP_free(group);
+          }
+        }
+      }
+    }
+  }
+}
+
 // Trace over GF(2^d) of an element of the subfield, as an element of the big field
 Bn subfield_trace(const BIGNUM *z, int d, const BIGNUM *f) {
   Bn sum = bn(), power = bn();
@@ -732,7 +845,7 @@ int main(int argc, char **argv) {
   // 256 bits (four), and p of 514 bits (nine words) with n of 512 bits (eight). The jobs take
   // half a million to two million cycles, so the operations are spread over several parts. The
   // point multiplications by k and n - 1 must take one length.
-  if (part.rfind("chunks", 0) == 0) {
+  if (part.rfind("chunks", 0) == 0 && part != "chunks5-compare") {
     bool nine = part.rfind("chunks9-", 0) == 0;
     Curve c = nine ? supersingular_curve("y^2=x^3+1, 9 field words", 514, 6)
                    : supersingular_curve("y^2=x^3+1, 5 field words", 258, 6);
@@ -752,6 +865,22 @@ int main(int argc, char **argv) {
     if (part == "chunks9-ecdh") multiply(c, kOpEcdh, k.get());
     if (part == "chunks5-sign" || part == "chunks9-sign") sign(c);
     if (part == "chunks5-sign" || part == "chunks9-verify") verify(c);
+    EC_GROUP_free(c.group);
+  }
+
+  // The projective compare on a five-word field with a four-word order, once with x(R) of at
+  // least r + n
+  if (part == "chunks5-compare") {
+    Curve c = cube_root_curve();
+    check((c.wp + 3) / 4 > (c.wn + 3) / 4, c.name + " field chunks above order chunks");
+    Bn five = bn();
+    BN_copy(five.get(), c.n.get());
+    BN_mul_word(five.get(), 5);
+    check(BN_cmp(c.p.get(), five.get()) < 0, c.name + " p below 5 n");
+    std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
+                BN_get_word(c.h.get()));
+    verify(c, 1);
+    verify(c);
     EC_GROUP_free(c.group);
   }
 

@@ -48,8 +48,9 @@ test-core-loaded: $(LOADED_SIM)
 TESTS += test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
   test-core-loaded-ops-b571 test-core-loaded-ops-cofactor test-core-loaded-ops-wide \
   test-core-loaded-ops-switch test-core-loaded-ops-chunks5-kp test-core-loaded-ops-chunks5-sign \
-  test-core-loaded-ops-chunks9-kp test-core-loaded-ops-chunks9-ecdh \
-  test-core-loaded-ops-chunks9-sign test-core-loaded-ops-chunks9-verify
+  test-core-loaded-ops-chunks5-compare test-core-loaded-ops-chunks9-kp \
+  test-core-loaded-ops-chunks9-ecdh test-core-loaded-ops-chunks9-sign \
+  test-core-loaded-ops-chunks9-verify
 
 LOADED_OPS_SIM := $(BUILD)/setup/ops/Vtb_core
 
@@ -65,8 +66,9 @@ $(LOADED_OPS_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.v
 test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
   test-core-loaded-ops-b571 test-core-loaded-ops-cofactor test-core-loaded-ops-wide \
   test-core-loaded-ops-switch test-core-loaded-ops-chunks5-kp test-core-loaded-ops-chunks5-sign \
-  test-core-loaded-ops-chunks9-kp test-core-loaded-ops-chunks9-ecdh \
-  test-core-loaded-ops-chunks9-sign test-core-loaded-ops-chunks9-verify: \
+  test-core-loaded-ops-chunks5-compare test-core-loaded-ops-chunks9-kp \
+  test-core-loaded-ops-chunks9-ecdh test-core-loaded-ops-chunks9-sign \
+  test-core-loaded-ops-chunks9-verify: \
   test-core-loaded-ops-%: $(LOADED_OPS_SIM)
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
