@@ -5,6 +5,7 @@
 #include <openssl/err.h>
 #include <openssl/objects.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -421,37 +422,84 @@ Bn subfield_trace(const BIGNUM *z, int d, const BIGNUM *f) {
   return sum;
 }
 
-// y^2 + xy = x^3 + x^2 + b over GF(2^130) = GF(2)[x]/(x^130 + x^3 + 1), with b in the subfield
-// GF(2^10). We count the points over GF(2^10) by their traces, lift the count to GF(2^130)
-// by t_(i+1) = t_1 t_i - 2^10 t_(i-1), and take the first b whose count over GF(2^130), with
-// the points over GF(2^10) and small factors divided out, leaves a prime n of 65 to 128 bits.
-// m = 130 takes three words and n two.
-Curve wide_binary_curve() {
-  constexpr int kDegree = 130;
-  constexpr int kSub = 10;
-  constexpr int kSubOrder = (1 << kSub) - 1;
-  int terms[] = {kDegree, 3, 0, -1};
-  Bn f = bn(), x = bn(), power = bn(), difference = bn(), exponent = bn(), beta = bn(), one = bn();
-  BN_GF2m_arr2poly(terms, f.get());
-  BN_one(one.get());
-
-  // Rabin's test: x^(2^130) = x, and x^(2^(130/q)) - x prime to f for q = 2, 5, 13
+// Rabin's test of a polynomial f of the given degree: x^(2^(degree/q)) - x prime to f for every
+// prime q that divides the degree, in ascending powers, and last x^(2^degree) = x
+std::vector<bool> rabin_conditions(const BIGNUM *f, int degree) {
+  std::vector<int> primes;
+  for (int q = 2; q <= degree; q++) {
+    bool prime = true;
+    for (int r = 2; r * r <= q; r++) prime = prime && q % r != 0;
+    if (prime && degree % q == 0) primes.push_back(q);
+  }
+  Bn x = bn(), power = bn(), difference = bn();
   BN_set_word(x.get(), 2);
   BN_copy(power.get(), x.get());
-  for (int i = 1; i <= kDegree; i++) {
-    BN_GF2m_mod_sqr(power.get(), power.get(), f.get(), ctx);
-    if (i == kDegree / 2 || i == kDegree / 5 || i == kDegree / 13) {
+  std::vector<bool> conditions;
+  for (int i = 1; i <= degree; i++) {
+    BN_GF2m_mod_sqr(power.get(), power.get(), f, ctx);
+    for (int q : primes) {
+      if (i != degree / q) continue;
       BN_GF2m_add(difference.get(), power.get(), x.get());
       Bn inverse = bn();
-      bool prime_to_f = !BN_is_zero(difference.get()) &&
-                        BN_GF2m_mod_inv(inverse.get(), difference.get(), f.get(), ctx) == 1;
+      conditions.push_back(!BN_is_zero(difference.get()) &&
+                           BN_GF2m_mod_inv(inverse.get(), difference.get(), f, ctx) == 1);
       ERR_clear_error();
-      check(prime_to_f, "x^130 + x^3 + 1 has no factor of degree 130/q");
     }
   }
-  check(BN_cmp(power.get(), x.get()) == 0, "x^130 + x^3 + 1 divides x^(2^130) - x");
+  conditions.push_back(BN_cmp(power.get(), x.get()) == 0);
+  return conditions;
+}
 
-  // beta of order 2^10 - 1 generates GF(2^10)*
+// The first irreducible trinomial of the given degree on the fast reduction path, or else the
+// first such pentanomial, as exponents for BN_GF2m_arr2poly
+std::vector<int> fast_polynomial(int degree) {
+  auto fast = [degree](int k3) { return degree - k3 >= 64 && 3 * (degree - k3) >= degree - 1; };
+  auto irreducible = [degree](const std::vector<int> &terms) {
+    Bn f = bn();
+    BN_GF2m_arr2poly(terms.data(), f.get());
+    std::vector<bool> conditions = rabin_conditions(f.get(), degree);
+    return std::find(conditions.begin(), conditions.end(), false) == conditions.end();
+  };
+  for (int k = 1; fast(k); k++) {
+    std::vector<int> terms = {degree, k, 0, -1};
+    if (irreducible(terms)) return terms;
+  }
+  for (int k3 = 3; fast(k3); k3++) {
+    for (int k2 = 2; k2 < k3; k2++) {
+      for (int k1 = 1; k1 < k2; k1++) {
+        std::vector<int> terms = {degree, k3, k2, k1, 0, -1};
+        if (irreducible(terms)) return terms;
+      }
+    }
+  }
+  return {};
+}
+
+// y^2 + xy = x^3 + x^2 + b over GF(2^m) = GF(2)[x]/(f), with b in a subfield GF(2^d). We count
+// the points over GF(2^d) by their traces, lift the count to GF(2^m) by
+// t_(i+1) = t_1 t_i - 2^d t_(i-1), and take the first b whose count over GF(2^m), with the points
+// over GF(2^d) and the factors below 1,000 divided out, leaves a prime n of the given bit lengths
+// and a cofactor of one word. m / d should be prime, because the points over every field between
+// GF(2^d) and GF(2^m) divide the count too.
+Curve subfield_curve(const std::string &name, const std::vector<int> &terms, int sub,
+                     int min_bits, int max_bits) {
+  const int kDegree = terms[0];
+  const int kSub = sub;
+  const int kSubOrder = (1 << kSub) - 1;
+  Bn f = bn(), exponent = bn(), beta = bn(), one = bn();
+  BN_GF2m_arr2poly(terms.data(), f.get());
+  BN_one(one.get());
+  for (bool holds : rabin_conditions(f.get(), kDegree)) {
+    check(holds, name + " polynomial passes Rabin's irreducibility test");
+  }
+
+  // beta of order 2^d - 1 generates GF(2^d)*
+  std::vector<int> order_primes;
+  for (int q = 2, rest = kSubOrder; q <= rest; q++) {
+    if (rest % q != 0) continue;
+    order_primes.push_back(q);
+    while (rest % q == 0) rest /= q;
+  }
   BN_zero(exponent.get());
   BN_set_bit(exponent.get(), kDegree);
   BN_sub_word(exponent.get(), 1);
@@ -461,7 +509,7 @@ Curve wide_binary_curve() {
     BN_set_word(base.get(), start);
     BN_GF2m_mod_exp(beta.get(), base.get(), exponent.get(), f.get(), ctx);
     bool full = true;
-    for (int q : {3, 11, 31}) {
+    for (int q : order_primes) {
       Bn part = bn(), e = bn();
       BN_set_word(e.get(), kSubOrder / q);
       BN_GF2m_mod_exp(part.get(), beta.get(), e.get(), f.get(), ctx);
@@ -484,10 +532,11 @@ Curve wide_binary_curve() {
   }
 
   Bn b = bn(), n = bn(), h = bn(), term = bn(), small_count = bn(), total = bn();
-  for (int index = 1; index < kSubOrder; index++) {
+  bool found = false;
+  for (int index = 1; index < kSubOrder && !found; index++) {
     BN_copy(b.get(), elements[index].get());
 
-    // Points over GF(2^10): infinity, (0, sqrt b), and two for each x with Tr(x + 1 + b / x^2) = 0
+    // Points over GF(2^d): infinity, (0, sqrt b), and two for each x with Tr(x + 1 + b / x^2) = 0
     long count = 2;
     for (int j = 0; j < kSubOrder; j++) {
       BN_GF2m_mod_mul(term.get(), b.get(), inverse_squares[j].get(), f.get(), ctx);
@@ -496,7 +545,7 @@ Curve wide_binary_curve() {
       if (BN_is_zero(subfield_trace(term.get(), kSub, f.get()).get())) count += 2;
     }
 
-    // Trace over GF(2^130), then the count with the small factors taken out
+    // Trace over GF(2^m), then the count with the small factors taken out
     Bn t1 = bn(), previous = bn(), current = bn(), next = bn(), scaled = bn();
     BN_set_word(t1.get(), (1 << kSub) + 1);
     BN_sub_word(t1.get(), count);
@@ -517,18 +566,24 @@ Curve wide_binary_curve() {
     BN_set_word(small_count.get(), count);
     Bn remainder = bn();
     BN_div(n.get(), remainder.get(), total.get(), small_count.get(), ctx);
-    check(BN_is_zero(remainder.get()), "points over GF(2^10) divide the points over GF(2^130)");
+    check(BN_is_zero(remainder.get()),
+          "points over GF(2^" + std::to_string(kSub) + ") divide the points over GF(2^" +
+              std::to_string(kDegree) + ")");
     for (BN_ULONG q = 2; q < 1000; q++) {
       while (BN_mod_word(n.get(), q) == 0 && !BN_is_word(n.get(), q)) BN_div_word(n.get(), q);
     }
-    if (BN_num_bits(n.get()) > 64 && BN_num_bits(n.get()) <= 128 &&
-        BN_check_prime(n.get(), ctx, nullptr) == 1) {
-      break;
-    }
+    BN_div(h.get(), nullptr, total.get(), n.get(), ctx);
+    found = BN_num_bits(n.get()) >= min_bits && BN_num_bits(n.get()) <= max_bits &&
+            BN_num_bits(h.get()) <= 64 && BN_check_prime(n.get(), ctx, nullptr) == 1;
   }
-  BN_div(h.get(), nullptr, total.get(), n.get(), ctx);
+  check(found, name + " has a prime order of the wanted length");
   EC_GROUP *group = EC_GROUP_new_curve_GF2m(f.get(), one.get(), b.get(), ctx);
-  return with_generator("x^130+x^3+1 subfield", group, n.get(), h.get());
+  return with_generator(name, group, n.get(), h.get());
+}
+
+// m = 130 takes three words and an n of 65 to 128 bits two
+Curve wide_binary_curve() {
+  return subfield_curve("x^130+x^3+1 subfield", {130, 3, 0, -1}, 10, 65, 128);
 }
 
 Words table_of(const Curve &c) {
@@ -845,7 +900,8 @@ int main(int argc, char **argv) {
   // 256 bits (four), and p of 514 bits (nine words) with n of 512 bits (eight). The jobs take
   // half a million to two million cycles, so the operations are spread over several parts. The
   // point multiplications by k and n - 1 must take one length.
-  if (part.rfind("chunks", 0) == 0 && part != "chunks5-compare") {
+  if (part == "chunks5-kp" || part == "chunks5-sign" ||
+      (part.rfind("chunks9-", 0) == 0 && part != "chunks9-binary")) {
     bool nine = part.rfind("chunks9-", 0) == 0;
     Curve c = nine ? supersingular_curve("y^2=x^3+1, 9 field words", 514, 6)
                    : supersingular_curve("y^2=x^3+1, 5 field words", 258, 6);
@@ -865,6 +921,37 @@ int main(int argc, char **argv) {
     if (part == "chunks9-ecdh") multiply(c, kOpEcdh, k.get());
     if (part == "chunks5-sign" || part == "chunks9-sign") sign(c);
     if (part == "chunks5-sign" || part == "chunks9-verify") verify(c);
+    EC_GROUP_free(c.group);
+  }
+
+  // Binary fields of 261 bits (five words) over the subfield GF(2^9), and of 515 bits (nine words)
+  // over GF(2^5), so that n takes at most 252 or 510 bits (four or eight words)
+  if (part == "chunks5-binary" || part == "chunks9-binary") {
+    bool nine = part == "chunks9-binary";
+    int degree = nine ? 515 : 261;
+    std::vector<int> terms = fast_polynomial(degree);
+    check(!terms.empty(), "an irreducible polynomial of degree " + std::to_string(degree));
+    if (terms.empty()) {
+      std::printf("%d passed, %d failed\n", passed, failed);
+      return 1;
+    }
+    std::string name = "x^" + std::to_string(degree);
+    for (size_t i = 1; terms[i] > 0; i++) name += "+x^" + std::to_string(terms[i]);
+    name += "+1 subfield";
+    Curve c = subfield_curve(name, terms, nine ? 5 : 9, 64 * ((degree + 63) / 64 - 2) + 1,
+                             64 * ((degree + 63) / 64 - 1));
+    check((c.wp + 3) / 4 > (c.wn + 3) / 4, c.name + " field chunks above order chunks");
+    std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
+                BN_get_word(c.h.get()));
+    Bn k = random_below(c.n.get()), last = bn();
+    BN_copy(last.get(), c.n.get());
+    BN_sub_word(last.get(), 1);
+    uint64_t first = multiply(c, kOpPointMul, k.get());
+    uint64_t second = multiply(c, kOpPointMul, last.get());
+    check(first == second, c.name + " point multiplications of k and n - 1 take one length");
+    multiply(c, kOpEcdh, k.get());
+    sign(c);
+    verify(c);
     EC_GROUP_free(c.group);
   }
 
