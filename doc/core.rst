@@ -134,7 +134,7 @@ wp = wn, so none of this adds a cycle or a register write to a ROM-curve job.
 No built-in curve of OpenSSL has wp > wn (c2pnb208w1, with h = 0xFE48, has
 wp = wn = 4), so ``make test-core-loaded-ops-wide`` builds two such curves, and
 ``make test-core-loaded-ops-chunks5-*`` and ``make test-core-loaded-ops-chunks9-*``
-build five whose field needs more chunks than the order (see `Operations on
+build six whose field needs more chunks than the order (see `Operations on
 loaded curves`_).
 
 The engine also checks every body rule of the curve table in the interface
@@ -235,6 +235,7 @@ that a prime curve runs as well.
    "y^2 = x^3 + b, p of 257 bits", "prime", "5, 4", "3", "", "", "232,545"
    "x^261 + x^7 + x^6 + x^4 + 1, b in GF(2^9)", "binary, fast path", "5, 4", "31,034", "58,618", "67,895", "92,545"
    "x^515 + x^14 + x^7 + x^4 + 1, b in GF(2^5)", "binary, fast path", "9, 8", "30", "223,235", "264,290", "337,179"
+   "x^261 + x^257 + x^255 + x^254 + 1, b in GF(2^9)", "binary, Montgomery mode", "5, 4", "31,034", "152,530", "161,697", "160,747"
    "x^130 + x^3 + 1, b in GF(2^10)", "binary, fast path", "3, 2", "137,288", "21,695", "24,632", "27,523"
 
 ``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
@@ -291,7 +292,9 @@ words, n of eight). The degree over the subfield's is prime (29 and 103),
 because the points over every field in between would divide the count as well
 and leave n too short. The polynomial is the first irreducible trinomial or
 pentanomial on the fast path that Rabin's test finds, x^261 + x^7 + x^6 + x^4 + 1
-and x^515 + x^14 + x^7 + x^4 + 1.
+and x^515 + x^14 + x^7 + x^4 + 1. ``-chunks5-mont`` runs the same operations over
+the reciprocal x^261 + x^257 + x^255 + x^254 + 1, which is irreducible as well
+and lies off the fast path, so the field runs in carry-less Montgomery mode.
 
 ``make test-core-loaded-ops-switch`` verifies an OpenSSL signature, as it is
 and with s + 1, on sect131r1, secp128r1, sect233k1 and secp128r2 in this order

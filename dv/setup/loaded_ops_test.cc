@@ -925,8 +925,10 @@ int main(int argc, char **argv) {
   }
 
   // Binary fields of 261 bits (five words) over the subfield GF(2^9), and of 515 bits (nine words)
-  // over GF(2^5), so that n takes at most 252 or 510 bits (four or eight words)
-  if (part == "chunks5-binary" || part == "chunks9-binary") {
+  // over GF(2^5), so that n takes at most 252 or 510 bits (four or eight words). The reciprocal of
+  // the fast-path polynomial is irreducible too and lies off the fast path, which gives a
+  // five-word field in carry-less Montgomery mode.
+  if (part == "chunks5-binary" || part == "chunks9-binary" || part == "chunks5-mont") {
     bool nine = part == "chunks9-binary";
     int degree = nine ? 515 : 261;
     std::vector<int> terms = fast_polynomial(degree);
@@ -935,12 +937,21 @@ int main(int argc, char **argv) {
       std::printf("%d passed, %d failed\n", passed, failed);
       return 1;
     }
+    if (part == "chunks5-mont") {
+      std::vector<int> reciprocal = {degree};
+      for (size_t i = terms.size() - 3; i >= 1; i--) reciprocal.push_back(degree - terms[i]);
+      reciprocal.push_back(0);
+      reciprocal.push_back(-1);
+      terms = reciprocal;
+    }
     std::string name = "x^" + std::to_string(degree);
     for (size_t i = 1; terms[i] > 0; i++) name += "+x^" + std::to_string(terms[i]);
     name += "+1 subfield";
     Curve c = subfield_curve(name, terms, nine ? 5 : 9, 64 * ((degree + 63) / 64 - 2) + 1,
                              64 * ((degree + 63) / 64 - 1));
     check((c.wp + 3) / 4 > (c.wn + 3) / 4, c.name + " field chunks above order chunks");
+    bool fast = c.m - c.k3 >= 64 && 3 * (c.m - c.k3) >= c.m - 1;
+    check(fast == (part != "chunks5-mont"), c.name + " on the intended reduction path");
     std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
                 BN_get_word(c.h.get()));
     Bn k = random_below(c.n.get()), last = bn();
