@@ -41,6 +41,16 @@ Every carry-propagate add in the unit is a Kogge-Stone adder and every
 RTL, so the carry depth does not depend on how synthesis maps an add
 operator.
 
+Each 4:2 step of the row's two trees is an instance of
+``ipk_mul_compressor`` that covers only the columns its inputs can reach. A
+step of level L adds 2^(L+1) partial products, so it spans 256 + 2^(L+1) - 1
+columns plus one carry column for each of the 2L full-adder rows down to it,
+cut at the row's 320 bits. The synthesis flow keeps every module and maps each
+one on its own, which is why the steps are modules. With the whole tree in one
+module, technology mapping of the row ran for hours (see ``syn/README.rst``),
+and because constants do not cross a kept module boundary, a step of full
+width would also keep the adders of its zero columns.
+
 A product that arrives at an idle context issues its first row in the cycle
 of its first beat, straight from the request port (for a binary fast product
 only when the element is one chunk, because its first row takes the top

@@ -4,9 +4,9 @@
 // after, which feeds the accumulators. Next to it a 64 x 64 multiplier forms
 // the low word of the lookahead pair that a reduction row carries, its tree in
 // the second stage and its last 4:2 step and carry-propagate add in the third.
-// Every adder is a carry-save adder whose carry is gated in carry-less mode, so
-// the sum vector is then the XOR of the partial products and the carry vector
-// stays zero.
+// Every 4:2 step is an ipk_mul_compressor whose carries are gated in
+// carry-less mode, so the sum vector is then the XOR of the partial products
+// and the carry vector stays zero.
 module ipk_mul_row
   import ipk_pkg::*;
   import ipk_mul_pkg::*;
@@ -37,42 +37,13 @@ module ipk_mul_row
     row_t carry;
   } pair_t;
 
-  function automatic pair_t add3(row_t a, row_t b, row_t c, logic carryless);
-    pair_t out;
-    out.sum   = a ^ b ^ c;
-    out.carry = ((a & b) | (a & c) | (b & c)) << 1;
-    if (carryless) begin
-      out.carry = '0;
-    end
-    return out;
-  endfunction
-
-  // 4:2 step built from two carry-save adders
-  function automatic pair_t add4(row_t a, row_t b, row_t c, row_t d, logic carryless);
-    pair_t first;
-    first = add3(a, b, c, carryless);
-    return add3(first.sum, first.carry, d, carryless);
-  endfunction
-
-  typedef struct packed {
-    word_t sum;
-    word_t carry;
-  } word_pair_t;
-
-  function automatic word_pair_t word_add3(word_t a, word_t b, word_t c, logic carryless);
-    word_pair_t out;
-    out.sum   = a ^ b ^ c;
-    out.carry = ((a & b) | (a & c) | (b & c)) << 1;
-    if (carryless) begin
-      out.carry = '0;
-    end
-    return out;
-  endfunction
-
-  function automatic word_pair_t word_add4(word_t a, word_t b, word_t c, word_t d, logic carryless);
-    word_pair_t first;
-    first = word_add3(a, b, c, carryless);
-    return word_add3(first.sum, first.carry, d, carryless);
+  // Width of a step of tree level L from its lowest column: its 2^(L+1)
+  // partial products, the highest shifted up by 2^(L+1) - 1, and one more
+  // column for each of the 2L full-adder rows down to it
+  function automatic int unsigned step_width(int unsigned level, int unsigned low);
+    int unsigned top;
+    top = low + (2 << level) - 1 + ChunkBits + 2 * level;
+    return (top < RowBits ? top : RowBits) - low;
   endfunction
 
   // Issue register
@@ -110,13 +81,12 @@ module ipk_mul_row
   end
 
   // Partial products and the first four 4:2 levels
+  logic stage1_carryless;
   row_t partial[Partials];
   row_t level1[Partials/2];
   row_t level2[Partials/4];
   row_t level3[Partials/8];
   row_t level4[Partials/16];
-  pair_t step;
-  logic stage1_carryless;
 
   assign stage1_carryless = stage1_tag.info.carryless;
 
@@ -124,26 +94,100 @@ module ipk_mul_row
     for (int unsigned i = 0; i < Partials; i++) begin
       partial[i] = stage1_digit[i] ? (row_t'(stage1_chunk) << i) : '0;
     end
-    for (int unsigned i = 0; i < Partials / 4; i++) begin
-      step = add4(partial[4*i], partial[4*i+1], partial[4*i+2], partial[4*i+3], stage1_carryless);
-      level1[2*i] = step.sum;
-      level1[2*i+1] = step.carry;
-    end
-    for (int unsigned i = 0; i < Partials / 8; i++) begin
-      step = add4(level1[4*i], level1[4*i+1], level1[4*i+2], level1[4*i+3], stage1_carryless);
-      level2[2*i] = step.sum;
-      level2[2*i+1] = step.carry;
-    end
-    for (int unsigned i = 0; i < Partials / 16; i++) begin
-      step = add4(level2[4*i], level2[4*i+1], level2[4*i+2], level2[4*i+3], stage1_carryless);
-      level3[2*i] = step.sum;
-      level3[2*i+1] = step.carry;
-    end
-    for (int unsigned i = 0; i < Partials / 32; i++) begin
-      step = add4(level3[4*i], level3[4*i+1], level3[4*i+2], level3[4*i+3], stage1_carryless);
-      level4[2*i] = step.sum;
-      level4[2*i+1] = step.carry;
-    end
+  end
+
+  // Every step works on the columns its inputs can reach, because synthesis
+  // keeps the steps as separate modules and cannot see the zero columns.
+  for (genvar i = 0; i < Partials / 4; i++) begin : g_level1
+    localparam int unsigned Low = 4 * i;
+    localparam int unsigned Width = step_width(1, Low);
+
+    logic [Width-1:0] sum;
+    logic [Width-1:0] carry;
+
+    ipk_mul_compressor #(
+        .Width(Width)
+    ) u_step (
+        .a_i        (partial[4*i][Low+:Width]),
+        .b_i        (partial[4*i+1][Low+:Width]),
+        .c_i        (partial[4*i+2][Low+:Width]),
+        .d_i        (partial[4*i+3][Low+:Width]),
+        .carryless_i(stage1_carryless),
+        .sum_o      (sum),
+        .carry_o    (carry)
+    );
+
+    assign level1[2*i]   = row_t'(sum) << Low;
+    assign level1[2*i+1] = row_t'(carry) << Low;
+  end
+
+  for (genvar i = 0; i < Partials / 8; i++) begin : g_level2
+    localparam int unsigned Low = 8 * i;
+    localparam int unsigned Width = step_width(2, Low);
+
+    logic [Width-1:0] sum;
+    logic [Width-1:0] carry;
+
+    ipk_mul_compressor #(
+        .Width(Width)
+    ) u_step (
+        .a_i        (level1[4*i][Low+:Width]),
+        .b_i        (level1[4*i+1][Low+:Width]),
+        .c_i        (level1[4*i+2][Low+:Width]),
+        .d_i        (level1[4*i+3][Low+:Width]),
+        .carryless_i(stage1_carryless),
+        .sum_o      (sum),
+        .carry_o    (carry)
+    );
+
+    assign level2[2*i]   = row_t'(sum) << Low;
+    assign level2[2*i+1] = row_t'(carry) << Low;
+  end
+
+  for (genvar i = 0; i < Partials / 16; i++) begin : g_level3
+    localparam int unsigned Low = 16 * i;
+    localparam int unsigned Width = step_width(3, Low);
+
+    logic [Width-1:0] sum;
+    logic [Width-1:0] carry;
+
+    ipk_mul_compressor #(
+        .Width(Width)
+    ) u_step (
+        .a_i        (level2[4*i][Low+:Width]),
+        .b_i        (level2[4*i+1][Low+:Width]),
+        .c_i        (level2[4*i+2][Low+:Width]),
+        .d_i        (level2[4*i+3][Low+:Width]),
+        .carryless_i(stage1_carryless),
+        .sum_o      (sum),
+        .carry_o    (carry)
+    );
+
+    assign level3[2*i]   = row_t'(sum) << Low;
+    assign level3[2*i+1] = row_t'(carry) << Low;
+  end
+
+  for (genvar i = 0; i < Partials / 32; i++) begin : g_level4
+    localparam int unsigned Low = 32 * i;
+    localparam int unsigned Width = step_width(4, Low);
+
+    logic [Width-1:0] sum;
+    logic [Width-1:0] carry;
+
+    ipk_mul_compressor #(
+        .Width(Width)
+    ) u_step (
+        .a_i        (level3[4*i][Low+:Width]),
+        .b_i        (level3[4*i+1][Low+:Width]),
+        .c_i        (level3[4*i+2][Low+:Width]),
+        .d_i        (level3[4*i+3][Low+:Width]),
+        .carryless_i(stage1_carryless),
+        .sum_o      (sum),
+        .carry_o    (carry)
+    );
+
+    assign level4[2*i]   = row_t'(sum) << Low;
+    assign level4[2*i+1] = row_t'(carry) << Low;
   end
 
   // Lookahead low word, partial products and four 4:2 levels
@@ -152,56 +196,103 @@ module ipk_mul_row
   word_t look_level2[WordBits/4];
   word_t look_level3[WordBits/8];
   word_t look_level4[WordBits/16];
-  word_pair_t look_step;
 
   always_comb begin
     for (int unsigned i = 0; i < WordBits; i++) begin
       look_partial[i] = stage1_lookahead_b[i] ? (stage1_lookahead_a << i) : '0;
     end
-    for (int unsigned i = 0; i < WordBits / 4; i++) begin
-      look_step = word_add4(
-        look_partial[4*i],
-        look_partial[4*i+1],
-        look_partial[4*i+2],
-        look_partial[4*i+3],
-        stage1_carryless
-      );
-      look_level1[2*i] = look_step.sum;
-      look_level1[2*i+1] = look_step.carry;
-    end
-    for (int unsigned i = 0; i < WordBits / 8; i++) begin
-      look_step = word_add4(
-        look_level1[4*i],
-        look_level1[4*i+1],
-        look_level1[4*i+2],
-        look_level1[4*i+3],
-        stage1_carryless
-      );
-      look_level2[2*i] = look_step.sum;
-      look_level2[2*i+1] = look_step.carry;
-    end
-    for (int unsigned i = 0; i < WordBits / 16; i++) begin
-      look_step = word_add4(
-        look_level2[4*i],
-        look_level2[4*i+1],
-        look_level2[4*i+2],
-        look_level2[4*i+3],
-        stage1_carryless
-      );
-      look_level3[2*i] = look_step.sum;
-      look_level3[2*i+1] = look_step.carry;
-    end
-    for (int unsigned i = 0; i < WordBits / 32; i++) begin
-      look_step = word_add4(
-        look_level3[4*i],
-        look_level3[4*i+1],
-        look_level3[4*i+2],
-        look_level3[4*i+3],
-        stage1_carryless
-      );
-      look_level4[2*i] = look_step.sum;
-      look_level4[2*i+1] = look_step.carry;
-    end
+  end
+
+  for (genvar i = 0; i < WordBits / 4; i++) begin : g_look_level1
+    localparam int unsigned Low = 4 * i;
+    localparam int unsigned Width = WordBits - Low;
+
+    logic [Width-1:0] sum;
+    logic [Width-1:0] carry;
+
+    ipk_mul_compressor #(
+        .Width(Width)
+    ) u_step (
+        .a_i        (look_partial[4*i][Low+:Width]),
+        .b_i        (look_partial[4*i+1][Low+:Width]),
+        .c_i        (look_partial[4*i+2][Low+:Width]),
+        .d_i        (look_partial[4*i+3][Low+:Width]),
+        .carryless_i(stage1_carryless),
+        .sum_o      (sum),
+        .carry_o    (carry)
+    );
+
+    assign look_level1[2*i]   = word_t'(sum) << Low;
+    assign look_level1[2*i+1] = word_t'(carry) << Low;
+  end
+
+  for (genvar i = 0; i < WordBits / 8; i++) begin : g_look_level2
+    localparam int unsigned Low = 8 * i;
+    localparam int unsigned Width = WordBits - Low;
+
+    logic [Width-1:0] sum;
+    logic [Width-1:0] carry;
+
+    ipk_mul_compressor #(
+        .Width(Width)
+    ) u_step (
+        .a_i        (look_level1[4*i][Low+:Width]),
+        .b_i        (look_level1[4*i+1][Low+:Width]),
+        .c_i        (look_level1[4*i+2][Low+:Width]),
+        .d_i        (look_level1[4*i+3][Low+:Width]),
+        .carryless_i(stage1_carryless),
+        .sum_o      (sum),
+        .carry_o    (carry)
+    );
+
+    assign look_level2[2*i]   = word_t'(sum) << Low;
+    assign look_level2[2*i+1] = word_t'(carry) << Low;
+  end
+
+  for (genvar i = 0; i < WordBits / 16; i++) begin : g_look_level3
+    localparam int unsigned Low = 16 * i;
+    localparam int unsigned Width = WordBits - Low;
+
+    logic [Width-1:0] sum;
+    logic [Width-1:0] carry;
+
+    ipk_mul_compressor #(
+        .Width(Width)
+    ) u_step (
+        .a_i        (look_level2[4*i][Low+:Width]),
+        .b_i        (look_level2[4*i+1][Low+:Width]),
+        .c_i        (look_level2[4*i+2][Low+:Width]),
+        .d_i        (look_level2[4*i+3][Low+:Width]),
+        .carryless_i(stage1_carryless),
+        .sum_o      (sum),
+        .carry_o    (carry)
+    );
+
+    assign look_level3[2*i]   = word_t'(sum) << Low;
+    assign look_level3[2*i+1] = word_t'(carry) << Low;
+  end
+
+  for (genvar i = 0; i < WordBits / 32; i++) begin : g_look_level4
+    localparam int unsigned Low = 32 * i;
+    localparam int unsigned Width = WordBits - Low;
+
+    logic [Width-1:0] sum;
+    logic [Width-1:0] carry;
+
+    ipk_mul_compressor #(
+        .Width(Width)
+    ) u_step (
+        .a_i        (look_level3[4*i][Low+:Width]),
+        .b_i        (look_level3[4*i+1][Low+:Width]),
+        .c_i        (look_level3[4*i+2][Low+:Width]),
+        .d_i        (look_level3[4*i+3][Low+:Width]),
+        .carryless_i(stage1_carryless),
+        .sum_o      (sum),
+        .carry_o    (carry)
+    );
+
+    assign look_level4[2*i]   = word_t'(sum) << Low;
+    assign look_level4[2*i+1] = word_t'(carry) << Low;
   end
 
   // Compression register
@@ -238,32 +329,42 @@ module ipk_mul_row
 
   // Last 4:2 level
   pair_t final_pair;
-  assign final_pair = add4(
-      stage2_vector[0],
-      stage2_vector[1],
-      stage2_vector[2],
-      stage2_vector[3],
-      stage2_tag.info.carryless
+
+  ipk_mul_compressor #(
+      .Width(RowBits)
+  ) u_final (
+      .a_i        (stage2_vector[0]),
+      .b_i        (stage2_vector[1]),
+      .c_i        (stage2_vector[2]),
+      .d_i        (stage2_vector[3]),
+      .carryless_i(stage2_tag.info.carryless),
+      .sum_o      (final_pair.sum),
+      .carry_o    (final_pair.carry)
   );
 
   // Last lookahead 4:2 level and its carry-propagate add
-  word_pair_t look_pair;
+  word_t look_sum;
+  word_t look_carry;
   word_t lookahead;
 
-  assign look_pair = word_add4(
-      stage2_lookahead[0],
-      stage2_lookahead[1],
-      stage2_lookahead[2],
-      stage2_lookahead[3],
-      stage2_tag.info.carryless
+  ipk_mul_compressor #(
+      .Width(WordBits)
+  ) u_look_final (
+      .a_i        (stage2_lookahead[0]),
+      .b_i        (stage2_lookahead[1]),
+      .c_i        (stage2_lookahead[2]),
+      .d_i        (stage2_lookahead[3]),
+      .carryless_i(stage2_tag.info.carryless),
+      .sum_o      (look_sum),
+      .carry_o    (look_carry)
   );
 
   // In carry-less mode the carry is zero and the add passes the XOR through
   ipk_mul_adder #(
       .Width(WordBits)
   ) u_lookahead (
-      .a_i    (look_pair.sum),
-      .b_i    (look_pair.carry),
+      .a_i    (look_sum),
+      .b_i    (look_carry),
       .carry_i(1'b0),
       .sum_o  (lookahead)
   );
