@@ -2,13 +2,16 @@ ipk_sched
 =========
 
 ipk_sched moves jobs from the descriptor rings to the cores and their results
-back to memory. It has four parts: the ring arbiter (``ipk_sched_arb``), the
+back to memory. It has five parts: the ring arbiter (``ipk_sched_arb``), the
 front end that fetches, checks and stages one job at a time
-(``ipk_sched_front``, with ``ipk_sched_rom`` for the ROM curve tables), the job
-table and dispatcher in ``ipk_sched`` itself, and the completion writer
-(``ipk_sched_comp``). The front end owns the read side of ipk_dma and the
-completion writer owns the write side, so a result write never waits behind a
-fetch.
+(``ipk_sched_front``), the job table in ``ipk_sched`` itself with its
+dispatcher (``ipk_sched_dispatch``), the ring pointers and ring states
+(``ipk_sched_ring``), and the completion writer (``ipk_sched_comp``). The front
+end decodes the descriptor in ``ipk_sched_decode``, works out the block lengths
+and checks every range against the context window in ``ipk_sched_range``, and
+reads the ROM curve tables from ``ipk_sched_rom``. The front end owns the read
+side of ipk_dma and the completion writer owns the write side, so a result
+write never waits behind a fetch.
 
 Job flow
 --------

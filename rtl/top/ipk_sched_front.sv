@@ -66,10 +66,8 @@ module ipk_sched_front
   localparam int unsigned NumCores = Cfg.num_cores;
   localparam int unsigned DescWords = 8;
   localparam int unsigned DescIndexBits = $clog2(DescWords);
-  localparam int unsigned ByteLengthBits = AxiAddrBits + 1;
 
   typedef logic [DmaWordsBits-1:0] dma_words_t;
-  typedef logic [ByteLengthBits-1:0] wide_addr_t;
 
   typedef enum logic [3:0] {
     FrIdle,
@@ -109,9 +107,8 @@ module ipk_sched_front
   logic curve_binary_q;
   logic loaded_q;
   logic key_in_slot_q;
-  dma_words_t table_words_q;
-  dma_words_t operand_words_q;
-  dma_words_t result_words_q;
+  dma_words_t table_words;
+  dma_words_t operand_words;
   axi_addr_t operand_addr_q;
   axi_addr_t curve_addr_q;
   logic header_inside;
@@ -121,17 +118,6 @@ module ipk_sched_front
   dma_words_t rom_length;
   logic rom_take;
   logic rom_load;
-
-  // Window test, [base, limit) in 41 bits
-  function automatic logic in_window(window_t window, axi_addr_t addr, wide_addr_t bytes);
-    wide_addr_t end_addr;
-    end_addr = {1'b0, addr} + bytes;
-    return addr >= window.base && end_addr <= {1'b0, window.limit};
-  endfunction
-
-  function automatic wide_addr_t word_bytes(dma_words_t words);
-    return wide_addr_t'({words, 3'b000});
-  endfunction
 
   // Descriptor fields and checks
   job_op_e opcode;
@@ -176,49 +162,39 @@ module ipk_sched_front
       .header_bad_o    (header_bad)
   );
 
-  // Block lengths from the word counts
-  dma_words_t wp;
-  dma_words_t wn;
-  dma_words_t wd;
-  dma_words_t table_words;
-  dma_words_t operand_words;
-  dma_words_t result_words;
+  // Block lengths and window checks
+  logic ring_inside;
+  logic queue_inside;
+  logic table_inside;
+  logic operand_inside;
+  logic result_inside;
 
-  assign wp = dma_words_t'(job_q.words_p);
-  assign wn = dma_words_t'(job_q.words_n);
-  assign wd = dma_words_t'(job_q.digest_words);
-
-  always_comb begin
-    table_words = '0;
-    if (loaded_q) begin
-      table_words = curve_binary_q ? dma_words_t'(2) + (wp << 2) + wn :
-          dma_words_t'(2) + (wp << 2) + wp + wn;
-    end
-    operand_words = '0;
-    result_words  = '0;
-    unique case (job_q.op)
-      OpEcdsaSign: begin
-        operand_words = key_in_slot_q ? wd : wd + wn;
-        result_words  = wn << 1;
-      end
-      OpEcdsaVerify: operand_words = wd + (wn << 1) + (wp << 1);
-      OpEcdh: begin
-        operand_words = key_in_slot_q ? wp << 1 : (wp << 1) + wn;
-        result_words  = wp;
-      end
-      OpKeyGen: result_words = wp << 1;
-      OpKeyLoad: begin
-        operand_words = wn;
-        result_words  = wp << 1;
-      end
-      OpPointMul: begin
-        operand_words = (wp << 1) + wn;
-        result_words  = wp << 1;
-      end
-      default: begin
-      end
-    endcase
-  end
+  ipk_sched_range #(
+      .ring_cfg_t(ring_cfg_t),
+      .window_t  (window_t),
+      .job_t     (job_t)
+  ) u_range (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_i           (job_q),
+      .cfg_i           (cfg_q),
+      .window_i        (window_q),
+      .loaded_i        (loaded_q),
+      .binary_i        (curve_binary_q),
+      .key_in_slot_i   (key_in_slot_q),
+      .curve_addr_i    (curve_addr_q),
+      .operand_addr_i  (operand_addr_q),
+      .load_i          (state_q == FrRange),
+      .table_words_o   (table_words),
+      .operand_words_o (operand_words),
+      .rom_length_o    (rom_length),
+      .ring_inside_o   (ring_inside),
+      .queue_inside_o  (queue_inside),
+      .header_inside_o (header_inside),
+      .table_inside_o  (table_inside),
+      .operand_inside_o(operand_inside),
+      .result_inside_o (result_inside)
+  );
 
   // Bank choice, a core with both banks open first so idle cores fill before busy ones
   logic bank_found;
@@ -312,8 +288,6 @@ module ipk_sched_front
   // ROM table words pass through a holding register, so the table lookup and the stage
   // write to the core sit in separate cycles
 
-  assign rom_length = curve_binary_q ? dma_words_t'(2) + (wp << 2) + wn :
-      dma_words_t'(2) + (wp << 2) + wp + wn;
   assign rom_take = state_q == FrCurveRom && stage_valid_o && stage_ready_i;
   assign rom_load = state_q == FrCurveRom && (!rom_hold_valid_q || rom_take) &&
       dma_words_t'(rom_fetch_q) < rom_length;
@@ -358,12 +332,12 @@ module ipk_sched_front
       FrTableCmd: begin
         rd_cmd_valid_o = 1'b1;
         rd_cmd_o.addr  = curve_addr_q;
-        rd_cmd_o.words = table_words_q;
+        rd_cmd_o.words = table_words;
       end
       FrOperandCmd: begin
         rd_cmd_valid_o = 1'b1;
         rd_cmd_o.addr  = operand_addr_q;
-        rd_cmd_o.words = operand_words_q;
+        rd_cmd_o.words = operand_words;
       end
       default: begin
       end
@@ -378,33 +352,6 @@ module ipk_sched_front
   assign hit_abort = state_q != FrIdle && ring_abort_i[job_q.ring];
   assign hit_discard = state_q != FrIdle && ring_discard_i[job_q.ring];
   assign stopped = abort_q || discard_q || job_q.status != StatusOk;
-
-  // Ring and queue inside the context window
-  wide_addr_t ring_bytes;
-  wide_addr_t queue_bytes;
-  logic ring_inside;
-  logic queue_inside;
-
-  assign ring_bytes   = wide_addr_t'(64) << cfg_q.size;
-  assign queue_bytes  = wide_addr_t'(16) << cfg_q.size;
-  assign ring_inside  = in_window(window_q, cfg_q.ring_base, ring_bytes);
-  assign queue_inside = in_window(window_q, cfg_q.cq_base, queue_bytes);
-
-  // Job ranges
-  logic table_inside;
-  logic operand_inside;
-  logic result_inside;
-
-  assign header_inside = in_window(window_q, curve_addr_q, word_bytes(dma_words_t'(1)));
-  assign table_inside = table_words_q == '0 || in_window(
-      window_q, curve_addr_q, word_bytes(table_words_q)
-  );
-  assign operand_inside = operand_words_q == '0 || in_window(
-      window_q, operand_addr_q, word_bytes(operand_words_q)
-  );
-  assign result_inside = result_words_q == '0 || in_window(
-      window_q, job_q.result_addr, word_bytes(result_words_q)
-  );
 
   // Handoff
   assign grant_ready_o = state_q == FrIdle;
@@ -450,9 +397,6 @@ module ipk_sched_front
       curve_binary_q <= 1'b0;
       loaded_q <= 1'b0;
       key_in_slot_q <= 1'b0;
-      table_words_q <= '0;
-      operand_words_q <= '0;
-      result_words_q <= '0;
       operand_addr_q <= '0;
       curve_addr_q <= '0;
     end else begin
@@ -577,9 +521,6 @@ module ipk_sched_front
         end
 
         FrRange: begin
-          table_words_q <= table_words;
-          operand_words_q <= operand_words;
-          result_words_q <= result_words;
           state_q <= stopped ? FrFinish : FrClaim;
         end
 
@@ -626,7 +567,7 @@ module ipk_sched_front
             count_q <= count_q + 1'b1;
             if (dma_words_t'(count_q) + 1'b1 == rom_length) begin
               count_q <= '0;
-              state_q <= operand_words_q == '0 ? FrFinish : FrOperandCmd;
+              state_q <= operand_words == '0 ? FrFinish : FrOperandCmd;
             end
           end
         end
@@ -652,7 +593,7 @@ module ipk_sched_front
               job_q.status <= (data_bounds_q || rd_data_i.bounds) ? StatusBounds : StatusBusError;
               job_q.err_addr <= error_addr;
               state_q <= FrFinish;
-            end else if (state_q == FrTableData && operand_words_q != '0 && !abort_q &&
+            end else if (state_q == FrTableData && operand_words != '0 && !abort_q &&
                          !discard_q && !hit_abort && !hit_discard) begin
               state_q <= FrOperandCmd;
             end else begin
