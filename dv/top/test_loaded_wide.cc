@@ -226,9 +226,42 @@ void every_operation(TopBench& bench, const Curve& curve, const std::string& nam
     return r;
   };
 
-  // Verification of OpenSSL's signature as it is and with s + 1
   Bn d = random.nonzero_below(n);
   Affine q = curve.mul_generator(d);
+
+  // The ladders go first, so that they start together and the verifications share a core
+  if (!verify_only) {
+    // Point multiplication of a point of the whole group, so the cofactor part is kept
+    Affine point = random_point(curve, random);
+    checker.check(!point.infinity && curve.on_curve(point), name + ": random point of the whole group");
+    checker.check(!curve.mul(n, point).infinity, name + ": the point lies outside the order-n subgroup");
+    int r = next();
+    Descriptor multiply = bench.point_mul_loaded(r, curve, table[r], point, random.nonzero_below(n));
+    guard_after(bench, r, multiply, 2 * wp, guards);
+    int job = engine.submit(r, multiply);
+    checker.check(engine.jobs[job].prediction.check == ResultCheck::kExact,
+                  name + ": OpenSSL predicts the point multiplication");
+    named.push_back({job, name + " point multiplication"});
+
+    r = next();
+    Descriptor shared = bench.ecdh_loaded(r, curve, table[r], q, random.nonzero_below(n));
+    guard_after(bench, r, shared, wp, guards);
+    job = engine.submit(r, shared);
+    checker.check(engine.jobs[job].prediction.check == ResultCheck::kExact, name + ": OpenSSL predicts ECDH");
+    named.push_back({job, name + " ECDH"});
+
+    r = next();
+    Descriptor sign = bench.sign_loaded(r, curve, table[r], random.bits(bits), bits, d);
+    guard_after(bench, r, sign, 2 * wn, guards);
+    job = engine.submit(r, sign);
+    const Prediction& prediction = engine.jobs[job].prediction;
+    checker.check(prediction.status == Status::kOk && prediction.check == ResultCheck::kSignature &&
+                      prediction.result_words == 2 * wn,
+                  name + ": model predicts a signature of 2 wn words, checked by OpenSSL against d G");
+    named.push_back({job, name + " signature"});
+  }
+
+  // Verification of OpenSSL's signature as it is and with s + 1
   Bn digest = random.bits(bits);
   Signature signature = openssl_sign(curve, d, random.nonzero_below(n), digest, bits);
   Bn tampered = bn_mod(bn_add(signature.s, Bn(1)), n);
@@ -240,36 +273,6 @@ void every_operation(TopBench& bench, const Curve& curve, const std::string& nam
                   name + ": model verdict on a verification equals OpenSSL's (" + (valid ? "valid" : "invalid") + ")");
     named.push_back({job, name + std::string(valid ? " verification" : " tampered verification")});
   }
-  if (verify_only) return;
-
-  // Point multiplication of a point of the whole group, so the cofactor part is kept
-  Affine point = random_point(curve, random);
-  checker.check(!point.infinity && curve.on_curve(point), name + ": random point of the whole group");
-  checker.check(!curve.mul(n, point).infinity, name + ": the point lies outside the order-n subgroup");
-  int r = next();
-  Descriptor multiply = bench.point_mul_loaded(r, curve, table[r], point, random.nonzero_below(n));
-  guard_after(bench, r, multiply, 2 * wp, guards);
-  int job = engine.submit(r, multiply);
-  checker.check(engine.jobs[job].prediction.check == ResultCheck::kExact,
-                name + ": OpenSSL predicts the point multiplication");
-  named.push_back({job, name + " point multiplication"});
-
-  r = next();
-  Descriptor shared = bench.ecdh_loaded(r, curve, table[r], q, random.nonzero_below(n));
-  guard_after(bench, r, shared, wp, guards);
-  job = engine.submit(r, shared);
-  checker.check(engine.jobs[job].prediction.check == ResultCheck::kExact, name + ": OpenSSL predicts ECDH");
-  named.push_back({job, name + " ECDH"});
-
-  r = next();
-  Descriptor sign = bench.sign_loaded(r, curve, table[r], random.bits(bits), bits, d);
-  guard_after(bench, r, sign, 2 * wn, guards);
-  job = engine.submit(r, sign);
-  const Prediction& prediction = engine.jobs[job].prediction;
-  checker.check(prediction.status == Status::kOk && prediction.check == ResultCheck::kSignature &&
-                    prediction.result_words == 2 * wn,
-                name + ": model predicts a signature of 2 wn words, checked by OpenSSL against d G");
-  named.push_back({job, name + " signature"});
 }
 
 // One line a job, so a failing case can be read from the log
