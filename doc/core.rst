@@ -134,7 +134,7 @@ wp = wn, so none of this adds a cycle or a register write to a ROM-curve job.
 No built-in curve of OpenSSL has wp > wn (c2pnb208w1, with h = 0xFE48, has
 wp = wn = 4), so ``make test-core-loaded-ops-wide`` builds two such curves, and
 ``make test-core-loaded-ops-chunks5-*`` and ``make test-core-loaded-ops-chunks9-*``
-build six whose field needs more chunks than the order (see `Operations on
+build seven whose field needs more chunks than the order (see `Operations on
 loaded curves`_).
 
 The engine also checks every body rule of the curve table in the interface
@@ -233,6 +233,7 @@ that a prime curve runs as well.
    "y^2 = x^3 + 1 mod 6 n - 1, p of 258 bits", "prime", "5, 4", "6", "521,301", "530,776", "240,127"
    "y^2 = x^3 + 1 mod 6 n - 1, p of 514 bits", "prime", "9, 8", "6", "2,035,270", "2,076,081", "1,075,885"
    "y^2 = x^3 + b, p of 257 bits", "prime", "5, 4", "3", "", "", "232,545"
+   "y^2 = x^3 + b, p of 513 bits", "prime", "9, 8", "3", "", "", "1,030,875"
    "x^261 + x^7 + x^6 + x^4 + 1, b in GF(2^9)", "binary, fast path", "5, 4", "31,034", "58,618", "67,895", "92,545"
    "x^515 + x^14 + x^7 + x^4 + 1, b in GF(2^5)", "binary, fast path", "9, 8", "30", "223,235", "264,290", "337,179"
    "x^261 + x^257 + x^255 + x^254 + 1, b in GF(2^9)", "binary, Montgomery mode", "5, 4", "31,034", "152,530", "161,697", "160,747"
@@ -281,7 +282,8 @@ Cornacchia's algorithm, the six curves y^2 = x^3 + b have p + 1 - t points
 for t in {+-2 x, +-(x + 3 y), +-(x - 3 y)}. The test keeps the first count h n
 with h from 2 to 4 and n a prime of four words, finds b by checking n G = O,
 and verifies two OpenSSL signatures as they are and with s + 1, the first with
-x(R) at least r + n. (A supersingular curve with b = 0, such as y^2 = x^3 + x,
+x(R) at least r + n. ``-chunks9-compare`` does the same for a p just above 2^512
+(nine words) with an order of eight words, with the first signature only. (A supersingular curve with b = 0, such as y^2 = x^3 + x,
 would give other cofactors as well, but its table is CURVE_INVALID.)
 
 ``-chunks5-binary`` and ``-chunks9-binary`` run the operations of ``-chunks5-kp``

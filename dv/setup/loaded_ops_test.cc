@@ -343,20 +343,20 @@ bool norm_form(const BIGNUM *p, BIGNUM *x, BIGNUM *y) {
   return true;
 }
 
-// Ordinary curve y^2 = x^3 + b over a p = 1 mod 3 just above 2^256 (five words) with a cofactor
-// of 2 to 4, so that n takes four words and p lies below 5 n, where the verification takes the
+// Ordinary curve y^2 = x^3 + b over a p = 1 mod 3 just above 2^bits with a cofactor of 2 to 4,
+// so that n takes one word less than p and p lies below 5 n, where the verification takes the
 // projective compare. With p = x^2 + 3 y^2 the six curves y^2 = x^3 + b have p + 1 - t points
 // for t in {+-2 x, +-(x + 3 y), +-(x - 3 y)}. We keep a count h n with n prime and find b by
 // checking n G = O on the curves of small b.
-Curve cube_root_curve() {
+Curve cube_root_curve(int bits) {
   Bn p = bn(), x = bn(), y = bn(), count = bn(), n = bn(), h = bn(), b = bn(), zero = bn();
   Bn traces[3] = {bn(), bn(), bn()};
   BN_zero(zero.get());
-  std::vector<unsigned char> bytes(31);
+  std::vector<unsigned char> bytes(bits / 8 - 1);
   for (;;) {
     for (auto &byte : bytes) byte = rng();
     BN_bin2bn(bytes.data(), bytes.size(), p.get());
-    BN_set_bit(p.get(), 256);
+    BN_set_bit(p.get(), bits);
     BN_sub_word(p.get(), BN_mod_word(p.get(), 6));
     BN_add_word(p.get(), 1);
     if (BN_check_prime(p.get(), ctx, nullptr) != 1 || !norm_form(p.get(), x.get(), y.get())) {
@@ -379,7 +379,7 @@ Curve cube_root_curve() {
           if (BN_mod_word(count.get(), cofactor) != 0) continue;
           BN_copy(n.get(), count.get());
           BN_div_word(n.get(), cofactor);
-          if (BN_num_bits(n.get()) > 256 || BN_check_prime(n.get(), ctx, nullptr) != 1) continue;
+          if (BN_num_bits(n.get()) > bits || BN_check_prime(n.get(), ctx, nullptr) != 1) continue;
           BN_set_word(h.get(), cofactor);
           for (unsigned long small = 1; small < 64; small++) {
             BN_set_word(b.get(), small);
@@ -901,7 +901,8 @@ int main(int argc, char **argv) {
   // half a million to two million cycles, so the operations are spread over several parts. The
   // point multiplications by k and n - 1 must take one length.
   if (part == "chunks5-kp" || part == "chunks5-sign" ||
-      (part.rfind("chunks9-", 0) == 0 && part != "chunks9-binary")) {
+      part == "chunks9-kp" || part == "chunks9-ecdh" || part == "chunks9-sign" ||
+      part == "chunks9-verify") {
     bool nine = part.rfind("chunks9-", 0) == 0;
     Curve c = nine ? supersingular_curve("y^2=x^3+1, 9 field words", 514, 6)
                    : supersingular_curve("y^2=x^3+1, 5 field words", 258, 6);
@@ -966,10 +967,11 @@ int main(int argc, char **argv) {
     EC_GROUP_free(c.group);
   }
 
-  // The projective compare on a five-word field with a four-word order, once with x(R) of at
-  // least r + n
-  if (part == "chunks5-compare") {
-    Curve c = cube_root_curve();
+  // The projective compare on a five-word field with a four-word order, and on a nine-word field
+  // with an eight-word order, once with x(R) of at least r + n
+  if (part == "chunks5-compare" || part == "chunks9-compare") {
+    bool nine = part == "chunks9-compare";
+    Curve c = cube_root_curve(nine ? 512 : 256);
     check((c.wp + 3) / 4 > (c.wn + 3) / 4, c.name + " field chunks above order chunks");
     Bn five = bn();
     BN_copy(five.get(), c.n.get());
@@ -978,7 +980,7 @@ int main(int argc, char **argv) {
     std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
                 BN_get_word(c.h.get()));
     verify(c, 1);
-    verify(c);
+    if (!nine) verify(c);
     EC_GROUP_free(c.group);
   }
 
