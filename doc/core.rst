@@ -134,7 +134,7 @@ wp = wn, so none of this adds a cycle or a register write to a ROM-curve job.
 No built-in curve of OpenSSL has wp > wn (c2pnb208w1, with h = 0xFE48, has
 wp = wn = 4), so ``make test-core-loaded-ops-wide`` builds two such curves, and
 ``make test-core-loaded-ops-chunks5-*`` and ``make test-core-loaded-ops-chunks9-*``
-build seven whose field needs more chunks than the order (see `Operations on
+build eight whose field needs more chunks than the order (see `Operations on
 loaded curves`_).
 
 The engine also checks every body rule of the curve table in the interface
@@ -237,6 +237,7 @@ that a prime curve runs as well.
    "x^261 + x^7 + x^6 + x^4 + 1, b in GF(2^9)", "binary, fast path", "5, 4", "31,034", "58,618", "67,895", "92,545"
    "x^515 + x^14 + x^7 + x^4 + 1, b in GF(2^5)", "binary, fast path", "9, 8", "30", "223,235", "264,290", "337,179"
    "x^261 + x^257 + x^255 + x^254 + 1, b in GF(2^9)", "binary, Montgomery mode", "5, 4", "31,034", "152,530", "161,697", "160,747"
+   "x^515 + x^511 + x^508 + x^501 + 1, b in GF(2^5)", "binary, Montgomery mode", "9, 8", "30", "648,190", "688,834", "778,075"
    "x^130 + x^3 + 1, b in GF(2^10)", "binary, fast path", "3, 2", "137,288", "21,695", "24,632", "27,523"
 
 ``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
@@ -297,6 +298,8 @@ pentanomial on the fast path that Rabin's test finds, x^261 + x^7 + x^6 + x^4 + 
 and x^515 + x^14 + x^7 + x^4 + 1. ``-chunks5-mont`` runs the same operations over
 the reciprocal x^261 + x^257 + x^255 + x^254 + 1, which is irreducible as well
 and lies off the fast path, so the field runs in carry-less Montgomery mode.
+``-chunks9-mont`` does the same over x^515 + x^511 + x^508 + x^501 + 1 with one
+point multiplication (k = n - 1), a signature and a verification.
 
 ``make test-core-loaded-ops-switch`` verifies an OpenSSL signature, as it is
 and with s + 1, on sect131r1, secp128r1, sect233k1 and secp128r2 in this order

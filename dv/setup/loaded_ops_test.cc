@@ -928,9 +928,12 @@ int main(int argc, char **argv) {
   // Binary fields of 261 bits (five words) over the subfield GF(2^9), and of 515 bits (nine words)
   // over GF(2^5), so that n takes at most 252 or 510 bits (four or eight words). The reciprocal of
   // the fast-path polynomial is irreducible too and lies off the fast path, which gives a
-  // five-word field in carry-less Montgomery mode.
-  if (part == "chunks5-binary" || part == "chunks9-binary" || part == "chunks5-mont") {
-    bool nine = part == "chunks9-binary";
+  // field in carry-less Montgomery mode. A nine-word job in that mode takes about a million
+  // cycles, so chunks9-mont leaves out the point multiplication by k and ECDH.
+  if (part == "chunks5-binary" || part == "chunks9-binary" || part == "chunks5-mont" ||
+      part == "chunks9-mont") {
+    bool nine = part.rfind("chunks9-", 0) == 0;
+    bool montgomery = part.find("-mont") != std::string::npos;
     int degree = nine ? 515 : 261;
     std::vector<int> terms = fast_polynomial(degree);
     check(!terms.empty(), "an irreducible polynomial of degree " + std::to_string(degree));
@@ -938,7 +941,7 @@ int main(int argc, char **argv) {
       std::printf("%d passed, %d failed\n", passed, failed);
       return 1;
     }
-    if (part == "chunks5-mont") {
+    if (montgomery) {
       std::vector<int> reciprocal = {degree};
       for (size_t i = terms.size() - 3; i >= 1; i--) reciprocal.push_back(degree - terms[i]);
       reciprocal.push_back(0);
@@ -952,16 +955,20 @@ int main(int argc, char **argv) {
                              64 * ((degree + 63) / 64 - 1));
     check((c.wp + 3) / 4 > (c.wn + 3) / 4, c.name + " field chunks above order chunks");
     bool fast = c.m - c.k3 >= 64 && 3 * (c.m - c.k3) >= c.m - 1;
-    check(fast == (part != "chunks5-mont"), c.name + " on the intended reduction path");
+    check(fast != montgomery, c.name + " on the intended reduction path");
     std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
                 BN_get_word(c.h.get()));
     Bn k = random_below(c.n.get()), last = bn();
     BN_copy(last.get(), c.n.get());
     BN_sub_word(last.get(), 1);
-    uint64_t first = multiply(c, kOpPointMul, k.get());
-    uint64_t second = multiply(c, kOpPointMul, last.get());
-    check(first == second, c.name + " point multiplications of k and n - 1 take one length");
-    multiply(c, kOpEcdh, k.get());
+    if (part == "chunks9-mont") {
+      multiply(c, kOpPointMul, last.get());
+    } else {
+      uint64_t first = multiply(c, kOpPointMul, k.get());
+      uint64_t second = multiply(c, kOpPointMul, last.get());
+      check(first == second, c.name + " point multiplications of k and n - 1 take one length");
+      multiply(c, kOpEcdh, k.get());
+    }
     sign(c);
     verify(c);
     EC_GROUP_free(c.group);

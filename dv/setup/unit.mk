@@ -52,7 +52,7 @@ TESTS += test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-o
   test-core-loaded-ops-chunks9-ecdh test-core-loaded-ops-chunks9-sign \
   test-core-loaded-ops-chunks9-verify test-core-loaded-ops-chunks5-binary \
   test-core-loaded-ops-chunks9-binary test-core-loaded-ops-chunks5-mont \
-  test-core-loaded-ops-chunks9-compare
+  test-core-loaded-ops-chunks9-compare test-core-loaded-ops-chunks9-mont
 
 LOADED_OPS_SIM := $(BUILD)/setup/ops/Vtb_core
 
@@ -72,7 +72,7 @@ test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
   test-core-loaded-ops-chunks9-ecdh test-core-loaded-ops-chunks9-sign \
   test-core-loaded-ops-chunks9-verify test-core-loaded-ops-chunks5-binary \
   test-core-loaded-ops-chunks9-binary test-core-loaded-ops-chunks5-mont \
-  test-core-loaded-ops-chunks9-compare: \
+  test-core-loaded-ops-chunks9-compare test-core-loaded-ops-chunks9-mont: \
   test-core-loaded-ops-%: $(LOADED_OPS_SIM)
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
