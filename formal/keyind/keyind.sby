@@ -1,19 +1,30 @@
 [tasks]
 prove
 reach
+leak
 
 [options]
 prove: mode prove
+prove: depth 2
 reach: mode cover
-reach: depth 64
-timeout 1200
+reach: depth 100
+leak: mode bmc
+leak: depth 100
+prove: timeout 1200
+reach: timeout 2400
+leak: timeout 2400
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 reach: smtbmc yices
+leak: smtbmc yices
 
 [script]
-read_rtlil keyind.il
+prove: read_slang -DSYNTHESIS -DFORMAL -f keyind.f --top ipk_keyind_miter
+leak: read_slang -DSYNTHESIS -DFORMAL -DKEYIND_FIXED_JOB -f keyind.f --top ipk_keyind_miter
+reach: read_slang -DSYNTHESIS -DFORMAL -DKEYIND_FIXED_JOB -f keyind.f --top ipk_keyind_miter
+script keyind_cut.ys
 
 [files]
-keyind.il
+keyind.f
+keyind_cut.ys

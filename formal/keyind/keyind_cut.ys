@@ -1,5 +1,4 @@
-# Elaborate the miter, cut the data paths and keep the cone of the checks
-read_slang -DSYNTHESIS -DFORMAL -f keyind.f --top ipk_keyind_miter
+# Cut the data paths of the elaborated miter and keep the cone of the checks
 hierarchy -top ipk_keyind_miter
 proc
 
@@ -8,7 +7,7 @@ select -set cuts w:*.u_rf.rd_data_o w:*.u_mul.u_row.result_sum_o w:*.u_mul.u_row
 select -assert-count 40 @cuts
 cutpoint @cuts
 
-# The microcode ROM becomes logic, so the AIG flow does not turn its words into flops
+# The microcode ROM becomes logic instead of a memory of flops
 flatten
 memory_collect
 memory_map -rom-only
@@ -20,14 +19,11 @@ select -set cone t:$check %ci*
 delete @cone %n t:* %i t:$meminit* %d t:$mem* %d
 opt_clean
 
-# Variable part selects, writes included, come out of the front end as shifts by a 34-bit
-# signed amount. Map them here and drop their out-of-range x inputs, which takes their
-# multiplexers down about tenfold. Any x left over becomes 0 in both copies, as in the
-# synthesis flow, so the two copies stay alike wherever their inputs are.
+# Any x left over becomes 0 in both copies, as in the synthesis flow, so the two copies stay
+# alike wherever their inputs are. Variable part selects stay word-level shifts, which the SMT
+# solvers take far better than their bit-level multiplexers.
 prep -top ipk_keyind_miter
-techmap t:$shiftx t:$shift
 opt_expr -mux_undef
 opt_clean
 opt -fast -mux_undef
 setundef -zero
-write_rtlil keyind.il

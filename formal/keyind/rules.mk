@@ -1,5 +1,5 @@
-# Key-independence miter: the unbounded proof with its reach check, the same property in
-# simulation, and the planted leak that the proof must find
+# Key-independence miter: the inductive proof with its reach check, the same property in
+# simulation, and the planted leak that the miter must find
 SBY ?= sby
 KEYIND := $(BUILD)/keyind
 KEYIND_DIR := formal/keyind
@@ -13,13 +13,13 @@ KEYIND_OWN := $(addprefix $(KEYIND_DIR)/,ipk_keyind_pkg.sv ipk_keyind_core.sv ip
 
 formal: formal-keyind formal-keyind-sim
 
-# $(1) run folder, $(2) tree holding rtl/ and formal/, $(3) SymbiYosys tasks
+# $(1) run folder, $(2) tree holding rtl/ and formal/, $(3) SymbiYosys tasks. Each task
+# elaborates the miter and places the cut points itself, and the tasks run in parallel.
 define keyind_run
 	rm -rf $(1)
 	mkdir -p $(1)
 	for file in $(KEYIND_RTL) $(KEYIND_OWN); do echo "$(abspath $(2))/$$file"; done > $(1)/keyind.f
-	cd $(1) && $(YOSYS) -q -l cut.log $(abspath $(KEYIND_DIR))/keyind_cut.ys
-	cp $(KEYIND_DIR)/keyind.sby $(1)/
+	cp $(KEYIND_DIR)/keyind.sby $(KEYIND_DIR)/keyind_cut.ys $(1)/
 	cd $(1) && $(SBY) -f keyind.sby $(3) > sby.log 2>&1; grep 'DONE' $(1)/sby.log || true
 endef
 
@@ -41,13 +41,13 @@ formal-keyind-sim:
 	  && tail -1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
-# The planted leak of the side-channel test, on a copy of the tree. Passes when the proof fails
-# with a counterexample trace.
+# The planted leak of the side-channel test, on a copy of the tree. Passes when the bounded run
+# of the miter fails with a counterexample trace.
 formal-keyind-planted:
 	rm -rf $(KEYIND)/planted
 	mkdir -p $(KEYIND)/planted/tree
 	cp -r rtl formal $(KEYIND)/planted/tree/
 	patch -d $(KEYIND)/planted/tree -p1 < dv/sca/planted_leak.patch
-	$(call keyind_run,$(KEYIND)/planted/run,$(KEYIND)/planted/tree,prove)
-	grep -q '^FAIL' $(KEYIND)/planted/run/keyind_prove/status
-	test -s $(KEYIND)/planted/run/keyind_prove/engine_0/trace.vcd
+	$(call keyind_run,$(KEYIND)/planted/run,$(KEYIND)/planted/tree,leak)
+	grep -q '^FAIL' $(KEYIND)/planted/run/keyind_leak/status
+	test -s $(KEYIND)/planted/run/keyind_leak/engine_0/trace.vcd
