@@ -1,4 +1,5 @@
-// Secret jobs take the same time for every scalar, key and point, in the core and through an idle block
+// Secret jobs take the same time for every scalar, key and point, in the core and from descriptor to completion
+#include <algorithm>
 #include <cstring>
 #include <map>
 #include <set>
@@ -16,6 +17,12 @@ constexpr int kTimedCores = 4;
 // Busy spans of each core's job controller, from dispatch until its done is taken
 class CoreTimer {
  public:
+  struct Span {
+    int core;
+    uint64_t start;
+    uint64_t cycles;
+  };
+
   bool attach(VerilatedContext& context) {
     for (int core = 0; core < kTimedCores; ++core) {
       std::string scope = "TOP.ipk_top.g_core[" + std::to_string(core) + "].u_core.u_proto";
@@ -31,7 +38,7 @@ class CoreTimer {
     for (int core = 0; core < kTimedCores; ++core) {
       bool now = *busy_[core] & 1;
       if (now && !was_[core]) start_[core] = cycle;
-      if (!now && was_[core]) spans.push_back({core, cycle - start_[core]});
+      if (!now && was_[core]) spans.push_back({core, start_[core], cycle - start_[core]});
       was_[core] = now;
     }
   }
@@ -41,7 +48,14 @@ class CoreTimer {
     for (bool& was : was_) was = false;
   }
 
-  std::vector<std::pair<int, uint64_t>> spans;
+  // Spans in the order the cores started, which is the dispatch order of the jobs of one ring
+  std::vector<Span> by_start() const {
+    std::vector<Span> sorted = spans;
+    std::sort(sorted.begin(), sorted.end(), [](const Span& a, const Span& b) { return a.start < b.start; });
+    return sorted;
+  }
+
+  std::vector<Span> spans;
 
  private:
   const uint8_t* busy_[kTimedCores] = {};
@@ -132,59 +146,88 @@ int test_const_time(int argc, char** argv, const Options& options) {
       std::string what = std::string(operation) + " on " + curve.name();
       std::vector<Bn> scalars = scalar_list(random, n, runs);
       std::map<uint64_t, int> core_times;
-      std::map<uint64_t, int> block_times;
+      // Block times by batch size and place in the batch, because a short last batch has less traffic
+      std::map<std::pair<size_t, size_t>, std::map<uint64_t, int>> block_times;
       int completed = 0;
+      bool spread = true;
 
-      for (size_t run = 0; run < scalars.size(); ++run) {
-        // Every run starts from reset with the same bus timing and, but for key generation, the same entropy
+      // Four jobs a batch, one on each core. Scalar i runs in batch i mod batches, so that
+      // 1 and n - 1 land on the same core.
+      int batches = (runs + kTimedCores - 1) / kTimedCores;
+      for (int batch = 0; batch < batches; ++batch) {
+        // Every batch starts from reset with the same bus timing and, but for key generation, the same entropy
         h.reseed(options.seed);
-        if (!std::strcmp(operation, "keygen")) h.entropy.reseed(options.seed ^ (0x6b6579ull << 16) ^ run);
+        if (!std::strcmp(operation, "keygen")) h.entropy.reseed(options.seed ^ (0x6b6579ull << 16) ^ batch);
         h.reset();
         bench.engine.forget_all();
         bench.next_tag = 0x100;
         bench.standard_setup(1, 1);
         h.idle(64);
 
-        const Bn& k = scalars[run];
-        const Affine& point = points[run % points.size()];
-        Descriptor job;
-        if (!std::strcmp(operation, "kp")) job = bench.point_mul(0, choice.id, point, k);
-        if (!std::strcmp(operation, "ecdh")) job = bench.ecdh(0, choice.id, point, k);
-        if (!std::strcmp(operation, "keygen")) job = bench.key_gen(0, choice.id, 0, IPK_DESC_FLAG_USAGE_SIGN);
-        if (!std::strcmp(operation, "sign")) {
-          int bits = bench.digest_bits(choice.id);
-          job = bench.sign(0, choice.id, random.bits(bits), bits, k);
+        std::vector<int> batch_runs;
+        std::vector<int> indices;
+        for (int run = batch; run < runs; run += batches) {
+          const Bn& k = scalars[run];
+          const Affine& point = points[run % points.size()];
+          int slot = static_cast<int>(batch_runs.size());
+          Descriptor job;
+          if (!std::strcmp(operation, "kp")) job = bench.point_mul(0, choice.id, point, k);
+          if (!std::strcmp(operation, "ecdh")) job = bench.ecdh(0, choice.id, point, k);
+          if (!std::strcmp(operation, "keygen")) job = bench.key_gen(0, choice.id, slot, IPK_DESC_FLAG_USAGE_SIGN);
+          if (!std::strcmp(operation, "sign")) {
+            int bits = bench.digest_bits(choice.id);
+            job = bench.sign(0, choice.id, random.bits(bits), bits, k);
+          }
+          batch_runs.push_back(run);
+          indices.push_back(bench.engine.submit(0, job));
         }
-        int index = bench.engine.submit(0, job);
         timer.clear();
         bench.engine.doorbell(0);
-        if (!bench.engine.wait_all(2000000, 256)) break;
+        if (!bench.engine.wait_all(4000000, 256)) break;
 
-        // An operation that is not built ends every run the same way, so one failing run is enough
-        const JobEntry& entry = bench.engine.jobs[index];
-        if (!checker.check(entry.record.status == uint8_t(Status::kOk), what + " run " + std::to_string(run) + " ends OK")) {
-          break;
+        // An operation that is not built ends every run the same way, so one failing batch is enough
+        bool all_ok = true;
+        for (size_t job = 0; job < indices.size(); ++job) {
+          all_ok &= checker.check(bench.engine.jobs[indices[job]].record.status == uint8_t(Status::kOk),
+                                  what + " run " + std::to_string(batch_runs[job]) + " ends OK");
         }
-        ++completed;
-        checker.check(timer.spans.size() == 1, what + " run " + std::to_string(run) + ": one core busy span");
-        if (!timer.spans.empty()) ++core_times[timer.spans.front().second];
-        uint64_t first_read = 0;
-        uint64_t record_response = 0;
-        if (checker.check(bench.engine.job_span(entry, first_read, record_response), what + ": job span found")) {
-          ++block_times[record_response - first_read];
+        if (!all_ok) break;
+        completed += static_cast<int>(batch_runs.size());
+
+        std::vector<CoreTimer::Span> spans = timer.by_start();
+        std::set<int> cores;
+        for (const CoreTimer::Span& span : spans) cores.insert(span.core);
+        bool one_each = spans.size() == batch_runs.size() && cores.size() == spans.size();
+        spread &= one_each;
+        if (!one_each) continue;
+        for (size_t job = 0; job < spans.size(); ++job) {
+          ++core_times[spans[job].cycles];
+          uint64_t first_read = 0;
+          uint64_t record_response = 0;
+          if (checker.check(bench.engine.job_span(bench.engine.jobs[indices[job]], first_read, record_response),
+                            what + " run " + std::to_string(batch_runs[job]) + ": job span found")) {
+            ++block_times[{spans.size(), job}][record_response - first_read];
+          }
         }
       }
 
       std::string core_list;
       for (const auto& [cycles, count] : core_times) core_list += " " + std::to_string(cycles) + " (x" + std::to_string(count) + ")";
       std::string block_list;
-      for (const auto& [cycles, count] : block_times) block_list += " " + std::to_string(cycles) + " (x" + std::to_string(count) + ")";
-      std::printf("     %s: %d of %zu runs OK, core cycles%s, descriptor to completion%s\n", what.c_str(), completed,
-                  scalars.size(), core_list.c_str(), block_list.c_str());
+      for (const auto& [place, times] : block_times) {
+        block_list += " " + std::to_string(place.second + 1) + " of " + std::to_string(place.first) + ":";
+        for (const auto& [cycles, count] : times) block_list += " " + std::to_string(cycles) + " (x" + std::to_string(count) + ")";
+      }
+      std::printf("     %s: %d of %zu runs OK in %d batches, core cycles%s, descriptor to completion by place in the batch,%s\n",
+                  what.c_str(), completed, scalars.size(), batches, core_list.c_str(), block_list.c_str());
       checker.check(completed == static_cast<int>(scalars.size()), what + ": every run completed with OK");
-      checker.check(core_times.size() == 1, what + ": one core time over " + std::to_string(completed) + " runs");
-      checker.check(block_times.size() == 1, what + ": one descriptor-to-completion time over " +
-                                                 std::to_string(completed) + " runs");
+      checker.check(spread, what + ": each job of a batch ran alone on its own core");
+      checker.check(core_times.size() == 1, what + ": one core time over " + std::to_string(completed) + " runs on " +
+                                                std::to_string(kTimedCores) + " cores");
+      for (const auto& [place, times] : block_times) {
+        checker.check(times.size() == 1, what + ": one descriptor-to-completion time for job " + std::to_string(place.second + 1) +
+                                             " of every batch of " + std::to_string(place.first));
+      }
     }
   }
   return bench.finish();
