@@ -9,6 +9,7 @@ rtl/core/ipk_seq.sv
 rtl/core/ipk_rf.sv
 rtl/core/ipk_mul_pkg.sv
 rtl/core/ipk_mul_adder.sv
+rtl/core/ipk_mul_compressor.sv
 rtl/core/ipk_mul_word.sv
 rtl/core/ipk_mul_setup.sv
 rtl/core/ipk_mul_lfsr.sv
