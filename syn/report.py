@@ -6,6 +6,11 @@ import sys
 # Cell budgets a core, from the architecture's area estimate
 BUDGETS = {"u_rf": 100000, "u_alu": 80000, "u_mul": 60000, "core": 270000}
 
+# Buffers and inverters that ABC adds for fanout. Placement removes the buffers
+# before it buffers again, so they are counted apart.
+BUFFER = re.compile(r"^sg13g2_buf_\d+$")
+FLOP = re.compile(r"^sg13g2_s?df")
+
 
 class ReportError(Exception):
     pass
@@ -30,7 +35,7 @@ def parse_stat(text):
             name = header.group(1)
             current = None if name == "design hierarchy" else name
             if current:
-                modules[current] = {"cells": 0, "subs": {}}
+                modules[current] = {"cells": 0, "buffers": 0, "flops": 0, "subs": {}}
             section = None
             continue
         if current is None:
@@ -47,6 +52,10 @@ def parse_stat(text):
             continue
         if section == "submodules" and fields[0].isdigit() and len(fields) >= 2:
             modules[current]["subs"][fields[-1]] = int(fields[0])
+        elif section == "cells" and fields[0].isdigit() and BUFFER.match(fields[-1]):
+            modules[current]["buffers"] += int(fields[0])
+        elif section == "cells" and fields[0].isdigit() and FLOP.match(fields[-1]):
+            modules[current]["flops"] += int(fields[0])
         elif not fields[0].isdigit():
             section = None
     if not modules:
@@ -54,15 +63,15 @@ def parse_stat(text):
     return modules
 
 
-def total(modules, name, memo):
-    if name not in memo:
+def total(modules, name, memo, key="cells"):
+    if (name, key) not in memo:
         module = modules.get(name)
         if module is None:
-            memo[name] = 0
+            memo[name, key] = 0
         else:
-            memo[name] = module["cells"] + sum(
-                count * total(modules, sub, memo) for sub, count in module["subs"].items())
-    return memo[name]
+            memo[name, key] = module[key] + sum(
+                count * total(modules, sub, memo, key) for sub, count in module["subs"].items())
+    return memo[name, key]
 
 
 def instance_names(netlist, module):
@@ -86,22 +95,36 @@ def cells_section(work, top):
     memo = {}
     if total(modules, top, memo) == 0:
         raise ReportError(f"{top}: no cells counted in the statistics")
-    lines = [f"{top}: {total(modules, top, memo):,} cells"]
-    rows = []
+    lines = [f"{top}: {total(modules, top, memo):,} cells, "
+             f"{total(modules, top, memo, 'buffers'):,} of them buffers, "
+             f"{total(modules, top, memo, 'flops'):,} flip-flops"]
 
-    def walk(module, path, depth):
-        names = instance_names(netlist, module)
-        for sub in sorted(modules[module]["subs"], key=lambda s: -total(modules, s, memo)):
-            for inst in names.get(sub, [sub]):
-                rows.append((depth, f"{path}{inst}", sub, total(modules, sub, memo)))
-                if depth < 2 and modules.get(sub, {}).get("subs"):
-                    walk(sub, f"{path}{inst}.", depth + 1)
-
-    walk(top, "", 1)
-    for depth, inst, module, count in rows:
-        budget = BUDGETS.get(inst) if top == "ipk_core" else None
+    def row(depth, name, module, budget=None):
         note = f"  (budget {budget:,})" if budget else ""
-        lines.append(f"{'  ' * depth}{inst:<32} {count:>9,}{note}")
+        counts = [module[key] if isinstance(module, dict) else total(modules, module, memo, key)
+                  for key in ("cells", "buffers", "flops")]
+        return f"{'  ' * depth}{name:<36}" + "".join(f" {count:>9,}" for count in counts) + note
+
+    lines.append(f"  {'instance':<36} {'cells':>9} {'buffers':>9} {'flops':>9}")
+
+    # Units one by one, their parts grouped by module
+    names = instance_names(netlist, top)
+    for sub in sorted(modules[top]["subs"], key=lambda s: -total(modules, s, memo)):
+        for inst in names.get(sub, [sub]):
+            budget = BUDGETS.get(inst) if top == "ipk_core" else None
+            lines.append(row(1, inst, sub, budget))
+            if modules.get(sub, {}).get("subs"):
+                lines.append(row(2, "own logic", modules[sub]))
+            groups = {}
+            for part, count in modules.get(sub, {}).get("subs", {}).items():
+                base = part.split("$", 1)[0].lstrip("\\")
+                entry = groups.setdefault(base, {"count": 0, "cells": 0, "buffers": 0, "flops": 0})
+                entry["count"] += count
+                for key in ("cells", "buffers", "flops"):
+                    entry[key] += count * total(modules, part, memo, key)
+            for base, entry in sorted(groups.items(), key=lambda g: -g[1]["cells"]):
+                label = base if entry["count"] == 1 else f"{base} x{entry['count']}"
+                lines.append(row(2, label, entry))
     if top == "ipk_core":
         lines.append(f"  core total {total(modules, top, memo):,} (budget {BUDGETS['core']:,})")
     return lines
@@ -109,7 +132,8 @@ def cells_section(work, top):
 
 def timing_section(work, top):
     text = read(f"{work}/{top}.sta")
-    for section in ("== Setup summary", "== Worst paths", "== Hold summary"):
+    for section in ("== Setup summary", "== Worst slack per instance", "== Worst paths",
+                    "== Hold summary"):
         if section not in text:
             raise ReportError(f"{top}: timing report lacks '{section}'")
     wns = re.search(r"^wns (?:max )?(-?[\d.]+)", text, re.M)
@@ -122,6 +146,13 @@ def timing_section(work, top):
     lines = [f"{top}: setup worst slack {setup.group(1)} ns, WNS {wns.group(1)} ns, "
              f"TNS {tns.group(1)} ns, {failing.group(1)} failing endpoints, "
              f"hold worst slack {hold.group(1)} ns"]
+    instances = re.findall(r"^instance (\S+)\s+(-?[\d.]+)$", text, re.M)
+    if instances:
+        lines.append("  worst slack of the instances with endpoints below 4 ns:")
+        for name, slack in sorted(instances, key=lambda entry: float(entry[1])):
+            lines.append(f"    {name:<40} {float(slack):8.3f}")
+    else:
+        lines.append("  no endpoint below 4 ns of slack")
     paths = text.split("== Worst paths", 1)[1].split("== Hold summary", 1)[0]
     found = 0
     for block in re.split(r"\n(?=Startpoint: )", paths):

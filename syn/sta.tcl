@@ -1,8 +1,10 @@
 # Pre-placement timing of one synthesized netlist at the slow corner.
-# The netlist leaves synthesis with no buffer trees, so a register-file address
-# drives thousands of pins and its slew swamps every path. Under OpenROAD we let
-# repair_design buffer and size for fanout, slew and capacitance (wires have no
-# length yet) before timing. Under OpenSTA alone the nets stay unbuffered.
+# The netlist leaves synthesis with ABC's buffers but no real buffer trees, so a
+# register-file address drives thousands of pins. Under OpenROAD we do what the
+# flow's timing-driven global placement does first: remove ABC's buffers and
+# buffer by gain (repair_design -pre_placement), with wires of no length. Plain
+# repair_design left nets of over a thousand pins unbuffered and gave slews of
+# tens of nanoseconds. Under OpenSTA alone the nets stay unbuffered.
 # Recovery and removal are left out until the reset net is built.
 if {[info commands read_lef] ne ""} {
   foreach lef $::env(STA_LEFS) {
@@ -18,7 +20,8 @@ read_sdc $::env(STA_SDC)
 set sta_recovery_removal_checks_enabled 0
 if {[info commands repair_design] ne ""} {
   source $::env(STA_RC)
-  repair_design
+  remove_buffers
+  repair_design -pre_placement
 } else {
   # The reset synchronizer's output reaches every flop of the top level unbuffered,
   # so its paths are left out here. Layout times them on the built reset tree.
@@ -34,6 +37,25 @@ report_tns -digits 3
 report_worst_slack -max -digits 3
 set paths [find_timing_paths -path_delay max -group_path_count 20000 -slack_max 0.0]
 puts "failing endpoints [llength $paths]"
+
+# Worst endpoint slack below 4 ns in each module instance, two levels down
+puts "== Worst slack per instance"
+set worst [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 200000 -endpoint_path_count 1 \
+                -slack_max 4.0] {
+  set names [lrange [split [get_full_name [get_property $path endpoint]] /] 0 end-2]
+  set instance [join [lrange $names 0 1] /]
+  if {$instance eq ""} {
+    set instance "(top)"
+  }
+  set slack [get_property $path slack]
+  if {![dict exists $worst $instance] || $slack < [dict get $worst $instance]} {
+    dict set worst $instance $slack
+  }
+}
+foreach instance [lsort [dict keys $worst]] {
+  puts [format "instance %-40s %8.3f" $instance [dict get $worst $instance]]
+}
 
 puts "== Worst paths"
 report_checks -path_delay max -group_path_count $::env(STA_PATHS) -endpoint_path_count 1 \
