@@ -38,13 +38,14 @@ report_worst_slack -max -digits 3
 set paths [find_timing_paths -path_delay max -group_path_count 20000 -slack_max 0.0]
 puts "failing endpoints [llength $paths]"
 
-# Worst endpoint slack below 4 ns in each module instance, two levels down
+# Worst endpoint slack below 4 ns in each module instance, two levels down, with
+# the instances of one generate loop taken together
 puts "== Worst slack per instance"
 set worst [dict create]
 foreach path [find_timing_paths -path_delay max -group_path_count 200000 -endpoint_path_count 1 \
                 -slack_max 4.0] {
   set names [lrange [split [get_full_name [get_property $path endpoint]] /] 0 end-2]
-  set instance [join [lrange $names 0 1] /]
+  regsub -all {\[[0-9]+\]} [join [lrange $names 0 1] /] {[*]} instance
   if {$instance eq ""} {
     set instance "(top)"
   }
