@@ -227,9 +227,14 @@ from that register to the result multiplexer and is read in the following c
 cycles, one chunk a cycle. It adds q and q shifted up by k1, k2 and k3 to the
 spread low half and masks the sum below x^m. The rule keeps k3 at or below
 384, so these three shifts take nine bits of shift amount. The square
-therefore keeps the latency and issue rate of every other operation. Whether
-both stages close at 12.5 ns at the slow corner is shown by the synthesis
-timing report (``make synth``), not by the tests.
+therefore keeps the latency and issue rate of every other operation. Both
+stages close at 12.5 ns at the slow corner before placement. In
+``make synth-ipk_core`` no endpoint of the ALU, the squarer's stage register
+included, comes within 4 ns of failing, and the second stage ends in the
+register file, whose worst endpoint has +2.153 ns. The squarer therefore keeps
+its two stages at one squaring a cycle. It has 111,156 cells there (81,803
+without the buffers that ABC inserts and placement removes), against about
+80,000 in the plan.
 
 The squarer uses the set-up registers m, m - k1 to m - k3 and k1 to k3
 as they are. Halving a shift amount takes its upper bits, and the odd cases
@@ -347,6 +352,12 @@ gated by their read valid in the same way and hold their value between reads.
        writes on that edge are lost
    * - reset
      - every element and both read registers are cleared
+
+In ``make synth-ipk_core`` the register file has 282,730 cells, 132,244 of
+them without ABC's buffers: its 18,944 flip-flops, the two 32 x 576-bit read
+multiplexers and the two-way write select of every word. Its worst endpoint
+slack at 12.5 ns is +2.153 ns, so the read address, which reaches every read
+multiplexer through a buffer tree, needs no decoded or replicated copy.
 
 ``make test-rf`` drives every input of the register file through a flop on the
 same clock, so write data always changes on the edge that writes it. This

@@ -255,15 +255,14 @@ chain is three four-cycle steps long (the multiplicand rows, digit 3, then
 digits 1 and 0), and the resolve takes one more cycle. For five words and
 more the interval is the row count, 2 w c.
 
-Closure at 12.5 ns has not been checked yet, because no run of ``make synth``
-has completed. A quick mapping of single modules onto the SG13G2 slow-corner
-cells, with buffering but without wires, suggested that the accumulate stage
-fits and that a 64 x 64 word multiply does not fit one cycle on its own. Every
-such multiply is therefore split over two cycles: the lookahead multiply over
-stages 2 and 3, the reduction-digit multiply over the accumulate stage and the
-issue stage, and each first-digit multiply over two registered cycles. The row
-stages could not be judged by that mapping, because their unbuffered register
-fanout dominated.
+``make synth-ipk_core`` (see ``syn/README.rst``) times the multiplier inside
+the core at 12.5 ns at the slow corner, before placement. No endpoint of the
+multiplier comes within 4 ns of failing, so the four-cycle reduction loop
+closes with room to spare. Every 64 x 64 multiply is still split over two
+cycles (the lookahead multiply over stages 2 and 3, the reduction-digit
+multiply over the accumulate stage and the issue stage, each first-digit
+multiply over two registered cycles), because a quick mapping of one such
+multiply suggested that it would not fit one cycle on its own.
 
 Area
 ----
@@ -278,15 +277,19 @@ bank, so the gate enables follow the row schedule and never the operands. The
 row's stage registers keep their enables, because gating them showed no
 saving in a mapping of the row alone.
 
-Most of the multiplier's area is the row's compression tree, which adds 64
-partial products of 256 bits with roughly 16,000 dual-field full adders. Each
-of them is two XOR gates, a majority gate and the AND that clears its carry in
-carry-less mode, and the SG13G2 library has no full-adder cell. The tree's
-size follows from the 64 x 256 row of the architecture, so it is not reduced
-by restructuring. The accumulator adds a 4:2 step over 18 words, two 18-word
-word-offset shifters that place the row, the shift by m that keeps the
-fast-path high part, and the two register banks (sum, carry, digit vectors and
-high part of each context).
+The multiplier has 594,433 cells in ``make synth-ipk_core``, 419,404 of them
+without the buffers that ABC inserts and placement removes, against a budget
+of 60,000. Most of it is the row (213,638 cells, 180,925 without buffers). Its
+trees add 64 partial products of 256 bits with about 16,600 dual-field full
+adders and the lookahead multiply with about 2,300 more. Each adder is two XNOR
+gates, a majority function and the gate that clears its carry in carry-less
+mode, about eight cells in the SG13G2 library, which has no full-adder cell.
+The accumulator (198,443 cells, 102,039 without buffers) adds a 4:2 step over
+18 words, two 18-word word-offset shifters that place the row, the shift by m
+that keeps the fast-path high part, and the two register banks (sum, carry,
+digit vectors and high part of each context). These sizes follow from the
+64 x 256 row and the carry-save accumulator of the architecture, so they are
+not reduced by restructuring.
 
 Secret mode
 -----------

@@ -76,8 +76,9 @@ from `make` on the final tree yet.
 
 Not finished, each listed with its reason in `dv/known_issues.txt`: the formal
 proof of key-independent control is undecided, a loaded curve whose field
-needs more 256-bit chunks than its group order is not handled, the B-233 ladder slot misses 48 cycles, and the core has
-not been synthesized by `make synth`. Coverage and layout are not written.
+needs more 256-bit chunks than its group order is not handled, the B-233 ladder slot misses 48 cycles, the core misses
+12.5 ns by 0.51 ns on one path of the scalar register's set-up, and a core has about 2.8 times the
+planned cells. Coverage and layout are not written.
 
 ## Measured results
 
@@ -92,13 +93,18 @@ not been synthesized by `make synth`. Coverage and layout are not written.
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 50.15 cycles (slots of 46 to 50), multiplier busy every cycle (miss) | `make test-seq-b233-slot` |
-| Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 112,031 cells, worst setup slack +2.348 ns | `make synth-ipk_top` |
+| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack -0.510 ns, 18 failing endpoints (scalar register set-up, miss); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
+| One core, cells | about 270,000 | 1,179,185, of them 422,732 ABC buffers (miss) | `make synth-ipk_core` |
+| Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
 
-`make synth-ipk_top` (the top level with the cores as boxes, see
-`syn/README.rst`) gives 112,031 cells and a worst setup slack of +2.348 ns at
-12.5 ns before placement. The core's synthesis (`make synth-ipk_core`) has not
-completed a run on our machine, so the core's timing and area are not
-measured by the target. Layout has not been run.
+`make synth-ipk_core` synthesizes one core and times it before placement (see
+`syn/README.rst`, which also lists the cells of every unit). Its synthesis step
+ran by the target on the RTL of a7c664c, and its timing step by hand with the
+rule's arguments, because the timing script changed during the run. Every
+unit meets 12.5 ns except 18 parity bits of the scalar register's set-up,
+which start at the staging RAM. `make synth-ipk_top` (the top level with the
+cores as boxes) gives 113,821 cells and a worst setup slack of +2.818 ns.
+Layout has not been run.
 
 ## Building and testing
 
