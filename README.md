@@ -99,7 +99,7 @@ planned cells. Coverage and layout are not written.
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
 `syn/README.rst`, which also lists the cells of every unit). Its synthesis step
-ran by the target on the RTL of a7c664c, and its timing step by hand with the
+ran by the target on the tree of eed720e with the multiplier row of a7c664c, and its timing step by hand with the
 rule's arguments, because the timing script changed during the run. Every
 unit meets 12.5 ns except 18 parity bits of the scalar register's set-up,
 which start at the staging RAM. `make synth-ipk_top` (the top level with the
