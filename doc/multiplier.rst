@@ -47,7 +47,8 @@ step of level L adds 2^(L+1) partial products, so it spans 256 + 2^(L+1) - 1
 columns plus one carry column for each of the 2L full-adder rows down to it,
 cut at the row's 320 bits. The synthesis flow keeps every module and maps each
 one on its own, which is why the steps are modules. With the whole tree in one
-module, technology mapping of the row ran for hours (see ``syn/README.rst``),
+module, technology mapping of the row ran for over 90 minutes without
+finishing (see ``syn/README.rst``),
 and because constants do not cross a kept module boundary, a step of full
 width would also keep the adders of its zero columns.
 

@@ -1,7 +1,7 @@
 // 4:2 carry-save step of the row trees. In carry-less mode both carry vectors are
 // cleared, so the sum is the XOR of the four inputs. The step is a module of its own
 // because the flow maps each module separately, and a whole row tree in one module
-// kept technology mapping busy for hours.
+// kept technology mapping busy for over an hour.
 module ipk_mul_compressor #(
     parameter int unsigned Width = 64
 ) (
