@@ -48,9 +48,9 @@ columns plus one carry column for each of the 2L full-adder rows down to it,
 cut at the row's 320 bits. The synthesis flow keeps every module and maps each
 one on its own, which is why the steps are modules. With the whole tree in one
 module, technology mapping of the row ran for over 90 minutes without
-finishing (see ``syn/README.rst``),
-and because constants do not cross a kept module boundary, a step of full
-width would also keep the adders of its zero columns.
+finishing (see ``syn/README.rst``). Constants do not cross a kept module
+boundary, so a step of full width would also keep the adders of its zero
+columns.
 
 A product that arrives at an idle context issues its first row in the cycle
 of its first beat, straight from the request port (for a binary fast product
