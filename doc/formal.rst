@@ -64,9 +64,20 @@ Environment
 
 Reset is asserted in the first cycle and released after it. Every write of the
 curve mode sets ``words_p`` and ``words_n`` to 2, and every call has the secret
-flag set, as every call of a secret job does. All other inputs are free in
-every cycle, so the solver also tries aborts, zeroizes, set-up writes, scalar
-loads and new calls at any time and in any order.
+flag set, as every call of a secret job does. Two port rules of the job
+controller hold as well:
+
+* A cofactor load is a public load. ``ipk_proto`` sets the public flag for
+  every step that is not the secret scalar, so a cofactor chunk is the same in
+  both copies.
+* No chunk is loaded while the blinding preparation runs.
+  ``ipk_proto_scalar`` asserts this in simulation. Without the rule a secret
+  load during the preparation would enter the h n that it forms in share 0,
+  and through it the slot count.
+
+All other inputs are free in every cycle, so the solver also tries aborts,
+zeroizes, set-up writes, scalar loads and new calls at any time and in any
+order.
 
 Cut points
 ----------
@@ -99,76 +110,148 @@ because the slot count of the blinded scalar is the bit length of h n, which
 the preparation forms in share 0. It also keeps the inversion exponents and
 their parity, which steer the window addresses of ``RtInvP`` and ``RtInvN``.
 
-After the cuts, ``keyind_cut.ys`` keeps only the input cone of the assertion,
-the assumptions and the covers, and maps the microcode ROM to logic. The
-front end turns a variable part select into a shift by a 34-bit signed
-amount, so the script maps these shifts itself and removes their out-of-range
-x inputs as synthesis does. Any x left after that becomes 0, as the
-synthesis script of the reference flow does (``setundef -zero``). Such an x
-is a constant of the netlist, so it must be the same in both copies, and a
-free value per copy would only give the solver two different netlists to
-compare.
+After the cuts, ``keyind_cut.ys`` keeps only the input cone of the assertions,
+the assumptions and the cover, and maps the microcode ROM to logic. Variable
+part selects stay word-level shifts, which the SMT solvers handle far better
+than the multiplexers they would become bit by bit. Any x left after that
+becomes 0, as the synthesis script of the reference flow does
+(``setundef -zero``). Such an x is a constant of the netlist, so it must be the
+same in both copies, and a free value per copy would only give the solver two
+different netlists to compare.
+
+Inductive invariant
+-------------------
+
+The trace assertion alone is not inductive. A solver that starts from an
+arbitrary state with equal traces can put different PCs or loop counters in
+the two copies, and the traces then differ one cycle later. In a
+key-independent design, though, the next control state of a copy is a function
+of its control state, the public inputs and the cut values only. So the
+equality of every control flop with its twin in the other copy is an inductive
+invariant, and we assert it next to the trace. These assertions make the
+property stronger, never weaker, and they are proved like the trace
+assertion.
+
+.. csv-table:: Flops that are equal in both copies
+   :header: "Unit", "Flops"
+   :widths: 20, 80
+
+   "ipk_seq", "call state, PC, loop counters, return stack and stack pointer with all their parity bits, issue register and its valid, beat count, settle flag, scoreboard, fault, done, and in the operand stage its valid, the compare wait and the zero-flag parity check"
+   "ipk_mul", "out-of-reset flag, receive state, context order, first-word pipe valids and contexts, drain valid, both contexts' state, beat, digit and chunk counters, drain and first-ready flags, row stage valids, output stage state and slot valids, set-up mode, step, busy and fold table"
+   "ipk_alu", "input chunk count, the output sequencer (remaining beats, chunk, chunk count, second and square flags, both destinations), flag valid, set-up mode, decode and configured flags and chunk counts"
+   "ipk_chk", "curve mode"
+   "ipk_proto_scalar", "control state and its parity, inversion exponents with their word parity and borrows, the order carry and bit length of the preparation, the cofactor"
+
+Payload flops without reset are equal only while their valid says they hold
+something.
+
+.. csv-table:: Flops that are equal while their condition holds
+   :header: "Flop", "Condition"
+   :widths: 45, 55
+
+   "ipk_mul drain tag", "drain valid"
+   "ipk_mul row tags of stages 1 to 3", "valid of the same stage"
+   "ipk_mul product of each context", "context not idle"
+   "ipk_mul result slot products", "slot valid, or the emitter is sending from that slot"
+   "ipk_seq operand stage beat", "whole beat, with the b address only while the beat reads b"
+   "ipk_proto_scalar share 0", "preparation in DrawT, TimesH or TimesT, where share 0 holds h n"
+   "ipk_proto_scalar shift and carry", "TimesH after word 0"
+
+The following flops hold data and are not compared. The zero flags of
+``ipk_seq`` follow host writes of secret values (only their parity check is
+compared). Share 0 outside the preparation, the blinding words, the load carry
+and the share bits and pair bits of the scalar response hold secrets. The
+scalar response is one cycle behind the request, and the proof runs two steps
+of induction, so its public windows of the exponents are equal through the
+request that made them.
+
+Two facts about a single copy complete the invariant. A running call has its
+secret flag set, so a branch on a zero flag always faults. An instruction with
+a window operand is a ``MUL`` (``scripts/ucasm`` refuses a window on any other
+instruction), so the pair bits of a pair-mode scalar, which are secret in a
+secret call, can reach an address only through the window check, which faults
+in a secret call.
+
+If a data flop could steer a control flop, the induction step fails, and its
+counterexample shows the path. Both failures we met while writing the
+invariant were states that cannot be reached: an output stage sending from a
+result slot that was not valid, and an issue register holding a non-``MUL``
+instruction with a window bit, whose b address (taken with the pair bits)
+stayed in the operand stage. The slot condition and the window fact above
+remove them. Neither was a path from data to control.
 
 Proof and reach check
 ---------------------
 
-``make formal-keyind`` elaborates the miter and places the cut points with
-Yosys, then runs two SymbiYosys tasks on the result, each with a time-out of
-1,200 seconds.
+``make formal-keyind`` runs two SymbiYosys tasks in parallel. Each elaborates
+the miter, places the cut points with ``keyind_cut.ys`` and runs its engine.
 
-* ``prove`` runs ABC's PDR engine. A pass is an unbounded proof: the
-  assertion holds in every reachable state of the miter, at any depth after
-  reset, so every slot of every ladder is covered, not only the first.
-* ``reach`` is a cover task with smtbmc and Yices to a depth of 64. It must
-  reach the first masked select of ``RtLadderBinary`` and its third select,
-  which starts the second slot, so a whole binary ladder slot lies inside the
-  explored depth. The simulation below gives the first binary slot about 50
-  cycles after the call. A prime slot takes several hundred cycles and has no cover
-  here.
+* ``prove`` is k-induction with smtbmc and Bitwuzla, two steps deep. The base
+  case checks every assertion in the first two cycles from reset, and the
+  induction step shows that two cycles in which they all hold are always
+  followed by a third. Together they cover every depth, so a pass is an
+  unbounded proof and every slot of every ladder is covered, the prime ladder
+  included. The scalar response is registered, and with two steps its request
+  lies inside the induction window. We have not tried a single step.
+* ``reach`` is a cover task with smtbmc and Yices to a depth of 100. It must
+  reach the first masked select of ``RtLadderBinary`` in the miter, which shows
+  that the assumptions leave the ladder reachable and the proof is not vacuous.
 
-A time-out or an unknown result fails the target.
+The reach task runs one fixed job (``KEYIND_FIXED_JOB``). A two-word binary
+curve is set up in the first two cycles after reset, the ladder is called in
+the third, and every other valid stays low. These assumptions only remove
+behaviour, so a select reached there is reachable in the full miter as well.
+Every select of a ladder follows a product, and the multiplier takes no
+product until its 64-cycle set-up after the start of the curve has finished,
+so the first select comes late, in cycle 70 after reset. On the full miter,
+with the shifts still mapped to multiplexers, the cover search had reached
+only step 34 after 20 minutes.
+
+A time-out, an unknown result or an unreached cover fails the target.
 
 Results
 -------
 
-These figures come from one run of each target's steps on a copy of the
-committed tree, on the shared machine with a load average near 40 on 8 cores.
-Neither task decides yet, so ``make formal-keyind`` and
-``make formal-keyind-planted`` both fail (dv/known_issues.txt).
+These figures come from one run of each make target on the RTL of 8213d6e,
+on the shared machine with a load average between 8 and 22 on 8 cores. The
+``prove`` and ``reach`` tasks ran in parallel, each with its own elaboration.
 
-.. csv-table:: Run of the proof, the reach check and the planted leak
-   :header: "Step", "Result"
-   :widths: 40, 60
+.. csv-table:: Runs of the proof, the reach check, the simulation and the planted leak
+   :header: "Target and step", "Result", "Wall time"
+   :widths: 40, 40, 20
 
-   "Yosys, ``keyind_cut.ys``", "4 minutes"
-   "SymbiYosys model and AIG", "5 minutes, 11,558 inputs, 6,432 flops, 198,690 AND nodes"
-   "``prove`` (PDR)", "time-out at 1,200 seconds, PDR in frame 2"
-   "``reach`` (smtbmc, Yices)", "time-out at 1,200 seconds at step 30 of 64, no cover reached"
-   "``prove`` on the planted leak", "time-out at 1,200 seconds, PDR in frame 2"
+   "``make formal-keyind``", "passes", "33 min 49 s"
+   "``prove``, elaboration and cut points", "", "4 min 57 s"
+   "``prove``, k-induction (Bitwuzla)", "PASS, base case and induction step", "3 min 23 s"
+   "``reach``, elaboration and cut points", "", "5 min 8 s"
+   "``reach``, cover search (Yices)", "PASS, first binary ladder select in step 70", "28 min 40 s"
+   "``make formal-keyind-sim``", "24 passed, 0 failed", "5 min 15 s"
+   "``make formal-keyind-planted``", "no verdict yet: the check of step 68 had run for 5 minutes when this table was written", ""
 
-To see how deep a bounded proof would get, we also ran ABC's ``bmc3`` by
-hand on the AIG that SymbiYosys wrote. It had checked step 4 after 72
-seconds, step 5 after 270 and step 6 after 762 seconds, with no
-counterexample in the proof or in the planted copy, so a
-bounded proof to the end of the first binary slot (about 55 cycles after
-reset) is out of reach as well. The cost is in the unsatisfiable steps, since
-the cover search gets much deeper in the same time. A run on a copy with the
-sequencer's zero tests tied to 0 was just as slow, so the zero flags are not
-the cause. We have not found it yet.
+So the proof itself decides in about eight minutes, and the reach check is
+what makes the target long. Its cover search slows from a few seconds a step
+to about 45 seconds a step near step 70.
+
+We also tried engines on the way there, on the same miter with the shifts
+mapped to bit-level multiplexers as before. The prove task took 10 min 48 s
+with Yices and 3 min 32 s with Bitwuzla. Leaving the shifts at word level
+halved the time per step of the cover search. In an earlier run, on the trace
+assertion alone before the invariant was written, ABC's PDR timed out at
+1,200 seconds in frame 2.
 
 Simulation
 ----------
 
-``make formal-keyind-sim`` runs the same assertion as concurrent SVA in
-Verilator, on the real register file and multiplier with no cut. The
-testbench sets up random two-word prime and binary fields, fills every
-register with its own random data in each copy, blinds and loads the scalar
-with new random words and masks in each copy, and calls the secret routines
-(``RtLadderPrime``, ``RtAffineP``, ``RtSignR`` and ``RtSignS``, or
-``RtLadderBinary`` and ``RtYRecovery``) with a few slots each. A call passes
-when it ends without a fault, issued multiplier rows where the routine has
-products, and the traces never differed. The run ends with 24 calls passed and
-none failed.
+``make formal-keyind-sim`` runs the same assertions as concurrent SVA in
+Verilator, the trace and the whole invariant, on the real register file and
+multiplier with no cut. The testbench sets up random two-word prime and binary
+fields, fills every register with its own random data in each copy, blinds
+and loads the scalar with new random words and masks in each copy, and calls
+the secret routines (``RtLadderPrime``, ``RtAffineP``, ``RtSignR`` and
+``RtSignS``, or ``RtLadderBinary`` and ``RtYRecovery``) with a few slots
+each. A call passes when it ends without a fault, issued multiplier rows where
+the routine has products, and the traces never differed. The run ends with 24
+calls passed and none failed.
 
 Planted leak
 ------------
@@ -176,8 +259,14 @@ Planted leak
 ``make formal-keyind-planted`` applies the deliberate test bug of the
 side-channel test (``dv/sca/planted_leak.patch``, a secret ``SEL`` that reads
 the register picked by the key bit) to a copy of the tree and runs the
-``prove`` task there. The target passes when the proof fails with a
-counterexample trace.
+``leak`` task there. It is a bounded check of the same assertions with smtbmc
+and Yices, on the fixed job of the reach check, from step 68 to step 76. In
+the reach trace the select is issued in step 67 and sits in the operand stage
+in step 68, so the planted bug changes a read address or the operand stage by
+step 68. The multiplier takes the product
+before it only after its set-up, so no select can come much earlier, and
+each check of an earlier step costs minutes. The target passes when the check
+fails with a counterexample trace.
 
 Limits
 ------

@@ -9,7 +9,8 @@ prove: depth 2
 reach: mode cover
 reach: depth 100
 leak: mode bmc
-leak: depth 100
+leak: skip 68
+leak: depth 76
 prove: timeout 1200
 reach: timeout 2400
 leak: timeout 2400
