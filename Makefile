@@ -39,8 +39,9 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/$(1).f --top $(1); \
   check -assert -noinit
 
 # The longest tests start first, so that short ones fill the cores around them
-TESTS_FIRST := test-top-trace-hash test-top-dom test-top-const-time test-top-dom-planted \
-  test-core-loaded-ops-p521 test-core-loaded-ops-b571 test-top-loaded-curves test-top-random-mix
+TESTS_FIRST := test-top-trace-hash-p256 test-top-trace-hash-p224 test-top-dom-planted test-top-const-time-p256 \
+  test-top-const-time-p224 test-top-trace-hash-b283 test-top-const-time-b233 test-top-const-time-b283 test-top-dom \
+  test-top-trace-hash-b233 test-core-loaded-ops-p521 test-core-loaded-ops-b571 test-top-loaded-curves test-top-random-mix
 
 test:
 	@rm -rf $(BUILD)/results

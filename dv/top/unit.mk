@@ -87,17 +87,29 @@ TOP_TESTS := \
 # Signing on loaded curves whose field and order word counts differ (quadratic twists)
 TOP_TESTS += test-top-sign-order-words:sign-order-words:150 test-top-sign-field-words:sign-field-words:151
 
+# Loaded prime curves whose field takes more 256-bit chunks than n, and s with a word at index wp
+TOP_TESTS += test-top-loaded-wide:loaded-wide:152 test-top-loaded-wide-nine:loaded-wide-nine:154
+TOP_TESTS += test-top-sign-top-word:sign-top-word:153
+
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
-TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t)))) test-top-trace-hash
+# The control-trace hash and the timing test run as one target per ROM curve, so that make -j runs
+# them side by side
+SCA_CURVES := p256 p224 b283 b233
+SCA_TESTS := $(foreach t,trace-hash const-time,$(addprefix test-top-$(t)-,$(SCA_CURVES))) test-top-dom
+
+TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TOP_TEST_TARGETS += test-core-sign-mask test-core-ladder-slots
-TOP_TEST_TARGETS += test-top-const-time test-top-dom
+TOP_TEST_TARGETS += $(SCA_TESTS)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
 
 TOP_TRACE_SIM := $(TOP_BUILD)/trace/Vipk_top_trace
 TOP_TRACE_SOURCES := $(TOP_SOURCES) dv/top/trace_hash.cc dv/top/activity_trace.cc dv/sca/dom_test.cc
 
-.PHONY: $(TOP_TEST_TARGETS) test-top-activity-trace
+.PHONY: $(TOP_TEST_TARGETS) test-top-activity-trace test-top-trace-hash test-top-const-time
+
+# Each runs its four curves
+test-top-trace-hash test-top-const-time: %: $(addprefix %-,$(SCA_CURVES))
 
 ifneq ($(wildcard rtl/ipk_top.f),)
 TESTS += $(TOP_TEST_TARGETS)
@@ -126,37 +138,40 @@ $(TOP_BUILD)/tests/%.o: dv/top/%.cc $(TOP_HEADERS) $(TOP_MODEL)
 $(TOP_SIM): $(TOP_OBJECTS) $(TOP_MODEL) $(TOP_VERILATED) $(MODEL_LIB)
 	$(MODEL_CXX) $(TOP_OBJECTS) $(TOP_MODEL) $(TOP_VERILATED) $(MODEL_LIB) -lcrypto -pthread -latomic -o $@
 
-# A second model with every variable public, for the activity trace and the control-trace hash.
-# Public variables cannot be split, so bit-sliced adders show up as UNOPTFLAT; that warning is
-# about simulation speed only and is off in this build.
-$(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $(MODEL_LIB)
+# A second model for the activity trace and the control-trace hash, in which the registers and
+# control fields of the signal lists (dv/sca/unit.mk) are public. Public variables cannot be split,
+# so bit-sliced adders show up as UNOPTFLAT; that warning is about simulation speed only and is off
+# in this build.
+$(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $(MODEL_LIB) $(SCA_VLT)
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique --public-flat-rw -Wno-UNOPTFLAT \
-	  -Irtl rtl/lint/waivers.vlt -f rtl/ipk_top.f --top-module ipk_top \
+	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique -Wno-UNOPTFLAT \
+	  -Irtl rtl/lint/waivers.vlt $(SCA_VLT) -f rtl/ipk_top.f --top-module ipk_top \
 	  -Mdir $(TOP_BUILD)/trace -o Vipk_top_trace -j $(JOBS) \
 	  -CFLAGS "-DIPK_TRACE_BUILD $(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
 	  -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto" \
 	  $(TOP_TRACE_SOURCES)
 
-# Control-trace hash, key-independent timing and the difference-of-means test. The signal
-# lists come from the elaborated design (dv/sca/unit.mk). The scalar counts per curve keep
-# test-top-const-time within its run time and are given in the test plan.
-# The curve list is a variable because a literal comma would split the call's arguments
-TRACE_HASH_CURVES := b233,p256
+# Control-trace hash and key-independent timing, one target per curve, and the difference-of-means
+# test. Each batch of the first two runs four jobs at once, one on each core. The test plan gives
+# the scalar counts and the time each target takes.
+SCA_HASH_RUNS := p256:64 p224:64 b283:64 b233:64
+SCA_TIME_RUNS := p256:12 p224:12 b283:24 b233:72
 
-test-top-trace-hash: $(TOP_TRACE_SIM) $(SCA_CONTROL)
-	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=$(TRACE_HASH_CURVES) +runs_p256=4 \
+define sca_curve_rules
+test-top-trace-hash-$(1): $(TOP_TRACE_SIM) $(SCA_CONTROL)
+	$$(call run_top_test,$$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=$(1) +runs_$(1)=$(2) \
 	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
 
-test-top-const-time: $(TOP_SIM)
-	$(call run_top_test,$@,$(TOP_SIM) +test=const-time +seed=140 +runs_p256=2 +runs_p224=2 +runs_b233=5 +runs_b283=3 \
-	  +verilator+rand+reset+2)
+test-top-const-time-$(1): $(TOP_SIM)
+	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=140 +curves=$(1) +runs_$(1)=$(3) +verilator+rand+reset+2)
+endef
+$(foreach c,$(SCA_CURVES),$(eval $(call sca_curve_rules,$(c),$(patsubst $(c):%,%,$(filter $(c):%,$(SCA_HASH_RUNS))),$(patsubst $(c):%,%,$(filter $(c):%,$(SCA_TIME_RUNS))))))
 
 test-top-dom: $(TOP_TRACE_SIM) $(SCA_CONTROL)
 	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=dom +seed=141 +registers=$(SCA_REGISTERS) +control=$(SCA_CONTROL) \
 	  +verilator+rand+reset+2)
 
-# The multiplier's request port in each core is watched through the model with every variable public
+# The multiplier's request port in each core is watched through the trace model, where the control list makes it public
 test-core-sign-mask: $(TOP_TRACE_SIM)
 	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=sign-mask +seed=137 +verilator+rand+reset+2)
 
