@@ -110,9 +110,19 @@ which makes a second wipe after the core's own harmless. Reservations and wipes
 share one port to ipk_keys, and a wipe goes first.
 
 A zeroize command is seen by ipk_sched in the same cycle as ipk_keys sees it.
-Every staged or dispatched job that names a cleared slot ends with KEY_POLICY:
-a staged job is finished in its entry, and a dispatched job gets a kill with
-KEY_POLICY.
+Readers of a cleared slot that are staged or dispatched end with KEY_POLICY. A
+staged reader is finished in its entry, and a dispatched one gets a kill with
+KEY_POLICY. A staged writer of a cleared slot holds no copy of it, so it stays
+staged. The dispatcher does not take a job whose slot is cleared in that cycle,
+and from the next cycle the sweep holds it, so the writer reserves the slot
+only once the sweep has ended. A writer that the dispatcher took before the
+zeroize has asked for its reservation or holds it (the slot is pending), so it
+counts as dispatched. It gets a kill with KEY_POLICY, and its slot is wiped
+after its done as for any other failed writer.
+
+An abort or discard that meets the cycle in which the dispatcher takes a job
+also gives that job a kill rather than finishing its entry, because the
+dispatcher is by then committed to dispatching it.
 
 Abort, ring reset and ring error
 --------------------------------
@@ -172,7 +182,11 @@ slot, a key generation behind a stream of 24 readers of its slot from two other
 rings (every reader staged after the writer must be dispatched after it, every
 reader dispatched before it must be done first, and the writer must be
 dispatched within 64 cycles of the last of those finishing), a zeroize during a
-running signature, the start gap of saturated cores,
+running signature, a zeroize of one slot and then of all slots with a key
+generation and a signature staged behind a running signature on that slot (the
+signatures end with KEY_POLICY, and the key generation must be dispatched after
+the sweep has ended and complete with OK, leaving its slot valid), the start
+gap of saturated cores,
 a ring reset with jobs in flight, a key load whose operand read fails and a key
 generation whose Q write fails (both wipe their slot), a reader of a foreign
 slot whose read also fails (KEY_POLICY wins), and a reset in mid-traffic with

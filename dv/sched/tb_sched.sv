@@ -1333,6 +1333,24 @@ module tb_sched;
     end
   end
 
+  // Last cycle of a key sweep
+  int unsigned sweep_end;
+  logic sweep_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sweep_seen && !key_sweep) sweep_end = cycle_count;
+      sweep_seen = key_sweep;
+    end
+  end
+
+  function automatic int entries_in(int state);
+    int count;
+    count = 0;
+    for (int entry = 0; entry < 2 * NumCores; entry++) count += int'(int'(dut.entry_state_q[entry]) == state);
+    return count;
+  endfunction
+
   int unsigned fetch_order[$];
   int unsigned records_before;
 
@@ -1705,6 +1723,69 @@ module tb_sched;
     wait_idle(40000, "zeroize");
     check_records("zeroize");
     check_all_seen("zeroize");
+    max_run = 150;
+    min_run = 10;
+
+    $display("phase: zeroize with a key writer and a reader staged behind a running reader");
+    submit(8, OpKeyGen, CurveP256, 1'b0, 14);
+    wait_idle(40000, "writer zeroize key");
+    for (int round = 0; round < 2; round++) begin
+      slot_job_t writer;
+      int writers;
+      stream_slot = 14;
+      slot_log.delete();
+      min_run = 3000;
+      max_run = 200;
+      sweep_seen = 1'b0;
+      sweep_end = 0;
+      submit(8, OpEcdsaSign, CurveP256, 1'b1, 14, StatusOk, StatusKeyPolicy);
+      repeat (400) @(negedge clk);
+      submit(12, OpKeyGen, CurveP256, 1'b0, 14);
+      submit(13, OpEcdsaSign, CurveP256, 1'b1, 14, StatusOk, StatusKeyPolicy);
+      repeat (600) @(negedge clk);
+      // Entry states 2 and 3 are staged and dispatched
+      check(entries_in(3) == 1 && entries_in(2) == 2,
+            $sformatf("round %0d: one reader running, writer and reader staged", round));
+      key_zeroize = '{all: 1'(round), slot: 5'd14};
+      key_zeroize_valid = 1'b1;
+`ifndef IPK_SCHED_REAL_UNITS
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (round == 1 || slot == 14) begin
+          key_meta[slot] = '{
+              valid: 1'b0,
+              pending: 1'b0,
+              owner: '0,
+              curve: CurveLoaded,
+              usage: '0,
+              generation: key_meta[slot].generation + 1'b1
+          };
+        end
+      end
+`endif
+      @(negedge clk);
+      key_zeroize_valid = 1'b0;
+`ifndef IPK_SCHED_REAL_UNITS
+      key_sweep = 1'b1;
+      repeat (300) @(negedge clk);
+      key_sweep = 1'b0;
+`endif
+      wait_idle(40000, "writer zeroize");
+      check_records("writer zeroize");
+      check_all_seen("writer zeroize");
+      check(key_meta[14].valid && key_meta[14].owner == 4'd2,
+            $sformatf("round %0d: slot 14 holds the key of the writer", round));
+      writers = 0;
+      foreach (slot_log[i]) begin
+        if (slot_log[i].writer) begin
+          writer = slot_log[i];
+          writers++;
+        end
+      end
+      check(writers == 1 && sweep_end != 0 && writer.dispatched > sweep_end, $sformatf(
+            "round %0d: writer dispatched at %0d, after the sweep ended at %0d",
+            round, writer.dispatched, sweep_end));
+    end
+    stream_slot = -1;
     max_run = 150;
     min_run = 10;
 

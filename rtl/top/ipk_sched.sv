@@ -367,6 +367,20 @@ module ipk_sched
     end
   end
 
+  // Zeroize reach
+  logic [NumEntries-1:0] zeroize_hit;
+  logic [NumEntries-1:0] abort_hit;
+  logic [NumEntries-1:0] discard_hit;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      zeroize_hit[entry] = key_zeroize_valid_i && entry_job_q[entry].uses_slot &&
+          (key_zeroize_i.all || key_zeroize_i.slot == entry_job_q[entry].slot);
+      abort_hit[entry] = abort_event[entry_job_q[entry].ring];
+      discard_hit[entry] = discard_event[entry_job_q[entry].ring];
+    end
+  end
+
   // Dispatcher
   entry_t ds_entry;
   logic ds_hold;
@@ -399,6 +413,7 @@ module ipk_sched
       .entry_job_i           (entry_job_q),
       .entry_discard_i       (entry_discard_q),
       .entry_kill_i          (entry_kill_q),
+      .entry_zeroize_i       (zeroize_hit),
       .entry_o               (ds_entry),
       .hold_o                (ds_hold),
       .key_fail_o            (ds_key_fail),
@@ -444,20 +459,6 @@ module ipk_sched
     end
   end
 
-  // Zeroize reach
-  logic [NumEntries-1:0] zeroize_hit;
-  logic [NumEntries-1:0] abort_hit;
-  logic [NumEntries-1:0] discard_hit;
-
-  always_comb begin
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      zeroize_hit[entry] = key_zeroize_valid_i && entry_job_q[entry].uses_slot &&
-          (key_zeroize_i.all || key_zeroize_i.slot == entry_job_q[entry].slot);
-      abort_hit[entry] = abort_event[entry_job_q[entry].ring];
-      discard_hit[entry] = discard_event[entry_job_q[entry].ring];
-    end
-  end
-
   // Job table updates
   logic [CoreBits-1:0] staged_core;
   logic staged_bank;
@@ -499,13 +500,19 @@ module ipk_sched
 
       for (int entry = 0; entry < NumEntries; entry++) begin
         logic held;
+        logic zeroize_end;
         held = ds_hold && ds_entry == entry_t'(entry);
+
+        // A writer the dispatcher has not taken holds no copy of its slot. It stays staged and
+        // waits at dispatch for the sweep to end.
+        zeroize_end = zeroize_hit[entry] &&
+            !(entry_state_q[entry] == EnStaged && !held && entry_job_q[entry].writer);
 
         // Abort, zeroize and discard end jobs whose status is not yet final
         if (entry_state_q[entry] == EnStaged || entry_state_q[entry] == EnDispatched) begin
-          if (discard_hit[entry] || abort_hit[entry] || zeroize_hit[entry]) begin
+          if (discard_hit[entry] || abort_hit[entry] || zeroize_end) begin
             status_e status;
-            status = (zeroize_hit[entry] && !abort_hit[entry]) ? StatusKeyPolicy : StatusAborted;
+            status = (zeroize_end && !abort_hit[entry]) ? StatusKeyPolicy : StatusAborted;
             if (discard_hit[entry]) begin
               entry_discard_q[entry] <= 1'b1;
             end

@@ -25,6 +25,7 @@ module ipk_sched_dispatch
     input  job_t            [       NumEntries-1:0] entry_job_i,
     input  logic            [       NumEntries-1:0] entry_discard_i,
     input  logic            [       NumEntries-1:0] entry_kill_i,
+    input  logic            [       NumEntries-1:0] entry_zeroize_i,
     output logic            [        EntryBits-1:0] entry_o,
     output logic                                    hold_o,
     output logic                                    key_fail_o,
@@ -146,7 +147,7 @@ module ipk_sched_dispatch
     scan_key_wait = 1'b0;
     scan_key_fail = 1'b0;
     if (scan_job.uses_slot) begin
-      if (key_sweep_i) begin
+      if (key_sweep_i || entry_zeroize_i[scan]) begin
         scan_key_wait = 1'b1;
       end else if (scan_job.writer) begin
         if ((scan_meta.valid || scan_meta.pending) && scan_meta.owner != scan_job.context_id) begin
@@ -279,7 +280,7 @@ module ipk_sched_dispatch
 
   // Job table events
   assign entry_o = ds_entry_q;
-  assign hold_o = ds_hold;
+  assign hold_o = ds_hold || (ds_take && !scan_key_fail && !ds_finish);
   assign key_fail_o = ds_key_fail;
   assign finish_o = ds_finish;
   assign reserved_o = ds_state_q == DsGrant && key_grant_valid_i && !key_grant_denied_i;
