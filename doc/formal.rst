@@ -226,7 +226,8 @@ on the shared machine with a load average between 8 and 22 on 8 cores. The
    "``reach``, elaboration and cut points", "", "5 min 8 s"
    "``reach``, cover search (Yices)", "PASS, first binary ladder select in step 70", "28 min 40 s"
    "``make formal-keyind-sim``", "24 passed, 0 failed", "5 min 15 s"
-   "``make formal-keyind-planted``", "no verdict yet: the check of step 68 had run for 5 minutes when this table was written", ""
+   "``make formal-keyind-planted`` with Yices", "no verdict: the check of step 68 had run for 15 minutes when it was stopped", ""
+   "the same model, smtbmc with Bitwuzla run by hand on steps 68 and 69", "counterexample in step 68, on the trace assertion", "7 min 38 s"
 
 So the proof itself decides in about eight minutes, and the reach check is
 what makes the target long. Its cover search slows from a few seconds a step
@@ -260,13 +261,14 @@ Planted leak
 side-channel test (``dv/sca/planted_leak.patch``, a secret ``SEL`` that reads
 the register picked by the key bit) to a copy of the tree and runs the
 ``leak`` task there. It is a bounded check of the same assertions with smtbmc
-and Yices, on the fixed job of the reach check, from step 68 to step 76. In
+and Bitwuzla, on the fixed job of the reach check, from step 68 to step 76. In
 the reach trace the select is issued in step 67 and sits in the operand stage
 in step 68, so the planted bug changes a read address or the operand stage by
 step 68. The multiplier takes the product
 before it only after its set-up, so no select can come much earlier, and
 each check of an earlier step costs minutes. The target passes when the check
-fails with a counterexample trace.
+fails with a counterexample trace. The task used Yices until the run in the table
+above, and the target has not been run to its verdict with Bitwuzla yet.
 
 Limits
 ------

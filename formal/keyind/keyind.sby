@@ -18,7 +18,7 @@ leak: timeout 2400
 [engines]
 prove: smtbmc bitwuzla
 reach: smtbmc yices
-leak: smtbmc yices
+leak: smtbmc bitwuzla
 
 [script]
 prove: read_slang -DSYNTHESIS -DFORMAL -f keyind.f --top ipk_keyind_miter
