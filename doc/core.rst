@@ -603,16 +603,14 @@ Measured results
 ----------------
 
 ``make test-core-p256`` measures a P-256 verification of an OpenSSL signature
-with a 256-bit digest at 71,339 cycles from dispatch to done, against the
+with a 256-bit digest at 69,074 cycles from dispatch to done, against the
 80,000 cycles that the requirements allow for a whole job including DMA.
-``make test-core-p224`` measures a P-224 verification at 63,095 cycles. The
+``make test-core-p224`` measures a P-224 verification at 61,586 cycles. The
 plan's estimate for P-256 was about 57,000 cycles. The joint multiplication's
 length depends on the public scalars, so other signatures differ by about
 two thousand cycles. ``make test-core-worst`` runs the worst case, with an
 addition in 255 of the 256 slots (e = r = 2^255 - 1 and s = 1), and measures
-80,496 cycles, which misses the 80,000-cycle target before any DMA time is
-added. Nearly all of it is spent in the microcode routines. The miss is listed
-as a known issue.
+74,060 cycles. Nearly all of it is spent in the microcode routines.
 
 The secret-scalar operations take the same number of cycles for every scalar,
 point and key of one operation on one curve, with the rng port always valid.

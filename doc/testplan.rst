@@ -78,6 +78,9 @@ Unit tests
    "test-core-loaded-ops-b233", "One core, the same operations and verification on loaded sect233k1 and on y^2 + xy = x^3 + 1 over x^233 + x^159 + 1", "As test-core-loaded-ops-small, and valid and tampered verifications against ECDSA_do_verify", "carry-less Montgomery mode with squarings on the multiplier", "passes"
    "test-core-loaded-ops-cofactor", "One core, verification on a 128-bit prime curve y^2 = x^3 + b with p = 12 n - 1 built in OpenSSL (cofactor 12), valid and tampered signatures", "Status against ECDSA_do_verify, one signature with x(R) = r + 8 n", "the affine compare for p of 5 n or more", "passes"
    "test-core-loaded-ops-wide", "One core, point multiplication, ECDH, signing and verification on c2pnb208w1 and on two curves built in OpenSSL whose field needs more words than the order (a prime curve with p = 6 n - 1, a binary curve over GF(2^130))", "Results against EC_POINT_mul, signatures through ECDSA_do_verify, OpenSSL signatures as they are and with s + 1", "wp > wn on prime and binary fields", "passes"
+   "test-core-loaded-ops-chunks5-kp, -chunks5-sign, -chunks9-kp, -chunks9-ecdh, -chunks9-sign, -chunks9-verify", "One core on y^2 = x^3 + 1 over p = 6 n - 1 built in OpenSSL, p of 258 bits with n of 256 and p of 514 bits with n of 512, so the field needs one more 256-bit chunk than the order", "Point multiplications and ECDH against EC_POINT_mul, signatures through ECDSA_do_verify, OpenSSL signatures as they are and tampered", "k = n - 1, the affine compare", "passes"
+   "test-core-loaded-ops-chunks5-compare, -chunks9-compare", "One core, verification on y^2 = x^3 + b over p = 1 mod 3 just above 2^256 and 2^512 (point count from Cornacchia, cofactor 3) with orders of four and eight words", "Status against ECDSA_do_verify for an OpenSSL signature with x(R) of r + n or more, as it is and with s + 1", "the projective compare with more field chunks than order chunks", "passes"
+   "test-core-loaded-ops-chunks5-binary, -chunks9-binary, -chunks5-mont, -chunks9-mont", "One core on subfield curves y^2 + x y = x^3 + x^2 + b of degree 261 and 515 with orders of four and eight words, over a fast-path pentanomial and over its reciprocal, which runs in carry-less Montgomery mode", "Point multiplications by k and n - 1, ECDH, signatures through ECDSA_do_verify, OpenSSL signatures as they are and with s + 1", "both reduction paths with more field chunks than order chunks", "passes"
    "test-core-loaded-ops-switch", "One core, verifications on loaded sect131r1, secp128r1, sect233k1 and secp128r2 in that order", "Status against ECDSA_do_verify after each curve change", "binary to prime and back with fewer words", "passes"
    "test-core-loaded-ops-p521", "One core, one point multiplication on loaded secp521r1", "The point against EC_POINT_mul", "nine-word prime field", "passes"
    "test-core-loaded-ops-b571", "One core, one point multiplication and a valid and a tampered verification on loaded sect571r1", "Results against OpenSSL", "nine-word binary field", "passes"

@@ -31,7 +31,7 @@ class OperandWatch {
   bool attach(VerilatedContext& context, std::string& why) {
     const VerilatedScopeNameMap* scopes = context.scopeNameMap();
     if (!scopes) {
-      why = "no scope map, the model needs --public-flat-rw";
+      why = "no scope map, the model needs the multiplier ports public (trace model)";
       return false;
     }
     for (const auto& scope : *scopes) {
