@@ -231,7 +231,7 @@ therefore keeps the latency and issue rate of every other operation. Both
 stages close at 12.5 ns at the slow corner before placement. In
 ``make synth-ipk_core`` no endpoint of the ALU, the squarer's stage register
 included, comes within 4 ns of failing, and the second stage ends in the
-register file, whose worst endpoint has +2.153 ns. The squarer therefore keeps
+register file, whose worst endpoint has +2.156 ns. The squarer therefore keeps
 its two stages at one squaring a cycle. It has 111,156 cells there (81,803
 without the buffers that ABC inserts and placement removes), against about
 80,000 in the plan.
@@ -353,10 +353,10 @@ gated by their read valid in the same way and hold their value between reads.
    * - reset
      - every element and both read registers are cleared
 
-In ``make synth-ipk_core`` the register file has 282,730 cells, 132,244 of
+In ``make synth-ipk_core`` the register file has 283,304 cells, 132,536 of
 them without ABC's buffers: its 18,944 flip-flops, the two 32 x 576-bit read
 multiplexers and the two-way write select of every word. Its worst endpoint
-slack at 12.5 ns is +2.153 ns, so the read address, which reaches every read
+slack at 12.5 ns is +2.156 ns, so the read address, which reaches every read
 multiplexer through a buffer tree, needs no decoded or replicated copy.
 
 ``make test-rf`` drives every input of the register file through a flop on the

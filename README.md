@@ -77,7 +77,7 @@ from `make` on the final tree yet.
 Not finished, each listed with its reason in `dv/known_issues.txt`: the formal
 proof of key-independent control is undecided, a loaded curve whose field
 needs more 256-bit chunks than its group order is not handled, the B-233 ladder slot misses 48 cycles, the core misses
-12.5 ns by 0.51 ns on one path of the scalar register's set-up, and a core has about 2.8 times the
+12.5 ns by 0.10 ns on one path of the scalar register's set-up, and a core has about 2.8 times the
 planned cells. Coverage and layout are not written.
 
 ## Measured results
@@ -93,16 +93,14 @@ planned cells. Coverage and layout are not written.
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 50.15 cycles (slots of 46 to 50), multiplier busy every cycle (miss) | `make test-seq-b233-slot` |
-| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack -0.510 ns, 18 failing endpoints (scalar register set-up, miss); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
-| One core, cells | about 270,000 | 1,179,185, of them 422,732 ABC buffers (miss) | `make synth-ipk_core` |
+| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack -0.103 ns, 8 failing endpoints (scalar register set-up, miss); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
+| One core, cells | about 270,000 | 1,180,447, of them 423,272 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
-`syn/README.rst`, which also lists the cells of every unit). Its synthesis step
-ran by the target on the tree of eed720e with the multiplier row of a7c664c, and its timing step by hand with the
-rule's arguments, because the timing script changed during the run. Every
-unit meets 12.5 ns except 18 parity bits of the scalar register's set-up,
-which start at the staging RAM. `make synth-ipk_top` (the top level with the
+`syn/README.rst`, which also lists the cells of every unit). The figures come
+from `make -j2 synth` on the RTL of af28db3. Every unit meets 12.5 ns except 8
+parity bits of the scalar register's set-up, which start at the staging RAM. `make synth-ipk_top` (the top level with the
 cores as boxes) gives 113,821 cells and a worst setup slack of +2.818 ns.
 Layout has not been run.
 
