@@ -321,8 +321,8 @@ keys it chose.
 
 The same property is proved on a two-copy miter of one core at two-word fields
 (``make formal``, see `Formal proofs`_). The two copies get the same public inputs and
-different scalars, and the proof shows that the control outputs stay equal up
-to a stated depth.
+different scalars, and the proof shows that the control outputs stay equal at
+every depth.
 
 Formal proofs
 -------------
@@ -331,7 +331,7 @@ Formal proofs
    :header: "Target", "Proves", "Depth and reach", "State"
    :widths: 16, 52, 24, 8
 
-   "formal-keyind (``make formal``)", "Two copies of the core without ipk_proto at two-word fields under the same public inputs, each with its own register data, scalar data, masks and random words: every control, address, write-enable and select signal is equal in every cycle (see doc/formal.rst). formal-keyind-sim runs the same assertion in Verilator on random secrets, and formal-keyind-planted must fail the proof with the planted leak of the side-channel test", "24 cycles after reset, reaching a masked select of the first binary ladder slot", "fails, known issue"
+   "formal-keyind (``make formal``)", "Two copies of the core without ipk_proto at two-word fields under the same public inputs, each with its own register data, scalar data, masks and random words: every control, address, write-enable and select signal is equal in every cycle (see doc/formal.rst). formal-keyind-sim runs the same assertion in Verilator on random secrets, and formal-keyind-planted must fail the proof with the planted leak of the side-channel test", "Unbounded (2-step k-induction on the equality of every control flop of the two copies); the reach check covers the first binary ladder select at step 70 of a fixed job", "passes; formal-keyind-planted is a known issue"
 
 Cycle targets
 -------------

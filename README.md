@@ -67,18 +67,21 @@ What runs today, checked against OpenSSL:
   `make test-top-key-sweep`, `make test-top-entropy-fail`).
 
 Every secret-scalar job of one operation and curve takes the same core time
-(`make test-top-const-time`, with fewer scalars than the specification's 64,
-see the known issues). The difference-of-means test finds the planted leak of
-a copy of the design (`make test-top-dom-planted`). On the design itself the
-difference-of-means and control-trace tests passed in direct runs of their
-make arguments (best key candidate 62.9%, on B-233), but they have no verdict
-from `make` on the final tree yet.
+(`make test-top-const-time`, four jobs at a time on the four cores, with fewer
+scalars than the specification's 64 on P-256, P-224 and B-283, see the known
+issues). The control-trace hash of each core is equal across 64 scalars on
+each ROM curve (`make test-top-trace-hash`). The difference-of-means test
+finds no key candidate at 85% or more (best 62.9%, on B-233,
+`make test-top-dom`) and finds the planted leak of a copy of the design
+(`make test-top-dom-planted`). A SymbiYosys proof by induction on a two-copy
+miter of the core without its job controller shows that no secret reaches a
+control, address, write-enable or select signal (`make formal-keyind`, see
+`doc/formal.rst`).
 
-Not finished, each listed with its reason in `dv/known_issues.txt`: the formal
-proof of key-independent control is undecided, a loaded curve whose field
-needs more 256-bit chunks than its group order is not handled, the B-233 ladder slot misses 48 cycles, the core misses
-12.5 ns by 0.10 ns on one path of the scalar register's set-up, and a core has about 2.8 times the
-planned cells. Coverage and layout are not written.
+Not finished, each listed with its reason in `dv/known_issues.txt`: the B-233
+ladder slot misses 48 cycles, the core misses 12.5 ns by 0.10 ns on one path
+of the scalar register's set-up, and a core has about 2.8 times the planned
+cells. Coverage and layout are not written.
 
 ## Measured results
 
