@@ -1302,6 +1302,20 @@ module tb_sched;
   slot_job_t slot_now[NumCores][2];
   slot_job_t slot_log[$];
 
+  // Writers among the logged jobs of the slot, and the last of them
+  function automatic int count_writers(output slot_job_t writer);
+    int writers;
+    writers = 0;
+    writer = '{default: 0};
+    foreach (slot_log[i]) begin
+      if (slot_log[i].writer) begin
+        writer = slot_log[i];
+        writers++;
+      end
+    end
+    return writers;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle_count++;
@@ -1662,13 +1676,7 @@ module tb_sched;
       int later;
       int unsigned last_done;
       slot_job_t writer;
-      writers = 0;
-      foreach (slot_log[i]) begin
-        if (slot_log[i].writer) begin
-          writer = slot_log[i];
-          writers++;
-        end
-      end
+      writers = count_writers(writer);
       check(writers == 1, "one writer in the stream");
       earlier = 0;
       later = 0;
@@ -1774,13 +1782,7 @@ module tb_sched;
       check_all_seen("writer zeroize");
       check(key_meta[14].valid && key_meta[14].owner == 4'd2,
             $sformatf("round %0d: slot 14 holds the key of the writer", round));
-      writers = 0;
-      foreach (slot_log[i]) begin
-        if (slot_log[i].writer) begin
-          writer = slot_log[i];
-          writers++;
-        end
-      end
+      writers = count_writers(writer);
       check(writers == 1 && sweep_end != 0 && writer.dispatched > sweep_end, $sformatf(
             "round %0d: writer dispatched at %0d, after the sweep ended at %0d",
             round, writer.dispatched, sweep_end));
