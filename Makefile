@@ -12,11 +12,14 @@ BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 
 TESTS :=
 include $(sort $(wildcard dv/*/unit.mk))
-include formal/mutants/rules.mk
+# Each formal/<name>/rules.mk adds its proofs to FORMAL_TARGETS
+FORMAL_TARGETS :=
+include $(sort $(wildcard formal/*/rules.mk))
 include syn/rules.mk
-include formal/keyind/rules.mk
 
-.PHONY: all lint elab test mutants model synth pnr clean $(TESTS)
+.PHONY: all lint elab test formal mutants model synth pnr clean $(TESTS)
+
+formal: $(FORMAL_TARGETS)
 
 all: lint elab test
 

@@ -11,7 +11,7 @@ KEYIND_OWN := $(addprefix $(KEYIND_DIR)/,ipk_keyind_pkg.sv ipk_keyind_core.sv ip
 
 .PHONY: formal formal-keyind formal-keyind-sim formal-keyind-planted
 
-formal: formal-keyind formal-keyind-sim
+FORMAL_TARGETS += formal-keyind formal-keyind-sim
 
 # $(1) run folder, $(2) tree holding rtl/ and formal/, $(3) SymbiYosys tasks. Each task
 # elaborates the miter and places the cut points itself, and the tasks run in parallel.
