@@ -395,6 +395,14 @@ module ipk_proto_scalar
     end
   end
 
+  // A set-up word is written into the exponent a cycle after it arrives, so that its word
+  // parity is formed from a register and not behind the staging RAM read and the subtraction.
+  // The borrow still follows the words as they arrive.
+  logic stage_p_q;
+  logic stage_n_q;
+  word_count_t stage_index_q;
+  word_t stage_word_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       exponent_p_q <= '0;
@@ -403,6 +411,10 @@ module ipk_proto_scalar
       exponent_n_parity_q <= '0;
       borrow_p_q <= 1'b0;
       borrow_n_q <= 1'b0;
+      stage_p_q <= 1'b0;
+      stage_n_q <= 1'b0;
+      stage_index_q <= '0;
+      stage_word_q <= '0;
     end else if (clear_i) begin
       exponent_p_q <= '0;
       exponent_n_q <= '0;
@@ -410,22 +422,39 @@ module ipk_proto_scalar
       exponent_n_parity_q <= '0;
       borrow_p_q <= 1'b0;
       borrow_n_q <= 1'b0;
+      stage_p_q <= 1'b0;
+      stage_n_q <= 1'b0;
+      stage_index_q <= '0;
+      stage_word_q <= '0;
     end else begin
+      stage_p_q <= cfg_p;
+      stage_n_q <= cfg_n;
+      if (cfg_p || cfg_n) begin
+        stage_index_q <= cfg_i.index;
+        stage_word_q  <= difference[WordBits-1:0];
+      end
+      if (cfg_p) begin
+        borrow_p_q <= difference[WordBits];
+      end
+      if (cfg_n) begin
+        borrow_n_q <= difference[WordBits];
+      end
+
+      if (stage_p_q) begin
+        exponent_p_q[stage_index_q*WordBits+:WordBits] <= stage_word_q;
+        exponent_p_parity_q[stage_index_q] <= ^stage_word_q;
+      end
+      if (stage_n_q) begin
+        exponent_n_q[stage_index_q*WordBits+:WordBits] <= stage_word_q;
+        exponent_n_parity_q[stage_index_q] <= ^stage_word_q;
+      end
+
+      // A mode write starts a new curve and drops a word still in the stage
       if (cfg_valid_i && cfg_i.sel == CfgMode) begin
         exponent_p_q <= '0;
         exponent_n_q <= '0;
         exponent_p_parity_q <= '0;
         exponent_n_parity_q <= '0;
-      end
-      if (cfg_p) begin
-        exponent_p_q[cfg_i.index*WordBits+:WordBits] <= difference[WordBits-1:0];
-        exponent_p_parity_q[cfg_i.index] <= ^difference[WordBits-1:0];
-        borrow_p_q <= difference[WordBits];
-      end
-      if (cfg_n) begin
-        exponent_n_q[cfg_i.index*WordBits+:WordBits] <= difference[WordBits-1:0];
-        exponent_n_parity_q[cfg_i.index] <= ^difference[WordBits-1:0];
-        borrow_n_q <= difference[WordBits];
       end
     end
   end
@@ -498,6 +527,8 @@ module ipk_proto_scalar
       {load_public_i, load_bank_i, load_cofactor_i, load_chunk_i}
   ))
   else $error("scalar load with unknown control");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) blind_start_i |-> !stage_n_q)
+  else $error("blinding started before the last word of n reached the exponent");
   assert property (@(posedge clk_i) disable iff (!rst_ni) blind_start_i |-> !blind_busy_o)
   else $error("blinding started while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_valid_i |-> !blind_busy_o)
