@@ -193,7 +193,7 @@ the miter, places the cut points with ``keyind_cut.ys`` and runs its engine.
   unbounded proof and every slot of every ladder is covered, the prime ladder
   included. The scalar response is registered, and with two steps its request
   lies inside the induction window. We have not tried a single step.
-* ``reach`` is a cover task with smtbmc and Yices to a depth of 100. It must
+* ``reach`` is a cover task with smtbmc and Bitwuzla to a depth of 100. It must
   reach the first masked select of ``RtLadderBinary`` in the miter, which shows
   that the assumptions leave the ladder reachable and the proof is not vacuous.
 
@@ -228,6 +228,14 @@ on the shared machine with a load average between 8 and 22 on 8 cores. The
    "``make formal-keyind-sim``", "24 passed, 0 failed", "5 min 15 s"
    "``make formal-keyind-planted`` with Yices", "no verdict: the check of step 68 had run for 15 minutes when it was stopped", ""
    "the same model, smtbmc with Bitwuzla run by hand on steps 68 and 69", "counterexample in step 68, on the trace assertion", "7 min 38 s"
+
+The scalar register later gained a registered set-up word (four flops between
+the subtraction and the inversion exponent), and the invariant holds those
+flops equal in both copies. On that RTL, with a load average of 25 to 46 on 8
+cores, the ``prove`` task passed in about two minutes. The ``reach`` task with
+Yices hit its 40-minute time-out while checking step 70, and the same task with
+Bitwuzla reached the first binary ladder select in step 70 after 37 min 35 s,
+so the task now uses Bitwuzla with a time-out of 4,000 seconds.
 
 So the proof itself decides in about eight minutes, and the reach check is
 what makes the target long. Its cover search slows from a few seconds a step

@@ -12,12 +12,12 @@ leak: mode bmc
 leak: skip 68
 leak: depth 76
 prove: timeout 1200
-reach: timeout 2400
+reach: timeout 4000
 leak: timeout 2400
 
 [engines]
 prove: smtbmc bitwuzla
-reach: smtbmc yices
+reach: smtbmc bitwuzla
 leak: smtbmc bitwuzla
 
 [script]
