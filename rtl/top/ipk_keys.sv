@@ -346,6 +346,58 @@ module ipk_keys
   else $error("key reservation changed while stalled");
   assert property (@(posedge clk_i) !rst_ni |-> !reserve_ready_o && req_ready_o == '0)
   else $error("key request taken during reset");
+
+  // Sweeps touch only empty slots, and no slot fills while one runs
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sweep_write |-> !state[sweep_slot].valid && !state[sweep_slot].pending)
+  else $error("key sweep writes a slot that holds a key");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ram_enable && ram_write && sweep_busy |-> sweep_write)
+  else $error("key RAM written by a core during a sweep");
+
+  // Row writes since each slot's generation last moved. A write and a generation step at
+  // one edge count as clean, because the new generation covers the write.
+  localparam int unsigned RamAddrBits = $clog2(RamDepth);
+
+  logic [Slots-1:0] row_write_q;
+  logic [Slots-1:0] row_dirty_q;
+  logic [Slots-1:0] row_dirty;
+  key_generation_t generation_q[Slots];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_write_q  <= '0;
+      row_dirty_q  <= '1;
+      generation_q <= '{default: '0};
+    end else begin
+      for (int index = 0; index < Slots; index++) begin
+        row_write_q[index] <= ram_enable && ram_write &&
+            ram_addr[RamAddrBits-1:RowBits] == (RamAddrBits - RowBits)'(index);
+        generation_q[index] <= state[index].generation;
+      end
+      row_dirty_q <= row_dirty;
+    end
+  end
+
+  for (genvar index = 0; index < Slots; index++) begin : g_slot_checks
+    assign row_dirty[index] = (row_dirty_q[index] || row_write_q[index]) &&
+        state[index].generation == generation_q[index];
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     sweep_busy && !state[index].valid && !state[index].pending |=>
+                     !state[index].valid && !state[index].pending)
+    else $error("key slot %0d filled during a sweep", index);
+  end
+
+  // A reader sees a word only under the generation it names, unchanged since then
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take_core && read_ok |-> !row_dirty[request.slot] &&
+                   request.generation == request_slot.generation)
+  else $error("key read served from a row written under its generation");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take_core && request.op == KeyRead && read_stale |-> ##2
+                   answer_valid && answer.stale && answer.denied && answer.data == '0)
+  else $error("stale key read answered with data");
 `endif
 
 endmodule
