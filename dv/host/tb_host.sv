@@ -251,6 +251,12 @@ module tb_host;
     return stored;
   endfunction
 
+  // A RING_CFG write takes RING_TAIL and RING_CQ_HEAD modulo the new entry count
+  function automatic void model_resize(int ring);
+    model_ring[ring][7] &= (1 << model_ring[ring][4][3:0]) - 1;
+    model_ring[ring][9] &= (1 << model_ring[ring][4][3:0]) - 1;
+  endfunction
+
   function automatic logic [31:0] ring_state_word(int ring);
     logic [31:0] value;
     value = '0;
@@ -435,6 +441,7 @@ module tb_host;
         value = $urandom;
         axil_write(ring_address(ring, word), value);
         model_ring[ring][word] = ring_store(ring, word, value);
+        if (word == 4) model_resize(ring);
       end
     end
     for (int context_id = 0; context_id < NumContexts; context_id++) begin
@@ -460,11 +467,22 @@ module tb_host;
     $display("phase: %s", "SIZE clamps and WEIGHT 0");
     axil_write(ring_address(3, 4), 32'h0000_0000);
     model_ring[3][4] = 32'h0100_0002;
+    model_resize(3);
     axil_write(ring_address(4, 4), 32'h0000_000f);
     model_ring[4][4] = 32'h0100_000c;
+    model_resize(4);
     axil_write(ring_address(3, 7), 32'h0000_0fff);
     model_ring[3][7] = 32'h3;
     check_all_rings("clamps");
+
+    // A smaller ring keeps its tail and queue head inside it
+    axil_write(ring_address(4, 7), 32'h0000_0abc);
+    axil_write(ring_address(4, 9), 32'h0000_0123);
+    axil_write(ring_address(4, 4), 32'h0100_0004);
+    model_ring[4][4] = 32'h0100_0004;
+    model_ring[4][7] = 32'h0000_000c;
+    model_ring[4][9] = 32'h0000_0003;
+    check_all_rings("size change");
 
     // Partial strobes change nothing
     $display("phase: %s", "Partial strobes change nothing");

@@ -329,6 +329,10 @@ module ipk_host
                 context_q[ring] <= wdata[11:8];
                 priority_q[ring] <= wdata[17:16];
                 weight_q[ring] <= (wdata[27:24] == '0) ? RingWeightBits'(1) : wdata[27:24];
+                // A smaller ring takes its software pointers modulo the new size, or the
+                // scheduler would never see the tail or the queue head again
+                tail_q[ring] <= tail_q[ring] & index_mask(clamp_size(wdata[3:0]));
+                cq_head_q[ring] <= cq_head_q[ring] & index_mask(clamp_size(wdata[3:0]));
               end
             end
             RingCtrl: begin
@@ -516,12 +520,75 @@ module ipk_host
   assign unused_inputs = ^{s_axil_awprot, s_axil_arprot};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(
       |(irq_status_q & irq_enable_q)
   ))
-  else $error("interrupt without an enabled status bit");
+  else $error("interrupt does not follow the enabled status bits");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !s_axil_bvalid || s_axil_bresp == 2'b00)
   else $error("register port answered an error");
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring_checks
+    ring_index_t outside;
+
+    assign outside = (tail_q[ring] | cq_head_q[ring]) & ~index_mask(size_q[ring]);
+
+    // Interrupt bits, a set never lost against a clear
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ring_irq_i[ring] |=> irq_status_q[ring])
+    else $error("ring %0d interrupt lost", ring);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     irq_status_q[ring] && !irq_clear[ring] |=> irq_status_q[ring])
+    else $error("ring %0d interrupt cleared without a clear", ring);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !irq_status_q[ring] && !ring_irq_i[ring] |=> !irq_status_q[ring])
+    else $error("ring %0d interrupt set without a completion", ring);
+
+    // Software pointers inside the ring, frozen by a ring reset and cleared at its end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) outside == '0)
+    else $error("ring %0d pointer outside its ring", ring);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ring_state_i[ring].resetting && !ring_reset_done_i[ring] |=>
+                     $stable(
+        tail_q[ring]
+    ) && $stable(
+        cq_head_q[ring]
+    ) && $stable(
+        enable_q[ring]
+    ))
+    else $error("ring %0d register written during its reset", ring);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ring_state_i[ring].resetting |=> !ring_abort_o[ring] && !ring_reset_o[ring])
+    else $error("ring %0d abort or reset sent during its reset", ring);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ring_reset_done_i[ring] |=>
+                     tail_q[ring] == '0 && cq_head_q[ring] == '0 && !enable_q[ring])
+    else $error("ring %0d pointers left after its reset", ring);
+
+    // Configuration frozen while the ring is enabled or busy
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     enable_q[ring] || ring_state_i[ring].busy |=>
+                     $stable(
+        ring_base_q[ring]
+    ) && $stable(
+        cq_base_q[ring]
+    ) && $stable(
+        size_q[ring]
+    ) && $stable(
+        context_q[ring]
+    ) && $stable(
+        priority_q[ring]
+    ) && $stable(
+        weight_q[ring]
+    ))
+    else $error("ring %0d configuration changed while in use", ring);
+
+    // An abort only outside the error, abort and reset states, and it leaves the ring disabled
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ring_state_i[ring].error || ring_state_i[ring].aborting ||
+                     ring_state_i[ring].resetting |=> !ring_abort_o[ring])
+    else $error("ring %0d aborted in its error, abort or reset state", ring);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ring_abort_o[ring] |-> !enable_q[ring])
+    else $error("ring %0d still enabled after its abort", ring);
+  end
 `endif
 
 endmodule
