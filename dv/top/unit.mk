@@ -123,10 +123,13 @@ TOP_VERILATED := $(TOP_MODEL_DIR)/libverilated.a
 TOP_OBJECTS := $(patsubst dv/top/%.cc,$(TOP_BUILD)/tests/%.o,$(TOP_SOURCES))
 TOP_VM_FLAGS := -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0
 
-$(TOP_MODEL): rtl/ipk_top.f $(TOP_RTL) dv/top/model_access.vlt
+# Ring pointer checks of formal/host, bound into this build's scheduler
+TOP_BINDS := formal/host/ipk_ring_bind.sv
+
+$(TOP_MODEL): rtl/ipk_top.f $(TOP_RTL) $(TOP_BINDS) dv/top/model_access.vlt
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) --cc --build -O2 --assert --x-initial unique --x-assign unique \
-	  -Irtl rtl/lint/waivers.vlt dv/top/model_access.vlt -f rtl/ipk_top.f --top-module ipk_top \
+	  -Irtl rtl/lint/waivers.vlt dv/top/model_access.vlt -f rtl/ipk_top.f $(TOP_BINDS) --top-module ipk_top \
 	  -Mdir $(TOP_MODEL_DIR) -j $(JOBS) -CFLAGS "-O2"
 
 $(TOP_VERILATED): $(TOP_MODEL)
