@@ -277,3 +277,188 @@ The job controller is outside the miter, so staging, key-slot requests, the
 entropy port of the core and the order of calls within a job are not proved
 here. The simulation tests of the control trace cover them (see the test
 plan).
+
+Key slots
+---------
+
+``make formal-keys`` proves ``ipk_keys`` at two slots and two cores. The
+harness (``formal/keys/ipk_keys_check.sv``) drives every input freely in every
+cycle, reset included after the first cycle, and assumes only that slot and
+core numbers are in range. The key RAM wrapper is replaced by
+``formal/keys/ipk_ram_1p_free.sv``, whose read data is a free input of the
+harness. The harness lets the solver pick one word of one slot, holds that
+choice for the whole run, keeps the value last written to that word, and ties
+the read data to it in the cycle after a read of that word. Every other read
+returns a free value, so the macro itself is not part of the proof.
+
+.. csv-table:: Key-slot properties
+   :header: "Property", "How the harness states it"
+   :widths: 40, 60
+
+   "No slot is granted or written during a sweep", "While a sweep is marked, no reservation or core request is taken and only the sweep writes the RAM. In the cycle after a sweep was marked, no slot has newly become valid or pending."
+   "A sweep never clears a live key", "The sweep writes only rows of slots that are neither valid nor pending."
+   "A cleared slot is refilled only over a swept row", "A reservation taken for the tracked slot after a reset, zeroize or wipe of it finds the tracked word at 0."
+   "A reader never sees a slot whose generation changed", "A read is served only when it names the slot's current generation and the tracked word has not been written since the slot reached that generation. A write and a generation step at one edge count as covered by the new generation."
+   "Answers reach the right core", "Every read taken is answered to its own core two cycles later. A stale read is denied with zero data, and a permitted read of the tracked word carries the value the word had when the read was taken."
+
+Two slots are enough because every property speaks about one slot (the
+tracked one, or the one being swept), and the slots meet only in the
+arbitration, the RAM port and the sweep, which takes the lowest marked slot
+next. Two slots are the smallest size at which a sweep of one slot runs while
+the other is requested and a mark joins a running sweep of another slot. Two
+cores give the round-robin and the routing of answers. The row of 16 words,
+the 64-bit word and the 8-bit generation are the real ones, so the reset
+sweep of two slots takes 33 cycles.
+
+The ``prove`` task runs ABC's PDR, so a pass is unbounded. The ``reach`` task
+(smtbmc with Bitwuzla, depth 48) must reach two covers, or the target fails: a
+sweep started by a zeroize of a slot that held a key, with a reservation and a
+core request waiting (step 39), and a read under the generation of an earlier
+permitted read of the tracked slot that is answered stale because the slot
+moved on (step 40).
+
+Concurrent assertions at the end of ``ipk_keys.sv`` state the sweep rules,
+the generation rule and the stale answer for all 32 slots, so ``make
+test-keys`` and every top-level test check them in simulation. For the
+generation rule a flag per slot follows the row writes since the slot's
+generation last moved. The zero word at a new reservation and the value of a
+permitted answer need the word's value, so only the proof states them, and
+the model of ``test-keys`` predicts the data of every answer.
+
+The proof leaves out the RAM macro, and it does not see the jobs that hold a
+generation. The generation wraps after 256 changes, so a reader that held one
+for 256 changes of its slot would match again. The scheduler aborts every job
+that holds a zeroized slot, which keeps readers from waiting that long, but
+that is not proved.
+
+Register block and rings
+------------------------
+
+``make formal-host`` proves ``ipk_host`` with its AXI4-Lite front end at two
+rings. The harness (``formal/host/ipk_host_check.sv``) leaves the AXI4-Lite
+inputs and every input from the scheduler, the key store and the entropy
+source free in every cycle.
+
+The ring pointers live in two places. ``ipk_host`` holds the registers that
+software writes (``RING_TAIL``, ``RING_CQ_HEAD``, the ring configuration and
+``IRQ_STATUS``), and ``ipk_sched`` holds ``RING_HEAD`` and ``RING_CQ_TAIL``,
+fetches descriptors and writes records. So the proof covers what ``ipk_host``
+guarantees at its own ports, and the fetch and completion rules are checked
+in simulation only (next section).
+
+.. csv-table:: Register block properties
+   :header: "Property", "How the harness states it"
+   :widths: 40, 60
+
+   "An interrupt bit is never lost against a clear", "A set pulse gives a set bit in the next cycle, a set bit falls only after a W1C write of 1 to it or the end of a ring reset, and a clear bit rises only after a set pulse."
+   "The interrupt output follows the status", "``irq_o`` equals the OR of the enabled status bits of the cycle before."
+   "Software pointers stay inside the ring", "``RING_TAIL`` and ``RING_CQ_HEAD`` are always below 2^SIZE."
+   "Pointers move only when told", "``RING_TAIL`` and ``RING_CQ_HEAD`` change only by a write to them or to ``RING_CFG`` of their ring, or at the end of a ring reset, which leaves them at 0 and the ring disabled."
+   "A ring in reset takes no write", "While ``RESETTING`` is 1, every stored field of the ring keeps its value and no abort or reset pulse leaves."
+   "The scheduler's view of a ring is stable", "Base addresses, size, context, priority and weight do not change in the cycle after the ring was enabled or busy."
+   "An abort stops the ring", "An abort pulse leaves the ring disabled and never follows a cycle in which the ring was in error, aborting or in reset."
+
+Two rings are enough because the ring registers of different rings share only
+the address decode and the ``IRQ_STATUS`` and ``IRQ_ENABLE`` words, and two
+rings show that a write or a set pulse for one ring leaves the other alone.
+The proof found one fault, which is fixed. With ``RING_CQ_HEAD`` at 0x800 and
+``SIZE`` 12, a write of ``SIZE`` 8 to the idle, disabled ring left
+``RING_CQ_HEAD`` at 0x800, outside the 256-entry ring. The scheduler's room
+check ((``RING_HEAD`` + 1) mod E differs from ``RING_CQ_HEAD``) can then never
+stop a fetch, and a ``RING_TAIL`` left outside the ring in the same way is
+never reached by ``RING_HEAD``, so the ring would fetch each descriptor again
+on every pass. A ``RING_CFG`` write now takes both pointers modulo the new E.
+
+The ``prove`` task runs ABC's PDR, so a pass is unbounded. The ``reach`` task
+(smtbmc with Bitwuzla, depth 16) must reach, for each ring, a set pulse and a
+W1C clear of the same bit in one cycle (step 4) and a ``RING_CFG`` write that
+shrinks the ring over a pointer outside the new size (step 8).
+
+The same properties are concurrent assertions at the end of ``ipk_host.sv``,
+run by ``make test-host-regs`` and every top-level test, with the reset rule
+narrowed there to the two pointers and ``ENABLE``. The front end's own
+AXI4-Lite rules are not among the proved properties.
+
+Ring fetch and completion, checked in simulation
+-------------------------------------------------
+
+``formal/host/ipk_ring_bind.sv`` is bound into ``ipk_sched`` in the
+top-level test build and watches only the scheduler's ports. It identifies a
+descriptor fetch as an accepted read command of eight words at ``RING_BASE +
+64 RING_HEAD`` with the ring's context, and a record write as an accepted
+write command of two words at ``RING_CQ_BASE + 16 RING_CQ_TAIL``. For every
+ring it asserts the following.
+
+* A descriptor is fetched only while ``RING_HEAD`` differs from
+  ``RING_TAIL``, and ``RING_HEAD`` then advances by exactly one modulo E.
+* ``RING_HEAD`` moves only after a descriptor fetch or at the end of a ring
+  reset.
+* All four pointers are below E while the ring is enabled or busy.
+* ``RING_CQ_TAIL`` moves only by one modulo E, after its record was written,
+  and together with the ring's interrupt pulse.
+* Since reset or the last ring reset, the ring has never written more records
+  than it fetched descriptors, and when it is idle with no error in that time,
+  the two counts are equal.
+
+Together these say that each descriptor between ``RING_HEAD`` and
+``RING_TAIL`` is fetched exactly once and has one completion record. They are
+not proved, since no harness of the scheduler was written. The counts do not
+tell which job a record belongs to, so a second record for one job together
+with a lost record of another would pass them. The engine model of the
+top-level tests matches every record to an open job by ``INDEX`` and checks
+its ``TAG``, which catches that case. Note that a job's own operand read that
+happened to have the length, context and address of the ring's next
+descriptor would be taken for a fetch. No test places operands there.
+
+The scheduler does not reduce ``RING_HEAD`` and ``RING_CQ_TAIL`` modulo a new
+E when ``SIZE`` shrinks. A ring shrunk while ``RING_HEAD`` lies outside the new
+size would fetch outside the ring, and the bound pointer assertion would fail.
+No test shrinks a ring that has fetched, so this is listed in the known
+issues.
+
+Planted faults
+--------------
+
+Each property was checked against a deliberate test bug applied to a copy of
+the RTL in a scratch folder. These copies are not part of the project. Each
+run of the ``prove`` task on a copy failed with a counterexample.
+
+.. csv-table:: Deliberate test bugs and the assertion that failed
+   :header: "Unit", "Fault", "Failing assertion"
+   :widths: 12, 48, 40
+
+   "ipk_keys", "a reservation is taken during a sweep", "no grant or write during a sweep (step 3)"
+   "ipk_keys", "a read ignores the generation check", "read only under its generation (step 38)"
+   "ipk_keys", "a commit leaves the generation as it was", "read only under its generation (step 93)"
+   "ipk_keys", "a zeroize leaves the metadata as it was", "sweep writes only empty slots (step 38)"
+   "ipk_keys_sweep", "a row ends after 15 words", "cleared slot refilled only over a swept row (step 50)"
+   "ipk_host", "a clear wins over a set in the same cycle", "interrupt set never lost (step 3)"
+   "ipk_host", "a ``RING_CFG`` write leaves the pointers as they were (the fault the proof found)", "pointers inside the ring (step 12)"
+   "ipk_host", "``RING_CFG`` is written while the ring is enabled or busy", "configuration stable (step 9)"
+   "ipk_host", "ring writes are taken while the ring is in reset", "no write in reset (step 5)"
+
+Key-slot and ring runs
+----------------------
+
+These figures come from one run of each target on the RTL of 1de8e96, on the
+shared machine with a load average near 20 on 8 cores, so the wall times are
+well above the process times. Each target runs its ``prove`` and ``reach``
+tasks in parallel, and a time-out of 600 seconds on either task fails it.
+
+.. csv-table:: Runs of the key-slot and register block proofs
+   :header: "Target and task", "Result", "Process time", "Wall time"
+   :widths: 34, 36, 15, 15
+
+   "``make formal-keys``", "passes", "", "6 min 2 s"
+   "``prove`` (ABC PDR)", "PASS, unbounded", "3 min 44 s", "6 min 0 s"
+   "``reach`` (smtbmc, Bitwuzla)", "PASS, covers in steps 39 and 40", "1 min 30 s", "4 min 25 s"
+   "``make formal-host``", "passes", "", "under 30 s"
+   "``prove`` (ABC PDR)", "PASS, unbounded", "9 s", "22 s"
+   "``reach`` (smtbmc, Bitwuzla)", "PASS, covers in steps 4 and 8", "5 s", "9 s"
+
+The bound ring assertions ran in these top-level tests, each on its fixed
+seed, and none fired: ``make test-top-irq`` (488 passed, 0 failed),
+``test-top-key-sweep`` (12854), ``test-top-abort`` (5048), ``test-top-reset``
+(8720), ``test-top-bounds-bus`` (715), ``test-top-bounds-context`` (1059),
+``test-top-result-order`` (2159) and ``test-top-arbitration`` (34287). The
+other top-level tests were not run with them.

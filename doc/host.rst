@@ -65,6 +65,14 @@ An ABORT write clears ENABLE in the same cycle that the abort pulse leaves, so
 the scheduler never sees an aborted ring that is still enabled. A RING_CTRL
 write with ABORT set and ENABLE set still clears ENABLE.
 
+A RING_CFG write also takes RING_TAIL and RING_CQ_HEAD modulo the new entry
+count. Without it a ring made smaller could keep a tail or queue head that
+RING_HEAD never reaches, and the scheduler would fetch past the tail and
+overwrite records that software has not read. For example, with RING_CQ_HEAD
+at 0x800 and SIZE 12, a write of SIZE 8 leaves RING_CQ_HEAD at 0x000.
+RING_HEAD and RING_CQ_TAIL belong to the scheduler and are not changed by the
+write.
+
 Verification
 ------------
 
@@ -76,3 +84,9 @@ W1C with a set in the clearing cycle, interrupt masking, error capture and
 re-arm, key commands, the configuration lock, abort and ring reset handling,
 long back-pressure on B and R, random AW and W order, reset in the middle of a
 write and an access in the first cycle after each reset.
+
+``make formal-host`` proves the interrupt, pointer and configuration rules of
+this unit with ABC's PDR at two rings, and the same rules are concurrent
+assertions at the end of ``ipk_host.sv``. The fetch and completion rules of
+the rings are checked in the top-level tests by assertions bound to the
+scheduler's ports. ``doc/formal.rst`` lists both sets.

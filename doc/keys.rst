@@ -138,3 +138,13 @@ writer and by the scheduler, a zeroize before each of the nine words of a
 read, zeroize of all slots, and a zeroize merged into the reset sweep. Four
 random core agents, the scheduler and random zeroizes then run for 50,000
 cycles with a reset in the middle.
+
+``make formal-keys`` proves at two slots and two cores, with no bound on the
+depth, that no slot is granted or written while a sweep runs, that a sweep
+writes only empty slots, and that a reader gets a word only under the
+generation it names and only if the word has not been written since the slot
+reached that generation (see ``doc/formal.rst``). The sweep and generation rules are
+also concurrent assertions at the end of ``ipk_keys.sv``. The generation wraps
+after 256 changes, so a reader that held a generation for 256 changes of its
+slot would match again. ipk_keys cannot see that, and it relies on the
+scheduler aborting every job that holds a zeroized slot.
