@@ -177,11 +177,78 @@ module ipk_dma
   assert property (@(posedge clk_i) !rst_ni |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
                    !m_axi_rready && !m_axi_bready)
   else $error("dma AXI handshake signal active during reset");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid && !m_axi_wready
-                   |=> m_axi_wvalid && $stable(
-      {m_axi_wdata, m_axi_wlast}
-  ))
-  else $error("dma W changed while stalled");
+
+  // Commands in flight, in the order they were taken, to check that each gets exactly one
+  // response in that order
+  localparam int unsigned OrderDepth = 16;
+  localparam int unsigned OrderBits = $clog2(OrderDepth);
+
+  typedef struct packed {
+    logic [DmaTagBits-1:0]   tag;
+    logic [DmaWordsBits-1:0] words;
+  } order_t;
+
+  order_t rd_order[OrderDepth];
+  logic [DmaTagBits-1:0] wr_order[OrderDepth];
+  logic [OrderBits:0] rd_order_push;
+  logic [OrderBits:0] rd_order_pop;
+  logic [OrderBits:0] wr_order_push;
+  logic [OrderBits:0] wr_order_pop;
+  logic [DmaWordsBits-1:0] rd_beat;
+  order_t rd_expected;
+  logic [DmaTagBits-1:0] wr_expected;
+  logic rd_done;
+  logic wr_done;
+
+  assign rd_expected = rd_order[rd_order_pop[OrderBits-1:0]];
+  assign wr_expected = wr_order[wr_order_pop[OrderBits-1:0]];
+  assign rd_done = rd_data_valid_o && rd_data_ready_i && rd_data_o.last;
+  assign wr_done = wr_rsp_valid_o && wr_rsp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_order_push <= '0;
+      rd_order_pop <= '0;
+      wr_order_push <= '0;
+      wr_order_pop <= '0;
+      rd_beat <= '0;
+    end else begin
+      if (rd_cmd_valid_i && rd_cmd_ready_o) begin
+        rd_order[rd_order_push[OrderBits-1:0]] <= '{tag: rd_cmd_i.tag, words: rd_cmd_i.words};
+        rd_order_push <= rd_order_push + 1'b1;
+      end
+      if (rd_data_valid_o && rd_data_ready_i) begin
+        rd_beat <= rd_data_o.last ? '0 : rd_beat + 1'b1;
+      end
+      if (rd_done) begin
+        rd_order_pop <= rd_order_pop + 1'b1;
+      end
+      if (wr_cmd_valid_i && wr_cmd_ready_o) begin
+        wr_order[wr_order_push[OrderBits-1:0]] <= wr_cmd_i.tag;
+        wr_order_push <= wr_order_push + 1'b1;
+      end
+      if (wr_done) begin
+        wr_order_pop <= wr_order_pop + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (OrderBits + 1)'(rd_order_push - rd_order_pop) < (OrderBits + 1)'(OrderDepth) &&
+                   (OrderBits + 1)'(wr_order_push - wr_order_pop) < (OrderBits + 1)'(OrderDepth))
+  else $error("dma order record overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_o |->
+                   rd_order_push != rd_order_pop && rd_data_o.tag == rd_expected.tag)
+  else $error("dma read data out of command order");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_o && !rd_data_o.bounds |->
+                   rd_beat < rd_expected.words && (!rd_data_o.last || rd_beat + 1'b1 == rd_expected.words))
+  else $error("dma read command did not return exactly its words");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_o && rd_data_o.bounds |->
+                   rd_data_o.last && rd_data_o.error)
+  else $error("dma read bounds beat not last");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_o |->
+                   wr_order_push != wr_order_pop && wr_rsp_o.tag == wr_expected)
+  else $error("dma write completion out of command order");
 `endif
 
 endmodule

@@ -251,9 +251,47 @@ module ipk_dma_rd
   else $error("dma read output queue overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid && !m_axi_arready
                    |=> m_axi_arvalid && $stable(
-      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache, m_axi_arprot}
   ))
   else $error("dma AR changed while stalled");
+
+  // Bursts on the bus per ID, as the subordinate sees them
+  logic [Slots-1:0] id_busy;
+  logic [SlotBits:0] id_outstanding;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_busy <= '0;
+      id_outstanding <= '0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        id_busy[m_axi_arid[SlotBits-1:0]] <= 1'b1;
+      end
+      if (beat && m_axi_rlast) begin
+        id_busy[beat_slot] <= 1'b0;
+      end
+      if ((m_axi_arvalid && m_axi_arready) && !(beat && m_axi_rlast)) begin
+        id_outstanding <= id_outstanding + 1'b1;
+      end else if (!(m_axi_arvalid && m_axi_arready) && (beat && m_axi_rlast)) begin
+        id_outstanding <= id_outstanding - 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid |->
+                   m_axi_arid < AxiIdBits'(Slots) && !id_busy[m_axi_arid[SlotBits-1:0]])
+  else $error("dma AR on an ID that is still outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   id_outstanding + (SlotBits + 1)'(m_axi_arvalid) <= (SlotBits + 1)'(Slots))
+  else $error("dma more than eight reads outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid |->
+                   m_axi_arlen < 8'(DmaBurstBeats) && m_axi_araddr[2:0] == 3'b000 &&
+                   {1'b0, m_axi_araddr[11:0]} + 13'({m_axi_arlen[BeatBits-1:0] + 5'd1, 3'b000}) <= 13'h1000)
+  else $error("dma AR burst is not a legal INCR burst within a page");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rvalid |-> m_axi_rready)
+  else $error("dma read beat not taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_rvalid |-> id_busy[m_axi_rid[SlotBits-1:0]])
+  else $error("dma read beat on an ID with no burst");
 `endif
 
 endmodule

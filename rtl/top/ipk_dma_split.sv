@@ -152,6 +152,13 @@ module ipk_dma_split
                    {1'b0, burst_o.addr} + {{(AxiAddrBits - DmaWordsBits - 2) {1'b0}}, burst_o.beats, 3'b000}
                    <= {1'b0, window.limit})
   else $error("dma burst outside its window");
+
+  // A failed command becomes one bounds burst that ends it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load && !cmd_inside |=>
+                   burst_valid_o && burst_o.bounds && burst_o.last)
+  else $error("dma failed command not stopped at its first burst");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_valid_o && burst_o.bounds |-> burst_o.last)
+  else $error("dma bounds burst does not end its command");
 `endif
 
 endmodule

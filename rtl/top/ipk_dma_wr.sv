@@ -289,9 +289,88 @@ module ipk_dma_wr
   else $error("dma write data last does not match the command length");
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid && !m_axi_awready
                    |=> m_axi_awvalid && $stable(
-      {m_axi_awaddr, m_axi_awlen}
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache, m_axi_awprot}
   ))
   else $error("dma AW changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid && !m_axi_wready
+                   |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ))
+  else $error("dma W changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid |->
+                   m_axi_awlen < 8'(DmaBurstBeats) && m_axi_awaddr[2:0] == 3'b000 &&
+                   {1'b0, m_axi_awaddr[11:0]} + 13'({m_axi_awlen[3:0] + 5'd1, 3'b000}) <= 13'h1000)
+  else $error("dma AW burst is not a legal INCR burst within a page");
+
+  // A bounds burst puts nothing on AW, and its data never reaches W
+  logic aw_stalled;
+  logic aw_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_stalled <= 1'b0;
+    end else begin
+      aw_stalled <= m_axi_awvalid && !m_axi_awready;
+    end
+  end
+
+  assign aw_new = m_axi_awvalid && !aw_stalled;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && burst_i.bounds |=> !aw_new)
+  else $error("dma AW for a bounds burst");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !burst_i.bounds |=>
+                   aw_new && m_axi_awaddr == $past(burst_i.addr) && m_axi_awlen == 8'($past(burst_i.beats) - 1'b1))
+  else $error("dma AW does not match its burst");
+
+  // Every W beat belongs to an address already presented, with AWLEN + 1 beats a burst
+  localparam int unsigned LengthDepth = 16;
+  localparam int unsigned LengthBits = $clog2(LengthDepth);
+
+  logic [3:0] aw_length[LengthDepth];
+  logic [LengthBits:0] aw_presented;
+  logic [LengthBits:0] w_bursts;
+  logic [3:0] w_beat;
+  logic [LengthBits:0] aw_taken;
+  logic [LengthBits:0] b_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_presented <= '0;
+      w_bursts <= '0;
+      w_beat <= '0;
+      aw_taken <= '0;
+      b_taken <= '0;
+      for (int entry = 0; entry < LengthDepth; entry++) begin
+        aw_length[entry] <= '0;
+      end
+    end else begin
+      if (aw_new) begin
+        aw_length[aw_presented[LengthBits-1:0]] <= m_axi_awlen[3:0];
+        aw_presented <= aw_presented + 1'b1;
+      end
+      if (beat_sent) begin
+        w_beat <= m_axi_wlast ? '0 : w_beat + 1'b1;
+        if (m_axi_wlast) begin
+          w_bursts <= w_bursts + 1'b1;
+        end
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_taken <= aw_taken + 1'b1;
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        b_taken <= b_taken + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid |->
+                   w_bursts != aw_presented && m_axi_wlast == (w_beat == aw_length[w_bursts[LengthBits-1:0]]))
+  else $error("dma W beat without its address, or WLAST off the AWLEN beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (LengthBits + 1)'(aw_presented - w_bursts) <=
+                   (LengthBits + 1)'(Outstanding + 1))
+  else $error("dma write length record overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid |-> aw_taken != b_taken && w_bursts != b_taken)
+  else $error("dma write response before its address and last beat");
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i && !data_ready_o
                    |=> data_valid_i && $stable(
       data_i

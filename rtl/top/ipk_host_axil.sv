@@ -151,6 +151,56 @@ module ipk_host_axil
   else $error("read response dropped under back-pressure");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_take && read_take))
   else $error("read and write in one cycle");
+
+  // Manager side, held and stable until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) awvalid_i && !awready_o |=> awvalid_i && $stable(
+      awaddr_i
+  ))
+  else $error("AW changed before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid_i && !wready_o |=> wvalid_i && $stable(
+      {wdata_i, wstrb_i}
+  ))
+  else $error("W changed before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arvalid_i && !arready_o |=> arvalid_i && $stable(
+      araddr_i
+  ))
+  else $error("AR changed before it was taken");
+
+  // One register access and one response a request
+  logic [2:0] aw_count;
+  logic [2:0] w_count;
+  logic [2:0] b_count;
+  logic [2:0] ar_count;
+  logic [2:0] r_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_count <= '0;
+      w_count <= '0;
+      b_count <= '0;
+      ar_count <= '0;
+      r_count <= '0;
+    end else begin
+      aw_count <= aw_count + 3'(awvalid_i && awready_o);
+      w_count <= w_count + 3'(wvalid_i && wready_o);
+      b_count <= b_count + 3'(bvalid_o && bready_i);
+      ar_count <= ar_count + 3'(arvalid_i && arready_o);
+      r_count <= r_count + 3'(rvalid_o && rready_i);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   3'(aw_count - b_count) <= 3'd2 && 3'(w_count - b_count) <= 3'd2 && 3'(ar_count - r_count) <= 3'd2)
+  else $error("more requests taken than the holding registers keep");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid_o |-> aw_count != b_count && w_count != b_count)
+  else $error("write response without its request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_o |-> ar_count != r_count)
+  else $error("read response without its request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_take |->
+                   3'(aw_count - b_count) == 3'd1 && 3'(w_count - b_count) == 3'd1)
+  else $error("register write without exactly one AW and one W");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_take |-> 3'(ar_count - r_count) == 3'd1)
+  else $error("register read without exactly one AR");
 `endif
 
 endmodule
