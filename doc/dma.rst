@@ -141,3 +141,9 @@ empty windows, address wrap past 2^40, misaligned and zero-length commands, a
 window that shrinks under a read and under a write, eight reads outstanding,
 back-to-back issue, and a reset in mid-traffic followed by commands raised in
 the first cycle after reset.
+
+The port rules, the read order and the window rule are also properties. They
+are concurrent assertions at the end of the unit's modules, so test-dma and
+every top-level test check them, and ``make formal-dma`` proves them with
+SymbiYosys at full size, the AR side without a bound and the rest to a depth
+of 10 or 12 cycles (see the formal document).

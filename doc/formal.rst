@@ -277,3 +277,208 @@ The job controller is outside the miter, so staging, key-slot requests, the
 entropy port of the core and the order of calls within a job are not proved
 here. The simulation tests of the control trace cover them (see the test
 plan).
+
+Bus manager proofs
+------------------
+
+``make formal-dma`` checks ``ipk_dma`` whole, both splitters and both engines,
+against models of its two neighbours. The read harness
+(``formal/dma/ipk_dma_read_check.sv``) drives the read command port and plays
+an AXI4 subordinate on AR and R. The write harness
+(``formal/dma/ipk_dma_write_check.sv``) drives the write command and data
+ports and plays the subordinate on AW, W and B. The other half of the unit is
+tied off in each. Every property is a clocked ``assert property`` of one
+expression over the ports and a few model registers, and the same property is
+written as concurrent SVA at the end of the RTL modules (see the last table of
+this section), so the unit test and every top-level test run it too.
+
+Environment
+~~~~~~~~~~~
+
+The models assume only what the specification lets the unit expect.
+
+* The client holds a command, and a write beat, stable until it is taken.
+  Command tags count the accepted commands from 0, so the expected tag of the
+  next response is the count of finished ones. The unit carries tags as plain
+  payload, so nothing is lost by fixing them. At most 15 commands are in
+  flight, so no two of them share a tag.
+* The subordinate answers on R only for an ID with an open burst, with RLAST on
+  the burst's last beat, and holds R stable until it is taken. It gives a B only
+  when both the address and the last beat of a burst have been taken, with ID 0.
+  Data, RRESP and BRESP are free.
+* Reset is asserted in the first cycle and is free after that, so the proofs
+  cover a reset in mid-traffic as well. The models reset with the unit.
+* Two contexts are open and the other fourteen windows are closed. Both open
+  windows are free in every cycle, so they can shrink, grow or wrap past 2^40
+  under a command. Only the bounds task restricts them (below).
+* Data steers nothing in the unit, so one bit of each data word is left free
+  and the others are 0.
+
+Properties
+~~~~~~~~~~
+
+.. csv-table:: ipk_dma properties
+   :header: "Task", "Property", "Kind"
+   :widths: 14, 66, 20
+
+   "read_ports", "AR is held with its whole payload until ARREADY. Every AR is a legal INCR burst of size 3 and at most 16 beats that stays in its 4 KiB page. At most eight reads are outstanding (AR taken, RLAST not yet taken), counting the AR on the bus. No AR uses an ID that still has a burst open, so R of one ID keeps its AR order and every AR gets exactly one R burst. Every R beat is taken.", "unbounded, k-induction"
+   "read_order", "Each read command gets exactly one last beat, and responses come in command order (the tag of every beat is the count of finished commands). A command that passes its checks returns exactly ``words`` beats. A bounds beat is last and has ``error`` set. The client's data is held until taken.", "bounded, 12 steps"
+   "write_ports", "AW and W are held with their whole payload until ready. Every AW is a legal INCR burst like AR, with AWID 0, and WSTRB is all ones. No W beat leaves before the address of its burst has been put on AW, and every W burst has exactly AWLEN + 1 beats with WLAST on the last. Each write command gets exactly one completion, in command order, held until taken.", "bounded, 12 steps"
+   "bounds", "A write command that fails its window check, or has 0 or more than 128 words or a misaligned address, puts nothing on AW or W and completes with ``error`` and ``bounds`` set. Every burst put on AW lies inside its command and inside its context's window as it was in the cycle the burst was split.", "bounded, 10 steps"
+
+In the bounds task the client has one write command in flight and takes the
+next only after the completion and all data beats of the last. The AW channel
+carries no tag, so this is how the harness knows which command a burst belongs
+to. Windows may only narrow there (base never falls and limit never rises), so
+a command that fails when it is taken still fails when the splitter checks it
+one or more cycles later. Growing windows and overlapping commands are left to
+the other write task and to test-dma.
+
+Reach checks
+~~~~~~~~~~~~
+
+Each harness has cover statements that the cover tasks must reach within 20
+steps, or ``make formal-dma`` fails, so an over-constrained environment
+cannot pass silently.
+
+.. csv-table:: Reach checks
+   :header: "Task", "Cover"
+   :widths: 16, 84
+
+   "read_reach", "eight reads outstanding; the last beat of a good command of four or more words taken by the client; a bounds beat after beats of an earlier burst of the same command"
+   "write_reach", "eight write bursts taken on AW without a B; a W burst of four or more beats finishing while its AW still waits for AWREADY; a good completion of the third command"
+   "bounds_reach", "a bounds completion of a command that already sent bursts on W (the window shrank under it); the completion of a failed command of 17 to 128 words"
+
+Size and depth
+~~~~~~~~~~~~~~
+
+The unit has no size parameters of its own, so the proofs run at full size:
+40-bit addresses, eight read slots, 16-beat bursts, 128-word commands, the
+32-beat write buffer and the eight-entry write queues. Only the environment is
+small (two open contexts, one free data bit).
+
+The read_ports task is unbounded. It is k-induction with smtbmc and Yices over
+three steps, with helper assertions that tie the subordinate model to the read
+engine's slots: a model ID is open exactly when its slot is in use, not a
+bounds slot, not complete and not still on AR, the model's beat count equals
+the slot's, the allocation pointer is the head pointer plus the slots in use,
+and the splitter's rest is aligned and covers its remaining words. The helpers
+are proved along with the properties.
+
+The other tasks are bounded model checks from reset, to a depth of 12 cycles
+for read_order and write_ports and 10 cycles for bounds. That depth reaches
+several bursts outstanding, commands of several short bursts and a window that
+shrinks under a command, but not eight bursts outstanding (the reach checks
+need 14 steps for eight reads) and not a full 16-beat write burst, which needs
+about 36 cycles from its command. The depths were chosen while the shared
+machine ran at a load average near 50, where step 11 of the bounds task alone
+took minutes of wall time. We wrote induction helpers for the write engine (each
+route entry and buffered beat numbered by its burst, the tag order along the
+track and response queues), but neither Yices nor Bitwuzla finished the
+induction step within 10 minutes on the shared machine, so the write proofs
+stay bounded. An unbounded write proof is open work.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Data values are not followed through the read buffer, so the proofs do not
+show that a beat carries the data of its own address. test-dma checks that
+against its memory model with reordered and interleaved R. Error flags and
+``error_addr`` are checked only on bounds beats. Progress is not proved, so a
+unit that stops answering would pass these tasks, and the cycle watchdogs of
+the tests cover that. The read splitter's window rule is not proved, only the
+write side's.
+
+Results
+~~~~~~~
+
+These figures come from one run of ``make JOBS=1 formal-dma`` on the shared
+machine at a load average near 27 on 8 cores, with SymbiYosys running one task
+at a time. The whole target took 3 min 29 s of wall time and 1 min 48 s of
+solver and Yosys CPU time.
+
+.. csv-table:: Run of make formal-dma
+   :header: "Task", "Result"
+   :widths: 25, 75
+
+   "read_ports", "PASS, base case and induction step"
+   "read_order", "PASS to step 12"
+   "read_reach", "PASS, covers in steps 11, 13 and 14"
+   "write_ports", "PASS to step 12"
+   "write_reach", "PASS, covers in steps 11, 13 and 14"
+   "bounds", "PASS to step 10"
+   "bounds_reach", "PASS, covers in steps 7 and 10"
+
+``make formal-axi`` passes in about 10 s, the PDR proof in 5 s of CPU time and
+the reach task in 2 s.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each property family was checked against one deliberate test bug, applied to
+a copy of the RTL outside the repository and run with the task named. These
+bugs are not in the product. The read port bug was run with read_order, which
+checks the port assertions of read_ports as well, because the base case of the
+induction task covers only three cycles.
+
+.. csv-table:: Deliberate test bugs and the tasks that must fail on them
+   :header: "Family", "Bug", "Task", "Result"
+   :widths: 16, 44, 14, 26
+
+   "read ports", "``ipk_dma_rd``: AR may be reloaded while it waits (``ar_free`` tied high)", "read_order", "FAIL in step 7, AR held and stable"
+   "read order", "``ipk_dma_rd``: every burst's final beat is marked last, not only the command's", "read_order", "FAIL in step 10, exactly ``words`` beats"
+   "write bursts", "``ipk_dma_wr``: a buffered beat is marked last only at the end of the command", "write_ports", "FAIL in step 7, AWLEN + 1 beats"
+   "bounds", "``ipk_dma_split``: the whole-command check is dropped (``split_bounds`` loaded with 0)", "bounds", "FAIL in step 6, failed command puts nothing on AW"
+   "AXI4-Lite", "``ipk_host_axil``: B dropped without BREADY", "formal-axi prove", "FAIL in step 6, B held and stable"
+   "AXI4-Lite", "``ipk_host_axil``: a register write taken while B is still pending", "formal-axi prove", "FAIL in step 7, B held and stable"
+
+The FIFO copy
+~~~~~~~~~~~~~
+
+The harness helpers look into the engine's queues, and yosys-slang cannot
+refer to an unpacked array that it maps to a memory. ``make formal-dma``
+therefore builds the unit with a copy of ``ipk_fifo`` in which the entry array
+is one packed array. The make rule makes the copy with ``sed`` and checks that
+the declaration is the only line that differs.
+
+Register port proof
+-------------------
+
+``make formal-axi`` checks the AXI4-Lite subordinate ``ipk_host_axil`` against
+a manager that holds AW, W and AR with their payload until they are taken
+(``formal/axi/ipk_host_axil_check.sv``). The register block's response is free
+in every cycle. The proof is unbounded, with ABC's PDR.
+
+* No ready or valid is raised while the port is in reset.
+* B and R are held with their payload until BREADY or RREADY.
+* At most two writes and two reads are taken and not yet answered, and B and R
+  come only for a taken request.
+* Each register access is exactly one held request, a write with exactly one
+  AW and one W, and carries that request's address, data and strobes.
+* BRESP, RRESP and RDATA are those the register block returned for the access.
+
+The reach task finds B and R taken in one cycle with SLVERR, and two writes
+and two reads open at once, within 12 steps.
+
+SVA in simulation
+-----------------
+
+Each property above is also concurrent SVA at the end of its RTL module, with
+small counters and order records of its own under ``ifndef SYNTHESIS``. They
+run in test-dma, in the host unit test and in every top-level test. The
+properties about the client and the bus neighbours are assertions there, so a
+testbench that breaks a port rule fails too. The bounds property is split in
+three in simulation: a failed command becomes one bounds burst that ends it
+(``ipk_dma_split``), a bounds burst puts nothing on AW and every other burst
+reaches AW unchanged in the next cycle (``ipk_dma_wr``), and every W burst has
+exactly AWLEN + 1 beats.
+
+.. csv-table:: Where each property is asserted in the RTL
+   :header: "Property", "Module"
+   :widths: 60, 40
+
+   "AR held and stable, legal AR burst, eight reads outstanding, no AR on an open ID, R taken, R only for an open ID", "ipk_dma_rd"
+   "AW and W held and stable, legal AW burst, W only after its AW, AWLEN + 1 beats, B only when owed, bounds burst makes no AW", "ipk_dma_wr"
+   "failed command ends in one bounds burst, a bounds burst is last, bursts inside the window", "ipk_dma_split"
+   "one response a command in command order, exactly ``words`` beats, bounds beat last", "ipk_dma"
+   "AXI4-Lite manager rules, B and R held and stable, one access and one response a request", "ipk_host_axil"
