@@ -370,9 +370,10 @@ for read_order and write_ports and 10 cycles for bounds. That depth reaches
 several bursts outstanding, commands of several short bursts and a window that
 shrinks under a command, but not eight bursts outstanding (the reach checks
 need 14 steps for eight reads) and not a full 16-beat write burst, which needs
-about 36 cycles from its command. The depths were chosen while the shared
-machine ran at a load average near 50, where step 11 of the bounds task alone
-took minutes of wall time. We wrote induction helpers for the write engine (each
+about 36 cycles from its command. Each further step takes about twice as long
+as the one before. In a trial on the shared machine, read_order spent 70 s on
+step 13 and was stopped after 2 min 20 s on step 14, so a depth of 16 would
+take far longer than the five minutes a task may use in CI. We wrote induction helpers for the write engine (each
 route entry and buffered beat numbered by its burst, the tag order along the
 track and response queues), but neither Yices nor Bitwuzla finished the
 induction step within 10 minutes on the shared machine, so the write proofs
