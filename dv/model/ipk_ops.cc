@@ -3,6 +3,7 @@
 #include <openssl/ecdsa.h>
 #include <openssl/err.h>
 
+#include <algorithm>
 #include <stdexcept>
 
 namespace ipk {
@@ -109,6 +110,67 @@ Bn montgomery_form(const Bn& value, const Bn& modulus, int words) {
   Bn shifted;
   BN_lshift(shifted.get(), value.get(), 64 * words);
   return bn_mod(shifted, modulus);
+}
+
+int unit_order_words(const Curve& curve) { return std::max(curve.field_words(), curve.order_words()); }
+
+Bn draw_below(const WordSource& word, size_t& next, int words, int bits, const Bn& bound, int max_candidates,
+              int& rejected) {
+  for (int candidate = 0; candidate < max_candidates; ++candidate) {
+    Words values(words);
+    for (int i = 0; i < words; ++i) values[i] = word(next++);
+    Bn value = Bn::from_words(values);
+    BN_mask_bits(value.get(), bits);
+    bool accepted = !value.is_zero() && (bound.is_zero() || value < bound);
+    if (accepted) return value;
+    ++rejected;
+  }
+  return Bn(0);
+}
+
+SignDraws predict_sign_draws(const Curve& curve, const Bn& key, const Bn& digest, int digest_bits,
+                             const WordSource& word, int max_attempts) {
+  constexpr int kCandidates = 1000;
+  const Bn& n = curve.order();
+  int wn = curve.order_words();
+  int wp = curve.field_words();
+  int units = unit_order_words(curve);
+  int rw = (units + 1) / 2 + 1;
+  Bn e = truncate_digest(curve, digest, digest_bits);
+
+  SignDraws draws;
+  size_t next = 1;
+  for (int attempt = 0; attempt < max_attempts; ++attempt) {
+    SignAttempt round;
+    round.first_word = next;
+    round.k = draw_below(word, next, wn, curve.order_bits(), n, kCandidates, round.rejected);
+    round.beta = draw_below(word, next, wn, curve.order_bits(), n, kCandidates, round.rejected);
+
+    // t, then one mask word for each of the units + 1 + rw low words, then the load mask
+    next += rw + (units + 1 + rw) + wn;
+
+    // lambda against p, or any nonzero element of degree below m
+    Bn field_bound = curve.binary() ? Bn(0) : curve.field();
+    round.lambda = draw_below(word, next, wp, curve.degree(), field_bound, kCandidates, round.rejected);
+    round.words = next - round.first_word;
+    if (round.k.is_zero() || round.beta.is_zero() || round.lambda.is_zero()) {
+      draws.attempts.push_back(round);
+      break;
+    }
+
+    round.r = bn_mod(curve.mul_generator(round.k).x, n);
+    Bn sum = bn_mod(bn_add(e, bn_mod_mul(round.r, key, n)), n);
+    round.s = bn_mod_mul(bn_mod_inverse(round.k, n), sum, n);
+    draws.attempts.push_back(round);
+    if (!round.r.is_zero() && !round.s.is_zero()) {
+      draws.finished = true;
+      draws.r = round.r;
+      draws.s = round.s;
+      break;
+    }
+  }
+  draws.words = next;
+  return draws;
 }
 
 bool signature_valid(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q) {

@@ -1,6 +1,9 @@
 // Predicted outcome of one engine operation, from the specification
 #pragma once
 
+#include <cstddef>
+#include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -39,6 +42,43 @@ struct Signature {
   Bn r;
   Bn s;
 };
+
+// Random words of one signing job in the order the core takes them from its rng port. Word 0
+// is the dummy-row seed. Each attempt then draws k and beta by rejection in [1, n - 1], the
+// blinding factor t, the mask of the blinding preparation, the load mask and lambda, and a zero
+// r or s starts another attempt at step 0 with no new seed.
+using WordSource = std::function<uint64_t(size_t)>;
+
+struct SignAttempt {
+  size_t first_word = 0;
+  size_t words = 0;
+  int rejected = 0;  // candidates of k, beta and lambda drawn again
+  Bn k;
+  Bn beta;
+  Bn lambda;
+  Bn r;
+  Bn s;
+};
+
+struct SignDraws {
+  std::vector<SignAttempt> attempts;
+  size_t words = 0;  // seed included
+  bool finished = false;
+  Bn r;
+  Bn s;
+};
+
+// Units' word count of n, max(wp, wn), which the blinding words follow
+int unit_order_words(const Curve& curve);
+
+// Candidates are words of the source, least significant first, with the bits from bits up
+// cleared. A prime-field or mod-n value is accepted in [1, bound - 1], a binary lambda when it
+// is not zero. Gives up after max_candidates and returns 0.
+Bn draw_below(const WordSource& word, size_t& next, int words, int bits, const Bn& bound, int max_candidates,
+              int& rejected);
+
+SignDraws predict_sign_draws(const Curve& curve, const Bn& key, const Bn& digest, int digest_bits,
+                             const WordSource& word, int max_attempts = 4);
 
 // OpenSSL signature with a nonce chosen by the caller, so seeded runs repeat exactly.
 // The digest is given as ECDSA_do_sign_ex takes it, in whole bytes.

@@ -4,6 +4,7 @@
 #include <openssl/err.h>
 
 #include <cstdio>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -499,6 +500,97 @@ void test_blinding(Checker& checker) {
   checker.check(bn_mod_mul(form, r_inverse, p256.order()) == x, "P-256: Montgomery form times R^-1 mod n gives x");
 }
 
+
+// Words of a signing job's rng port: the listed ones first, then seeded random words
+WordSource listed_words(std::vector<uint64_t> listed, uint64_t seed) {
+  auto tail = std::make_shared<std::vector<uint64_t>>();
+  auto random = std::make_shared<Random>(seed);
+  return [listed, tail, random](size_t index) {
+    if (index < listed.size()) return listed[index];
+    while (tail->size() <= index - listed.size()) tail->push_back(random->word());
+    return (*tail)[index - listed.size()];
+  };
+}
+
+// Digest of whole bytes whose leftmost bitlen(n) bits are e
+Bn digest_for(const Curve& curve, const Bn& e, int bits) {
+  Bn digest;
+  BN_lshift(digest.get(), e.get(), bits - curve.order_bits());
+  return digest;
+}
+
+// The signing draws of the randomization rules: k from the first wn words after the seed, a
+// candidate of 0 or n drawn again, one attempt of 2 wn + rw + (wn + 1 + rw) + wn + wp words,
+// and a digest of -r d mod n that makes s zero and the job draw again
+void test_sign_draws(Checker& checker) {
+  Random random(kSeed + 6);
+  const std::pair<const char*, int> words_per_attempt[] = {
+      {"prime256v1", 27}, {"secp224r1", 27}, {"sect233r1", 27}, {"sect283r1", 34}};
+  for (const auto& row : words_per_attempt) {
+    Curve curve = Curve::named(row.first);
+    std::string tag = std::string(row.first) + ": ";
+    const Bn& n = curve.order();
+    int wn = curve.order_words();
+    int bits = digest_bits_for(curve);
+    Bn d = random.nonzero_below(n);
+    Affine q = curve.mul_generator(d);
+
+    // First attempt accepted: k is words 1 to wn with the bits from bitlen(n) up cleared
+    Words k_words(wn);
+    std::vector<uint64_t> listed = {0x5eed};
+    Bn k;
+    do {
+      for (auto& w : k_words) w = random.word();
+      k = Bn::from_words(k_words);
+      BN_mask_bits(k.get(), curve.order_bits());
+    } while (k.is_zero() || k >= n);
+    listed.insert(listed.end(), k_words.begin(), k_words.end());
+    Bn beta = random.nonzero_below(n);
+    Words beta_words = beta.words(wn);
+    listed.insert(listed.end(), beta_words.begin(), beta_words.end());
+    for (int i = 0; i < row.second - 2 * wn; ++i) listed.push_back(random.word() | 1);
+
+    Bn digest = random.bits(bits);
+    SignDraws plain = predict_sign_draws(curve, d, digest, bits, listed_words(listed, random.word()));
+    checker.check(plain.finished && plain.attempts.size() == 1, tag + "one attempt");
+    checker.check(plain.attempts[0].k == k && plain.attempts[0].beta == beta, tag + "k and beta from words 1 to 2 wn");
+    checker.check(plain.words == size_t(1 + row.second), tag + std::to_string(plain.words) + " words with the seed");
+    checker.check(plain.r == bn_mod(curve.mul_generator(k).x, n), tag + "r = x(k G) mod n");
+    checker.check(openssl_verify(curve, digest, bits, plain.r, plain.s, q) == 1, tag + "signature accepted by OpenSSL");
+
+    // Candidates 0 and n are drawn again
+    std::vector<uint64_t> rejecting = {0x5eed};
+    for (int i = 0; i < wn; ++i) rejecting.push_back(0);
+    Words n_words = n.words(wn);
+    rejecting.insert(rejecting.end(), n_words.begin(), n_words.end());
+    rejecting.insert(rejecting.end(), listed.begin() + 1, listed.end());
+    SignDraws retried = predict_sign_draws(curve, d, digest, bits, listed_words(rejecting, random.word()));
+    checker.check(retried.attempts[0].rejected == 2 && retried.attempts[0].k == k, tag + "k after candidates 0 and n");
+    checker.check(retried.words == plain.words + 2 * wn, tag + "two rejected candidates take 2 wn words");
+
+    // e = -r d mod n gives s = 0 in the first attempt, so a second one follows at once
+    Bn e = bn_mod(bn_sub(n, bn_mod_mul(plain.r, d, n)), n);
+    Bn zeroing = digest_for(curve, e, bits);
+    SignDraws redrawn = predict_sign_draws(curve, d, zeroing, bits, listed_words(listed, random.word()));
+    checker.check(redrawn.attempts.size() == 2 && redrawn.attempts[0].s.is_zero() && redrawn.finished,
+                  tag + "s = 0 in the first attempt, a second attempt finishes");
+    checker.check(redrawn.attempts[1].first_word == size_t(1 + row.second), tag + "second attempt starts after the first");
+    checker.check(openssl_verify(curve, zeroing, bits, redrawn.r, redrawn.s, q) == 1,
+                  tag + "redrawn signature accepted by OpenSSL");
+    checker.check(redrawn.attempts[1].k != k, tag + "the second attempt has its own k");
+  }
+
+  // A binary lambda is any nonzero element of degree below m
+  Curve b233 = Curve::named("sect233r1");
+  std::vector<uint64_t> ones(1 + 27, ~uint64_t(0));
+  for (int i = 1; i <= 8; ++i) ones[i] = 1;
+  SignDraws all_ones = predict_sign_draws(b233, Bn(1), Bn(1), 240, listed_words(ones, 1));
+  Bn top;
+  BN_set_bit(top.get(), 233);
+  checker.check(all_ones.attempts[0].lambda == bn_sub(top, Bn(1)) && all_ones.attempts[0].rejected == 0,
+                "sect233r1: lambda of all ones below x^233 accepted");
+}
+
 }  // namespace
 
 void test_jobs(Checker& checker);
@@ -512,6 +604,7 @@ int main() {
     test_verify_ranges(checker);
     test_point_mul(checker);
     test_blinding(checker);
+    test_sign_draws(checker);
     test_jobs(checker);
   } catch (const TestAbort& stop) {
     std::printf("FAIL test stopped: %s\n%d passed, %d failed\n", stop.reason.c_str(), stop.passed, stop.failed);

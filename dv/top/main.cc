@@ -49,6 +49,7 @@ int test_sign_field_words(int argc, char** argv, const Options& options);
 int test_loaded_wide(int argc, char** argv, const Options& options);
 int test_loaded_wide_nine(int argc, char** argv, const Options& options);
 int test_sign_top_word(int argc, char** argv, const Options& options);
+int test_sign_redraw(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -101,6 +102,7 @@ int main(int argc, char** argv) {
       {"loaded-wide", ipk::test_loaded_wide},
       {"loaded-wide-nine", ipk::test_loaded_wide_nine},
       {"sign-top-word", ipk::test_sign_top_word},
+      {"sign-redraw", ipk::test_sign_redraw},
   };
 
 #ifdef IPK_TRACE_BUILD
