@@ -395,6 +395,7 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
   if (writer) prediction.slot = d.slot;
 
   dispatched = true;
+  prediction.reaches_dispatch = true;
 
   // 6. Reads of the table body and the operands
   if ((loaded && memory.read_fails(d.curve_addr + 8, table_length - 1)) ||
@@ -579,6 +580,61 @@ Prediction predict_job(const Descriptor& d, const JobSetting& setting) {
     prediction.also.insert(Status::kEntropyFail);
   }
   return prediction;
+}
+
+void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<ZeroizeJob>& jobs) {
+  for (int index = 0; index < kKeySlots; ++index) {
+    if (!((cleared >> index) & 1)) continue;
+
+    // The slots hold the effect of every predicted job. A writer cut short gets one GEN step
+    // (its reservation) where the prediction counted two, and the zeroize adds one.
+    int gen_step = 1;
+    bool renewed = false;
+    for (const ZeroizeJob& job : jobs) {
+      const Descriptor& d = *job.descriptor;
+      Prediction& prediction = *job.prediction;
+      Op op = static_cast<Op>(d.opcode);
+      bool writer = op == Op::kKeyGen || op == Op::kKeyLoad;
+      bool reader = (op == Op::kSign || op == Op::kEcdh) && (d.flags & Descriptor::kKeyInSlot);
+      if (d.slot != index || !(writer || reader)) continue;
+      if (writer && job.stage == ZeroizeStage::kWaiting && prediction.status == Status::kKeyPolicy &&
+          !prediction.reaches_dispatch) {
+        throw std::logic_error("a writer refused before the zeroize must be predicted again after it");
+      }
+      if (!prediction.reaches_dispatch) continue;
+
+      if (writer) {
+        switch (job.stage) {
+          case ZeroizeStage::kWaiting: renewed = true; break;
+          case ZeroizeStage::kRunning:
+            fail(prediction, Status::kKeyPolicy);
+            prediction.also.clear();
+            --gen_step;
+            renewed = false;
+            break;
+          case ZeroizeStage::kFinal: renewed = false; break;
+          default: throw std::logic_error("a writer in flight at a zeroize needs a known stage");
+        }
+        continue;
+      }
+
+      // A reader behind a writer that goes ahead after the sweep uses the writer's key
+      if (renewed || job.stage == ZeroizeStage::kFinal) continue;
+      // A status that may already be final keeps its result check, and KEY_POLICY is accepted too
+      if (job.stage == ZeroizeStage::kMaybeFinal) {
+        prediction.also.insert(Status::kKeyPolicy);
+        prediction.note = "zeroize near the end of the job";
+        continue;
+      }
+      fail(prediction, Status::kKeyPolicy);
+      prediction.also.clear();
+    }
+
+    KeySlot& slot = slots[index];
+    uint8_t gen = static_cast<uint8_t>(slot.gen + gen_step);
+    if (!renewed) slot = KeySlot();
+    slot.gen = gen;
+  }
 }
 
 bool predict_entropy_failure(Prediction& prediction, const Descriptor& d, KeySlots& slots) {

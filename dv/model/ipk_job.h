@@ -142,6 +142,9 @@ struct Prediction {
   Affine public_key;
   int slot = -1;
 
+  // The job passes the checks made before dispatch (steps 1 to 5)
+  bool reaches_dispatch = false;
+
   // Start of the failing range of a BOUNDS job, as ERR_ADDR captures it
   uint64_t error_address = 0;
 
@@ -170,6 +173,29 @@ Prediction predict_job(const Descriptor& descriptor, const JobSetting& setting);
 // health failure known to overlap the job. A writer then wipes its slot. Returns false when
 // the job would not have reached a core with OK in reach, and leaves it unchanged.
 bool predict_entropy_failure(Prediction& prediction, const Descriptor& descriptor, KeySlots& slots);
+
+// Where a job stood when a zeroize was accepted, as far as the testbench can tell
+enum class ZeroizeStage {
+  kWaiting,     // not dispatched
+  kRunning,     // dispatched, status not final
+  kNotFinal,    // status not final, dispatch not known
+  kMaybeFinal,  // the status may have become final
+  kFinal,       // status final, for example its result write had begun
+};
+
+struct ZeroizeJob {
+  const Descriptor* descriptor = nullptr;
+  Prediction* prediction = nullptr;
+  ZeroizeStage stage = ZeroizeStage::kNotFinal;
+};
+
+// Zeroize of the slots in the mask with the given jobs in flight, in dispatch order. Every
+// job holding a cleared slot whose status is not final ends KEY_POLICY: readers dispatched
+// before the zeroize, readers not yet dispatched (they find the slot empty) and the writer of
+// a pending slot, whose later wipe is ignored. A writer not yet dispatched goes ahead after
+// the sweep, and the readers behind it use its key. A writer's stage must be kWaiting,
+// kRunning or kFinal, because the slot's state depends on it.
+void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<ZeroizeJob>& jobs);
 
 // Checks a written result block; for a key writer also records Q in the slot
 bool check_result(const Prediction& prediction, const std::vector<uint64_t>& written, KeySlots* slots, std::string& why);

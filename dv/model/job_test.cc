@@ -4,6 +4,7 @@
 #include <cstring>
 #include <map>
 #include <set>
+#include <stdexcept>
 
 #include "ipk_check.h"
 #include "ipk_job.h"
@@ -559,6 +560,78 @@ void test_key_slots(Checker& checker) {
   checker.check(!predict_job(bad, bench.setting).accepts(Status::kEntropyFail), "ENTROPY_FAIL not accepted for a bad descriptor");
 }
 
+
+// Zeroize with jobs in flight: readers and a pending writer end KEY_POLICY, a final job keeps
+// its status, a writer not yet dispatched goes ahead and the reader behind it uses its key
+void test_zeroize_in_flight(Checker& checker) {
+  Random random(kSeed + 3);
+  Bench bench(2);
+  const Curve& p256 = *rom_curve(kCurveP256);
+  Bn d = random.nonzero_below(p256.order());
+  bench.memory.put(kOperands, d, 4);
+  Descriptor load3 = key_job(IPK_OP_KEY_LOAD, kCurveP256, 3, IPK_DESC_FLAG_USAGE_SIGN);
+  Descriptor load4 = key_job(IPK_OP_KEY_LOAD, kCurveP256, 4, IPK_DESC_FLAG_USAGE_SIGN);
+  predict_job(load3, bench.setting);
+  predict_job(load4, bench.setting);
+  checker.check(bench.slots[3].gen == 2 && bench.slots[4].gen == 2, "zeroize: two loaded slots at GEN 2");
+
+  Descriptor sign3 = key_job(IPK_OP_ECDSA_SIGN, kCurveP256, 3, IPK_DESC_FLAG_KEY_IN_SLOT);
+  sign3.digest_bits = 256;
+  Descriptor sign4 = sign3;
+  sign4.slot = 4;
+  Descriptor sign5 = sign3;
+  sign5.slot = 5;
+  Descriptor load5 = load4;
+  load5.slot = 5;
+  std::vector<Descriptor> descriptors = {sign3, sign3, sign3, sign3, load4, sign4, load5, sign5};
+  std::vector<Prediction> predictions;
+  for (const Descriptor& descriptor : descriptors) predictions.push_back(predict_job(descriptor, bench.setting));
+  checker.check(bench.slots[4].gen == 4 && bench.slots[5].gen == 2, "zeroize: GEN 4 and 2 counted for the writers");
+  std::vector<ZeroizeStage> stages = {ZeroizeStage::kFinal,   ZeroizeStage::kRunning, ZeroizeStage::kNotFinal,
+                                      ZeroizeStage::kMaybeFinal, ZeroizeStage::kRunning, ZeroizeStage::kWaiting,
+                                      ZeroizeStage::kWaiting, ZeroizeStage::kWaiting};
+  std::vector<ZeroizeJob> in_flight;
+  for (size_t i = 0; i < descriptors.size(); ++i) in_flight.push_back({&descriptors[i], &predictions[i], stages[i]});
+  predict_zeroize(bench.slots, (1u << 3) | (1u << 4) | (1u << 5), in_flight);
+
+  checker.check(predictions[0].status == Status::kOk && predictions[0].check == ResultCheck::kSignature,
+                "zeroize: a final signer keeps OK and its check");
+  checker.check(predictions[1].status == Status::kKeyPolicy && predictions[1].also.empty() &&
+                    predictions[1].result_words == 0,
+                "zeroize: a running signer ends KEY_POLICY");
+  checker.check(predictions[2].status == Status::kKeyPolicy && predictions[2].also.empty(),
+                "zeroize: a signer whose status is not final ends KEY_POLICY");
+  checker.check(predictions[3].status == Status::kOk && predictions[3].accepts(Status::kKeyPolicy) &&
+                    predictions[3].check == ResultCheck::kSignature,
+                "zeroize: a signer that may be final accepts OK with its check, or KEY_POLICY");
+  checker.check(predictions[4].status == Status::kKeyPolicy && predictions[4].result_words == 0,
+                "zeroize: the writer of a pending slot ends KEY_POLICY");
+  checker.check(predictions[5].status == Status::kKeyPolicy, "zeroize: a signer held behind that writer finds the slot empty");
+  checker.check(predictions[6].status == Status::kOk && predictions[7].status == Status::kOk,
+                "zeroize: a writer not yet dispatched goes ahead and its signer uses the new key");
+  checker.check(bench.slots[3].meta() == (3u << IPK_KEY_META_GEN_SHIFT), "zeroize: slot 3 empty at GEN 3");
+  checker.check(bench.slots[4].meta() == (4u << IPK_KEY_META_GEN_SHIFT),
+                "zeroize: slot 4 empty at GEN 4, the cut writer counting its reservation only");
+  checker.check(bench.slots[5].valid && bench.slots[5].d_known && bench.slots[5].gen == 3,
+                "zeroize: slot 5 valid with the new key at GEN 3");
+
+  // A writer refused against the old owner would need a new prediction
+  Bench foreign(1);
+  foreign.memory.put(kOperands, d, 4);
+  predict_job(load3, bench.setting);
+  foreign.slots = bench.slots;
+  Descriptor refused = load3;
+  Prediction refusal = predict_job(refused, foreign.setting);
+  std::vector<ZeroizeJob> waiting = {{&refused, &refusal, ZeroizeStage::kWaiting}};
+  bool thrown = false;
+  try {
+    predict_zeroize(foreign.slots, 1u << 3, waiting);
+  } catch (const std::logic_error&) {
+    thrown = true;
+  }
+  checker.check(refusal.status == Status::kKeyPolicy && thrown, "zeroize: a refused waiting writer is not guessed");
+}
+
 }  // namespace
 
 void test_jobs(Checker& checker) {
@@ -575,4 +648,5 @@ void test_jobs(Checker& checker) {
   test_descriptor_checks(checker);
   test_loaded_curves(checker);
   test_key_slots(checker);
+  test_zeroize_in_flight(checker);
 }

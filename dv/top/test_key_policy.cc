@@ -70,16 +70,19 @@ int test_key_policy(int argc, char** argv, const Options& options) {
   checker.check(h.read(IPK_KEY_META(4)) == meta4, "slot 4 metadata unchanged after refused jobs");
   checker.check(h.read(IPK_KEY_META(7)) == 0, "slot 7 empty after refused loaded-curve writers");
 
-  // The owner's keys still work: the signature verifies against d G, the shared x against d Q
-  engine.slots[3].q = p256.mul_generator(sign_key);
-  engine.slots[3].q_known = true;
+  // The owner's keys still work: the model checks the signature against d G from the key
+  // load, and the shared x against x(d Q)
   int sign_job = engine.submit(1, bench.sign(1, kCurveP256, bench.random.bits(bits), bits, Bn(0), 3));
-  engine.jobs[sign_job].prediction.check = ResultCheck::kSignature;
-  engine.jobs[sign_job].prediction.public_key = p256.mul_generator(sign_key);
+  const Prediction& signing = engine.jobs[sign_job].prediction;
+  checker.check(signing.status == Status::kOk && signing.check == ResultCheck::kSignature &&
+                    signing.public_key.x == p256.mul_generator(sign_key).x,
+                "model checks the owner's signature against the loaded key");
   Affine peer = p224.mul_generator(bench.random.nonzero_below(p224.order()));
   int ecdh_job = engine.submit(1, bench.ecdh(1, kCurveP224, peer, Bn(0), 4));
-  engine.jobs[ecdh_job].prediction.result = p224.mul(ecdh_key, peer).x.words(p224.field_words());
-  engine.jobs[ecdh_job].prediction.check = ResultCheck::kExact;
+  const Prediction& exchange = engine.jobs[ecdh_job].prediction;
+  checker.check(exchange.status == Status::kOk && exchange.check == ResultCheck::kExact &&
+                    exchange.result == p224.mul(ecdh_key, peer).x.words(p224.field_words()),
+                "model predicts the owner's shared x from the loaded key");
   engine.doorbell(1);
   engine.wait_all(1500000);
   checker.check(engine.jobs[sign_job].record.status == IPK_STATUS_OK, "owner signs with slot 3 after the refusals");

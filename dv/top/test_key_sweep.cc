@@ -7,15 +7,80 @@ namespace {
 
 bool key_ram_clear(const ModelVariable& ram) { return ram && ram.zero(); }
 
-// A signer's result is checked against the key it was given, whatever later happens to the slot
-int submit_signer(TopBench& bench, int ring, int slot, const Affine& q) {
+// Cycles in which a core's job controller dropped busy, that is a job's done was taken
+class DoneLog {
+ public:
+  DoneLog(Harness<Top>& h, const ModelAccess& access) {
+    for (int core = 0; core < kCores; ++core) busy_[core] = access.find(core_scope(core, "u_proto"), "busy_o");
+    h.after_edge.push_back([this](const Top&, uint64_t cycle) {
+      for (int core = 0; core < kCores; ++core) {
+        bool now = busy_[core] && busy_[core].bit(0, 0);
+        if (was_[core] && !now) falls.push_back(cycle);
+        was_[core] = now;
+      }
+    });
+  }
+
+  bool any_between(uint64_t after, uint64_t until) const {
+    for (uint64_t cycle : falls) {
+      if (cycle > after && cycle <= until) return true;
+    }
+    return false;
+  }
+
+  std::vector<uint64_t> falls;
+
+ private:
+  ModelVariable busy_[kCores];
+  bool was_[kCores] = {};
+};
+
+// A zeroize command written between two cycles, applied to the model with every open job at
+// the stage that the bus and the cores show. A job whose result write had begun has a final
+// status. A job whose descriptor was not read had not been dispatched. A job read after the
+// last done of any core had not finished, and otherwise its status may have become final.
+void zeroize(TopBench& bench, const DoneLog& done, uint32_t command, uint32_t cleared) {
+  auto& h = bench.h;
+  Engine<Top>& engine = bench.engine;
+  uint64_t start = h.cycle();
+  h.write(IPK_KEY_CMD, command);
+  uint64_t end = h.cycle();
+
+  std::vector<ZeroizeJob> open;
+  for (JobEntry& job : engine.jobs) {
+    if (job.done) continue;
+    const Descriptor& d = job.descriptor;
+    uint64_t results = engine.result_length(d);
+    bool writing = false;
+    for (const WriteBurst& burst : h.bus.writes) {
+      writing |= results && burst.accept_cycle < start && burst.address < d.result_addr + 8 * results &&
+                 d.result_addr < burst.address + 8 * burst.beats;
+    }
+    uint64_t descriptor = engine.ring_config(job.ring).base + IPK_DESC_BYTES * job.index;
+    uint64_t read = 0;
+    for (const ReadBurst& burst : h.bus.reads) {
+      if (burst.accept_cycle >= job.submit_cycle && burst.accept_cycle <= end && burst.address <= descriptor &&
+          descriptor < burst.address + 8 * burst.beats) {
+        read = burst.accept_cycle;
+        break;
+      }
+    }
+    ZeroizeStage stage = writing                         ? ZeroizeStage::kFinal
+                         : read == 0                     ? ZeroizeStage::kWaiting
+                         : done.any_between(read, end)   ? ZeroizeStage::kMaybeFinal
+                                                         : ZeroizeStage::kNotFinal;
+    open.push_back({&job.descriptor, &job.prediction, stage});
+  }
+  predict_zeroize(engine.slots, cleared, open);
+}
+
+// The model checks an OK signature against the slot's key as it stood at submission
+int submit_signer(TopBench& bench, int ring, int slot) {
   int bits = bench.digest_bits(kCurveP256);
   int job = bench.engine.submit(ring, bench.sign(ring, kCurveP256, bench.random.bits(bits), bits, Bn(0), slot));
-  Prediction& prediction = bench.engine.jobs[job].prediction;
-  if (prediction.status == Status::kOk) {
-    prediction.check = ResultCheck::kSignature;
-    prediction.public_key = q;
-  }
+  const Prediction& prediction = bench.engine.jobs[job].prediction;
+  bench.h.checker.check(prediction.status == Status::kOk && prediction.check == ResultCheck::kSignature,
+                        "model predicts a signature checked against slot " + std::to_string(slot));
   return job;
 }
 
@@ -30,6 +95,7 @@ int test_key_sweep(int argc, char** argv, const Options& options) {
   ModelVariable ram = access.find("u_keys.u_ram", "storage");
   checker.check(bool(ram), "key RAM is public");
   CoreMonitor cores(h, access);
+  DoneLog done(h, access);
 
   const Curve& p256 = bench.curve(kCurveP256);
 
@@ -70,8 +136,7 @@ int test_key_sweep(int argc, char** argv, const Options& options) {
 
   // Key jobs queued during a zeroize sweep wait for it: no core starts before SWEEP reads 0
   bench.standard_setup(2, 2);
-  h.write(IPK_KEY_CMD, IPK_KEY_CMD_ZEROIZE_ALL << IPK_KEY_CMD_CMD_SHIFT);
-  engine.slots.zeroize_all();
+  zeroize(bench, done, IPK_KEY_CMD_ZEROIZE_ALL << IPK_KEY_CMD_CMD_SHIFT, ~0u);
   cores.clear();
   Bn keys[4];
   for (int slot = 0; slot < 4; ++slot) {
@@ -100,8 +165,6 @@ int test_key_sweep(int argc, char** argv, const Options& options) {
   for (int slot = 0; slot < 4; ++slot) {
     checker.check(h.read(IPK_KEY_META(slot)) == engine.slots[slot].meta(),
                   "slot " + std::to_string(slot) + " metadata after its load");
-    engine.slots[slot].q = p256.mul_generator(keys[slot]);
-    engine.slots[slot].q_known = true;
   }
 
   // Signers of every slot behind verifications that hold the cores, then zeroize-all while
@@ -112,19 +175,23 @@ int test_key_sweep(int argc, char** argv, const Options& options) {
     engine.submit(1, bench.verify(1, kCurveP224, c.digest, c.bits, c.signature.r, c.signature.s, c.q));
   }
   std::vector<int> signers;
-  for (int i = 0; i < 12; ++i) signers.push_back(submit_signer(bench, 0, i % 4, engine.slots[i % 4].q));
+  for (int i = 0; i < 12; ++i) signers.push_back(submit_signer(bench, 0, i % 4));
   engine.doorbell(1);
   engine.doorbell(0);
   h.idle(40000 + bench.random.below(40000));
-  for (int job : signers) {
-    if (!engine.jobs[job].done) engine.jobs[job].prediction.also.insert(Status::kKeyPolicy);
-  }
-  h.write(IPK_KEY_CMD, IPK_KEY_CMD_ZEROIZE_ALL << IPK_KEY_CMD_CMD_SHIFT);
+  for (int ring = 0; ring < 2; ++ring) engine.collect(ring);
+  zeroize(bench, done, IPK_KEY_CMD_ZEROIZE_ALL << IPK_KEY_CMD_CMD_SHIFT, ~0u);
   uint32_t meta_after = 0;
   for (int slot = 0; slot < 4; ++slot) meta_after |= h.read(IPK_KEY_META(slot)) & (IPK_KEY_META_VALID | IPK_KEY_META_PENDING);
   checker.check(meta_after == 0, "slots empty right after the zeroize command");
-  engine.slots.zeroize_all();
+  int strict = 0;
+  for (int job : signers) strict += engine.jobs[job].prediction.status == Status::kKeyPolicy;
+  checker.note(std::to_string(strict) + " signers predicted KEY_POLICY alone");
   engine.wait_all(3000000);
+  for (int slot = 0; slot < 4; ++slot) {
+    checker.check(h.read(IPK_KEY_META(slot)) == engine.slots[slot].meta(),
+                  "slot " + std::to_string(slot) + " metadata after zeroize-all");
+  }
   int refused = 0;
   for (int job : signers) refused += engine.jobs[job].record.status == IPK_STATUS_KEY_POLICY;
   checker.note(std::to_string(refused) + " of " + std::to_string(signers.size()) + " signers ended KEY_POLICY");
@@ -139,8 +206,6 @@ int test_key_sweep(int argc, char** argv, const Options& options) {
   engine.submit(0, bench.key_load(0, kCurveP256, 2, doomed, IPK_DESC_FLAG_USAGE_SIGN));
   engine.doorbell(0);
   engine.wait_all(1500000);
-  engine.slots[1].q = p256.mul_generator(kept);
-  engine.slots[1].q_known = true;
   for (int i = 0; i < 8; ++i) {
     auto c = bench.signed_case(kCurveP224);
     engine.submit(1, bench.verify(1, kCurveP224, c.digest, c.bits, c.signature.r, c.signature.s, c.q));
@@ -148,17 +213,16 @@ int test_key_sweep(int argc, char** argv, const Options& options) {
   engine.doorbell(1);
   h.wait_until([&] { return (h.read(IPK_STATUS) & IPK_STATUS_CORE_BUSY_MASK) == IPK_STATUS_CORE_BUSY_MASK; }, 200000,
                "all cores busy");
-  int staged = submit_signer(bench, 0, 2, p256.mul_generator(doomed));
-  int other = submit_signer(bench, 0, 1, engine.slots[1].q);
+  int staged = submit_signer(bench, 0, 2);
+  int other = submit_signer(bench, 0, 1);
   engine.doorbell(0);
   h.idle(3000);
-  engine.jobs[staged].prediction.status = Status::kKeyPolicy;
-  engine.jobs[staged].prediction.also.clear();
-  h.write(IPK_KEY_CMD, IPK_KEY_CMD_ZEROIZE_SLOT << IPK_KEY_CMD_CMD_SHIFT | 2u << IPK_KEY_CMD_SLOT_SHIFT);
-  engine.slots.zeroize(2);
+  zeroize(bench, done, IPK_KEY_CMD_ZEROIZE_SLOT << IPK_KEY_CMD_CMD_SHIFT | 2u << IPK_KEY_CMD_SLOT_SHIFT, 1u << 2);
+  const Prediction& cut = engine.jobs[staged].prediction;
+  checker.check(cut.status == Status::kKeyPolicy && cut.also.empty(),
+                "model: the signer of slot 2, read after the last done, ends KEY_POLICY alone");
+  checker.check(engine.jobs[other].prediction.status == Status::kOk, "model: the signer of slot 1 is unaffected");
   engine.wait_all(3000000);
-  checker.check(engine.jobs[staged].record.status == IPK_STATUS_KEY_POLICY, "staged signer of a zeroized slot: KEY_POLICY");
-  checker.check(engine.jobs[other].record.status == IPK_STATUS_OK, "signer of another slot unaffected");
   checker.check(h.read(IPK_KEY_META(1)) == engine.slots[1].meta(), "slot 1 kept");
   h.wait_until([&] { return !(h.read(IPK_STATUS) & IPK_STATUS_SWEEP); }, 20000, "slot sweep ends");
   for (uint64_t word = 2 * 16; word < 3 * 16; ++word) {
