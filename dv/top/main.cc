@@ -50,6 +50,7 @@ int test_loaded_wide(int argc, char** argv, const Options& options);
 int test_loaded_wide_nine(int argc, char** argv, const Options& options);
 int test_sign_top_word(int argc, char** argv, const Options& options);
 int test_sign_redraw(int argc, char** argv, const Options& options);
+int test_dispatch_idle(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -103,6 +104,7 @@ int main(int argc, char** argv) {
       {"loaded-wide-nine", ipk::test_loaded_wide_nine},
       {"sign-top-word", ipk::test_sign_top_word},
       {"sign-redraw", ipk::test_sign_redraw},
+      {"dispatch-idle", ipk::test_dispatch_idle},
   };
 
 #ifdef IPK_TRACE_BUILD

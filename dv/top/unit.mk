@@ -91,8 +91,8 @@ TOP_TESTS += test-top-sign-order-words:sign-order-words:150 test-top-sign-field-
 TOP_TESTS += test-top-loaded-wide:loaded-wide:152 test-top-loaded-wide-nine:loaded-wide-nine:154
 TOP_TESTS += test-top-sign-top-word:sign-top-word:153
 
-# A signature drawn again after s = 0
-TOP_TESTS += test-top-sign-redraw:sign-redraw:155
+# A signature drawn again after s = 0, and cores left idle with a job staged for them
+TOP_TESTS += test-top-sign-redraw:sign-redraw:155 test-top-dispatch-idle:dispatch-idle:156
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash and the timing test run as one target per ROM curve, so that make -j runs
