@@ -47,6 +47,7 @@ class DispatchWatch {
   std::vector<Expected> expected;
   std::vector<Span> spans;
   uint64_t longest_idle[kCores] = {};
+  uint64_t longest_idle_while_queued = 0;
   int violations = 0;
   int unmatched_starts = 0;
 
@@ -75,6 +76,20 @@ class DispatchWatch {
   }
 
   void sample(uint64_t cycle) {
+    sample_cores(cycle);
+
+    // Some core idle while a job waits staged behind another core's running job
+    bool idle = false;
+    bool queued = false;
+    for (int core = 0; core < kCores; ++core) {
+      idle |= !was_busy_[core];
+      for (int bank = 0; bank < 2; ++bank) queued |= was_busy_[core] && banks_[core][bank].state == BankState::kStaged;
+    }
+    idle_while_queued_ = idle && queued ? idle_while_queued_ + 1 : 0;
+    longest_idle_while_queued = std::max(longest_idle_while_queued, idle_while_queued_);
+  }
+
+  void sample_cores(uint64_t cycle) {
     for (int core = 0; core < kCores; ++core) {
       if (!busy_[core] || !ram_[core]) continue;
       Bank* banks = banks_[core];
@@ -150,6 +165,7 @@ class DispatchWatch {
   uint64_t staged_[kCores] = {};
   int running_[kCores] = {-1, -1, -1, -1};
   uint64_t idle_[kCores] = {};
+  uint64_t idle_while_queued_ = 0;
 };
 
 uint64_t job_word(const Descriptor& d, int context) {
@@ -220,6 +236,8 @@ int test_dispatch_idle(int argc, char** argv, const Options& options) {
     std::printf("     core %d: longest idle with a staged job %llu cycles\n", core,
                 static_cast<unsigned long long>(watch.longest_idle[core]));
   }
+  std::printf("     longest time a core was idle while a job waited staged behind another core's running job: %llu cycles\n",
+              static_cast<unsigned long long>(watch.longest_idle_while_queued));
   checker.check(watch.unmatched_starts == 0, "every core start runs a job seen fully staged in its bank");
   checker.check(watch.spans.size() == engine.jobs.size(), "one core span for each job");
   checker.check(watch.violations == 0, "no core idle for more than " + std::to_string(kDispatchBound) +

@@ -1,5 +1,4 @@
 // A signature whose first attempt gives s = 0 is drawn again, with a key loaded into a slot
-#include <algorithm>
 #include <functional>
 #include <vector>
 
