@@ -597,7 +597,8 @@ void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<Zeroiz
       bool writer = op == Op::kKeyGen || op == Op::kKeyLoad;
       bool reader = (op == Op::kSign || op == Op::kEcdh) && (d.flags & Descriptor::kKeyInSlot);
       if (d.slot != index || !(writer || reader)) continue;
-      if (writer && job.stage == ZeroizeStage::kWaiting && prediction.status == Status::kKeyPolicy &&
+      bool unsent = job.stage == ZeroizeStage::kUnfetched || job.stage == ZeroizeStage::kWaiting;
+      if (writer && unsent && prediction.status == Status::kKeyPolicy &&
           !prediction.reaches_dispatch) {
         throw std::logic_error("a writer refused before the zeroize must be predicted again after it");
       }
@@ -605,6 +606,7 @@ void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<Zeroiz
 
       if (writer) {
         switch (job.stage) {
+          case ZeroizeStage::kUnfetched:
           case ZeroizeStage::kWaiting: renewed = true; break;
           case ZeroizeStage::kRunning:
             fail(prediction, Status::kKeyPolicy);
@@ -618,8 +620,9 @@ void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<Zeroiz
         continue;
       }
 
-      // A reader behind a writer that goes ahead after the sweep uses the writer's key
-      if (renewed || job.stage == ZeroizeStage::kFinal) continue;
+      // A reader fetched after the zeroize, behind a writer that goes ahead, uses the new key
+      if (job.stage == ZeroizeStage::kFinal) continue;
+      if (job.stage == ZeroizeStage::kUnfetched && renewed) continue;
       // A status that may already be final keeps its result check, and KEY_POLICY is accepted too
       if (job.stage == ZeroizeStage::kMaybeFinal) {
         prediction.also.insert(Status::kKeyPolicy);

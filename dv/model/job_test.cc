@@ -583,13 +583,13 @@ void test_zeroize_in_flight(Checker& checker) {
   sign5.slot = 5;
   Descriptor load5 = load4;
   load5.slot = 5;
-  std::vector<Descriptor> descriptors = {sign3, sign3, sign3, sign3, load4, sign4, load5, sign5};
+  std::vector<Descriptor> descriptors = {sign3, sign3, sign3, sign3, load4, sign4, load5, sign5, sign5};
   std::vector<Prediction> predictions;
   for (const Descriptor& descriptor : descriptors) predictions.push_back(predict_job(descriptor, bench.setting));
   checker.check(bench.slots[4].gen == 4 && bench.slots[5].gen == 2, "zeroize: GEN 4 and 2 counted for the writers");
   std::vector<ZeroizeStage> stages = {ZeroizeStage::kFinal,   ZeroizeStage::kRunning, ZeroizeStage::kNotFinal,
                                       ZeroizeStage::kMaybeFinal, ZeroizeStage::kRunning, ZeroizeStage::kWaiting,
-                                      ZeroizeStage::kWaiting, ZeroizeStage::kWaiting};
+                                      ZeroizeStage::kWaiting, ZeroizeStage::kWaiting, ZeroizeStage::kUnfetched};
   std::vector<ZeroizeJob> in_flight;
   for (size_t i = 0; i < descriptors.size(); ++i) in_flight.push_back({&descriptors[i], &predictions[i], stages[i]});
   predict_zeroize(bench.slots, (1u << 3) | (1u << 4) | (1u << 5), in_flight);
@@ -607,8 +607,11 @@ void test_zeroize_in_flight(Checker& checker) {
   checker.check(predictions[4].status == Status::kKeyPolicy && predictions[4].result_words == 0,
                 "zeroize: the writer of a pending slot ends KEY_POLICY");
   checker.check(predictions[5].status == Status::kKeyPolicy, "zeroize: a signer held behind that writer finds the slot empty");
-  checker.check(predictions[6].status == Status::kOk && predictions[7].status == Status::kOk,
-                "zeroize: a writer not yet dispatched goes ahead and its signer uses the new key");
+  checker.check(predictions[6].status == Status::kOk, "zeroize: a writer not yet dispatched goes ahead");
+  checker.check(predictions[7].status == Status::kKeyPolicy && predictions[7].also.empty(),
+                "zeroize: a signer fetched behind that writer still ends KEY_POLICY");
+  checker.check(predictions[8].status == Status::kOk && predictions[8].check == ResultCheck::kSignature,
+                "zeroize: a signer fetched after the zeroize signs with the new key");
   checker.check(bench.slots[3].meta() == (3u << IPK_KEY_META_GEN_SHIFT), "zeroize: slot 3 empty at GEN 3");
   checker.check(bench.slots[4].meta() == (4u << IPK_KEY_META_GEN_SHIFT),
                 "zeroize: slot 4 empty at GEN 4, the cut writer counting its reservation only");

@@ -1,4 +1,4 @@
-// No core stays idle while a job is staged for it, with a long signature among short verifications
+// No core stays idle while a job is staged for it, with long secret jobs among short verifications
 #include <algorithm>
 #include <vector>
 

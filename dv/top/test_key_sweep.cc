@@ -1,4 +1,7 @@
 // Zeroize commands under traffic and the key RAM sweeps after reset and zeroize
+#include <map>
+#include <stdexcept>
+
 #include "bench.h"
 
 namespace ipk {
@@ -37,9 +40,11 @@ class DoneLog {
 
 // A zeroize command written between two cycles, applied to the model with every open job at
 // the stage that the bus and the cores show. A job whose result write had begun has a final
-// status. A job whose descriptor was not read had not been dispatched. A job read after the
+// status. A job whose descriptor was not read was not known to the engine. A job read after the
 // last done of any core had not finished, and otherwise its status may have become final.
-void zeroize(TopBench& bench, const DoneLog& done, uint32_t command, uint32_t cleared) {
+// Stages that the caller knows from the slot rules, such as a writer seen PENDING, come first.
+void zeroize(TopBench& bench, const DoneLog& done, uint32_t command, uint32_t cleared,
+             const std::map<int, ZeroizeStage>& known = {}) {
   auto& h = bench.h;
   Engine<Top>& engine = bench.engine;
   uint64_t start = h.cycle();
@@ -47,8 +52,14 @@ void zeroize(TopBench& bench, const DoneLog& done, uint32_t command, uint32_t cl
   uint64_t end = h.cycle();
 
   std::vector<ZeroizeJob> open;
-  for (JobEntry& job : engine.jobs) {
+  for (size_t index = 0; index < engine.jobs.size(); ++index) {
+    JobEntry& job = engine.jobs[index];
     if (job.done) continue;
+    auto given = known.find(static_cast<int>(index));
+    if (given != known.end()) {
+      open.push_back({&job.descriptor, &job.prediction, given->second});
+      continue;
+    }
     const Descriptor& d = job.descriptor;
     uint64_t results = engine.result_length(d);
     bool writing = false;
@@ -66,12 +77,16 @@ void zeroize(TopBench& bench, const DoneLog& done, uint32_t command, uint32_t cl
       }
     }
     ZeroizeStage stage = writing                         ? ZeroizeStage::kFinal
-                         : read == 0                     ? ZeroizeStage::kWaiting
+                         : read == 0                     ? ZeroizeStage::kUnfetched
                          : done.any_between(read, end)   ? ZeroizeStage::kMaybeFinal
                                                          : ZeroizeStage::kNotFinal;
     open.push_back({&job.descriptor, &job.prediction, stage});
   }
-  predict_zeroize(engine.slots, cleared, open);
+  try {
+    predict_zeroize(engine.slots, cleared, open);
+  } catch (const std::logic_error& error) {
+    h.checker.abort(std::string("model cannot predict the zeroize: ") + error.what());
+  }
 }
 
 // The model checks an OK signature against the slot's key as it stood at submission
@@ -228,6 +243,38 @@ int test_key_sweep(int argc, char** argv, const Options& options) {
   for (uint64_t word = 2 * 16; word < 3 * 16; ++word) {
     checker.check(ram.word(word) == 0, "slot 2 key RAM word " + std::to_string(word) + " cleared");
   }
+
+  // Writers at a zeroize of slot 6 on B-233: the KEY_LOAD running with the slot PENDING ends
+  // KEY_POLICY and its later wipe counts no generation, and the KEY_LOAD held behind it in its
+  // ring goes ahead after the sweep. The signer behind both ends KEY_POLICY if it was fetched
+  // before the zeroize, and otherwise signs with the second key.
+  const Curve& b233 = bench.curve(kCurveB233);
+  int b233_bits = bench.digest_bits(kCurveB233);
+  int cut_writer = engine.submit(0, bench.key_load(0, kCurveB233, 6, bench.random.nonzero_below(b233.order()),
+                                                   IPK_DESC_FLAG_USAGE_SIGN));
+  int held_writer = engine.submit(0, bench.key_load(0, kCurveB233, 6, bench.random.nonzero_below(b233.order()),
+                                                    IPK_DESC_FLAG_USAGE_SIGN));
+  int late_signer = engine.submit(0, bench.sign(0, kCurveB233, bench.random.bits(b233_bits), b233_bits, Bn(0), 6));
+  engine.doorbell(0);
+  uint64_t pending_seen = 0;
+  h.wait_until(
+      [&] {
+        bool pending = h.read(IPK_KEY_META(6)) & IPK_KEY_META_PENDING;
+        if (pending) pending_seen = h.cycle();
+        return pending;
+      },
+      20000, "first writer of slot 6 dispatched");
+  h.idle(5000);
+  zeroize(bench, done, IPK_KEY_CMD_ZEROIZE_SLOT << IPK_KEY_CMD_CMD_SHIFT | 6u << IPK_KEY_CMD_SLOT_SHIFT, 1u << 6,
+          {{cut_writer, ZeroizeStage::kRunning}, {held_writer, ZeroizeStage::kWaiting}});
+  checker.check(!done.any_between(pending_seen, h.cycle()), "no core finished a job between PENDING and the zeroize");
+  checker.check(engine.jobs[cut_writer].prediction.status == Status::kKeyPolicy &&
+                    engine.jobs[held_writer].prediction.status == Status::kOk,
+                "model: the running writer ends KEY_POLICY, the held writer goes ahead");
+  checker.note(std::string("signer behind the writers predicted ") +
+               status_name(engine.jobs[late_signer].prediction.status));
+  engine.wait_all(400000);
+  checker.check(h.read(IPK_KEY_META(6)) == engine.slots[6].meta(), "slot 6 metadata after the held writer");
   return bench.finish();
 }
 
