@@ -115,14 +115,15 @@ Top-level tests
    "test-top-kp-thesis", "POINT_MUL with k = 0x2cc and G on B-233 (SCA Resistant Implementation of the Montgomery kP-Algorithm, section 4.3.1)", "kP against OpenSSL", "small key", "passes"
    "test-top-kp-cofactor", "POINT_MUL and ECDH on B-233 and B-283 points with an order-two component over many seeds, and the point with x = 0", "Results against OpenSSL, POINT_INVALID for x = 0", "both cofactor curves", "passes"
    "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "passes"
-   "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL and its shared x exact", "each refusal cause", "passes"
-   "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, signers holding a cleared slot ending KEY_POLICY with nothing written, a signer of another slot unaffected", "zeroize against running, staged and waiting readers, reset and zeroize sweeps", "passes"
+   "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
+   "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
    "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "passes"
    "test-top-loaded-wide", "On loaded prime curves whose field takes more 256-bit chunks than n, built in OpenSSL at run time: y^2 = x^3 + b over p = h n - 1 with p = 2 mod 3 (supersingular, p + 1 points, h a multiple of 6) with wp 5 and wn 4, point multiplication of a point outside the order-n subgroup, ECDH and signing, then verification of OpenSSL's signature as it is and with s + 1, all with memory scalars; and y^2 = x^3 + b over p = 1 mod 3 with wp 5, wn 4 and h of 4 or less (its order from p = x^2 + 3 y^2 and checked by n G = O), the two verifications only", "Statuses and results against the model, verdicts equal to OpenSSL's, signatures accepted by OpenSSL against d G, guard words after each result block unchanged, one line a job in the log", "five field words over one chunk of n, affine compare (p of 5 n or more) and projective compare (p below 5 n), a cofactor part in the multiplied point", "passes"
    "test-top-loaded-wide-nine", "As test-top-loaded-wide, every operation on a supersingular curve with wp 9 and wn 8", "As test-top-loaded-wide", "nine field words over two chunks of n", "passes"
    "test-top-sign-top-word", "Three ECDSA signatures with memory keys on a loaded curve y^2 = x^3 + b over a 128-bit p whose group has a prime order n above 2^128 (wp 2, wn 3, n the true order of G, built as for test-top-loaded-wide). Every entropy word is one even 31-bit value, so the first nonce candidate k is known and accepted, and the mask beta cancels from s. The keys are solved from k so that s is n - 1, 2^128 and a random value above 2^128", "r and s word for word against x(k G) from OpenSSL and the chosen s, word wp of s not zero, OpenSSL accepts each signature against d G, guard words unchanged", "s with a nonzero word at index wp", "passes"
+   "test-top-sign-redraw", "Two runs from reset on the same entropy words, each with its own key: KEY_LOAD of d into slot 5 on B-233, a signature with the slot, then one whose digest is -r d mod n for the r of its first attempt. The testbench names the random words each signing core will take, after the entropy port has stalled full, and the model draws k, beta, t, the masks and lambda from them in the order of the interface specification", "OK, r and s word for word against the model's second attempt, OpenSSL accepts both signatures against d G, random words taken equal to the model's count for one and two attempts, the core zeroized after each signature, equal cycles of each job in the two runs and a redraw longer than one signature and shorter than two", "s = 0 in the first attempt, nonce candidates rejected", "passes"
    "test-top-curve-switch", "Eight kinds of job, four of each in a row and one at a time into an idle engine: P-224 verification, loaded sect131r1 and secp128r1 verifications, loaded sect571r1 and secp521r1 verifications with Q off the curve, B-233 verification and P-224 point multiplication, the core that starts each one recorded", "Every record and result against the model, and changes of field type, of curve source and between 2 and 9 words seen between back-to-back jobs on one core", "each kind of change", "fails, known issue"
    "test-top-result-order", "A B-283 signature with r inside the window and s outside, a result write across a 4 KiB page with SLVERR on the second page, a failing KEY_LOAD over a valid key, a KEY_GEN meeting an entropy failure, an abort during a result write, a completion write with SLVERR", "BOUNDS with nothing written and the error captured, BUS_ERROR, the slot left empty and a later signer failing, ENTROPY_FAIL with the slot empty, OK after the abort, ring error with its interrupt and no pointer advance, then a ring reset", "each case", "passes"
    "test-top-bounds-bus", "DECERR on an operand read, an operand block past the window, a loaded curve (secp128r2) with DECERR on the header, SLVERR in the body and the table past the window, DECERR on a descriptor fetch, a ring outside its context window", "Status, ERR_INFO and ERR_ADDR capture, TAG 0 with BUS_ERROR for a descriptor, ring error cause and nothing fetched for a ring outside its window", "each access kind", "passes"
@@ -141,6 +142,7 @@ Top-level tests
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
    "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "passes"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
+   "test-top-dispatch-idle", "A P-256 signature on ring 0 and a point multiplication on loaded sect571r1 (nine words) on ring 3, with seven P-256 verifications on each of rings 1 and 2 from two contexts, all rung at once", "Every record against the model; from the staging RAM and ipk_proto busy of each core, no core idle for more than 64 cycles while one of its banks holds a fully staged job it has not run; the verification interval over the run, four cores times the span from the first verification descriptor read to the last verification record response less the cores' time on the secret jobs, divided by the verifications, at most 80,000 cycles; the core, staging and start of every job printed, and the longest time a core was idle while a job waited staged behind another core's running job", "a short job staged behind a long one, both banks of every core in use", "passes"
    "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 12 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 7 random ones), three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN batch)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes"
    "test-top-const-time-p224", "As test-top-const-time-p256 on P-224", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
    "test-top-const-time-b283", "As test-top-const-time-p256 on B-283 with 24 scalars or keys each", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
