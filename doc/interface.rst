@@ -614,7 +614,12 @@ ring of one level may always fetch, ring r gets WEIGHT_r / (sum of WEIGHT) of
 that level's fetches.
 
 A ring's jobs are checked and dispatched to cores in ring order. A job that
-waits for a key slot or a sweep holds back the later jobs of its own ring only.
+waits for a key slot, a sweep or a busy core holds back the later jobs of its
+own ring only. A job is never held back by a job of another ring that waits
+for a different core or for a key slot. Once its operands are staged, no
+earlier job of its ring is waiting, its slot rules allow it and its core has
+no job queued, the job is dispatched within the bound that the scheduler
+document gives, and the core starts it when its running job has finished.
 
 Completion
 ~~~~~~~~~~
@@ -754,13 +759,36 @@ sweep ends. A zeroize written during a sweep clears its slots' metadata at once
 and adds them to the sweep in progress, so no command is lost. No slot is
 granted or written during a sweep.
 
-Every job that holds a copy of a cleared slot ends with KEY_POLICY. This covers
-readers dispatched before the zeroize, whether staged or running, and the
-writer of a cleared PENDING slot. A job whose status was already final keeps
-it, so a signature that is being written completes with OK, and a writer whose
-key had become VALID still writes Q and ends with OK while its slot stays
-empty. Readers not yet dispatched find the slot empty and end with KEY_POLICY,
-and writers not yet dispatched go ahead once the sweep has ended.
+A zeroize ends or holds back the jobs of a cleared slot as the table below
+gives, by what the job is and how far it has gone. A job whose status is
+already final keeps it in every row, so a job that is writing its result
+completes with OK. A reader is an ECDSA_SIGN or ECDH job with KEY_IN_SLOT, a
+writer is a KEY_GEN or KEY_LOAD job, and a job counts as fetched once the read
+of its descriptor has been issued.
+
+.. csv-table:: Jobs of a cleared slot at a zeroize
+   :header: "Job", "State at the zeroize", "Outcome"
+   :widths: 10, 45, 45
+
+   "Reader", "Fetched and past the descriptor check: being staged, staged, waiting at dispatch, queued on a core or running", "KEY_POLICY"
+   "Reader", "Fetched and failing steps 1 to 4 of the check order", "That status"
+   "Reader", "Fetched after the zeroize", "Waits until the sweep has ended and is then checked at dispatch as usual, so it ends with KEY_POLICY unless a writer has filled the slot by then"
+   "Writer", "Slot not PENDING for it: being staged, staged, waiting for the slot or the sweep, or waiting for ipk_keys to take its reservation", "Waits until the sweep has ended, then reserves the empty slot and runs as usual"
+   "Writer", "Slot PENDING for it, queued on a core or running", "KEY_POLICY. The slot stays empty"
+   "Writer", "Key already VALID, status final", "Writes Q and ends with OK. The slot stays empty"
+
+A writer's slot becomes PENDING when ipk_keys takes its reservation. A zeroize
+in the same cycle counts as coming after it, so that writer ends with
+KEY_POLICY. The reservation of a writer whose dispatch has begun but which
+ipk_keys has not yet taken (ipk_keys takes none while a wipe or a sweep runs)
+stays open through the sweep and is taken after it. For a reader whose
+descriptor read is issued within a few cycles of the zeroize, either of the
+first and third rows may apply.
+
+For example, with a running signature on slot 14 and, staged behind it in one
+ring, a KEY_GEN and a second signature on slot 14, a zeroize of slot 14 ends
+both signatures with KEY_POLICY. The KEY_GEN waits for the sweep, makes the slot
+PENDING, completes with OK and leaves the slot VALID with its new key.
 
 Entropy
 -------
@@ -866,7 +894,7 @@ This section collects every case where requests meet on one resource.
    "Abort against a result write", "The write and its completion finish with OK."
    "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation finishes. It then signs with the new key, or ends KEY_POLICY if the key generation failed."
    "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits for the writer and then uses the new key, or ends KEY_POLICY if the writer failed."
-   "Zeroize against slot use", "Metadata is cleared the cycle after the command. Every dispatched job holding the slot whose status is not final ends KEY_POLICY, and no job is dispatched on it until the sweep ends."
+   "Zeroize against slot use", "Metadata is cleared the cycle after the command. Jobs of a cleared slot end or wait as `Zeroize`_ gives, and no job is dispatched on the slot until the sweep ends."
    "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
    "Doorbell write against a fetch", "Each descriptor between RING_HEAD and the final RING_TAIL is fetched exactly once. Which fetch sees the new RING_TAIL first is free."
    "Ring reset against jobs in flight", "Jobs are discarded without a record, a result write already begun completes its bursts, then the pointers clear."

@@ -29,12 +29,12 @@ Job flow
    memory) and the operand block into the bank, and hands the job to the
    table entry of that bank. ROM table words pass through a holding register,
    so the ROM lookup and the stage write are in separate cycles.
-#. The dispatcher scans the table one entry a cycle. A staged entry is
-   dispatched when no older staged job of its ring is waiting and its key-slot
-   rules allow it. It writes the size word, which carries the slot's generation
-   count at dispatch, and sends dispatch. The core queues the job behind its
-   running one, so a saturated core starts the next job as soon as the done of
-   the previous one has been taken.
+#. The dispatcher scans the table one entry a cycle and hands a staged job
+   whose ring order and key-slot rules allow it to the dispatch pipe of its
+   core (`Dispatch`_). The pipe writes the size word, which carries the slot's
+   generation count at dispatch, and sends dispatch. The core queues the job
+   behind its running one, so a saturated core starts the next job as soon as
+   the done of the previous one has been taken.
 #. A done from a core marks the entry finished. The completion writer reads
    the result out of the bank, writes it, waits for the write response,
    releases the bank, writes the 16-byte completion record and waits for its
@@ -70,6 +70,43 @@ There is one entry per staging bank, eight in all, indexed by core and bank.
 Each entry keeps its ring, descriptor index, tag, context, operation, slot,
 result address, word counts and a fetch sequence number. The sequence number
 orders jobs of one ring at dispatch.
+
+Dispatch
+--------
+
+The scan visits one entry a cycle and moves on every cycle, so it comes back
+to each entry every eight cycles. An entry may go when it is staged and not
+marked for a kill or discard, no older job of its ring is staged, and its slot
+rules do not make it wait. At the scan, such an entry is handed to the pipe of
+its core if that pipe is idle and the core has dispatch ready high. A writer
+also needs the reservation pipe, which holds one writer at a time.
+
+.. csv-table:: Dispatch pipes
+   :header: "Pipe", "States", "Waits for"
+   :widths: 16, 30, 50
+
+   "Core pipe (one a core)", "idle, reserve, size, dispatch", "the reservation pipe's answer, stage_wr_ready of its core, dispatch_ready of its core"
+   "Reservation pipe", "idle, request, grant", "ipk_keys taking the reservation (after any wipe of the completion writer), then the grant one cycle later"
+
+A pipe that waits stops only its own core, and the reservation pipe stops only
+the next writer. Entries that a pipe holds stay STAGED until the dispatch
+transfer, so they still keep later jobs of their ring back. A staged job whose
+core pipe is taken by the other bank of that core waits for it, because a core
+queues one job at a time.
+
+The bound follows from the scan period. Count from the first cycle in which a
+job may go, its core pipe is idle, and its core has dispatch_ready and
+stage_wr_ready high and keeps them high. A job that is not a writer is
+dispatched within 10 cycles (eight for the scan, one for the size word and one
+for the dispatch transfer). A writer, with the reservation pipe idle and
+ipk_keys ready to take its request, is dispatched within 12 cycles, because the
+request and the grant take one cycle each. Other cores, other banks and jobs
+waiting for slots or sweeps do not lengthen either figure. The assertions at
+the end of ``ipk_sched_dispatch`` check both bounds in every simulation.
+
+A job whose staging read failed still goes through the scan, because the slot
+rules come first. A reader of that kind is finished at the scan, and a writer
+goes through the reservation pipe alone and is finished when its grant comes.
 
 Key slots
 ---------
@@ -110,19 +147,25 @@ which makes a second wipe after the core's own harmless. Reservations and wipes
 share one port to ipk_keys, and a wipe goes first.
 
 A zeroize command is seen by ipk_sched in the same cycle as ipk_keys sees it.
-Readers of a cleared slot that are staged or dispatched end with KEY_POLICY. A
-staged reader is finished in its entry, and a dispatched one gets a kill with
-KEY_POLICY. A staged writer of a cleared slot holds no copy of it, so it stays
-staged. The dispatcher does not take a job whose slot is cleared in that cycle,
-and from the next cycle the sweep holds it, so the writer reserves the slot
-only once the sweep has ended. A writer that the dispatcher took before the
-zeroize has asked for its reservation or holds it (the slot is pending), so it
-counts as dispatched. It gets a kill with KEY_POLICY, and its slot is wiped
-after its done as for any other failed writer.
+The outcome for each job follows the zeroize table of the interface
+specification. Staged readers of a cleared slot are finished in their entry with
+KEY_POLICY, and readers held by a pipe or dispatched get a kill with KEY_POLICY.
+The front end keeps a mask of the slots zeroized since it took its job, so a
+reader that is still being fetched or staged ends with KEY_POLICY at its staged
+handoff. A writer that ipk_keys has not yet given a reservation holds no copy
+of the slot, so it stays staged. This includes a writer in the reservation
+pipe whose request ipk_keys has not taken, because no request is taken while a
+wipe or sweep runs. The request stays asserted (ipk_keys requires a request to
+stay stable until it is taken) and is taken once the sweep has ended, and only
+that writer's core waits for it. A writer whose request is taken in the
+zeroize cycle or earlier has made the slot pending and gets a kill with
+KEY_POLICY, and its slot is wiped after its done as for any other failed
+writer. The scan does not hand over a job whose slot is cleared in that cycle,
+and from the next cycle the sweep holds it.
 
-An abort or discard that meets the cycle in which the dispatcher takes a job
-also gives that job a kill rather than finishing its entry, because the
-dispatcher is by then committed to dispatching it.
+An abort or discard of a job that a pipe holds also gives it a kill rather
+than finishing its entry, because the pipe is by then committed to dispatching
+it.
 
 Abort, ring reset and ring error
 --------------------------------
