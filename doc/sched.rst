@@ -68,8 +68,12 @@ There is one entry per staging bank, eight in all, indexed by core and bank.
    "WRITING", "taken by the completion writer", "retire"
 
 Each entry keeps its ring, descriptor index, tag, context, operation, slot,
-result address, word counts and a fetch sequence number. The sequence number
-orders jobs of one ring at dispatch.
+result address and word counts. The dispatcher keeps an age matrix over the
+entries, in which a job that becomes STAGED is younger than every job already
+staged, because the front end stages one job at a time. The matrix orders
+jobs of one ring at dispatch. We do not use a sequence count for this, because
+a job can wait behind its slot while other rings stage hundreds of jobs past
+it, and the count would wrap.
 
 Dispatch
 --------
@@ -102,7 +106,8 @@ for the dispatch transfer). A writer, with the reservation pipe idle and
 ipk_keys ready to take its request, is dispatched within 12 cycles, because the
 request and the grant take one cycle each. Other cores, other banks and jobs
 waiting for slots or sweeps do not lengthen either figure. The assertions at
-the end of ``ipk_sched_dispatch`` check both bounds in every simulation.
+the end of ``ipk_sched_dispatch`` check both bounds in every simulation, and
+``make formal-sched`` proves them for a scan of four entries (6 and 8 cycles).
 
 A job whose staging read failed still goes through the scan, because the slot
 rules come first. A reader of that kind is finished at the scan, and a writer
@@ -123,11 +128,11 @@ that the reservation returns goes into the size word.
 
 A staged writer with no older staged job in its ring holds back every reader of
 its slot that has not been dispatched yet. The dispatcher works this out for all
-eight entries every cycle, from the same sequence numbers that keep ring order,
+eight entries every cycle, from the same age matrix that keeps ring order,
 so the hold starts in the first cycle the writer is staged and not when the scan
 first reaches it. A reader that the dispatcher took just before that cycle still
 finishes its dispatch. Of the readers, the writer then waits only for those
-already dispatched, and a steady stream of signing jobs from other rings cannot
+already taken or dispatched, and a steady stream of signing jobs from other rings cannot
 starve it.
 
 We only let a writer at the head of its ring hold readers back, because a reader
@@ -228,8 +233,14 @@ dispatched within 64 cycles of the last of those finishing), a zeroize during a
 running signature, a zeroize of one slot and then of all slots with a key
 generation and a signature staged behind a running signature on that slot (the
 signatures end with KEY_POLICY, and the key generation must be dispatched after
-the sweep has ended and complete with OK, leaving its slot valid), the start
-gap of saturated cores,
+the sweep has ended and complete with OK, leaving its slot valid), a
+verification for an idle core staged while core 0 refuses the size word of its
+staged job (it must be dispatched within 10 cycles of being staged), a key
+generation whose reservation the key store holds back (a sweep of another slot
+in the cycle the dispatcher takes it in the unit test with the real key store)
+when a zeroize of its slot, and in a second round of all slots, arrives (it
+must be dispatched after the sweep, complete with OK and leave its slot
+valid), the start gap of saturated cores,
 a ring reset with jobs in flight, a key load whose operand read fails and a key
 generation whose Q write fails (both wipe their slot), a reader of a foreign
 slot whose read also fails (KEY_POLICY wins), and a reset in mid-traffic with
@@ -238,3 +249,7 @@ checks the staged bank: the job word against the descriptor, the size word,
 and the curve table word by word, against memory for a loaded curve and
 against a table that the testbench lays out from its own curve ROM instance for
 a ROM curve.
+
+``make formal-sched`` proves the dispatcher's ownership, bound, ring-order and
+record properties without a bound on a harness with two cores (see the formal
+document), and the same properties run as assertions in every simulation.

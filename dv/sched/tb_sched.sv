@@ -860,9 +860,16 @@ module tb_sched;
     end
   end
 
+  // A stalled core refuses the dispatcher's size word of a staged bank, as a core busy with its
+  // own bank traffic may
+  logic size_stall[NumCores];
+  int unsigned stage_ready_percent;
+
   always @(negedge clk) begin
     for (int core = 0; core < NumCores; core++) begin
-      stage_wr_ready[core] = ($urandom % 100) < 70;
+      stage_wr_ready[core] = !(size_stall[core] && stage_wr[core].addr == StageSizeAddr &&
+                               dut.entry_state_q[2*core+int'(stage_wr[core].bank)] == 3'd2) &&
+          ($urandom % 100) < stage_ready_percent;
       stage_rd_ready[core] = ($urandom % 100) < 70;
       kill_ready[core] = !done_pending[core] && !hold_done[core] && ($urandom % 100) < 70;
       release_ready[core] = ($urandom % 100) < 70;
@@ -956,7 +963,10 @@ module tb_sched;
     end
   end
 
-  always @(negedge clk) key_reserve_ready = ($urandom % 100) < 60;
+  // Held low to stand for a wipe or sweep in the key store
+  logic reserve_stall;
+
+  always @(negedge clk) key_reserve_ready = !reserve_stall && ($urandom % 100) < 60;
 `endif
 
   // Interrupt pulses per ring
@@ -1165,12 +1175,14 @@ module tb_sched;
     do begin
       @(negedge clk);
       cycles++;
-    end while (!(idle && dut.u_dispatch.ds_state_q == 0 && all_fetched()) && cycles < limit);
+    end while (!(idle && dut.u_dispatch.held == 0 && all_fetched()) && cycles < limit);
     repeat (5) @(negedge clk);
     check(idle, {what, ": scheduler idle"});
+    check(entries_in(0) == 2 * NumCores, $sformatf("%s: every job-table entry empty (%0d)", what,
+                                                    entries_in(0)));
     if (!idle) begin
-      $display("front %0d comp %0d dispatch %0d outstanding %x entries %x head0 %0d tail0 %0d",
-               dut.u_front.state_q, dut.u_comp.state_q, dut.u_dispatch.ds_state_q, dut.u_ring.outstanding_q,
+      $display("front %0d comp %0d held %b outstanding %x entries %x head0 %0d tail0 %0d",
+               dut.u_front.state_q, dut.u_comp.state_q, dut.u_dispatch.held, dut.u_ring.outstanding_q,
                dut.entry_state_q, ring_state[0].head, ring_cfg[0].tail);
     end
   endtask
@@ -1378,6 +1390,11 @@ module tb_sched;
     start_gap_max = 0;
     dispatch_count = 0;
     consume = 1'b1;
+    stage_ready_percent = 70;
+    for (int core = 0; core < NumCores; core++) size_stall[core] = 1'b0;
+`ifndef IPK_SCHED_REAL_UNITS
+    reserve_stall = 1'b0;
+`endif
     next_tag = 32'h1000_0001;
     cycle_count = 0;
     stream_slot = -1;
@@ -1790,6 +1807,98 @@ module tb_sched;
     stream_slot = -1;
     max_run = 150;
     min_run = 10;
+
+    $display("phase: a job for a free core is not held back by one for a stalled core");
+    begin
+      int unsigned staged_at;
+      int unsigned dispatched_at;
+      repeat (50) @(negedge clk);
+      stage_ready_percent = 100;
+      size_stall[0] = 1'b1;
+      submit(2, OpEcdsaVerify, CurveP256);
+      for (int wait_cycles = 0; wait_cycles < 2000 && dut.entry_state_q[0] != 3'd2; wait_cycles++)
+        @(negedge clk);
+      submit(8, OpEcdsaVerify, CurveP256);
+      for (int wait_cycles = 0; wait_cycles < 2000 && dut.entry_state_q[2] != 3'd2; wait_cycles++)
+        @(negedge clk);
+      check(dut.entry_state_q[0] == 3'd2 && dut.entry_state_q[2] == 3'd2, $sformatf(
+            "jobs staged on cores 0 and 1 (entries %x, front state %0d)", dut.entry_state_q,
+            dut.u_front.state_q));
+      staged_at = cycle_count;
+      dispatched_at = 0;
+      for (int wait_cycles = 0; wait_cycles < 2000 && dispatched_at == 0; wait_cycles++) begin
+        if (dispatch_valid[1] && dispatch_ready[1]) dispatched_at = cycle_count;
+        @(negedge clk);
+      end
+      check(dispatched_at != 0 && dispatched_at - staged_at < 10, $sformatf(
+            "job for core 1 staged at %0d dispatched at %0d, core 0 refusing its size word",
+            staged_at, dispatched_at));
+      check(dut.entry_state_q[0] == 3'd2, "job for the stalled core 0 still staged");
+      size_stall[0] = 1'b0;
+      stage_ready_percent = 70;
+      wait_idle(40000, "stalled core");
+      check_records("stalled core");
+      check_all_seen("stalled core");
+    end
+
+    $display("phase: zeroize of a key writer whose reservation waits behind a sweep");
+    for (int round = 0; round < 2; round++) begin
+      slot_job_t writer;
+      int writers;
+      stream_slot = 20;
+      slot_log.delete();
+      sweep_seen = 1'b0;
+      sweep_end = 0;
+`ifdef IPK_SCHED_REAL_UNITS
+      // Zeroize slot 3 in the cycle the dispatcher takes the writer, so that the key store is
+      // sweeping when the reservation is asked for
+      submit(12, OpKeyGen, CurveP256, 1'b0, 20);
+      for (int wait_cycles = 0; wait_cycles < 2000 && !dut.u_dispatch.scan_reserve; wait_cycles++)
+        @(negedge clk);
+      key_zeroize = '{all: 1'b0, slot: 5'd3};
+      key_zeroize_valid = 1'b1;
+      @(negedge clk);
+      check(dut.u_dispatch.rs_state_q == 2'd1 && !key_reserve_ready, $sformatf(
+            "round %0d: writer's reservation waiting when its slot is zeroized", round));
+`else
+      // The key store model holds the reservation back as a sweep would
+      reserve_stall = 1'b1;
+      submit(12, OpKeyGen, CurveP256, 1'b0, 20);
+      for (int wait_cycles = 0; wait_cycles < 2000 && !(key_reserve_valid && !key_reserve.wipe);
+           wait_cycles++)
+        @(negedge clk);
+      check(key_reserve_valid && !key_reserve.wipe,
+            $sformatf("round %0d: writer asks for its reservation", round));
+      key_sweep = 1'b1;
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (round == 1 || slot == 20) begin
+          key_meta[slot] = '{default: '0, curve: CurveLoaded,
+                             generation: key_meta[slot].generation + 1'b1};
+        end
+      end
+`endif
+      // Zeroize the writer's slot, or all slots, while its reservation waits
+      key_zeroize = '{all: 1'(round), slot: 5'd20};
+      key_zeroize_valid = 1'b1;
+      @(negedge clk);
+      key_zeroize_valid = 1'b0;
+      submit(2, OpEcdsaVerify, CurveP256);
+`ifndef IPK_SCHED_REAL_UNITS
+      repeat (300) @(negedge clk);
+      key_sweep = 1'b0;
+      reserve_stall = 1'b0;
+`endif
+      wait_idle(40000, "writer reservation zeroize");
+      check_records("writer reservation zeroize");
+      check_all_seen("writer reservation zeroize");
+      check(key_meta[20].valid && key_meta[20].owner == 4'd2,
+            $sformatf("round %0d: slot 20 holds the key of the writer", round));
+      writers = count_writers(writer);
+      check(writers == 1 && sweep_end != 0 && writer.dispatched > sweep_end, $sformatf(
+            "round %0d: writer dispatched at %0d, after the sweep ended at %0d",
+            round, writer.dispatched, sweep_end));
+    end
+    stream_slot = -1;
 
     $display("phase: saturated cores start their next job within a few cycles");
     max_run = 2000;

@@ -125,7 +125,6 @@ module ipk_sched
   logic [NumEntries-1:0] entry_kill_q;
   status_e [NumEntries-1:0] entry_kill_status_q;
   result_words_t [NumEntries-1:0] entry_words_q;
-  logic [JobSeqBits-1:0] seq_q;
 
   // Front end
   logic grant_valid;
@@ -381,13 +380,40 @@ module ipk_sched
     end
   end
 
+  // Slots zeroized since the front end took its job. A reader fetched before a zeroize of its
+  // slot ends with KEY_POLICY, also when it is still being staged.
+  logic [Cfg.num_key_slots-1:0] front_zeroized_q;
+  logic [Cfg.num_key_slots-1:0] zeroize_slots;
+  logic front_reader_cleared;
+
+  always_comb begin
+    for (int slot = 0; slot < Cfg.num_key_slots; slot++) begin
+      zeroize_slots[slot] = key_zeroize_valid_i &&
+          (key_zeroize_i.all || key_zeroize_i.slot == key_slot_t'(slot));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_zeroized_q <= '0;
+    end else if (!front_busy) begin
+      front_zeroized_q <= '0;
+    end else begin
+      front_zeroized_q <= front_zeroized_q | zeroize_slots;
+    end
+  end
+
+  assign front_reader_cleared = front_job.uses_slot && !front_job.writer &&
+      (front_zeroized_q[front_job.slot] || zeroize_slots[front_job.slot]) &&
+      front_job.status != StatusAborted;
+
   // Dispatcher
-  entry_t ds_entry;
-  logic ds_hold;
-  logic ds_key_fail;
-  logic ds_finish;
-  logic ds_reserved;
-  logic ds_dispatched;
+  logic [NumEntries-1:0] ds_held;
+  logic [NumEntries-1:0] ds_reserve_taken;
+  logic [NumEntries-1:0] ds_key_fail;
+  logic [NumEntries-1:0] ds_finish;
+  logic [NumEntries-1:0] ds_reserved;
+  logic [NumEntries-1:0] ds_dispatched;
   logic [NumEntries-1:0] entry_staged;
   logic [NumEntries-1:0] entry_dispatched;
 
@@ -414,8 +440,8 @@ module ipk_sched
       .entry_discard_i       (entry_discard_q),
       .entry_kill_i          (entry_kill_q),
       .entry_zeroize_i       (zeroize_hit),
-      .entry_o               (ds_entry),
-      .hold_o                (ds_hold),
+      .held_o                (ds_held),
+      .reserve_taken_o       (ds_reserve_taken),
       .key_fail_o            (ds_key_fail),
       .finish_o              (ds_finish),
       .reserved_o            (ds_reserved),
@@ -459,6 +485,17 @@ module ipk_sched
     end
   end
 
+  // A writer whose reservation ipk_keys has not taken holds no copy of its slot. It stays staged,
+  // and a reservation already requested stays open through the sweep.
+  logic [NumEntries-1:0] zeroize_end;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      zeroize_end[entry] = zeroize_hit[entry] && !(entry_state_q[entry] == EnStaged &&
+          entry_job_q[entry].writer && !entry_job_q[entry].reserved && !ds_reserve_taken[entry]);
+    end
+  end
+
   // Job table updates
   logic [CoreBits-1:0] staged_core;
   logic staged_bank;
@@ -478,7 +515,6 @@ module ipk_sched
       entry_kill_q <= '0;
       entry_kill_status_q <= '{default: StatusAborted};
       entry_words_q <= '0;
-      seq_q <= '0;
     end else begin
       if (front_claim) begin
         entry_state_q[claim_entry] <= EnStaging;
@@ -488,31 +524,27 @@ module ipk_sched
       end
 
       if (front_staged) begin
-        seq_q <= seq_q + 1'b1;
         entry_job_q[staged_entry] <= front_job;
-        entry_job_q[staged_entry].seq <= seq_q;
         entry_discard_q[staged_entry] <= front_discard;
         entry_job_q[staged_entry].reserved <= 1'b0;
-        entry_state_q[staged_entry] <= (front_discard || (front_job.status != StatusOk &&
-            !(front_job.uses_slot && (front_job.status == StatusBusError ||
-            front_job.status == StatusBounds)))) ? EnDone : EnStaged;
+        entry_state_q[staged_entry] <= (front_discard || front_reader_cleared ||
+            (front_job.status != StatusOk && !(front_job.uses_slot &&
+            (front_job.status == StatusBusError || front_job.status == StatusBounds)))) ?
+            EnDone : EnStaged;
+        if (front_reader_cleared) begin
+          entry_job_q[staged_entry].status <= StatusKeyPolicy;
+        end
       end
 
       for (int entry = 0; entry < NumEntries; entry++) begin
         logic held;
-        logic zeroize_end;
-        held = ds_hold && ds_entry == entry_t'(entry);
-
-        // A writer the dispatcher has not taken holds no copy of its slot. It stays staged and
-        // waits at dispatch for the sweep to end.
-        zeroize_end = zeroize_hit[entry] &&
-            !(entry_state_q[entry] == EnStaged && !held && entry_job_q[entry].writer);
+        held = ds_held[entry];
 
         // Abort, zeroize and discard end jobs whose status is not yet final
         if (entry_state_q[entry] == EnStaged || entry_state_q[entry] == EnDispatched) begin
-          if (discard_hit[entry] || abort_hit[entry] || zeroize_end) begin
+          if (discard_hit[entry] || abort_hit[entry] || zeroize_end[entry]) begin
             status_e status;
-            status = (zeroize_end && !abort_hit[entry]) ? StatusKeyPolicy : StatusAborted;
+            status = (zeroize_end[entry] && !abort_hit[entry]) ? StatusKeyPolicy : StatusAborted;
             if (discard_hit[entry]) begin
               entry_discard_q[entry] <= 1'b1;
             end
@@ -534,18 +566,20 @@ module ipk_sched
         end
       end
 
-      if (ds_key_fail) begin
-        entry_state_q[ds_entry] <= EnDone;
-        entry_job_q[ds_entry].status <= StatusKeyPolicy;
-      end
-      if (ds_finish) begin
-        entry_state_q[ds_entry] <= EnDone;
-      end
-      if (ds_reserved) begin
-        entry_job_q[ds_entry].reserved <= 1'b1;
-      end
-      if (ds_dispatched) begin
-        entry_state_q[ds_entry] <= EnDispatched;
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        if (ds_key_fail[entry]) begin
+          entry_state_q[entry] <= EnDone;
+          entry_job_q[entry].status <= StatusKeyPolicy;
+        end
+        if (ds_finish[entry]) begin
+          entry_state_q[entry] <= EnDone;
+        end
+        if (ds_reserved[entry]) begin
+          entry_job_q[entry].reserved <= 1'b1;
+        end
+        if (ds_dispatched[entry]) begin
+          entry_state_q[entry] <= EnDispatched;
+        end
       end
 
       for (int core = 0; core < NumCores; core++) begin
@@ -619,10 +653,6 @@ module ipk_sched
   assign idle_o = !outstanding_any && !front_busy && !comp_busy;
   assign core_busy_o = busy_i;
 
-  logic unused_signals;
-
-  assign unused_signals = ^{key_zeroize_i};
-
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) front_claim |-> entry_state_q[claim_entry] == EnEmpty)
   else $error("claim of a busy entry");
@@ -632,6 +662,28 @@ module ipk_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i[core] |->
                      entry_state_q[2*core+32'(done_i[core].bank)] == EnDispatched)
     else $error("done for a bank without a dispatched job");
+  end
+
+  // Only the job in the front end is being staged
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_staging_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) entry_state_q[entry] == EnStaging |->
+                     front_busy)
+    else $error("entry staging without the front end");
+  end
+
+  // Abort, discard and zeroize leave no job without an end: a staged job is finished in place,
+  // and a job the dispatcher holds or a core runs is marked for a kill
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_end_checks
+    logic ending;
+    assign ending = abort_hit[entry] || discard_hit[entry] || zeroize_end[entry];
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ending &&
+                     entry_state_q[entry] == EnStaged && !ds_held[entry] |=>
+                     entry_state_q[entry] == EnDone)
+    else $error("staged job not finished by an abort, discard or zeroize");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ending && !entry_kill_q[entry] &&
+                     (entry_state_q[entry] == EnDispatched || (entry_state_q[entry] == EnStaged &&
+                     ds_held[entry])) |=> entry_kill_q[entry] || entry_state_q[entry] == EnDone)
+    else $error("held or running job not marked for a kill by an abort, discard or zeroize");
   end
 `endif
 

@@ -1,9 +1,9 @@
-// Dispatcher of the scheduler: it scans the job table one entry a cycle, applies the key-slot
-// rules to a staged job, reserves the slot of a writer, writes the size word into the bank and
-// dispatches the job to its core. Jobs of one ring leave in ring order, and a job whose slot is
-// pending or swept waits where it is. A writer also waits for the readers of its slot that are
-// already dispatched, and from the cycle it is staged at the head of its ring no further reader
-// of that slot is dispatched.
+// Dispatcher of the scheduler. A scan visits one job-table entry a cycle and never stops, and it
+// hands a staged job whose ring order and key-slot rules allow it to the dispatch pipe of its
+// core, which writes the size word into the bank and sends dispatch. Each core has its own pipe
+// and a writer's slot reservation has a pipe of its own, so a busy core or a reservation waiting
+// for the key store holds back only its own job. From the cycle a writer is staged at the head of
+// its ring no further reader of its slot is taken, and it waits for the readers already taken.
 module ipk_sched_dispatch
   import ipk_pkg::*;
 #(
@@ -26,12 +26,12 @@ module ipk_sched_dispatch
     input  logic            [       NumEntries-1:0] entry_discard_i,
     input  logic            [       NumEntries-1:0] entry_kill_i,
     input  logic            [       NumEntries-1:0] entry_zeroize_i,
-    output logic            [        EntryBits-1:0] entry_o,
-    output logic                                    hold_o,
-    output logic                                    key_fail_o,
-    output logic                                    finish_o,
-    output logic                                    reserved_o,
-    output logic                                    dispatched_o,
+    output logic            [       NumEntries-1:0] held_o,
+    output logic            [       NumEntries-1:0] reserve_taken_o,
+    output logic            [       NumEntries-1:0] key_fail_o,
+    output logic            [       NumEntries-1:0] finish_o,
+    output logic            [       NumEntries-1:0] reserved_o,
+    output logic            [       NumEntries-1:0] dispatched_o,
     // Front end stream into the banks
     input  logic                                    front_stage_valid_i,
     output logic                                    front_stage_ready_o,
@@ -62,255 +62,427 @@ module ipk_sched_dispatch
 
   localparam int unsigned NumCores = Cfg.num_cores;
 
+  // Cycles from the first cycle in which a job may go until its dispatch transfer, with its core
+  // ready. A writer adds two for its reservation. The scheduler document gives the same figures.
+  localparam int unsigned DispatchBound = NumEntries + 2;
+  localparam int unsigned WriterBound = NumEntries + 4;
+
   typedef logic [EntryBits-1:0] entry_t;
 
-  typedef enum logic [2:0] {
-    DsScan,
-    DsReserve,
-    DsGrant,
-    DsSize,
-    DsDispatch
-  } dispatch_state_e;
+  typedef enum logic [1:0] {
+    PipeIdle,
+    PipeReserve,
+    PipeSize,
+    PipeDispatch
+  } pipe_state_e;
 
-  dispatch_state_e ds_state_q;
-  entry_t ds_entry_q;
-  key_generation_t ds_generation_q;
-  entry_t scan;
-  job_t scan_job;
-  key_meta_t scan_meta;
-  logic scan_older_waiting;
-  logic scan_reader_running;
-  logic scan_staged;
-  logic scan_key_wait;
-  logic scan_key_fail;
-  logic ds_hold;
+  typedef enum logic [1:0] {
+    RsIdle,
+    RsRequest,
+    RsGrant
+  } reserve_state_e;
 
-  assign scan = ds_entry_q;
-  assign scan_job = entry_job_i[scan];
-  assign scan_meta = key_meta_i[scan_job.slot];
-  assign scan_staged = entry_staged_i[scan] && !entry_discard_i[scan] && !entry_kill_i[scan];
+  entry_t scan_q;
+  pipe_state_e [NumCores-1:0] pipe_state_q;
+  logic [NumCores-1:0] pipe_bank_q;
+  key_generation_t [NumCores-1:0] pipe_generation_q;
+  reserve_state_e rs_state_q;
+  entry_t rs_entry_q;
 
-  // Ring order. A job is at the head of its ring when no older job of the ring is staged.
+  function automatic logic [CoreBits-1:0] core_of(entry_t entry);
+    return CoreBits'(entry >> 1);
+  endfunction
+
+  // Entries held by a pipe or by the reservation
+  logic [NumEntries-1:0] held;
+
+  always_comb begin
+    held = '0;
+    for (int core = 0; core < NumCores; core++) begin
+      if (pipe_state_q[core] != PipeIdle) begin
+        held[2*core+32'(pipe_bank_q[core])] = 1'b1;
+      end
+    end
+    if (rs_state_q != RsIdle) begin
+      held[rs_entry_q] = 1'b1;
+    end
+  end
+
+  // Ring order. A job is at the head of its ring when no older job of the ring is staged. The
+  // front end stages one job a cycle, so a job is younger than every job already staged when it
+  // arrives. An age matrix keeps that order, because a sequence count would wrap while a job
+  // waits behind a slot and other rings stage hundreds of jobs past it.
+  logic [NumEntries-1:0] staged_seen_q;
+  logic [NumEntries-1:0][NumEntries-1:0] older_q;
+  logic [NumEntries-1:0][NumEntries-1:0] older;
+  logic [NumEntries-1:0] arrived;
   logic [NumEntries-1:0] older_waiting;
+
+  assign arrived = entry_staged_i & ~staged_seen_q;
 
   always_comb begin
     for (int entry = 0; entry < NumEntries; entry++) begin
       older_waiting[entry] = 1'b0;
       for (int other = 0; other < NumEntries; other++) begin
-        logic [JobSeqBits-1:0] distance;
-        distance = entry_job_i[entry].seq - entry_job_i[other].seq;
-        if (other != entry && entry_staged_i[other] &&
+        if (arrived[entry]) begin
+          older[other][entry] = other != entry && entry_staged_i[other];
+        end else if (arrived[other]) begin
+          older[other][entry] = 1'b0;
+        end else begin
+          older[other][entry] = older_q[other][entry];
+        end
+        if (older[other][entry] && entry_staged_i[other] &&
             entry_job_i[other].ring == entry_job_i[entry].ring) begin
-          if (distance != '0 && !distance[JobSeqBits-1]) begin
-            older_waiting[entry] = 1'b1;
-          end
+          older_waiting[entry] = 1'b1;
         end
       end
-    end
-  end
-
-  assign scan_older_waiting = older_waiting[scan];
-
-  // A staged writer at the head of its ring holds back every reader of its slot that has not
-  // been dispatched, so a stream of readers from other rings cannot starve it. Only a writer at
-  // the head of its ring counts, because a reader ahead of it in the same ring must still go.
-  logic [NumEntries-1:0] writer_waiting;
-  logic scan_writer_waiting;
-
-  always_comb begin
-    scan_writer_waiting = 1'b0;
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      writer_waiting[entry] = entry_staged_i[entry] && !entry_discard_i[entry] &&
-          !entry_kill_i[entry] && entry_job_i[entry].uses_slot && entry_job_i[entry].writer &&
-          !older_waiting[entry];
-      if (entry_t'(entry) != scan && writer_waiting[entry] &&
-          entry_job_i[entry].slot == scan_job.slot) begin
-        scan_writer_waiting = 1'b1;
-      end
-    end
-  end
-
-  // A signing job reads its slot again after the ladder, so a writer waits until every
-  // dispatched reader of the slot is done. Otherwise its reservation would make that read stale.
-  always_comb begin
-    scan_reader_running = 1'b0;
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      if (entry_t'(entry) != scan && entry_dispatched_i[entry] && entry_job_i[entry].uses_slot &&
-          !entry_job_i[entry].writer && entry_job_i[entry].slot == scan_job.slot) begin
-        scan_reader_running = 1'b1;
-      end
-    end
-  end
-
-  // Slot rules at dispatch
-  always_comb begin
-    scan_key_wait = 1'b0;
-    scan_key_fail = 1'b0;
-    if (scan_job.uses_slot) begin
-      if (key_sweep_i || entry_zeroize_i[scan]) begin
-        scan_key_wait = 1'b1;
-      end else if (scan_job.writer) begin
-        if ((scan_meta.valid || scan_meta.pending) && scan_meta.owner != scan_job.context_id) begin
-          scan_key_fail = 1'b1;
-        end else if (scan_meta.pending || scan_reader_running) begin
-          scan_key_wait = 1'b1;
-        end
-      end else if (scan_meta.pending || scan_writer_waiting) begin
-        scan_key_wait = 1'b1;
-      end else begin
-        scan_key_fail = !scan_meta.valid || scan_meta.owner != scan_job.context_id ||
-            scan_meta.curve != scan_job.curve ||
-            (scan_job.op == OpEcdsaSign && !scan_meta.usage.sign) ||
-            (scan_job.op == OpEcdh && !scan_meta.usage.ecdh);
-      end
-    end
-  end
-
-  logic [CoreBits-1:0] ds_core;
-  logic ds_bank;
-  logic ds_key_fail;
-  logic ds_take;
-  stage_size_word_t size_word;
-
-  assign ds_core = CoreBits'(ds_entry_q >> 1);
-  assign ds_bank = ds_entry_q[0];
-  assign ds_hold = ds_state_q != DsScan;
-  assign ds_take = ds_state_q == DsScan && scan_staged && !scan_older_waiting && !scan_key_wait;
-  assign ds_key_fail = (ds_take && scan_key_fail) ||
-      (ds_state_q == DsGrant && key_grant_valid_i && key_grant_denied_i);
-
-  // A job whose staging read failed still takes its slot rules first, and a writer among
-  // them still reserves its slot, so the order of checks is the one software sees
-  logic ds_stage_fail;
-  logic ds_finish;
-
-  assign ds_stage_fail = entry_job_i[ds_entry_q].status != StatusOk;
-  assign ds_finish = ds_stage_fail && ((ds_take && !scan_key_fail && !(scan_job.uses_slot &&
-      scan_job.writer)) || (ds_state_q == DsGrant && key_grant_valid_i && !key_grant_denied_i));
-
-  always_comb begin
-    size_word = '0;
-    size_word.key_generation = ds_generation_q;
-    size_word.words_p = entry_job_i[ds_entry_q].words_p;
-    size_word.words_n = entry_job_i[ds_entry_q].words_n;
-    size_word.digest_words = entry_job_i[ds_entry_q].digest_words;
-  end
-
-  // Reservations and wipes share the key store port, a wipe first
-  logic ds_reserve_ready;
-
-  assign key_reserve_valid_o = wipe_valid_i || ds_state_q == DsReserve;
-  assign wipe_ready_o = key_reserve_ready_i;
-  assign ds_reserve_ready = key_reserve_ready_i && !wipe_valid_i;
-
-  always_comb begin
-    key_reserve_o = '0;
-    if (wipe_valid_i) begin
-      key_reserve_o.wipe = 1'b1;
-      key_reserve_o.slot = wipe_slot_i;
-      key_reserve_o.core = wipe_core_i;
-    end else begin
-      key_reserve_o.slot = scan_job.slot;
-      key_reserve_o.context_id = scan_job.context_id;
-      key_reserve_o.curve = scan_job.curve;
-      key_reserve_o.usage = key_usage_t'(scan_job.usage);
-      key_reserve_o.core = ds_core;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ds_state_q <= DsScan;
-      ds_entry_q <= '0;
-      ds_generation_q <= '0;
+      staged_seen_q <= '0;
+      older_q <= '0;
     end else begin
-      unique case (ds_state_q)
-        DsScan: begin
-          if (ds_take && !scan_key_fail && !ds_finish) begin
-            ds_generation_q <= scan_job.uses_slot ? scan_meta.generation : '0;
-            ds_state_q <= (scan_job.uses_slot && scan_job.writer) ? DsReserve : DsSize;
-          end else begin
-            ds_entry_q <= ds_entry_q + 1'b1;
+      staged_seen_q <= entry_staged_i;
+      older_q <= older;
+    end
+  end
+
+  // A staged writer at the head of its ring holds back every reader of its slot that has not
+  // been taken, so a stream of readers from other rings cannot starve it. Only a writer at the
+  // head of its ring counts, because a reader ahead of it in the same ring must still go.
+  logic [NumEntries-1:0] writer_waiting;
+  logic [NumEntries-1:0] reader_active;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      writer_waiting[entry] = entry_staged_i[entry] && !entry_discard_i[entry] &&
+          !entry_kill_i[entry] && entry_job_i[entry].uses_slot && entry_job_i[entry].writer &&
+          !older_waiting[entry];
+      reader_active[entry] = (entry_dispatched_i[entry] || held[entry]) &&
+          entry_job_i[entry].uses_slot && !entry_job_i[entry].writer;
+    end
+  end
+
+  // Slot rules at dispatch, for every entry. A signing job reads its slot again after the
+  // ladder, so a writer also waits until every reader of the slot already taken is done.
+  logic [NumEntries-1:0] key_wait;
+  logic [NumEntries-1:0] key_fail;
+  key_meta_t [NumEntries-1:0] entry_meta;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      logic writer_ahead;
+      logic reader_ahead;
+      entry_meta[entry] = key_meta_i[entry_job_i[entry].slot];
+      writer_ahead = 1'b0;
+      reader_ahead = 1'b0;
+      for (int other = 0; other < NumEntries; other++) begin
+        if (other != entry && entry_job_i[other].slot == entry_job_i[entry].slot) begin
+          writer_ahead |= writer_waiting[other];
+          reader_ahead |= reader_active[other];
+        end
+      end
+
+      key_wait[entry] = 1'b0;
+      key_fail[entry] = 1'b0;
+      if (entry_job_i[entry].uses_slot) begin
+        if (key_sweep_i || entry_zeroize_i[entry]) begin
+          key_wait[entry] = 1'b1;
+        end else if (entry_job_i[entry].writer) begin
+          if ((entry_meta[entry].valid || entry_meta[entry].pending) &&
+              entry_meta[entry].owner != entry_job_i[entry].context_id) begin
+            key_fail[entry] = 1'b1;
+          end else if (entry_meta[entry].pending || reader_ahead) begin
+            key_wait[entry] = 1'b1;
+          end
+        end else if (entry_meta[entry].pending || writer_ahead) begin
+          key_wait[entry] = 1'b1;
+        end else begin
+          key_fail[entry] = !entry_meta[entry].valid ||
+              entry_meta[entry].owner != entry_job_i[entry].context_id ||
+              entry_meta[entry].curve != entry_job_i[entry].curve ||
+              (entry_job_i[entry].op == OpEcdsaSign && !entry_meta[entry].usage.sign) ||
+              (entry_job_i[entry].op == OpEcdh && !entry_meta[entry].usage.ecdh);
+        end
+      end
+    end
+  end
+
+  // Entries that may leave the table now
+  logic [NumEntries-1:0] may_go;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      may_go[entry] = entry_staged_i[entry] && !entry_discard_i[entry] && !entry_kill_i[entry] &&
+          !held[entry] && !older_waiting[entry] && !key_wait[entry];
+    end
+  end
+
+  // Scan step. A job whose staging read failed still takes its slot rules first, and a writer
+  // among them still reserves its slot, so the order of checks is the one software sees.
+  job_t scan_job;
+  logic [CoreBits-1:0] scan_core;
+  logic scan_go;
+  logic scan_writer;
+  logic scan_failed;
+  logic scan_fail_key;
+  logic scan_finish;
+  logic scan_reserve;
+  logic scan_pipe;
+  logic rs_free;
+
+  assign scan_job = entry_job_i[scan_q];
+  assign scan_core = core_of(scan_q);
+  assign scan_go = may_go[scan_q];
+  assign scan_writer = scan_job.uses_slot && scan_job.writer;
+  assign scan_failed = scan_job.status != StatusOk;
+  assign rs_free = rs_state_q == RsIdle;
+
+  assign scan_fail_key = scan_go && key_fail[scan_q];
+  assign scan_finish = scan_go && !key_fail[scan_q] && scan_failed && !scan_writer;
+  assign scan_reserve = scan_go && !key_fail[scan_q] && scan_writer && rs_free &&
+      (scan_failed || (pipe_state_q[scan_core] == PipeIdle && dispatch_ready_i[scan_core]));
+  assign scan_pipe = scan_go && !key_fail[scan_q] && !scan_failed && !scan_writer &&
+      pipe_state_q[scan_core] == PipeIdle && dispatch_ready_i[scan_core];
+
+  // Reservations and wipes share the key store port, a wipe first. A reservation that is already
+  // on the port stays there until it is taken, because ipk_keys needs a request to stay stable,
+  // so a wipe that comes up meanwhile waits for it.
+  job_t rs_job;
+  logic [CoreBits-1:0] rs_core;
+  logic rs_shown_q;
+  logic rs_show;
+  logic rs_accept;
+  logic rs_answer;
+  logic rs_failed;
+
+  assign rs_job = entry_job_i[rs_entry_q];
+  assign rs_core = core_of(rs_entry_q);
+  assign rs_failed = rs_job.status != StatusOk;
+  assign rs_show = rs_state_q == RsRequest && (rs_shown_q || !wipe_valid_i);
+  assign key_reserve_valid_o = wipe_valid_i || rs_show;
+  assign wipe_ready_o = key_reserve_ready_i && !rs_show;
+  assign rs_accept = rs_show && key_reserve_ready_i;
+  assign rs_answer = rs_state_q == RsGrant && key_grant_valid_i;
+
+  always_comb begin
+    key_reserve_o = '0;
+    if (!rs_show) begin
+      key_reserve_o.wipe = 1'b1;
+      key_reserve_o.slot = wipe_slot_i;
+      key_reserve_o.core = wipe_core_i;
+    end else begin
+      key_reserve_o.slot = rs_job.slot;
+      key_reserve_o.context_id = rs_job.context_id;
+      key_reserve_o.curve = rs_job.curve;
+      key_reserve_o.usage = key_usage_t'(rs_job.usage);
+      key_reserve_o.core = rs_core;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q <= '0;
+      rs_state_q <= RsIdle;
+      rs_entry_q <= '0;
+      rs_shown_q <= 1'b0;
+    end else begin
+      scan_q <= scan_q + 1'b1;
+      rs_shown_q <= rs_show && !key_reserve_ready_i;
+
+      unique case (rs_state_q)
+        RsIdle: begin
+          if (scan_reserve) begin
+            rs_state_q <= RsRequest;
+            rs_entry_q <= scan_q;
           end
         end
-        DsReserve: begin
-          if (ds_reserve_ready) begin
-            ds_state_q <= DsGrant;
+        RsRequest: begin
+          if (rs_accept) begin
+            rs_state_q <= RsGrant;
           end
         end
-        DsGrant: begin
+        RsGrant: begin
           if (key_grant_valid_i) begin
-            ds_generation_q <= key_grant_generation_i;
-            ds_state_q <= (key_grant_denied_i || ds_stage_fail) ? DsScan : DsSize;
+            rs_state_q <= RsIdle;
           end
         end
-        DsSize: begin
-          if (stage_wr_ready_i[ds_core]) begin
-            ds_state_q <= DsDispatch;
-          end
-        end
-        DsDispatch: begin
-          if (dispatch_ready_i[ds_core]) begin
-            ds_state_q <= DsScan;
-            ds_entry_q <= ds_entry_q + 1'b1;
-          end
-        end
-        default: ds_state_q <= DsScan;
+        default: rs_state_q <= RsIdle;
       endcase
     end
   end
 
-  // Stage write ports, the dispatcher's size word before the front end's stream
+  // Dispatch pipes, one per core
+  stage_size_word_t [NumCores-1:0] size_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_state_q <= '{default: PipeIdle};
+      pipe_bank_q <= '0;
+      pipe_generation_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        unique case (pipe_state_q[core])
+          PipeIdle: begin
+            if ((scan_pipe || (scan_reserve && !scan_failed)) && scan_core == CoreBits'(core)) begin
+              pipe_state_q[core] <= scan_pipe ? PipeSize : PipeReserve;
+              pipe_bank_q[core] <= scan_q[0];
+              pipe_generation_q[core] <= scan_job.uses_slot ? entry_meta[scan_q].generation : '0;
+            end
+          end
+          PipeReserve: begin
+            if (rs_answer) begin
+              pipe_generation_q[core] <= key_grant_generation_i;
+              pipe_state_q[core] <= key_grant_denied_i ? PipeIdle : PipeSize;
+            end
+          end
+          PipeSize: begin
+            if (stage_wr_ready_i[core]) begin
+              pipe_state_q[core] <= PipeDispatch;
+            end
+          end
+          PipeDispatch: begin
+            if (dispatch_ready_i[core]) begin
+              pipe_state_q[core] <= PipeIdle;
+            end
+          end
+          default: pipe_state_q[core] <= PipeIdle;
+        endcase
+      end
+    end
+  end
+
+  // Stage write ports, a pipe's size word before the front end's stream
   always_comb begin
     for (int core = 0; core < NumCores; core++) begin
-      if (ds_state_q == DsSize && ds_core == CoreBits'(core)) begin
+      entry_t entry;
+      entry = entry_t'({CoreBits'(core), pipe_bank_q[core]});
+      size_word[core] = '0;
+      size_word[core].key_generation = pipe_generation_q[core];
+      size_word[core].words_p = entry_job_i[entry].words_p;
+      size_word[core].words_n = entry_job_i[entry].words_n;
+      size_word[core].digest_words = entry_job_i[entry].digest_words;
+      if (pipe_state_q[core] == PipeSize) begin
         stage_wr_valid_o[core] = 1'b1;
-        stage_wr_o[core] = '{bank: ds_bank, addr: StageSizeAddr, data: size_word};
+        stage_wr_o[core] = '{bank: pipe_bank_q[core], addr: StageSizeAddr, data: size_word[core]};
       end else begin
         stage_wr_valid_o[core] = front_stage_valid_i && front_stage_core_i == CoreBits'(core);
         stage_wr_o[core] = front_stage_wr_i;
       end
-      dispatch_valid_o[core] = ds_state_q == DsDispatch && ds_core == CoreBits'(core);
-      dispatch_o[core] = '{bank: ds_bank};
+      dispatch_valid_o[core] = pipe_state_q[core] == PipeDispatch;
+      dispatch_o[core] = '{bank: pipe_bank_q[core]};
     end
   end
 
   assign front_stage_ready_o = stage_wr_ready_i[front_stage_core_i] &&
-      !(ds_state_q == DsSize && ds_core == front_stage_core_i);
+      pipe_state_q[front_stage_core_i] != PipeSize;
+
+  logic unused_fields;
+
+  assign unused_fields = ^{scan_job, rs_job};
 
   // Job table events
-  assign entry_o = ds_entry_q;
-  assign hold_o = ds_hold || (ds_take && !scan_key_fail && !ds_finish);
-  assign key_fail_o = ds_key_fail;
-  assign finish_o = ds_finish;
-  assign reserved_o = ds_state_q == DsGrant && key_grant_valid_i && !key_grant_denied_i;
-  assign dispatched_o = ds_state_q == DsDispatch && dispatch_ready_i[ds_core];
-
-  logic unused_meta;
-
-  assign unused_meta = ^{scan_meta, scan_job};
-
-`ifndef SYNTHESIS
-  // No reader of the slot is running when its writer is dispatched
-  logic dispatch_overlap;
-
   always_comb begin
-    dispatch_overlap = 1'b0;
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      if (entry_t'(entry) != ds_entry_q && entry_dispatched_i[entry] &&
-          entry_job_i[entry].uses_slot && !entry_job_i[entry].writer &&
-          entry_job_i[entry].slot == entry_job_i[ds_entry_q].slot) begin
-        dispatch_overlap = 1'b1;
+    held_o = held;
+    reserve_taken_o = '0;
+    key_fail_o = '0;
+    finish_o = '0;
+    reserved_o = '0;
+    dispatched_o = '0;
+
+    key_fail_o[scan_q] = scan_fail_key;
+    finish_o[scan_q] = scan_finish;
+    held_o[scan_q] = held[scan_q] || scan_reserve || scan_pipe;
+
+    if (rs_accept || rs_state_q == RsGrant) begin
+      reserve_taken_o[rs_entry_q] = 1'b1;
+    end
+    if (rs_answer) begin
+      key_fail_o[rs_entry_q] = key_fail_o[rs_entry_q] || key_grant_denied_i;
+      finish_o[rs_entry_q] = finish_o[rs_entry_q] || (!key_grant_denied_i && rs_failed);
+      reserved_o[rs_entry_q] = !key_grant_denied_i;
+    end
+
+    for (int core = 0; core < NumCores; core++) begin
+      if (pipe_state_q[core] == PipeDispatch && dispatch_ready_i[core]) begin
+        dispatched_o[2*core+32'(pipe_bank_q[core])] = 1'b1;
       end
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o &&
-      entry_job_i[ds_entry_q].uses_slot && entry_job_i[ds_entry_q].writer |-> !dispatch_overlap)
-  else $error("writer dispatched while a reader of its slot runs");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ds_state_q != DsScan |-> entry_staged_i[ds_entry_q])
-  else $error("dispatcher holds an entry that is not staged");
+`ifndef SYNTHESIS
+  // A pipe and the reservation hold only staged entries of their own core, and the reservation
+  // of a job that will run is the one its core's pipe waits for
+  for (genvar core = 0; core < NumCores; core++) begin : g_pipe_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_state_q[core] != PipeIdle |->
+                     entry_staged_i[2*core+32'(pipe_bank_q[core])])
+    else $error("dispatch pipe holds an entry that is not staged");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_state_q[core] == PipeReserve |->
+                     rs_state_q != RsIdle && rs_entry_q == entry_t'({CoreBits'(core),
+                     pipe_bank_q[core]}))
+    else $error("dispatch pipe waits for a reservation it does not own");
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rs_state_q != RsIdle |->
+                   entry_staged_i[rs_entry_q])
+  else $error("reservation holds an entry that is not staged");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (scan_reserve || scan_pipe) |->
+                   !held[scan_q])
+  else $error("dispatcher takes an entry it already holds");
+
+  // Ring order: no older job of the ring is staged when a job is dispatched
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_entry_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o[entry] |->
+                     !older_waiting[entry])
+    else $error("job dispatched ahead of an older job of its ring");
+  end
+
+  // No reader of the slot is running when its writer is dispatched
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_writer_checks
+    logic overlap;
+    always_comb begin
+      overlap = 1'b0;
+      for (int other = 0; other < NumEntries; other++) begin
+        if (other != entry && entry_dispatched_i[other] && entry_job_i[other].uses_slot &&
+            !entry_job_i[other].writer && entry_job_i[other].slot == entry_job_i[entry].slot) begin
+          overlap = 1'b1;
+        end
+      end
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o[entry] &&
+                     entry_job_i[entry].uses_slot && entry_job_i[entry].writer |-> !overlap)
+    else $error("writer dispatched while a reader of its slot runs");
+  end
+
+  // Dispatch bound. The count runs while the job may go and its core is ready, or while a pipe
+  // holds it and its core stays ready, and it must never reach the bound.
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_bound_checks
+    localparam int unsigned Core = entry / 2;
+    logic writer;
+    logic core_ready;
+    logic waiting;
+    logic [$clog2(WriterBound+1)-1:0] count_q;
+
+    assign writer = entry_job_i[entry].uses_slot && entry_job_i[entry].writer;
+    assign core_ready = dispatch_ready_i[Core] && stage_wr_ready_i[Core] &&
+        (!writer || rs_state_q != RsRequest || (key_reserve_ready_i && rs_show));
+    assign waiting = core_ready && entry_job_i[entry].status == StatusOk && !dispatched_o[entry] &&
+        (held[entry] ? entry_staged_i[entry] : (may_go[entry] && !key_fail[entry] &&
+        pipe_state_q[Core] == PipeIdle && (!writer || rs_state_q == RsIdle)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else begin
+        count_q <= waiting ? count_q + 1'b1 : '0;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(count_q) < (writer ? WriterBound : DispatchBound))
+    else $error("staged job for a ready core not dispatched within the bound");
+  end
 `endif
 
 endmodule

@@ -359,7 +359,8 @@ module ipk_sched_front
   assign ring_o = job_q.ring;
   assign claim_core_o = bank_core;
   assign claim_bank_o = bank_index;
-  assign claim_o = state_q == FrClaim && !stopped && bank_found;
+  assign claim_o = state_q == FrClaim && !stopped && table_inside && operand_inside &&
+      result_inside && bank_found;
   assign staged_o = state_q == FrFinish && claimed_q;
   assign early_valid_o = state_q == FrFinish && !claimed_q;
   assign discard_o = discard_q;
