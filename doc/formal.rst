@@ -277,3 +277,65 @@ The job controller is outside the miter, so staging, key-slot requests, the
 entropy port of the core and the order of calls within a job are not proved
 here. The simulation tests of the control trace cover them (see the test
 plan).
+
+Scheduler dispatcher
+--------------------
+
+``make formal-sched`` proves the dispatch rules of ``ipk_sched_dispatch``
+without a bound, with ABC's PDR, on a harness (``formal/sched``) of two cores,
+so four job-table entries, two live rings and four key slots. The whole
+``ipk_sched`` with its front end, DMA streams and completion writer is too
+large to give the solver, so the harness replaces the neighbours of the
+dispatcher with abstract ones. It assumes the following.
+
+* The job table holds each entry empty, staged or dispatched. At most one
+  entry becomes staged in a cycle, as the front end stages one job at a time,
+  and its job fields (ring, context, slot, writer, operation, usage, a staging
+  failure) are free and then fixed until the entry empties. A staged entry
+  leaves through the dispatcher's events, or through an abort, discard or
+  zeroize at any time, which ends it in place when the dispatcher does not hold
+  it and otherwise marks it for a kill or discard, as ``ipk_sched`` does. A
+  dispatched entry empties at any time.
+* The key slot metadata, the sweep flag, the zeroize hits, the wipe request
+  and every ready of the cores and the key store are free in every cycle. The
+  key store answers a reservation exactly one cycle after it takes it, with a
+  free denial and generation.
+* Reset is asserted in the first cycle only.
+
+Each property is an immediate assertion over harness registers. The harness
+works out ring order and the slot rules itself, from the text of the scheduler
+document and an age record of its own, and not from the dispatcher's signals.
+
+.. csv-table:: Dispatcher properties
+   :header: "Property", "Assertion"
+   :widths: 30, 70
+
+   "One owner per core and bank", "A size word or dispatch goes to a core only for a staged entry of that bank that the dispatcher holds. A size word never shares a cycle with a front-end write to that core. A reservation on the key port is never overtaken by a wipe."
+   "Bound", "A staged job that may go, whose core has dispatch_ready and stage_wr_ready high and whose core pipe is free, is dispatched within entries + 2 cycles (6 here, 10 in the design), a writer within entries + 4 (8 here, 12 in the design) with the key store ready."
+   "Ring order", "No job is dispatched while an older job of its ring is staged."
+   "No job without a record", "Every entry the dispatcher takes stays staged and held until it is dispatched, fails its slot rules or is finished. A kill or discard mark does not take it away."
+
+The cover task (smtbmc with Yices, depth 24) reaches a writer's dispatch, a
+reader's dispatch, a dispatch in the last cycle of each bound, and a zeroize
+in the cycle a reservation is taken, so neither the bound nor the other
+assertions hold vacuously. Both tasks must report PASS. On the shared machine
+``make formal-sched`` passed with the proof in 64 s of wall time (31 s of CPU
+time) and the cover run in 15 s.
+
+The same properties run in every simulation as concurrent SVA at the end of
+``ipk_sched_dispatch`` (bound, ring order, pipe ownership) and of
+``ipk_sched`` (an abort, discard or zeroize finishes a staged entry in place
+or marks a held or running one for a kill).
+
+Deliberate test bugs, each applied by hand to a copy of
+``ipk_sched_dispatch.sv`` in a scratch folder and proved with the same harness,
+all fail as they should:
+
+.. csv-table:: Planted faults of the dispatcher (deliberate test bugs)
+   :header: "Property", "Fault", "Result"
+   :widths: 22, 48, 30
+
+   "One owner", "dispatch sends the other bank in the dispatch state", "PDR counterexample on the owner assertion"
+   "Bound", "the scan stops while any core pipe is busy, as the old dispatcher did", "PDR counterexample, and smtbmc BMC at depth 20, on the bound assertion"
+   "Ring order", "a newly staged job counts no staged job as older", "PDR counterexample on the ring-order assertion"
+   "No job without a record", "the dispatch pipe goes idle without a dispatch transfer", "PDR counterexample on the held-entry assertion"

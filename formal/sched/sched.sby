@@ -1,0 +1,21 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+prove: timeout 300
+cover: timeout 300
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL -f sched.f --top ipk_sched_dispatch_formal
+prep -top ipk_sched_dispatch_formal
+
+[files]
+sched.f
