@@ -774,7 +774,7 @@ of its descriptor has been issued.
    "Reader", "Fetched and failing steps 1 to 4 of the check order", "That status"
    "Reader", "Fetched after the zeroize", "Waits until the sweep has ended and is then checked at dispatch as usual, so it ends with KEY_POLICY unless a writer has filled the slot by then"
    "Writer", "Slot not PENDING for it: being staged, staged, waiting for the slot or the sweep, or waiting for ipk_keys to take its reservation", "Waits until the sweep has ended, then reserves the empty slot and runs as usual"
-   "Writer", "Slot PENDING for it, queued on a core or running", "KEY_POLICY. The slot stays empty"
+   "Writer", "Slot PENDING for it, still in the scheduler, queued on a core or running", "KEY_POLICY. The slot stays empty"
    "Writer", "Key already VALID, status final", "Writes Q and ends with OK. The slot stays empty"
 
 A writer's slot becomes PENDING when ipk_keys takes its reservation. A zeroize

@@ -120,11 +120,11 @@ The dispatcher applies the slot rules of the interface specification at
 dispatch, using the metadata that ipk_keys shows. A job naming a slot waits
 while a sweep runs. A reader waits while its slot is pending and then needs a
 valid slot of its own context, curve and usage. A writer waits while its own
-context has the slot pending or a dispatched reader of the slot still runs on a
-core, ends with KEY_POLICY if another context owns it, and otherwise asks
-ipk_keys to reserve the slot. ipk_keys repeats the owner check when it takes the
-reservation and can deny it, which also gives KEY_POLICY. The generation count
-that the reservation returns goes into the size word.
+context has the slot pending or a reader of the slot that a pipe holds or a
+core runs is not yet done, ends with KEY_POLICY if another context owns it, and
+otherwise asks ipk_keys to reserve the slot. ipk_keys repeats the owner check
+when it takes the reservation and can deny it, which also gives KEY_POLICY. The
+generation count that the reservation returns goes into the size word.
 
 A staged writer with no older staged job in its ring holds back every reader of
 its slot that has not been dispatched yet. The dispatcher works this out for all
