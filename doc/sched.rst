@@ -240,7 +240,10 @@ generation whose reservation the key store holds back (a sweep of another slot
 in the cycle the dispatcher takes it in the unit test with the real key store)
 when a zeroize of its slot, and in a second round of all slots, arrives (it
 must be dispatched after the sweep, complete with OK and leave its slot
-valid), the start gap of saturated cores,
+valid), a zeroize while a reader of the slot is in the front end behind a key
+generation of that slot staged in its ring (the reader ends with KEY_POLICY,
+and the key generation runs after the sweep and leaves its slot valid), the
+start gap of saturated cores,
 a ring reset with jobs in flight, a key load whose operand read fails and a key
 generation whose Q write fails (both wipe their slot), a reader of a foreign
 slot whose read also fails (KEY_POLICY wins), and a reset in mid-traffic with

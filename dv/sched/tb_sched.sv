@@ -1900,6 +1900,40 @@ module tb_sched;
     end
     stream_slot = -1;
 
+    $display("phase: zeroize with a key reader still in the front end behind a writer of its slot");
+    begin
+      min_run = 3000;
+      max_run = 200;
+      submit(12, OpEcdsaSign, CurveP256, 1'b1, 20, StatusOk, StatusKeyPolicy);
+      repeat (400) @(negedge clk);
+      submit(13, OpKeyGen, CurveP256, 1'b0, 20);
+      submit(13, OpEcdsaSign, CurveP256, 1'b1, 20, StatusOk, StatusKeyPolicy);
+      for (int wait_cycles = 0; wait_cycles < 4000 && !(dut.u_front.state_q == 4'd10 &&
+           dut.u_front.job_q.ring == 4'd13 && dut.u_front.job_q.op == OpEcdsaSign); wait_cycles++)
+        @(negedge clk);
+      check(dut.u_front.state_q == 4'd10 && dut.u_front.job_q.op == OpEcdsaSign,
+            "reader of slot 20 being staged at the zeroize");
+      key_zeroize = '{all: 1'b0, slot: 5'd20};
+      key_zeroize_valid = 1'b1;
+`ifndef IPK_SCHED_REAL_UNITS
+      key_meta[20] = '{default: '0, curve: CurveLoaded, generation: key_meta[20].generation + 1'b1};
+`endif
+      @(negedge clk);
+      key_zeroize_valid = 1'b0;
+`ifndef IPK_SCHED_REAL_UNITS
+      key_sweep = 1'b1;
+      repeat (300) @(negedge clk);
+      key_sweep = 1'b0;
+`endif
+      wait_idle(40000, "reader in the front end");
+      check_records("reader in the front end");
+      check_all_seen("reader in the front end");
+      check(key_meta[20].valid && key_meta[20].owner == 4'd2,
+            "slot 20 holds the key of the writer staged before the zeroize");
+      min_run = 10;
+      max_run = 150;
+    end
+
     $display("phase: saturated cores start their next job within a few cycles");
     max_run = 2000;
     setup_ring(10, 0, 0, 1);
