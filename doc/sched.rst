@@ -29,12 +29,12 @@ Job flow
    memory) and the operand block into the bank, and hands the job to the
    table entry of that bank. ROM table words pass through a holding register,
    so the ROM lookup and the stage write are in separate cycles.
-#. The dispatcher scans the table one entry a cycle. A staged entry is
-   dispatched when no older staged job of its ring is waiting and its key-slot
-   rules allow it. It writes the size word, which carries the slot's generation
-   count at dispatch, and sends dispatch. The core queues the job behind its
-   running one, so a saturated core starts the next job as soon as the done of
-   the previous one has been taken.
+#. The dispatcher scans the table one entry a cycle and hands a staged job
+   whose ring order and key-slot rules allow it to the dispatch pipe of its
+   core (`Dispatch`_). The pipe writes the size word, which carries the slot's
+   generation count at dispatch, and sends dispatch. The core queues the job
+   behind its running one, so a saturated core starts the next job as soon as
+   the done of the previous one has been taken.
 #. A done from a core marks the entry finished. The completion writer reads
    the result out of the bank, writes it, waits for the write response,
    releases the bank, writes the 16-byte completion record and waits for its
@@ -68,8 +68,50 @@ There is one entry per staging bank, eight in all, indexed by core and bank.
    "WRITING", "taken by the completion writer", "retire"
 
 Each entry keeps its ring, descriptor index, tag, context, operation, slot,
-result address, word counts and a fetch sequence number. The sequence number
-orders jobs of one ring at dispatch.
+result address and word counts. The dispatcher keeps an age matrix over the
+entries, in which a job that becomes STAGED is younger than every job already
+staged, because the front end stages one job at a time. The matrix orders
+jobs of one ring at dispatch. We do not use a sequence count for this, because
+a job can wait behind its slot while other rings stage hundreds of jobs past
+it, and the count would wrap.
+
+Dispatch
+--------
+
+The scan visits one entry a cycle and moves on every cycle, so it comes back
+to each entry every eight cycles. An entry may go when it is staged and not
+marked for a kill or discard, no older job of its ring is staged, and its slot
+rules do not make it wait. At the scan, such an entry is handed to the pipe of
+its core if that pipe is idle and the core has dispatch ready high. A writer
+also needs the reservation pipe, which holds one writer at a time.
+
+.. csv-table:: Dispatch pipes
+   :header: "Pipe", "States", "Waits for"
+   :widths: 16, 30, 50
+
+   "Core pipe (one a core)", "idle, reserve, size, dispatch", "the reservation pipe's answer, stage_wr_ready of its core, dispatch_ready of its core"
+   "Reservation pipe", "idle, request, grant", "ipk_keys taking the reservation (after any wipe of the completion writer), then the grant one cycle later"
+
+A pipe that waits stops only its own core, and the reservation pipe stops only
+the next writer. Entries that a pipe holds stay STAGED until the dispatch
+transfer, so they still keep later jobs of their ring back. A staged job whose
+core pipe is taken by the other bank of that core waits for it, because a core
+queues one job at a time.
+
+The bound follows from the scan period. Count from the first cycle in which a
+job may go, its core pipe is idle, and its core has dispatch_ready and
+stage_wr_ready high and keeps them high. A job that is not a writer is
+dispatched within 10 cycles (eight for the scan, one for the size word and one
+for the dispatch transfer). A writer, with the reservation pipe idle and
+ipk_keys ready to take its request, is dispatched within 12 cycles, because the
+request and the grant take one cycle each. Other cores, other banks and jobs
+waiting for slots or sweeps do not lengthen either figure. The assertions at
+the end of ``ipk_sched_dispatch`` check both bounds in every simulation, and
+``make formal-sched`` proves them for a scan of four entries (6 and 8 cycles).
+
+A job whose staging read failed still goes through the scan, because the slot
+rules come first. A reader of that kind is finished at the scan, and a writer
+goes through the reservation pipe alone and is finished when its grant comes.
 
 Key slots
 ---------
@@ -78,19 +120,19 @@ The dispatcher applies the slot rules of the interface specification at
 dispatch, using the metadata that ipk_keys shows. A job naming a slot waits
 while a sweep runs. A reader waits while its slot is pending and then needs a
 valid slot of its own context, curve and usage. A writer waits while its own
-context has the slot pending or a dispatched reader of the slot still runs on a
-core, ends with KEY_POLICY if another context owns it, and otherwise asks
-ipk_keys to reserve the slot. ipk_keys repeats the owner check when it takes the
-reservation and can deny it, which also gives KEY_POLICY. The generation count
-that the reservation returns goes into the size word.
+context has the slot pending or a reader of the slot that a pipe holds or a
+core runs is not yet done, ends with KEY_POLICY if another context owns it, and
+otherwise asks ipk_keys to reserve the slot. ipk_keys repeats the owner check
+when it takes the reservation and can deny it, which also gives KEY_POLICY. The
+generation count that the reservation returns goes into the size word.
 
 A staged writer with no older staged job in its ring holds back every reader of
 its slot that has not been dispatched yet. The dispatcher works this out for all
-eight entries every cycle, from the same sequence numbers that keep ring order,
+eight entries every cycle, from the same age matrix that keeps ring order,
 so the hold starts in the first cycle the writer is staged and not when the scan
 first reaches it. A reader that the dispatcher took just before that cycle still
 finishes its dispatch. Of the readers, the writer then waits only for those
-already dispatched, and a steady stream of signing jobs from other rings cannot
+already taken or dispatched, and a steady stream of signing jobs from other rings cannot
 starve it.
 
 We only let a writer at the head of its ring hold readers back, because a reader
@@ -110,19 +152,25 @@ which makes a second wipe after the core's own harmless. Reservations and wipes
 share one port to ipk_keys, and a wipe goes first.
 
 A zeroize command is seen by ipk_sched in the same cycle as ipk_keys sees it.
-Readers of a cleared slot that are staged or dispatched end with KEY_POLICY. A
-staged reader is finished in its entry, and a dispatched one gets a kill with
-KEY_POLICY. A staged writer of a cleared slot holds no copy of it, so it stays
-staged. The dispatcher does not take a job whose slot is cleared in that cycle,
-and from the next cycle the sweep holds it, so the writer reserves the slot
-only once the sweep has ended. A writer that the dispatcher took before the
-zeroize has asked for its reservation or holds it (the slot is pending), so it
-counts as dispatched. It gets a kill with KEY_POLICY, and its slot is wiped
-after its done as for any other failed writer.
+The outcome for each job follows the zeroize table of the interface
+specification. Staged readers of a cleared slot are finished in their entry with
+KEY_POLICY, and readers held by a pipe or dispatched get a kill with KEY_POLICY.
+The front end keeps a mask of the slots zeroized since it took its job, so a
+reader that is still being fetched or staged ends with KEY_POLICY at its staged
+handoff. A writer that ipk_keys has not yet given a reservation holds no copy
+of the slot, so it stays staged. This includes a writer in the reservation
+pipe whose request ipk_keys has not taken, because no request is taken while a
+wipe or sweep runs. The request stays asserted (ipk_keys requires a request to
+stay stable until it is taken) and is taken once the sweep has ended, and only
+that writer's core waits for it. A writer whose request is taken in the
+zeroize cycle or earlier has made the slot pending and gets a kill with
+KEY_POLICY, and its slot is wiped after its done as for any other failed
+writer. The scan does not hand over a job whose slot is cleared in that cycle,
+and from the next cycle the sweep holds it.
 
-An abort or discard that meets the cycle in which the dispatcher takes a job
-also gives that job a kill rather than finishing its entry, because the
-dispatcher is by then committed to dispatching it.
+An abort or discard of a job that a pipe holds also gives it a kill rather
+than finishing its entry, because the pipe is by then committed to dispatching
+it.
 
 Abort, ring reset and ring error
 --------------------------------
@@ -185,8 +233,17 @@ dispatched within 64 cycles of the last of those finishing), a zeroize during a
 running signature, a zeroize of one slot and then of all slots with a key
 generation and a signature staged behind a running signature on that slot (the
 signatures end with KEY_POLICY, and the key generation must be dispatched after
-the sweep has ended and complete with OK, leaving its slot valid), the start
-gap of saturated cores,
+the sweep has ended and complete with OK, leaving its slot valid), a
+verification for an idle core staged while core 0 refuses the size word of its
+staged job (it must be dispatched within 10 cycles of being staged), a key
+generation whose reservation the key store holds back (a sweep of another slot
+in the cycle the dispatcher takes it in the unit test with the real key store)
+when a zeroize of its slot, and in a second round of all slots, arrives (it
+must be dispatched after the sweep, complete with OK and leave its slot
+valid), a zeroize while a reader of the slot is in the front end behind a key
+generation of that slot staged in its ring (the reader ends with KEY_POLICY,
+and the key generation runs after the sweep and leaves its slot valid), the
+start gap of saturated cores,
 a ring reset with jobs in flight, a key load whose operand read fails and a key
 generation whose Q write fails (both wipe their slot), a reader of a foreign
 slot whose read also fails (KEY_POLICY wins), and a reset in mid-traffic with
@@ -195,3 +252,7 @@ checks the staged bank: the job word against the descriptor, the size word,
 and the curve table word by word, against memory for a loaded curve and
 against a table that the testbench lays out from its own curve ROM instance for
 a ROM curve.
+
+``make formal-sched`` proves the dispatcher's ownership, bound, ring-order and
+record properties without a bound on a harness with two cores (see the formal
+document), and the same properties run as assertions in every simulation.
