@@ -5,10 +5,10 @@ EQUIV := $(BUILD)/equiv
 PROOFS := formal/mutants
 
 .PHONY: mutant-proofs mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older \
-  mutant-proof-random-abort
+  mutant-proof-random-abort mutant-proof-scalar-borrow
 
 mutant-proofs: mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older \
-  mutant-proof-random-abort
+  mutant-proof-random-abort mutant-proof-scalar-borrow
 
 # Row 5, ipk_keys
 mutant-proof-keys-stale:
@@ -50,3 +50,20 @@ mutant-proof-random-abort:
 	cd $(EQUIV)/random_abort && $(SBY) -f random_abort.sby > sby.log 2>&1; \
 	  grep 'DONE' sby.log; \
 	  for task in miter reach; do grep -q '^PASS' random_abort_$$task/status || exit 1; done
+
+# Row 22, ipk_proto_scalar. Both copies are renamed so that one miter holds them, and the
+# reach task must find its cover, so a vacuous proof fails.
+mutant-proof-scalar-borrow:
+	rm -rf $(EQUIV)/scalar_borrow
+	$(PROOFS)/mutate 22 $(EQUIV)/scalar_borrow
+	cp $(PROOFS)/scalar_borrow.sby $(PROOFS)/ipk_proto_scalar_miter.sv $(PROOFS)/shiftx_zero.v \
+	  rtl/ipk_pkg.sv rtl/core/ipk_proto_derive.sv rtl/core/ipk_proto_setup.sv $(EQUIV)/scalar_borrow/
+	sed 's/^module ipk_proto_scalar$$/module ipk_proto_scalar_gold/' rtl/core/ipk_proto_scalar.sv \
+	  > $(EQUIV)/scalar_borrow/ipk_proto_scalar_gold.sv
+	sed 's/^module ipk_proto_scalar$$/module ipk_proto_scalar_gate/' $(EQUIV)/scalar_borrow/ipk_proto_scalar.sv \
+	  > $(EQUIV)/scalar_borrow/ipk_proto_scalar_gate.sv
+	grep -q '^module ipk_proto_scalar_gold$$' $(EQUIV)/scalar_borrow/ipk_proto_scalar_gold.sv
+	grep -q '^module ipk_proto_scalar_gate$$' $(EQUIV)/scalar_borrow/ipk_proto_scalar_gate.sv
+	cd $(EQUIV)/scalar_borrow && $(SBY) -f scalar_borrow.sby > sby.log 2>&1; \
+	  grep 'DONE' sby.log; \
+	  for task in miter reach; do grep -q '^PASS' scalar_borrow_$$task/status || exit 1; done
