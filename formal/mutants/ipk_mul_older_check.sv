@@ -61,21 +61,9 @@ module ipk_mul_older_check
   assign older_read = u_mul.cand_valid[0] && u_mul.cand_valid[1] &&
       u_mul.cand_chain[0] == u_mul.cand_chain[1];
 
-  // Reach check, an arbiter read after a zeroize
-  logic zeroized;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      zeroized <= 1'b0;
-    end else if (zeroize_i) begin
-      zeroized <= 1'b1;
-    end
-  end
-
   always_comb begin
     if (!start) begin
       assert (!older_read || written);
-      cover (older_read && zeroized && rst_ni);
     end
   end
 

@@ -26,14 +26,22 @@ mutant-proof-alu-square:
 	cd $(EQUIV)/alu_square && $(EQY) -f -j $(JOBS) alu_square.eqy > eqy.log 2>&1; \
 	  tail -n 3 eqy.log; grep -q 'DONE (PASS, rc=0)' eqy.log
 
-# Row 15, ipk_mul. The reach task must find its cover, so a vacuous proof fails.
+# Row 15, ipk_mul. The lemma runs on the original, and the miter on both copies renamed. The
+# reach task must find its cover, so a vacuous miter proof fails.
+
 mutant-proof-mul-older:
 	rm -rf $(EQUIV)/mul_older
 	$(PROOFS)/mutate 15 $(EQUIV)/mul_older
-	cp $(PROOFS)/mul_older.sby $(PROOFS)/ipk_mul_older_check.sv $(EQUIV)/mul_older/
-	cd $(EQUIV)/mul_older && $(SBY) -f mul_older.sby > sby.log 2>&1; \
+	cp $(PROOFS)/mul_older.sby $(PROOFS)/ipk_mul_older_check.sv $(PROOFS)/ipk_mul_older_miter.sv \
+	  $(PROOFS)/shiftx_zero.v $(PROOFS)/ipk_mul_older_cut.ys $(EQUIV)/mul_older/
+	grep -v '/ipk_mul\.sv$$' $(EQUIV)/mul_older/gold.f > $(EQUIV)/mul_older/parts.f
+	sed 's/^module ipk_mul$$/module ipk_mul_gold/' rtl/core/ipk_mul.sv > $(EQUIV)/mul_older/ipk_mul_gold.sv
+	sed 's/^module ipk_mul$$/module ipk_mul_gate/' $(EQUIV)/mul_older/ipk_mul.sv > $(EQUIV)/mul_older/ipk_mul_gate.sv
+	grep -q '^module ipk_mul_gold$$' $(EQUIV)/mul_older/ipk_mul_gold.sv
+	grep -q '^module ipk_mul_gate$$' $(EQUIV)/mul_older/ipk_mul_gate.sv
+	cd $(EQUIV)/mul_older && $(SBY) -j $(JOBS) -f mul_older.sby > sby.log 2>&1; \
 	  grep 'DONE' sby.log; \
-	  for task in original mutant reach; do grep -q '^PASS' mul_older_$$task/status || exit 1; done
+	  for task in lemma miter miter_reach; do grep -q '^PASS' mul_older_$$task/status || exit 1; done
 
 # Row 32, ipk_proto_random. Both copies are renamed so that one miter holds them, and the
 # reach task must find its cover, so a vacuous proof fails.
@@ -47,7 +55,7 @@ mutant-proof-random-abort:
 	  > $(EQUIV)/random_abort/ipk_proto_random_gate.sv
 	grep -q '^module ipk_proto_random_gold$$' $(EQUIV)/random_abort/ipk_proto_random_gold.sv
 	grep -q '^module ipk_proto_random_gate$$' $(EQUIV)/random_abort/ipk_proto_random_gate.sv
-	cd $(EQUIV)/random_abort && $(SBY) -f random_abort.sby > sby.log 2>&1; \
+	cd $(EQUIV)/random_abort && $(SBY) -j $(JOBS) -f random_abort.sby > sby.log 2>&1; \
 	  grep 'DONE' sby.log; \
 	  for task in miter reach; do grep -q '^PASS' random_abort_$$task/status || exit 1; done
 
@@ -64,6 +72,6 @@ mutant-proof-scalar-borrow:
 	  > $(EQUIV)/scalar_borrow/ipk_proto_scalar_gate.sv
 	grep -q '^module ipk_proto_scalar_gold$$' $(EQUIV)/scalar_borrow/ipk_proto_scalar_gold.sv
 	grep -q '^module ipk_proto_scalar_gate$$' $(EQUIV)/scalar_borrow/ipk_proto_scalar_gate.sv
-	cd $(EQUIV)/scalar_borrow && $(SBY) -f scalar_borrow.sby > sby.log 2>&1; \
+	cd $(EQUIV)/scalar_borrow && $(SBY) -j $(JOBS) -f scalar_borrow.sby > sby.log 2>&1; \
 	  grep 'DONE' sby.log; \
 	  for task in miter reach; do grep -q '^PASS' scalar_borrow_$$task/status || exit 1; done
