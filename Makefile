@@ -10,14 +10,16 @@ export BUILD VERILATOR
 # Each shipped build is rtl/<top>.f with <top> as its top module
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 
+# make test runs TESTS in CI; make signoff runs SIGNOFF_TESTS, the full-size runs that do not fit there
 TESTS :=
+SIGNOFF_TESTS :=
 include $(sort $(wildcard dv/*/unit.mk))
 # Each formal/<name>/rules.mk adds its proofs to FORMAL_TARGETS
 FORMAL_TARGETS :=
 include $(sort $(wildcard formal/*/rules.mk))
 include syn/rules.mk
 
-.PHONY: all lint elab test formal mutants model synth pnr clean $(TESTS)
+.PHONY: all lint elab test signoff formal mutants model synth pnr clean $(TESTS) $(SIGNOFF_TESTS)
 
 formal: $(FORMAL_TARGETS)
 
@@ -41,16 +43,32 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/$(1).f --top $(1); \
   select -assert-none */t:$$dlatch */t:$$adlatch %u */t:$$dlatchsr %u */a:src=*ipk_clock_gate.sv* %d; \
   check -assert -noinit
 
-# The longest tests start first, so that short ones fill the cores around them
-TESTS_FIRST := test-top-trace-hash-p256 test-top-trace-hash-p224 test-top-dom-planted test-top-const-time-p256 \
-  test-top-const-time-p224 test-top-trace-hash-b283 test-top-const-time-b233 test-top-const-time-b283 test-top-dom \
-  test-top-trace-hash-b233 test-core-loaded-ops-p521 test-core-loaded-ops-b571 test-top-loaded-curves test-top-random-mix
+# The longest tests start first, so that short ones fill the cores around them. Make starts the
+# goals in this order as their models are built, so a long test that waits behind several others
+# of the same model goes near the front.
+TESTS_FIRST := test-top-random-mix test-top-loaded-curves test-top-const-time-p256-short \
+  test-top-const-time-p224-short test-top-loaded-wide test-top-sign-order-words test-top-trace-hash-b233 \
+  test-top-const-time-b283-short test-top-const-time-b233-short test-top-dom test-top-trace-hash-p256-short \
+  test-top-trace-hash-p224-short test-top-trace-hash-b283-short
+SIGNOFF_FIRST := test-top-dom-planted formal-keyind-reach test-top-const-time-p256-kp test-top-const-time-p256-ecdh \
+  test-top-const-time-p256-keygen test-top-const-time-p256-sign test-top-const-time-p224-kp \
+  test-top-const-time-p224-ecdh test-top-const-time-p224-keygen test-top-const-time-p224-sign \
+  test-top-trace-hash-p256 test-top-trace-hash-p224 test-top-loaded-wide-nine test-core-loaded-ops-p521
+
+# $(1) the tests, $(2) those of them to start first
+define run_tests
+	@mkdir -p $(BUILD)/results
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(filter $(1),$(2)) $(filter-out $(2),$(1))
+	@scripts/summarize $(BUILD)/results dv/known_issues.txt $(1)
+endef
 
 test:
 	@rm -rf $(BUILD)/results
-	@mkdir -p $(BUILD)/results
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
-	@scripts/summarize $(BUILD)/results dv/known_issues.txt $(TESTS)
+	$(call run_tests,$(TESTS),$(TESTS_FIRST))
+
+# Full-size runs outside CI. Results of make test are kept.
+signoff:
+	$(call run_tests,$(SIGNOFF_TESTS),$(SIGNOFF_FIRST))
 
 # Survivors proved equivalent in dv/mutants_proved.tsv are proved again first
 mutants: mutant-proofs

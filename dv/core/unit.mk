@@ -3,7 +3,7 @@ TESTS += test-core-secret-p256 test-core-secret-p224 test-core-secret-b233 test-
 TESTS += test-core-verify-b233
 
 # The EC_KEY calls are deprecated in OpenSSL 3 but still the shortest route to ECDSA_do_verify
-CORE_CFLAGS := -O2 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
+CORE_CFLAGS := -O2 -std=c++17 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
 CORE_LIBS := $(shell pkg-config --libs libcrypto)
 CORE_SIM := $(BUILD)/core/obj/Vtb_core
 CORE_SOURCES := $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core_test.cc \

@@ -40,8 +40,9 @@ $(SCA_BUILD)/probe/registers.tsv: $(SCA_BUILD)/probe/netlist.json dv/sca/trace_s
 	python3 dv/sca/trace_signals.py --netlist $< --top trace_probe --registers-out $@
 
 # The difference-of-means test against a copy of the tree with the leak of
-# dv/sca/planted_leak.patch (deliberate test bugs, listed in dv/sca/planted_bugs.tsv)
-TESTS += test-top-dom-planted
+# dv/sca/planted_leak.patch (deliberate test bugs, listed in dv/sca/planted_bugs.tsv). It builds a
+# second trace model, so it runs under make signoff.
+SIGNOFF_TESTS += test-top-dom-planted
 SCA_PLANTED := $(abspath $(SCA_BUILD)/planted)
 SCA_COPY := $(SCA_PLANTED)/tree
 # The copy builds inside its own tree, so that its compile lines match the main build's

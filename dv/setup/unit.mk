@@ -25,11 +25,13 @@ test-setup: $(SETUP_SIM)
 # Loaded tables through a whole core
 TESTS += test-core-loaded
 
-LOADED_CFLAGS := -O2 -std=c++17 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
+# The two loaded-table builds verilate the same core as dv/core and use its compile flags. They
+# start after its build, so ccache hands them its objects.
+LOADED_CFLAGS := $(CORE_CFLAGS)
 LOADED_SIM := $(BUILD)/setup/core/Vtb_core
 
 $(LOADED_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.vlt \
-  dv/setup/core_loaded_test.cc rtl/lint/waivers.vlt
+  dv/setup/core_loaded_test.cc rtl/lint/waivers.vlt | $(CORE_SIM)
 	@mkdir -p $(BUILD)/setup $(BUILD)/results
 	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique \
 	  -Irtl -Mdir $(BUILD)/setup/core -CFLAGS "$(LOADED_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
@@ -45,8 +47,10 @@ test-core-loaded: $(LOADED_SIM)
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
 # Secret operations and binary verification on loaded tables
-TESTS += test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
-  test-core-loaded-ops-b571 test-core-loaded-ops-cofactor test-core-loaded-ops-wide \
+# secp521r1 and sect571r1 take minutes each, so they run under make signoff
+SIGNOFF_TESTS += test-core-loaded-ops-p521 test-core-loaded-ops-b571
+TESTS += test-core-loaded-ops-small test-core-loaded-ops-b233 \
+  test-core-loaded-ops-cofactor test-core-loaded-ops-wide \
   test-core-loaded-ops-switch test-core-loaded-ops-chunks5-kp test-core-loaded-ops-chunks5-sign \
   test-core-loaded-ops-chunks5-compare test-core-loaded-ops-chunks9-kp \
   test-core-loaded-ops-chunks9-ecdh test-core-loaded-ops-chunks9-sign \
@@ -57,7 +61,7 @@ TESTS += test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-o
 LOADED_OPS_SIM := $(BUILD)/setup/ops/Vtb_core
 
 $(LOADED_OPS_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.vlt \
-  dv/setup/loaded_ops_test.cc rtl/lint/waivers.vlt
+  dv/setup/loaded_ops_test.cc rtl/lint/waivers.vlt | $(CORE_SIM)
 	@mkdir -p $(BUILD)/setup $(BUILD)/results
 	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique \
 	  -Irtl -Mdir $(BUILD)/setup/ops -CFLAGS "$(LOADED_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \

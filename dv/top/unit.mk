@@ -92,27 +92,39 @@ TOP_TESTS += test-top-loaded-wide:loaded-wide:152 test-top-loaded-wide-nine:load
 TOP_TESTS += test-top-sign-top-word:sign-top-word:153
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
-# The control-trace hash and the timing test run as one target per ROM curve, so that make -j runs
-# them side by side
+# The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
+# operation, so that make -j runs them side by side. make test runs the -short ones, with fewer
+# scalars, and make signoff the full counts.
 SCA_CURVES := p256 p224 b283 b233
-SCA_TESTS := $(foreach t,trace-hash const-time,$(addprefix test-top-$(t)-,$(SCA_CURVES))) test-top-dom
+SCA_OPERATIONS := kp ecdh keygen sign
+SCA_HASH_FULL := $(addprefix test-top-trace-hash-,$(SCA_CURVES))
+SCA_HASH_SHORT := $(addsuffix -short,$(filter-out test-top-trace-hash-b233,$(SCA_HASH_FULL)))
+SCA_TIME_FULL := $(foreach c,$(SCA_CURVES),$(addprefix test-top-const-time-$(c)-,$(SCA_OPERATIONS)))
+SCA_TIME_SHORT := $(addsuffix -short,$(addprefix test-top-const-time-,$(SCA_CURVES)))
+SCA_TESTS := test-top-trace-hash-b233 $(SCA_HASH_SHORT) $(SCA_TIME_SHORT) test-top-dom
+SCA_SIGNOFF := $(filter-out test-top-trace-hash-b233,$(SCA_HASH_FULL)) $(SCA_TIME_FULL)
 
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TOP_TEST_TARGETS += test-core-sign-mask test-core-ladder-slots
-TOP_TEST_TARGETS += $(SCA_TESTS)
+TOP_TEST_TARGETS += $(SCA_TESTS) $(SCA_SIGNOFF)
+# A nine-word ladder in each of three jobs takes 3.1 million cycles
+TOP_SIGNOFF := test-top-loaded-wide-nine $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
 
 TOP_TRACE_SIM := $(TOP_BUILD)/trace/Vipk_top_trace
 TOP_TRACE_SOURCES := $(TOP_SOURCES) dv/top/trace_hash.cc dv/top/activity_trace.cc dv/sca/dom_test.cc
 
-.PHONY: $(TOP_TEST_TARGETS) test-top-activity-trace test-top-trace-hash test-top-const-time
+.PHONY: $(TOP_TEST_TARGETS) test-top-activity-trace test-top-trace-hash test-top-const-time \
+  $(addprefix test-top-const-time-,$(SCA_CURVES))
 
-# Each runs its four curves
+# Each runs its four curves at full counts
 test-top-trace-hash test-top-const-time: %: $(addprefix %-,$(SCA_CURVES))
+$(foreach c,$(SCA_CURVES),$(eval test-top-const-time-$(c): $(addprefix test-top-const-time-$(c)-,$(SCA_OPERATIONS))))
 
 ifneq ($(wildcard rtl/ipk_top.f),)
-TESTS += $(TOP_TEST_TARGETS)
+TESTS += $(filter-out $(TOP_SIGNOFF),$(TOP_TEST_TARGETS))
+SIGNOFF_TESTS += $(TOP_SIGNOFF)
 
 # The model is verilated and compiled once into a library. Test sources link against it, so a
 # change to a test rebuilds only that test's object. model_access.vlt makes the registers that
@@ -151,21 +163,32 @@ $(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $
 	  -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto" \
 	  $(TOP_TRACE_SOURCES)
 
-# Control-trace hash and key-independent timing, one target per curve, and the difference-of-means
-# test. Each batch of the first two runs four jobs at once, one on each core. The test plan gives
-# the scalar counts and the time each target takes.
-SCA_HASH_RUNS := p256:64 p224:64 b283:64 b233:64
-SCA_TIME_RUNS := p256:12 p224:12 b283:24 b233:72
+# Control-trace hash and key-independent timing, and the difference-of-means test. Each batch of
+# the first two runs four jobs at once, one on each core. The test plan gives the scalar counts
+# and the time each target takes. The timing test's full count is the five edge scalars and 67
+# random ones, a multiple of four.
+SCA_HASH_RUNS := 64
+SCA_HASH_SHORT_RUNS := 8
+SCA_TIME_RUNS := 72
+SCA_TIME_SHORT_RUNS := p256:8 p224:8 b283:8 b233:24
 
 define sca_curve_rules
 test-top-trace-hash-$(1): $(TOP_TRACE_SIM) $(SCA_CONTROL)
-	$$(call run_top_test,$$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=$(1) +runs_$(1)=$(2) \
+	$$(call run_top_test,$$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=$(1) +runs_$(1)=$(SCA_HASH_RUNS) \
 	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
 
-test-top-const-time-$(1): $(TOP_SIM)
-	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=140 +curves=$(1) +runs_$(1)=$(3) +verilator+rand+reset+2)
+test-top-trace-hash-$(1)-short: $(TOP_TRACE_SIM) $(SCA_CONTROL)
+	$$(call run_top_test,$$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=$(1) +runs_$(1)=$(SCA_HASH_SHORT_RUNS) \
+	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
+
+$(addprefix test-top-const-time-$(1)-,$(SCA_OPERATIONS)): test-top-const-time-$(1)-%: $(TOP_SIM)
+	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=140 +curves=$(1) +operations=$$* \
+	  +runs_$(1)=$(SCA_TIME_RUNS) +verilator+rand+reset+2)
+
+test-top-const-time-$(1)-short: $(TOP_SIM)
+	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=140 +curves=$(1) +runs_$(1)=$(2) +verilator+rand+reset+2)
 endef
-$(foreach c,$(SCA_CURVES),$(eval $(call sca_curve_rules,$(c),$(patsubst $(c):%,%,$(filter $(c):%,$(SCA_HASH_RUNS))),$(patsubst $(c):%,%,$(filter $(c):%,$(SCA_TIME_RUNS))))))
+$(foreach c,$(SCA_CURVES),$(eval $(call sca_curve_rules,$(c),$(patsubst $(c):%,%,$(filter $(c):%,$(SCA_TIME_SHORT_RUNS))))))
 
 test-top-dom: $(TOP_TRACE_SIM) $(SCA_CONTROL)
 	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=dom +seed=141 +registers=$(SCA_REGISTERS) +control=$(SCA_CONTROL) \

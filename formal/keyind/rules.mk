@@ -9,9 +9,11 @@ KEYIND_RTL = $(shell grep -v -E '/ipk_(core|curve_rom|ram_1p|proto[a-z_]*)\.sv$$
   rtl/core/ipk_proto_scalar.sv
 KEYIND_OWN := $(addprefix $(KEYIND_DIR)/,ipk_keyind_pkg.sv ipk_keyind_core.sv ipk_keyind_miter.sv)
 
-.PHONY: formal formal-keyind formal-keyind-sim formal-keyind-planted
+.PHONY: formal formal-keyind formal-keyind-reach formal-keyind-sim formal-keyind-planted
 
+# The reach check takes most of the half hour, so it runs under make signoff with a result file
 FORMAL_TARGETS += formal-keyind formal-keyind-sim
+SIGNOFF_TESTS += formal-keyind-reach
 
 # $(1) run folder, $(2) tree holding rtl/ and formal/, $(3) SymbiYosys tasks. Each task
 # elaborates the miter and places the cut points itself, and the tasks run in parallel.
@@ -23,11 +25,17 @@ define keyind_run
 	cd $(1) && $(SBY) -f keyind.sby $(3) > sby.log 2>&1; grep 'DONE' $(1)/sby.log || true
 endef
 
-# Proof and its reach check. Anything but PASS in both is a failure.
+# Proof and its reach check. Anything but PASS is a failure.
 formal-keyind:
-	$(call keyind_run,$(KEYIND)/proof,.,prove reach)
+	$(call keyind_run,$(KEYIND)/proof,.,prove)
 	grep -q '^PASS' $(KEYIND)/proof/keyind_prove/status
-	grep -q '^PASS' $(KEYIND)/proof/keyind_reach/status
+
+formal-keyind-reach:
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
+	$(call keyind_run,$(KEYIND)/reach,.,reach)
+	cp $(KEYIND)/reach/sby.log $(BUILD)/results/$@.log
+	grep -q '^PASS' $(KEYIND)/reach/keyind_reach/status && touch $(BUILD)/results/$@.pass
 
 # The same property as concurrent SVA in Verilator, on the real register file and multipliers
 formal-keyind-sim:
