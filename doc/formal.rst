@@ -183,8 +183,10 @@ remove them. Neither was a path from data to control.
 Proof and reach check
 ---------------------
 
-``make formal-keyind`` runs two SymbiYosys tasks in parallel. Each elaborates
-the miter, places the cut points with ``keyind_cut.ys`` and runs its engine.
+The proof has two SymbiYosys tasks. ``make formal-keyind`` runs ``prove`` and
+``make formal-keyind-reach`` runs ``reach``, which takes most of the time and
+so runs under ``make signoff`` rather than in CI. Each task elaborates the
+miter, places the cut points with ``keyind_cut.ys`` and runs its engine.
 
 * ``prove`` is k-induction with smtbmc and Bitwuzla, two steps deep. The base
   case checks every assertion in the first two cycles from reset, and the
@@ -214,7 +216,8 @@ Results
 
 These figures come from one run of each make target on the RTL of 8213d6e,
 on the shared machine with a load average between 8 and 22 on 8 cores. The
-``prove`` and ``reach`` tasks ran in parallel, each with its own elaboration.
+``prove`` and ``reach`` tasks ran in parallel, each with its own elaboration,
+in the one target that held both at the time.
 
 .. csv-table:: Runs of the proof, the reach check, the simulation and the planted leak
    :header: "Target and step", "Result", "Wall time"

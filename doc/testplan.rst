@@ -26,7 +26,8 @@ model accepts every allowed order. The harness also checks that no port is
 active while the block is in reset.
 
 The State column gives one of three states. "passes" means the test is in
-``make test`` and passes. "fails, known issue" means it is in ``make test``,
+``make test``, or in ``make signoff`` for the tests of `Where the tests run`_,
+and passes. "fails, known issue" means it is in ``make test``,
 fails, and is listed with its reason in dv/known_issues.txt. "plan" means the
 test does not exist yet. The states below are those of the last full run of
 ``make test``.
@@ -141,12 +142,12 @@ Top-level tests
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
    "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "passes"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
-   "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 12 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 7 random ones), three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN batch)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes"
-   "test-top-const-time-p224", "As test-top-const-time-p256 on P-224", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
-   "test-top-const-time-b283", "As test-top-const-time-p256 on B-283 with 24 scalars or keys each", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
-   "test-top-const-time-b233", "As test-top-const-time-p256 on B-233 with 72 scalars or keys each (the edge ones and 67 random ones)", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
+   "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 72 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 67 random ones) in one target per operation (-kp, -ecdh, -keygen, -sign), or 8 each in test-top-const-time-p256-short, three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN batch)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes with 12 (24 on B-283) in the old single target; not run yet at 72 or in the -short target, known issue"
+   "test-top-const-time-p224", "As test-top-const-time-p256 on P-224", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes with 12 (24 on B-283) in the old single target; not run yet at 72 or in the -short target, known issue"
+   "test-top-const-time-b283", "As test-top-const-time-p256 on B-283", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes with 12 (24 on B-283) in the old single target; not run yet at 72 or in the -short target, known issue"
+   "test-top-const-time-b233", "As test-top-const-time-p256 on B-233, with 24 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "passes"
-   "test-top-trace-hash-p256", "POINT_MUL of 0x2cc G on P-256 repeated from reset with 64 scalars (1, n - 1 and 62 random ones) in 16 batches of four jobs at once, one on each core, the same bus timing and the same entropy words in every batch, on the trace model", "In every batch the same run length and block port hash, and on each core the same busy time and the same hash of its own control trace (see `Key-independent control`_)", "point multiplication, k = 1 and n - 1 on one core", "passes"
+   "test-top-trace-hash-p256", "POINT_MUL of 0x2cc G on P-256 repeated from reset with 64 scalars (1, n - 1 and 62 random ones, or 8 in test-top-trace-hash-p256-short) in 16 batches of four jobs at once, one on each core, the same bus timing and the same entropy words in every batch, on the trace model", "In every batch the same run length and block port hash, and on each core the same busy time and the same hash of its own control trace (see `Key-independent control`_)", "point multiplication, k = 1 and n - 1 on one core", "passes"
    "test-top-trace-hash-p224", "As test-top-trace-hash-p256 on P-224", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
    "test-top-trace-hash-b283", "As test-top-trace-hash-p256 on B-283", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
    "test-top-trace-hash-b233", "As test-top-trace-hash-p256 on B-233", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
@@ -230,9 +231,10 @@ length of n and then random ones, in that order, and the points rotate over
 three random points. Each batch of four jobs starts from reset, and scalar i
 goes to batch i mod b of b batches, as above. A point multiplication takes
 about 26,000 cycles on B-233, 58,000 on B-283 and over 100,000 on the prime
-curves, and the simulator manages a few thousand cycles a second, so the make
-targets run 12 scalars per operation on P-256 and P-224, 24 on B-283 and 72
-on B-233 (multiples of four, to fill every batch). Signing also gets a new
+curves, and the simulator manages a few thousand cycles a second, so
+``make test`` runs 8 scalars per operation on P-256, P-224 and B-283 and 24 on
+B-233, and ``make signoff`` runs 72 on each (multiples of four, to fill every
+batch). Signing also gets a new
 digest each time. Every batch of one
 operation uses the same entropy words, except KEY_GEN, whose key is drawn
 from entropy, so each of its batches gets other words, and its four jobs
@@ -261,12 +263,7 @@ batches of one size.
    "P-224", "137,063", "137,058", "136,954 to 136,982", "143,636"
    "P-256", "147,799", "147,794", "147,690 to 147,718", "155,252"
 
-On the loaded machine ``make test-top-trace-hash-p256`` took 14.5 minutes of
-CPU time, test-top-trace-hash-p224 13.5, test-top-trace-hash-b283 5.7,
-test-top-trace-hash-b233 2.2, test-top-const-time-p256 9.5,
-test-top-const-time-p224 8.8, test-top-const-time-b283 7.8,
-test-top-const-time-b233 10.8, test-top-dom 1.9 and test-top-dom-planted 21,
-most of it for the build of its own trace model.
+The CPU time of each of these targets is given in `Where the tests run`_.
 
 The activity trace is the Hamming distance of every register of
 ``registers.tsv`` in every cycle, together with the set of registers whose
@@ -331,7 +328,7 @@ Formal proofs
    :header: "Target", "Proves", "Depth and reach", "State"
    :widths: 16, 52, 24, 8
 
-   "formal-keyind (``make formal``)", "Two copies of the core without ipk_proto at two-word fields under the same public inputs, each with its own register data, scalar data, masks and random words: every control, address, write-enable and select signal is equal in every cycle (see doc/formal.rst). formal-keyind-sim runs the same assertion in Verilator on random secrets, and formal-keyind-planted must fail the proof with the planted leak of the side-channel test", "Unbounded (2-step k-induction on the equality of every control flop of the two copies); the reach check covers the first binary ladder select at step 70 of a fixed job", "passes; formal-keyind-planted is a known issue"
+   "formal-keyind (``make formal``)", "Two copies of the core without ipk_proto at two-word fields under the same public inputs, each with its own register data, scalar data, masks and random words: every control, address, write-enable and select signal is equal in every cycle (see doc/formal.rst). formal-keyind-sim runs the same assertion in Verilator on random secrets, and formal-keyind-planted must fail the proof with the planted leak of the side-channel test", "Unbounded (2-step k-induction on the equality of every control flop of the two copies); the reach check (formal-keyind-reach, under make signoff) covers the first binary ladder select at step 70 of a fixed job", "passes; formal-keyind-planted is a known issue"
 
 Cycle targets
 -------------
@@ -388,3 +385,44 @@ the RTL and runs each against the test named in its row. A unit's mutants join
 CI once its own tests pass. ``make coverage`` is planned. It will collect line
 and branch coverage over the unit and top-level tests with a goal of 90%, give
 a reason for every exclusion, and report the cover points of the tables above.
+
+Where the tests run
+-------------------
+
+CI runs ``.ci/run`` on a clean clone for every landing. It runs ``make lint``
+and ``make elab``, then ``make test`` with ``make formal`` and ``make mutants``
+beside it, and then ``make coverage``, all with ``JOBS`` set from ``nproc``.
+CI must finish in about half an hour on eight cores and well within two hours
+on two, so we keep its whole run near 120 CPU-minutes. Because of that, the
+long sweeps run twice over. ``make test`` runs them at a size that still
+checks their target, and ``make signoff`` runs the full counts outside CI,
+before a release.
+
+A reduced sweep keeps its edge cases and at least two batches to compare. The
+control-trace hash needs two batches of four jobs, so 8 scalars put 1 and
+n - 1 on core 0 in different batches. The timing test needs two batches for
+each operation, so 8 scalars hold the five edge scalars and three random ones.
+B-233 is the fastest curve, so its hash runs the full 64 scalars in CI.
+
+.. csv-table:: Sweeps and long tests, in CI and in make signoff
+   :header: "Test", "make test", "make signoff", "CPU minutes, full size", "Last result"
+   :widths: 22, 18, 18, 12, 30
+
+   "test-top-trace-hash-b233", "64 scalars", "", "2.2", "passed on a759920 (5969 passed, 0 failed)"
+   "test-top-trace-hash-p256, -p224, -b283", "8 scalars (-short)", "64 scalars", "14.5, 13.5, 5.7", "not run yet at 8; at 64 on a759920 10689, 10241 and 7601 passed, 0 failed"
+   "test-top-const-time-p256, -p224, -b283", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "about 57, 53 and 23", "not run yet at 8 (12, 12 and 24 passed on a759920); never run at 72"
+   "test-top-const-time-b233", "24 scalars an operation (-short)", "72 an operation, one target each", "10.8", "not run yet at 24; at 72 in one target on a759920 39083 passed, 0 failed"
+   "test-top-dom", "all four curves", "", "1.9", "passed on a759920 (1302 passed, 0 failed)"
+   "test-top-dom-planted", "", "P-256 on the planted copy", "21, mostly its own trace model", "448 passed, 0 failed on a759920"
+   "test-top-loaded-wide-nine", "", "in full", "14.6", "12826 passed, 0 failed on e0ac57f"
+   "test-core-loaded-ops-p521, -b571", "", "in full", "8.4, 4.8", "listed as passing before the split"
+   "formal-keyind-reach", "", "the reach task of formal-keyind", "about 28 (wall)", "passed in make formal-keyind on 8213d6e (first ladder select in step 70)"
+
+The CPU minutes come from earlier runs of each target, on the commits named in
+the last column and under loads of 10 to 21, and those of the timing test at 72
+are scaled from its runs at 12 and 24. The reach task's figure is wall time.
+CPU time on this machine rises by up to a factor of two under heavy load (the
+Verilator lint of ipk_top took 0.6 CPU-minutes in one run and 1.2 in another),
+so the figures can be high by as much. The one clean-clone run of ``.ci/run``
+so far was stopped before the top-level models were built, and its finished
+parts are given in the known issues.

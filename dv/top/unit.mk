@@ -107,7 +107,7 @@ SCA_SIGNOFF := $(filter-out test-top-trace-hash-b233,$(SCA_HASH_FULL)) $(SCA_TIM
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TOP_TEST_TARGETS += test-core-sign-mask test-core-ladder-slots
 TOP_TEST_TARGETS += $(SCA_TESTS) $(SCA_SIGNOFF)
-# A nine-word ladder in each of three jobs takes 3.1 million cycles
+# Three nine-word ladders take test-top-loaded-wide-nine to 3.1 million cycles
 TOP_SIGNOFF := test-top-loaded-wide-nine $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)

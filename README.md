@@ -67,10 +67,11 @@ What runs today, checked against OpenSSL:
   `make test-top-key-sweep`, `make test-top-entropy-fail`).
 
 Every secret-scalar job of one operation and curve takes the same core time
-(`make test-top-const-time`, four jobs at a time on the four cores, with fewer
-scalars than the specification's 64 on P-256, P-224 and B-283, see the known
-issues). The control-trace hash of each core is equal across 64 scalars on
-each ROM curve (`make test-top-trace-hash`). The difference-of-means test
+(`make test-top-const-time-p256-short` and its siblings, four jobs at a time on
+the four cores, with 8 scalars an operation, or 24 on B-233). The full sweep
+of the edge scalars and 67 random ones (`make test-top-const-time`) has run on
+B-233 only, see the known issues. The control-trace hash of each core is equal
+across 64 scalars on each ROM curve (`make test-top-trace-hash`). The difference-of-means test
 finds no key candidate at 85% or more (best 62.9%, on B-233,
 `make test-top-dom`) and finds the planted leak of a copy of the design
 (`make test-top-dom-planted`). A SymbiYosys proof by induction on a two-copy
@@ -109,22 +110,49 @@ Layout has not been run.
 
 ## Building and testing
 
-The tools are Verilator 5, slang, Yosys with read_slang, and OpenSSL's
-libcrypto (Debian package `libssl-dev`) for the testbenches.
+The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys and eqy,
+and OpenSSL's libcrypto (Debian package `libssl-dev`) for the testbenches.
 
 ```
 make lint      # Verilator -Wall and slang on every build in rtl/*.f
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make test      # every unit and top-level test
+make test      # unit and top-level tests, the long sweeps at reduced size
+make coverage  # line and branch coverage of the tests
+make formal    # SymbiYosys proofs (FORMAL_TARGETS)
 make mutants   # the RTL mutants of dv/mutants.tsv against their tests
+make signoff   # the long tests and sweeps at full size (outside CI)
 make synth     # OpenROAD flow synthesis and OpenSTA timing (outside CI)
-make formal    # SymbiYosys proof of key-independent control (outside CI)
 ```
 
-CI runs `make -j4 lint elab` and then `make -k -j2 mutants test` (see
-`.ci/run`), with ccache behind Verilator's C++ builds. `make test` ends with a line "N passed, N failed". A test that
-fails on the current design and is listed in `dv/known_issues.txt` is
-reported as KNOWN and does not fail the run.
+`JOBS` sets the parallelism of each of them (the number of cores by default).
+CI runs `.ci/run` on a clean clone. It installs the packages, runs `make lint
+elab`, then `make test` while `make formal` and `make mutants` run beside it,
+and then `make coverage`, all with `JOBS` set from `nproc`. Verilator's C++
+builds go through ccache. `make test` and `make signoff` each end with a line
+"N passed, N failed". A test that fails on the current design and is listed in
+`dv/known_issues.txt` is reported as KNOWN and does not fail the run.
+
+CI is planned at about 120 CPU-minutes in all, which is about half an hour on
+eight cores and about an hour on two. The whole run has not been timed to the
+end yet, see the known issues.
+
+A few tests are too long for CI. `make test` keeps each stated target at a size
+that still checks it, and `make signoff` runs the full counts:
+
+| Test | In make test | In make signoff | Last result |
+| --- | --- | --- | --- |
+| `test-top-trace-hash-b233` | 64 scalars | | passed on a759920 (5969 passed, 0 failed) |
+| `test-top-trace-hash-p256`, `-p224`, `-b283` | 8 scalars (`-short` targets) | 64 scalars | not run yet at 8; at 64 on a759920 10689, 10241 and 7601 passed, 0 failed |
+| `test-top-const-time-p256`, `-p224`, `-b283` | 8 scalars an operation (`-short` targets) | 72 an operation, one target each | not run yet at 8 (12 and 24 passed on a759920); never run at 72 |
+| `test-top-const-time-b233` | 24 scalars an operation (`-short`) | 72 an operation, one target each | not run yet at 24; at 72 on a759920 39083 passed, 0 failed |
+| `test-top-dom` | all four ROM curves | | passed on a759920 (1302 passed, 0 failed, best candidate 62.9%) |
+| `test-top-dom-planted` | | P-256 on the planted copy | passed on a759920 (448 passed, 0 failed) |
+| `test-top-loaded-wide-nine` | | in full | passed on e0ac57f (12826 passed, 0 failed) |
+| `test-core-loaded-ops-p521`, `-b571` | | in full | listed as passing before the split |
+| `formal-keyind-reach` | | the reach task of `formal-keyind` | passed within `make formal-keyind` on 8213d6e |
+
+The test plan (`doc/testplan.rst`, Where the tests run) gives the CPU time of
+each.
 
 ## Known issues
 
