@@ -7,6 +7,14 @@ YOSYS ?= yosys
 
 export BUILD VERILATOR
 
+# Line, branch and cover-point counters in the unit and top-level test builds.
+# Each test run writes its own data file, and make coverage only merges them.
+# The counters keep Verilator from splitting the bit-sliced adders, which it then reports as
+# UNOPTFLAT. That warning is about simulation speed only, and make lint still checks for it.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user -Wno-UNOPTFLAT
+COVERAGE_DIR := $(BUILD)/coverage
+coverage_file = $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
+
 # Each shipped build is rtl/<top>.f with <top> as its top module
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 
@@ -17,7 +25,7 @@ FORMAL_TARGETS :=
 include $(sort $(wildcard formal/*/rules.mk))
 include syn/rules.mk
 
-.PHONY: all lint elab test formal mutants model synth pnr clean $(TESTS)
+.PHONY: all lint elab test coverage formal mutants model synth pnr clean $(TESTS)
 
 formal: $(FORMAL_TARGETS)
 
@@ -47,14 +55,25 @@ TESTS_FIRST := test-top-trace-hash-p256 test-top-trace-hash-p224 test-top-dom-pl
   test-top-trace-hash-b233 test-core-loaded-ops-p521 test-core-loaded-ops-b571 test-top-loaded-curves test-top-random-mix
 
 test:
-	@rm -rf $(BUILD)/results
-	@mkdir -p $(BUILD)/results
+	@rm -rf $(BUILD)/results $(COVERAGE_DIR)
+	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
 	@scripts/summarize $(BUILD)/results dv/known_issues.txt $(TESTS)
 
-# Survivors proved equivalent in dv/mutants_proved.tsv are proved again first
+# Tests that simulate no RTL of rtl/, or only the side-channel trace model, write no coverage data
+UNCOVERED_TESTS := test-curve-rom test-model test-regs test-seq-ucode test-top-harness test-top-activity-trace \
+  $(addprefix test-top-trace-hash-,$(SCA_CURVES)) test-top-dom test-top-dom-planted test-core-sign-mask \
+  test-core-ladder-slots
+
+# Merges the data files of the last make test and runs no test itself
+coverage:
+	scripts/coverage $(COVERAGE_DIR) dv/coverage_exclusions.txt dv/known_issues.txt \
+	  $(filter-out $(UNCOVERED_TESTS),$(TESTS))
+
+# Survivors proved equivalent in dv/mutants_proved.tsv are proved again first.
+# The mutant copies are built without coverage counters.
 mutants: mutant-proofs
-	scripts/mutants run
+	COVERAGE_FLAGS= scripts/mutants run
 
 clean:
 	rm -rf $(BUILD)

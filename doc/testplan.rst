@@ -385,6 +385,49 @@ Coverage and mutants
 
 ``make mutants`` applies the one-line faults of the mutant table to copies of
 the RTL and runs each against the test named in its row. A unit's mutants join
-CI once its own tests pass. ``make coverage`` is planned. It will collect line
-and branch coverage over the unit and top-level tests with a goal of 90%, give
-a reason for every exclusion, and report the cover points of the tables above.
+CI once its own tests pass.
+
+Coverage comes from the same ``make test`` run, so the suite runs only once.
+Every Verilator build of a unit or top-level test gets the flags of the make
+variable ``COVERAGE_FLAGS`` (``--coverage-line --coverage-user`` by default),
+and every run writes its own data file, ``$(BUILD)/coverage/<test>.dat``.
+``make coverage`` runs no test. It merges the files with ``verilator_coverage
+--write``, prints the figures of every module and the cover points, and fails
+when a data file is missing, when a line of the merged data is not understood,
+or when a figure is below 90% or a cover point is missed without a line in
+dv/known_issues.txt. The side-channel trace model (test-top-trace-hash,
+test-top-dom, test-core-sign-mask, test-core-ladder-slots) and the mutant
+copies are built without the counters, and the tests that simulate no RTL
+write no data either. The Makefile lists these tests. ``make COVERAGE_FLAGS=
+test`` in an empty build folder gives models without the counters. The
+counters keep Verilator from splitting some bit-sliced adders, so the flags
+also turn off the UNOPTFLAT warning, which ``make lint`` still checks.
+
+Verilator tells line and branch points apart by their type. A line point
+(``t=line``) counts one block of statements, such as a process body, each arm
+of an ``if`` with an ``else`` and each case item. A branch point
+(``t=branch``) counts one arm of an ``if`` without an ``else`` (the missing
+arm is a point of its own) or of a conditional operator. ``make coverage``
+reports the two kinds separately, per module and in total, over the files of
+rtl/ only. A point is hit when any instance of its module hit it in any test.
+The exclusions are listed with their reasons in dv/coverage_exclusions.txt:
+the two generated ROMs and every ``ifndef SYNTHESIS`` block, which holds a
+module's assertions.
+
+The cover points are SVA ``cover property`` statements in dv/cover/, one bind
+module per area, bound into the top-level model only. Verilator counts them
+with ``--coverage-user``, and each is reported as hit or missed under the name
+``cover-<module>.<label>``.
+
+.. csv-table:: Cover points
+   :header: "File", "Bound into", "Points"
+   :widths: 22, 14, 52
+
+   "ipk_proto_cover.sv", "ipk_proto", "Every operation on every ROM curve and on a loaded curve, every operation on each field type (prime, binary fast path, binary Montgomery), field word counts 2 to 9 of prime and binary curves and order word counts 2 to 9, each completed with OK. Ring abort and key zeroize against the queued job and each phase of the running job (header and set-up, operand copies, random draw, routine call, key slot access, scalar load and blinding, result store, finish). An entropy failure against an idle core, a public job and each phase of a secret job"
+   "ipk_sched_cover.sv", "ipk_sched", "A ring full, a ring empty, a full completion queue, ring abort of an idle ring, during a fetch and against each state of the job table (staging, staged, dispatched, done, writing), key zeroize against each state of the job table"
+   "ipk_sched_comp_cover.sv", "ipk_sched_comp", "Every status code in a completion record, a completion record that meets a bus error"
+   "ipk_sched_front_cover.sv", "ipk_sched_front", "Every cause of BAD_DESCRIPTOR, KEY_POLICY at the descriptor check, a descriptor read error, a curve header outside the window, with a read error or invalid, and each range check failing"
+   "ipk_dma_rd_cover.sv", "ipk_dma_rd", "Eight reads outstanding, and a ninth burst waiting"
+   "ipk_keys_cover.sv", "ipk_keys", "Every change of slot state (empty to pending, pending to valid, pending to empty, valid to pending, valid to empty), zeroize of one slot and of all, a zeroize during a sweep, a refused reservation"
+   "ipk_top_cover.sv", "ipk_top", "Reset while a register access, a memory read, a memory write or an entropy transfer is under way, while the key sweep runs and while a core is busy, and a register access in the first cycle after the block leaves reset"
+

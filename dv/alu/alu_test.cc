@@ -1030,6 +1030,9 @@ int main(int argc, char** argv) {
     bench.check(false, "test mode");
   }
 
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   printf("%lu passed, %lu failed\n", bench.passed(), bench.failed());
   return bench.failed() == 0 && bench.passed() > 0 ? 0 : 1;
 }

@@ -1406,6 +1406,9 @@ int main(int argc, char** argv) {
     Check(false, "part given as +part=p256, +part=p224, +part=worst or +part=secret-<curve>");
   }
 
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }

@@ -12,7 +12,7 @@ CORE_SOURCES := $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core_test
 # Every part runs on one build
 $(CORE_SIM): $(CORE_SOURCES)
 	@mkdir -p $(BUILD)/core $(BUILD)/results
-	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique \
+	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique $(COVERAGE_FLAGS) \
 	  -Irtl -Mdir $(BUILD)/core/obj -CFLAGS "$(CORE_CFLAGS)" -LDFLAGS "$(CORE_LIBS)" \
 	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f dv/core/tb_core.sv \
 	  dv/core/core_test.cc --top-module tb_core -j $(JOBS) > $(BUILD)/core/build.log 2>&1 \
@@ -21,20 +21,20 @@ $(CORE_SIM): $(CORE_SOURCES)
 test-core-p256 test-core-p224 test-core-worst test-core-secret-p256 test-core-secret-p224 \
   test-core-secret-b233 test-core-secret-b283 test-core-verify-b233: \
   test-core-%: $(CORE_SIM)
-	@mkdir -p $(BUILD)/results
+	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(CORE_SIM) +verilator+rand+reset+2 +verilator+seed+7 +part=$* \
+	@$(CORE_SIM) +verilator+rand+reset+2 +verilator+seed+7 +part=$* $(call coverage_file,$@) \
 	  > $(BUILD)/results/$@.log 2>&1 \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
 test-proto-scalar:
-	@mkdir -p $(BUILD)/core $(BUILD)/results
+	@mkdir -p $(BUILD)/core $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(VERILATOR) --binary --assert --timing -Wall -Irtl --x-initial unique \
+	@$(VERILATOR) --binary --assert --timing -Wall -Irtl --x-initial unique $(COVERAGE_FLAGS) \
 	  -Mdir $(BUILD)/core/scalar rtl/lint/waivers.vlt dv/core/scalar.vlt rtl/ipk_pkg.sv \
 	  rtl/core/ipk_proto_scalar.sv rtl/core/ipk_curve_rom.sv dv/core/tb_proto_scalar.sv \
 	  --top-module tb_proto_scalar > $(BUILD)/results/$@.log 2>&1 \
-	  && $(BUILD)/core/scalar/Vtb_proto_scalar +verilator+rand+reset+2 +verilator+seed+7 +verilator+quiet \
+	  && $(BUILD)/core/scalar/Vtb_proto_scalar +verilator+rand+reset+2 +verilator+seed+7 +verilator+quiet $(call coverage_file,$@) \
 	  >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)

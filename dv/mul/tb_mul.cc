@@ -273,7 +273,7 @@ class Harness {
   void Finish() {
     top_->final();
 #if VM_COVERAGE
-    context_->coveragep()->write("coverage.dat");
+    context_->coveragep()->write();
 #endif
     std::printf("%d passed, %d failed\n", checks_passed, checks_failed);
     std::exit(checks_failed ? 1 : 0);

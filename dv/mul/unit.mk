@@ -9,13 +9,13 @@ TESTS += $(MUL_TESTS)
 
 $(MUL_SIM): $(MUL_RTL) $(MUL_TB) dv/mul/mul_model.h rtl/ipk_mul.f
 	@mkdir -p $(MUL_DIR)
-	$(VERILATOR) --cc --exe --build -j 0 --assert --x-initial unique -Wall \
+	$(VERILATOR) --cc --exe --build -j 0 --assert --x-initial unique -Wall $(COVERAGE_FLAGS) \
 	  -Irtl -Idv/mul --top-module ipk_mul rtl/lint/waivers.vlt -f rtl/ipk_mul.f $(abspath $(MUL_TB)) \
 	  -CFLAGS "-O1 -std=c++17 -I$(abspath dv/mul)" -LDFLAGS -lcrypto \
 	  -Mdir $(MUL_DIR)/obj > $(MUL_DIR)/build.log 2>&1 || (tail -30 $(MUL_DIR)/build.log; false)
 
 $(MUL_TESTS): test-mul-%: $(MUL_SIM)
-	@mkdir -p $(BUILD)/results
+	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(MUL_SIM) +verilator+rand+reset+2 +verilator+seed+7 --group=$* > $(BUILD)/results/$@.log 2>&1 \
+	@$(MUL_SIM) +verilator+rand+reset+2 +verilator+seed+7 $(call coverage_file,$@) --group=$* > $(BUILD)/results/$@.log 2>&1 \
 	  && touch $(BUILD)/results/$@.pass; tail -1 $(BUILD)/results/$@.log; test -f $(BUILD)/results/$@.pass

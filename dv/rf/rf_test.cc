@@ -293,6 +293,9 @@ int main(int argc, char** argv) {
   bench.step(Cycle{});
   bench.step(Cycle{});
 
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   printf("%lu passed, %lu failed\n", bench.passed(), bench.failed());
   return bench.failed() == 0 && bench.passed() > 0 ? 0 : 1;
 }

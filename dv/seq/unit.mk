@@ -22,13 +22,13 @@ test-seq-ucode:
 # -Wno-fatal: the testbench's clocked processes use blocking assignments and DPI calls,
 # which -Wall reports. The design itself passes make lint-ipk_seq.
 test-seq:
-	@mkdir -p $(SEQ_BUILD) $(BUILD)/results
+	@mkdir -p $(SEQ_BUILD) $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl --x-initial unique \
+	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl --x-initial unique $(COVERAGE_FLAGS) \
 	  -Mdir $(SEQ_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" -LDFLAGS -lcrypto \
 	  -f rtl/ipk_seq.f $(SEQ_TB) dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
-	  && $(SEQ_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
+	  && $(SEQ_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
@@ -36,13 +36,13 @@ test-seq:
 SEQ_UNIT_SOURCES = $(shell cat rtl/ipk_seq.f rtl/ipk_rf.f rtl/ipk_mul.f rtl/ipk_alu.f | awk '!seen[$$0]++')
 
 test-seq-units:
-	@mkdir -p $(SEQ_BUILD) $(BUILD)/results
+	@mkdir -p $(SEQ_BUILD) $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl --x-initial unique \
+	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl --x-initial unique $(COVERAGE_FLAGS) \
 	  -DSEQ_REAL_UNITS -Mdir $(SEQ_BUILD)/units -CFLAGS "-std=c++17 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" -LDFLAGS -lcrypto \
 	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
-	  && $(SEQ_BUILD)/units/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
+	  && $(SEQ_BUILD)/units/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -n 30 $(BUILD)/results/$@.log; false)
 
@@ -50,12 +50,12 @@ test-seq-units:
 SLOT_BUILD := $(BUILD)/slot
 
 test-seq-b233-slot:
-	@mkdir -p $(SLOT_BUILD) $(BUILD)/results
+	@mkdir -p $(SLOT_BUILD) $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl -Idv/seq --x-initial unique \
+	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl -Idv/seq --x-initial unique $(COVERAGE_FLAGS) \
 	  -DSEQ_REAL_UNITS -DSEQ_SLOT -Mdir $(SLOT_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" -LDFLAGS -lcrypto \
 	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
-	  && $(SLOT_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
+	  && $(SLOT_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -n 30 $(BUILD)/results/$@.log; false)

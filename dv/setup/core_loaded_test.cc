@@ -281,6 +281,9 @@ int main(int argc, char **argv) {
   }
   std::printf("%d passed, %d failed\n", passed, failed);
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   top.reset();
   BN_CTX_free(ctx);
   return failed ? 1 : 0;

@@ -595,6 +595,9 @@ int main(int argc, char **argv) {
   rejected_tables();
   std::printf("%d passed, %d failed\n", passed, failed);
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   top.reset();
   BN_CTX_free(ctx);
   return failed ? 1 : 0;

@@ -9,16 +9,16 @@ SETUP_RTL := rtl/ipk_pkg.sv rtl/core/ipk_mul_pkg.sv rtl/core/ipk_mul_adder.sv \
 
 $(SETUP_SIM): $(SETUP_RTL) dv/setup/tb_setup.sv dv/setup/setup_test.cc rtl/lint/waivers.vlt
 	@mkdir -p $(BUILD)/setup $(BUILD)/results
-	@$(VERILATOR) --cc --exe --build --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -O2 --x-initial unique \
+	@$(VERILATOR) --cc --exe --build --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -O2 --x-initial unique $(COVERAGE_FLAGS) \
 	  -Irtl -Mdir $(BUILD)/setup/obj -CFLAGS "$(SETUP_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
 	  rtl/lint/waivers.vlt $(SETUP_RTL) dv/setup/tb_setup.sv dv/setup/setup_test.cc \
 	  --top-module tb_setup -j 2 > $(BUILD)/setup/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/setup/build.log; false)
 
 test-setup: $(SETUP_SIM)
-	@mkdir -p $(BUILD)/results
+	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(SETUP_SIM) +verilator+rand+reset+2 +verilator+seed+7 > $(BUILD)/results/$@.log 2>&1 \
+	@$(SETUP_SIM) +verilator+rand+reset+2 +verilator+seed+7 $(call coverage_file,$@) > $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q ' 0 failed$$' \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
@@ -31,16 +31,16 @@ LOADED_SIM := $(BUILD)/setup/core/Vtb_core
 $(LOADED_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.vlt \
   dv/setup/core_loaded_test.cc rtl/lint/waivers.vlt
 	@mkdir -p $(BUILD)/setup $(BUILD)/results
-	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique \
+	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique $(COVERAGE_FLAGS) \
 	  -Irtl -Mdir $(BUILD)/setup/core -CFLAGS "$(LOADED_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
 	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f dv/core/tb_core.sv \
 	  dv/setup/core_loaded_test.cc --top-module tb_core -j 2 > $(BUILD)/setup/core_build.log 2>&1 \
 	  || (tail -30 $(BUILD)/setup/core_build.log; false)
 
 test-core-loaded: $(LOADED_SIM)
-	@mkdir -p $(BUILD)/results
+	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(LOADED_SIM) +verilator+rand+reset+2 +verilator+seed+7 > $(BUILD)/results/$@.log 2>&1 \
+	@$(LOADED_SIM) +verilator+rand+reset+2 +verilator+seed+7 $(call coverage_file,$@) > $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q ' 0 failed$$' \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
@@ -59,7 +59,7 @@ LOADED_OPS_SIM := $(BUILD)/setup/ops/Vtb_core
 $(LOADED_OPS_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.vlt \
   dv/setup/loaded_ops_test.cc rtl/lint/waivers.vlt
 	@mkdir -p $(BUILD)/setup $(BUILD)/results
-	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique \
+	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique $(COVERAGE_FLAGS) \
 	  -Irtl -Mdir $(BUILD)/setup/ops -CFLAGS "$(LOADED_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
 	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f dv/core/tb_core.sv \
 	  dv/setup/loaded_ops_test.cc --top-module tb_core -j 2 > $(BUILD)/setup/ops_build.log 2>&1 \
@@ -74,9 +74,9 @@ test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
   test-core-loaded-ops-chunks9-binary test-core-loaded-ops-chunks5-mont \
   test-core-loaded-ops-chunks9-compare test-core-loaded-ops-chunks9-mont: \
   test-core-loaded-ops-%: $(LOADED_OPS_SIM)
-	@mkdir -p $(BUILD)/results
+	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(LOADED_OPS_SIM) +verilator+rand+reset+2 +verilator+seed+7 +part=$* \
+	@$(LOADED_OPS_SIM) +verilator+rand+reset+2 +verilator+seed+7 +part=$* $(call coverage_file,$@) \
 	  > $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q ' 0 failed$$' \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)

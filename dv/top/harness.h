@@ -208,7 +208,12 @@ class Harness {
     top_->eval();
   }
 
-  ~Harness() { top_->final(); }
+  ~Harness() {
+    top_->final();
+#if VM_COVERAGE
+    context_.coveragep()->write();
+#endif
+  }
 
   Checker checker;
   SparseMemory memory;

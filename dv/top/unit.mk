@@ -6,7 +6,7 @@ TOP_HEADERS := $(wildcard dv/top/*.h) $(MODEL_HEADERS)
 
 # One line of log per test; the pass file appears only when the run exits 0
 define run_top_test
-	@mkdir -p $(BUILD)/results
+	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$(1).pass
 	$(2) > $(BUILD)/results/$(1).log 2>&1 && touch $(BUILD)/results/$(1).pass; \
 	  tail -1 $(BUILD)/results/$(1).log; test -f $(BUILD)/results/$(1).pass
@@ -101,6 +101,8 @@ TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TOP_TEST_TARGETS += test-core-sign-mask test-core-ladder-slots
 TOP_TEST_TARGETS += $(SCA_TESTS)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
+# Cover points, bound into this model only
+COVER_SOURCES := $(sort $(wildcard dv/cover/*.sv))
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
 
 TOP_TRACE_SIM := $(TOP_BUILD)/trace/Vipk_top_trace
@@ -121,12 +123,12 @@ TOP_MODEL_DIR := $(TOP_BUILD)/obj
 TOP_MODEL := $(TOP_MODEL_DIR)/libVipk_top.a
 TOP_VERILATED := $(TOP_MODEL_DIR)/libverilated.a
 TOP_OBJECTS := $(patsubst dv/top/%.cc,$(TOP_BUILD)/tests/%.o,$(TOP_SOURCES))
-TOP_VM_FLAGS := -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0
+TOP_VM_FLAGS := -DVM_COVERAGE=$(if $(COVERAGE_FLAGS),1,0) -DVM_SC=0 -DVM_TIMING=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0
 
-$(TOP_MODEL): rtl/ipk_top.f $(TOP_RTL) dv/top/model_access.vlt
+$(TOP_MODEL): rtl/ipk_top.f $(TOP_RTL) dv/top/model_access.vlt $(COVER_SOURCES)
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) --cc --build -O2 --assert --x-initial unique --x-assign unique \
-	  -Irtl rtl/lint/waivers.vlt dv/top/model_access.vlt -f rtl/ipk_top.f --top-module ipk_top \
+	$(VERILATOR) --cc --build -O2 --assert --x-initial unique --x-assign unique $(COVERAGE_FLAGS) \
+	  -Irtl rtl/lint/waivers.vlt dv/top/model_access.vlt -f rtl/ipk_top.f $(COVER_SOURCES) --top-module ipk_top \
 	  -Mdir $(TOP_MODEL_DIR) -j $(JOBS) -CFLAGS "-O2"
 
 $(TOP_VERILATED): $(TOP_MODEL)
@@ -163,7 +165,7 @@ test-top-trace-hash-$(1): $(TOP_TRACE_SIM) $(SCA_CONTROL)
 	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
 
 test-top-const-time-$(1): $(TOP_SIM)
-	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=140 +curves=$(1) +runs_$(1)=$(3) +verilator+rand+reset+2)
+	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=140 +curves=$(1) +runs_$(1)=$(3) +verilator+rand+reset+2 $$(call coverage_file,$$@))
 endef
 $(foreach c,$(SCA_CURVES),$(eval $(call sca_curve_rules,$(c),$(patsubst $(c):%,%,$(filter $(c):%,$(SCA_HASH_RUNS))),$(patsubst $(c):%,%,$(filter $(c):%,$(SCA_TIME_RUNS))))))
 
@@ -180,7 +182,7 @@ test-core-ladder-slots: $(TOP_TRACE_SIM)
 
 define top_test_rule
 $(word 1,$(1)): $(TOP_SIM)
-	$$(call run_top_test,$$@,$(TOP_SIM) +test=$(word 2,$(1)) +seed=$(word 3,$(1)) +verilator+rand+reset+2)
+	$$(call run_top_test,$$@,$(TOP_SIM) +test=$(word 2,$(1)) +seed=$(word 3,$(1)) +verilator+rand+reset+2 $$(call coverage_file,$$@))
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_test_rule,$(subst :, ,$(t)))))
 
