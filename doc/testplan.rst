@@ -419,6 +419,9 @@ module per area, bound into the top-level model only. Verilator counts them
 with ``--coverage-user``, and each is reported as hit or missed under the name
 ``cover-<module>.<label>``.
 
+``make coverage`` has not yet run over a whole ``make test``, so this section
+gives no figures and no list of missed points yet (see dv/known_issues.txt).
+
 .. csv-table:: Cover points
    :header: "File", "Bound into", "Points"
    :widths: 22, 14, 52
