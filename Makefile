@@ -7,6 +7,16 @@ YOSYS ?= yosys
 
 export BUILD VERILATOR
 
+# Line, branch and cover-point counters in the unit and top-level test builds.
+# Each test run writes its own data file, and make coverage only merges them.
+# The counters keep Verilator from splitting the bit-sliced adders, which it then reports as
+# UNOPTFLAT. That warning is about simulation speed only, and make lint still checks for it.
+# make COVERAGE=1 test coverage builds them in; plain make test builds without them.
+COVERAGE ?= 0
+COVERAGE_FLAGS ?= $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -Wno-UNOPTFLAT)
+COVERAGE_DIR := $(BUILD)/coverage
+coverage_file = $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
+
 # Each shipped build is rtl/<top>.f with <top> as its top module
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 
@@ -19,7 +29,7 @@ FORMAL_TARGETS :=
 include $(sort $(wildcard formal/*/rules.mk))
 include syn/rules.mk
 
-.PHONY: all lint elab test signoff formal mutants model synth pnr clean $(TESTS) $(SIGNOFF_TESTS)
+.PHONY: all lint elab test signoff coverage formal mutants model synth pnr clean $(TESTS) $(SIGNOFF_TESTS)
 
 formal: $(FORMAL_TARGETS)
 
@@ -63,16 +73,29 @@ define run_tests
 endef
 
 test:
-	@rm -rf $(BUILD)/results
+	@rm -rf $(BUILD)/results $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
 	$(call run_tests,$(TESTS),$(TESTS_FIRST))
 
 # Full-size runs outside CI. Results of make test are kept.
 signoff:
+	@mkdir -p $(COVERAGE_DIR)
 	$(call run_tests,$(SIGNOFF_TESTS),$(SIGNOFF_FIRST))
 
-# Survivors proved equivalent in dv/mutants_proved.tsv are proved again first
+# Tests that simulate no RTL of rtl/, or only the side-channel trace model, write no coverage data
+UNCOVERED_TESTS := test-curve-rom test-model test-regs test-seq-ucode test-top-harness test-top-activity-trace \
+  $(addprefix test-top-trace-hash-,$(SCA_CURVES)) test-top-dom test-top-dom-planted test-core-sign-mask \
+  test-core-ladder-slots
+
+# Merges the data files of the last make test and runs no test itself
+coverage:
+	scripts/coverage $(COVERAGE_DIR) dv/coverage_exclusions.txt dv/known_issues.txt \
+	  $(filter-out $(UNCOVERED_TESTS),$(TESTS))
+
+# Survivors proved equivalent in dv/mutants_proved.tsv are proved again first.
+# The mutant copies are built without coverage counters.
 mutants: mutant-proofs
-	scripts/mutants run
+	COVERAGE_FLAGS= scripts/mutants run
 
 clean:
 	rm -rf $(BUILD)
