@@ -3,6 +3,9 @@ set clk_period 12.5
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 0.25 [get_clocks clk]
 
+# The reset input of a unit keeps these delays. In ipk_top it is driven by the reset
+# synchronizer's flop on the same clock, so its release is timed by the recovery and
+# removal checks like any data path.
 set_input_delay  -clock clk -max 3.0 [all_inputs -no_clocks]
 set_input_delay  -clock clk -min 0.5 [all_inputs -no_clocks]
 set_output_delay -clock clk -max 3.0 [all_outputs]

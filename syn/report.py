@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesis report: cells per unit from the flow's statistics, worst paths from OpenSTA."""
+"""Synthesis report (cells per unit, worst paths) and layout report (routing, DRC, slack per corner)."""
 import re
 import sys
 
@@ -169,7 +169,95 @@ def timing_section(work, top):
     return lines
 
 
+SIGNOFF_LINES = {
+    "cells": re.compile(r"^cells (\d+)$"),
+    "area": re.compile(r"^area (\d+\.\d)$"),
+    "nets": re.compile(r"^nets routed (\d+) unrouted (\d+)$"),
+    "slack": re.compile(r"^(setup|hold) (slow|fast) (-?\d+\.\d{3})$"),
+}
+CORNERS = ("slow", "fast")
+PERIOD = 12.5
+
+
+def layout_row(work, block):
+    """Figures of one laid-out block, and the reasons it fails sign-off."""
+    base = f"{work}/{block}"
+    reports = f"{base}/reports/ihp-sg13g2/{block}/base"
+    figures = {"slack": {}}
+    for line in read(f"{reports}/6_signoff.rpt").splitlines():
+        for key, pattern in SIGNOFF_LINES.items():
+            match = pattern.match(line)
+            if match:
+                break
+        else:
+            raise ReportError(f"{block}: unparsed line in 6_signoff.rpt: {line!r}")
+        if key == "slack":
+            figures["slack"][match.group(1), match.group(2)] = float(match.group(3))
+        elif key == "nets":
+            figures["routed"], figures["unrouted"] = int(match.group(1)), int(match.group(2))
+        else:
+            figures[key] = float(match.group(1)) if key == "area" else int(match.group(1))
+    for key in ("cells", "area", "routed"):
+        if key not in figures:
+            raise ReportError(f"{block}: 6_signoff.rpt lacks its {key} line")
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            slack = figures["slack"].get((check, corner))
+            if slack is None:
+                raise ReportError(f"{block}: 6_signoff.rpt lacks {check} slack at {corner}")
+            # No constrained path gives an infinite slack, which is no result
+            if abs(slack) > PERIOD:
+                raise ReportError(f"{block}: {check} slack at {corner} is {slack}, nothing timed")
+
+    # The router's count after its last iteration, checked against its DRC report
+    route_log = read(f"{base}/logs/ihp-sg13g2/{block}/base/5_2_route.log")
+    counts = re.findall(r"Number of violations = (\d+)\.?$", route_log, re.M)
+    if not counts:
+        raise ReportError(f"{block}: no violation count in 5_2_route.log")
+    figures["drc"] = int(counts[-1])
+    listed = len(re.findall(r"^\s*violation type:", read(f"{reports}/5_route_drc.rpt"), re.M))
+    if listed != figures["drc"]:
+        raise ReportError(f"{block}: router log counts {figures['drc']} violations, "
+                          f"5_route_drc.rpt lists {listed}")
+
+    faults = []
+    if figures["unrouted"]:
+        faults.append(f"{figures['unrouted']} unrouted nets")
+    if figures["drc"]:
+        faults.append(f"{figures['drc']} DRC violations")
+    for (check, corner), slack in sorted(figures["slack"].items()):
+        if slack < 0:
+            faults.append(f"{check} slack {slack:.3f} ns at {corner}")
+    return figures, faults
+
+
+def layout(work, blocks):
+    out = ["Layout, IHP SG13G2, 12.5 ns, slack in ns at the slow and fast corners", "",
+           f"{'block':<10} {'cells':>7} {'area um2':>10} {'routed':>7} {'unrouted':>8} {'DRC':>5}"
+           f" {'setup slow':>10} {'hold slow':>9} {'setup fast':>10} {'hold fast':>9}  result"]
+    status = 0
+    for block in blocks:
+        try:
+            figures, faults = layout_row(work, block)
+        except ReportError as error:
+            out.append(f"{block:<10} ERROR {error}")
+            status = 1
+            continue
+        slack = figures["slack"]
+        out.append(f"{block:<10} {figures['cells']:>7,} {figures['area']:>10,.0f} {figures['routed']:>7,}"
+                   f" {figures['unrouted']:>8} {figures['drc']:>5}"
+                   f" {slack['setup', 'slow']:>10.3f} {slack['hold', 'slow']:>9.3f}"
+                   f" {slack['setup', 'fast']:>10.3f} {slack['hold', 'fast']:>9.3f}"
+                   f"  {'pass' if not faults else 'FAIL ' + ', '.join(faults)}")
+        if faults:
+            status = 1
+    print("\n".join(out))
+    return status
+
+
 def main():
+    if sys.argv[1] == "--layout":
+        return layout(sys.argv[2], sys.argv[3:])
     work, tops = sys.argv[1], sys.argv[2:]
     out = ["Synthesis and pre-placement timing, IHP SG13G2, slow corner, 12.5 ns", ""]
     status = 0

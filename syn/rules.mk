@@ -45,3 +45,30 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%: synth-check
 	  STA_NETLIST=$(call syn_netlist,$*) STA_SDC=$(abspath syn/constraint.sdc) STA_RC=$(SYN_PLATFORM)/setRC.tcl \
 	  $(SYN_STA_$*) syn/sta.tcl > $(SYN_WORK)/$*.sta 2>&1 \
 	  || { tail -30 $(SYN_WORK)/$*.sta; exit 1; }
+
+# make pnr: the flow to the end (route and finish) on each top-level unit laid out
+# as its own top, one block after another, then the layout report.
+PNR_WORK ?= $(abspath $(BUILD))/pnr
+PNR_THREADS ?= 2
+PNR_BLOCKS := ipk_rng ipk_keys ipk_host ipk_dma ipk_sched
+
+.PHONY: $(addprefix pnr-,$(PNR_BLOCKS)) pnr-report
+
+# One layout at a time whatever -j says, so a failed block does not stop the rest
+pnr:
+	@status=0; for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block || status=1; done; \
+	  $(MAKE) --no-print-directory pnr-report || status=1; exit $$status
+
+pnr-report:
+	@python3 syn/report.py --layout $(PNR_WORK) $(PNR_BLOCKS) > $(PNR_WORK)/report.txt \
+	  || { cat $(PNR_WORK)/report.txt; exit 1; }
+	@cat $(PNR_WORK)/report.txt
+
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: synth-check
+	@rm -rf $(PNR_WORK)/$* $(PNR_WORK)/$*.log
+	@mkdir -p $(PNR_WORK)
+	@echo "layout of $*"
+	@TERM=xterm TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) SYN_TOP=$* \
+	  WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_THREADS) finish > $(PNR_WORK)/$*.log 2>&1 \
+	  || { tail -30 $(PNR_WORK)/$*.log; exit 1; }
+	@python3 syn/report.py --layout $(PNR_WORK) $*
