@@ -81,7 +81,8 @@ control, address, write-enable or select signal (`make formal-keyind`, see
 Not finished, each listed with its reason in `dv/known_issues.txt`: the B-233
 ladder slot misses 48 cycles, the core misses 12.5 ns by 0.10 ns on one path
 of the scalar register's set-up, and a core has about 2.8 times the planned
-cells. Coverage and layout are not written.
+cells. Coverage is not written, and of the five top-level units only the
+entropy intake has been laid out.
 
 ## Measured results
 
@@ -99,13 +100,19 @@ cells. Coverage and layout are not written.
 | One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack -0.103 ns, 8 failing endpoints (scalar register set-up, miss); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
 | One core, cells | about 270,000 | 1,180,447, of them 423,272 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
+| Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,810 cells, 90,462 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +5.034 / +5.777 ns, hold +0.094 / +0.051 ns (slow / fast), from a run with an earlier floorplan setting (`syn/README.rst`) | `make pnr-ipk_rng` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
 `syn/README.rst`, which also lists the cells of every unit). The figures come
 from `make -j2 synth` on the RTL of af28db3. Every unit meets 12.5 ns except 8
 parity bits of the scalar register's set-up, which start at the staging RAM. `make synth-ipk_top` (the top level with the
 cores as boxes) gives 113,821 cells and a worst setup slack of +2.818 ns.
-Layout has not been run.
+`make pnr` lays out the top-level units one after another, each as its own top
+with its own ports, through the stock flow to detailed routing and the final
+report at the slow and fast corners (see `syn/README.rst`). The entropy intake
+(`ipk_rng`) routes with no DRC violation and meets setup and hold at both
+corners. The key slots, host, DMA and scheduler have not been laid out yet,
+nor have the core's units (`dv/known_issues.txt`).
 
 ## Building and testing
 
@@ -118,6 +125,7 @@ make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # every unit and top-level test
 make mutants   # the RTL mutants of dv/mutants.tsv against their tests
 make synth     # OpenROAD flow synthesis and OpenSTA timing (outside CI)
+make pnr       # OpenROAD flow layout of the top-level units (outside CI)
 make formal    # SymbiYosys proof of key-independent control (outside CI)
 ```
 
@@ -141,5 +149,5 @@ features not built yet, a line and a reason each.
 | include/ | register header |
 | ucode/ | microcode sources, assembled by `scripts/ucasm` into `rtl/core/ipk_ucode_rom.sv` |
 | scripts/ | microcode assembler, curve ROM generator, test summary, mutant runner |
-| syn/ | synthesis and timing: flow config, SDC, STA script, report |
+| syn/ | synthesis and layout: flow config, SDC, power grid, STA and sign-off scripts, report |
 | formal/ | SymbiYosys and eqy proofs: the key-independence miter and the mutant equivalence proofs |
