@@ -37,8 +37,8 @@ export PLACE_DENSITY     = 0.60
 export CORE_MARGIN       = 20
 export PDN_TCL           = $(SYN_DIR)/pdn.tcl
 
-# The key slot and DMA buffer macros are 700 to 790 um wide, wider than the core
-# that the utilization alone would give, so those blocks get their own die.
+# The key slot macro with its 40 um halos is 864 um wide, more than the core that
+# 45% utilization gives ipk_keys, so the blocks with macros get a fixed die.
 ifeq ($(SYN_TOP),ipk_keys)
 export DIE_AREA  = 0 0 1000 800
 export CORE_AREA = 20 20 980 780
@@ -48,9 +48,12 @@ export CORE_AREA = 20 20 1280 1280
 else
 export CORE_UTILIZATION = 45
 endif
+
 # The clock uncertainty of the constraints holds for hold as well, so nearly every
 # flop-to-flop path at the fast corner needs a delay cell. With a repair margin of
 # 0.2 ns on top, hold repair reached its limit of buffers (a fifth of the cells)
 # on the entropy intake, so we repair to 0.05 ns and sign off at zero.
 export HOLD_SLACK_MARGIN = 0.05
+
+# Layout figures for the report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
