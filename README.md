@@ -100,7 +100,7 @@ entropy intake has been laid out.
 | One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack -0.103 ns, 8 failing endpoints (scalar register set-up, miss); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
 | One core, cells | about 270,000 | 1,180,447, of them 423,272 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
-| Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,810 cells, 90,462 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +5.034 / +5.777 ns, hold +0.094 / +0.051 ns (slow / fast), from a run with an earlier floorplan setting (`syn/README.rst`) | `make pnr-ipk_rng` |
+| Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,804 cells, 90,167 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +5.112 / +5.808 ns, hold +0.116 / +0.034 ns (slow / fast) | `make pnr-ipk_rng` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
 `syn/README.rst`, which also lists the cells of every unit). The figures come
