@@ -1,5 +1,11 @@
-Formal proof of key-independent control
-=======================================
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys proofs of the block: the key-independent
+control of a core, and the ownership, ordering and handshake rules of the key
+slots, the register block, the bus manager and the scheduler's dispatcher.
+Each property is also written as a concurrent assertion in the RTL, so the
+simulations check it too.
 
 During a secret job the control of a core must depend only on the curve and
 the operation. We prove this on a miter of two copies of the core that see the

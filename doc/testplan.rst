@@ -334,6 +334,11 @@ Formal proofs
    :header: "Target", "Proves", "Depth and reach", "State"
    :widths: 16, 52, 24, 8
 
+   "formal-sched", "The dispatcher of ipk_sched at two cores, two rings and four entries with its neighbours abstracted: a core and each staging bank have at most one owner, a staged job whose core is ready is dispatched within the bound of doc/sched.rst, jobs of one ring are dispatched in ring order, and abort and zeroize leave no job without a record", "Unbounded (abc pdr); a cover task at depth 24 reaches a dispatch in the last cycle of each bound", "passes"
+   "formal-keys", "ipk_keys at two slots and two cores with the key RAM replaced by free read data: no slot is granted or written during a sweep, a sweep writes only empty slots, and a read is served only under its slot's current generation", "Unbounded (abc pdr); covers of a sweep with requests waiting and of a stale read, within depth 48", "passes"
+   "formal-host", "ipk_host at two rings with its AXI4-Lite front end: an interrupt bit is never lost against a clear, the software pointers stay inside the ring, and the ring configuration is frozen while the ring is enabled or busy. The fetch-once and one-record-per-descriptor rules are checked in simulation only, by formal/host/ipk_ring_bind.sv in every top-level test", "Unbounded (abc pdr); covers within depth 16", "passes"
+   "formal-dma", "ipk_dma: AR held and stable, at most eight reads outstanding, every R taken (unbounded); one response per read command in order, AW and W held and stable, no W beat before its AW, AWLEN + 1 beats per burst, and a failed bounds check writes nothing (bounded)", "Read ports unbounded (3-step k-induction); read order and write tasks to depth 12, bounds to depth 10 (a known issue); reach tasks for each", "passes"
+   "formal-axi", "The AXI4-Lite subordinate of ipk_host_axil: valid held until ready, payload stable, one response per request", "Unbounded (abc pdr) with a reach task", "passes"
    "formal-keyind (``make formal``)", "Two copies of the core without ipk_proto at two-word fields under the same public inputs, each with its own register data, scalar data, masks and random words: every control, address, write-enable and select signal is equal in every cycle (see doc/formal.rst). formal-keyind-sim runs the same assertion in Verilator on random secrets, and formal-keyind-planted must fail the proof with the planted leak of the side-channel test", "Unbounded (2-step k-induction on the equality of every control flop of the two copies); the reach check (formal-keyind-reach, under make signoff) covers the first binary ladder select at step 70 of a fixed job", "passes; formal-keyind-planted is a known issue"
 
 Cycle targets
@@ -388,16 +393,17 @@ Coverage and mutants
 
 ``make mutants`` applies the one-line faults of the mutant table to copies of
 the RTL and runs each against the test named in its row. A unit's mutants join
-CI once its own tests pass. ``make coverage`` is planned. It will collect line
-and branch coverage over the unit and top-level tests with a goal of 90%, give
-a reason for every exclusion, and report the cover points of the tables above.
+CI once its own tests pass. Coverage is collected on request, as described at
+the end of this section.
 
 Where the tests run
 -------------------
 
 CI runs ``.ci/run`` on a clean clone for every landing. It runs ``make lint``
 and ``make elab``, then ``make test`` with ``make formal`` and ``make mutants``
-beside it, and then ``make coverage``, all with ``JOBS`` set from ``nproc``.
+beside it, all with ``JOBS`` set from ``nproc``. Coverage is not part of CI
+yet, because the instrumented top-level model has not been built and timed
+(see the known issues).
 CI must finish in about half an hour on eight cores and well within two hours
 on two, so we keep its whole run near 120 CPU-minutes. Because of that, the
 long sweeps run twice over. ``make test`` runs them at a size that still
@@ -432,12 +438,12 @@ Verilator lint of ipk_top took 0.6 CPU-minutes in one run and 1.2 in another),
 so the figures can be high by as much. The one clean-clone run of ``.ci/run``
 so far was stopped before the top-level models were built, and its finished
 parts are given in the known issues.
-CI once its own tests pass.
 
-Coverage comes from the same ``make test`` run, so the suite runs only once.
-Every Verilator build of a unit or top-level test gets the flags of the make
-variable ``COVERAGE_FLAGS`` (``--coverage-line --coverage-user`` by default),
-and every run writes its own data file, ``$(BUILD)/coverage/<test>.dat``.
+``make COVERAGE=1 test coverage`` collects coverage from one run of the
+suite. With ``COVERAGE=1`` every Verilator build of a unit or top-level test
+gets the flags of the make variable ``COVERAGE_FLAGS`` (``--coverage-line
+--coverage-user``), and every run writes its own data file,
+``$(BUILD)/coverage/<test>.dat``.
 ``make coverage`` runs no test. It merges the files with ``verilator_coverage
 --write``, prints the figures of every module and the cover points, and fails
 when a data file is missing, when a line of the merged data is not understood,
@@ -445,8 +451,8 @@ or when a figure is below 90% or a cover point is missed without a line in
 dv/known_issues.txt. The side-channel trace model (test-top-trace-hash,
 test-top-dom, test-core-sign-mask, test-core-ladder-slots) and the mutant
 copies are built without the counters, and the tests that simulate no RTL
-write no data either. The Makefile lists these tests. ``make COVERAGE_FLAGS=
-test`` in an empty build folder gives models without the counters. The
+write no data either. The Makefile lists these tests. A plain ``make test``
+builds every model without the counters, and CI runs it that way. The
 counters keep Verilator from splitting some bit-sliced adders, so the flags
 also turn off the UNOPTFLAT warning, which ``make lint`` still checks.
 
