@@ -277,3 +277,85 @@ The job controller is outside the miter, so staging, key-slot requests, the
 entropy port of the core and the order of calls within a job are not proved
 here. The simulation tests of the control trace cover them (see the test
 plan).
+
+Mutant equivalence proofs
+-------------------------
+
+A mutant that no test kills is either a gap in the tests or a fault that
+cannot change what the block does. For the second kind, ``make mutant-proofs``
+proves the equivalence with a tool, and ``make mutants`` runs those proofs
+before the mutant runs. Each proof rebuilds its mutant from the row of
+``dv/mutants.tsv`` with ``formal/mutants/mutate``, so a proof fails when its
+row no longer matches the RTL.
+
+.. csv-table:: Mutant proofs
+   :header: "Row", "Target", "Method"
+   :widths: 8, 32, 60
+
+   "5", "``mutant-proof-keys-stale``", "eqy on ``ipk_keys``, key RAM a black box in both designs"
+   "10", "``mutant-proof-alu-square``", "eqy on ``ipk_alu``, squarer a black box in both designs"
+   "15", "``mutant-proof-mul-older``", "SymbiYosys lemma on the original ``ipk_mul``, then a miter of original and mutant"
+   "22", "``mutant-proof-scalar-borrow``", "SymbiYosys miter of ``ipk_proto_scalar`` behind the real ``ipk_proto_setup``"
+   "32", "``mutant-proof-random-abort``", "SymbiYosys miter of ``ipk_proto_random``"
+
+A miter holds the original and the mutant side by side, both renamed so that
+one design can hold them, with every input shared and every output compared
+in every cycle after reset. The comparison alone is not inductive, so the miter
+also asserts that every flop of one copy equals its twin in the other, except
+for the mutated flop, whose own assertion says when the two may differ. These
+extra assertions are proved like the comparison. Each miter is proved by
+k-induction with smtbmc and Bitwuzla, and a cover task must reach the case in
+which the mutated value would be read, so an assumption that leaves nothing to
+check fails the target.
+
+The free inputs of a miter can reach states that the design never sees, for
+example a word count above nine in the scalar register's mode. There an
+indexed read past the end of a vector gives x, and the solver would let the
+two copies resolve that x differently. We make such a read give 0 in both
+copies (``shiftx_zero.v`` and ``setundef -zero``), because the two copies are
+the same netlist there.
+
+Row 22 sets the reset value of ``borrow_p_q`` to one. The borrow is read only
+by a word of p above word 0, and ``ipk_proto_setup``, the only driver of the
+set-up bus in ``ipk_proto``, sends p from word 0 upwards, and word 0 rewrites
+the borrow without reading it. The miter therefore feeds both copies from one
+real ``ipk_proto_setup`` with free inputs, which can only add behaviour to
+what ``ipk_proto`` does. The invariant says that the two borrows differ only
+while the set-up is not in its p phase above word 0. A copy with the fault
+moved to the clear value instead (a real difference) fails the miter in step
+5.
+
+Row 15 sets ``older`` of ``ipk_mul`` to one on a zeroize. We prove it in two
+steps. The ``lemma`` task proves with ABC's PDR, on the original with every
+block and with no input assumptions, that the issue arbiter reads ``older``
+only when it was written after the last zeroize. The ``miter`` task takes that
+lemma as an assumption on the original copy. Because the lemma holds in every
+reachable state of the original, the assumption removes no real behaviour.
+The miter cuts the outputs of the set-up, the dummy-row generator, the row,
+the accumulator, the output stage and the two first-digit trees
+(``ipk_mul_older_cut.ys``). A cut gives a free value in each copy. The miter
+asserts that the inputs of every cut block are equal in both copies in every
+cycle and assumes that its outputs are. While the inputs are equal, the real
+block gives equal outputs in both copies, so the assumption is sound, and a
+difference that reaches a cut block fails the assertion on its inputs. Flops
+without reset start with the same value in both copies. A copy in which the
+arbiter's choice of ``older`` is inverted (a real difference) fails the miter
+in step 3, on the assertion about ``older``.
+
+.. csv-table:: Runs of the mutant proofs (load average 20 to 30 on 8 cores)
+   :header: "Target and task", "Result", "Time"
+   :widths: 40, 36, 24
+
+   "``make JOBS=2 mutant-proof-mul-older``, ``lemma`` (abc pdr)", "PASS", "109 s of process time"
+   "the same, ``miter`` (k-induction, depth 1)", "PASS", "192 s of process time"
+   "the same, ``miter_reach``", "PASS, older read after a zeroize in step 3", "115 s of process time"
+   "``make mutant-proof-scalar-borrow``, ``miter`` (k-induction, depth 2)", "PASS", "217 s of process time"
+   "the same, ``reach``", "PASS, word 1 of p in step 6", "48 s of process time"
+   "``make JOBS=1 mutant-proof-scalar-borrow``, both tasks in turn", "PASS", "224 s of wall time"
+   "``make JOBS=1 mutant-proof-random-abort``, both tasks in turn", "PASS", "5 s of wall time"
+   "``make JOBS=1 mutant-proof-keys-stale``", "PASS, 1,233 partitions", "879 s of wall time"
+   "``make JOBS=1 mutant-proof-alu-square``", "PASS", "1,340 s of wall time"
+
+The two eqy proofs run one small SAT job per partition, and on the loaded
+machine they took far longer than the SymbiYosys miters. Their CPU time was
+not measured.

@@ -380,11 +380,65 @@ Corner cases
    "Small key 0x2cc on B-233", "test-top-kp-thesis"
    "Every row of the design review", "doc/design_review.rst names the test for each row"
 
-Coverage and mutants
---------------------
+Mutants
+-------
 
-``make mutants`` applies the one-line faults of the mutant table to copies of
-the RTL and runs each against the test named in its row. A unit's mutants join
-CI once its own tests pass. ``make coverage`` is planned. It will collect line
+``make mutants`` runs the mutant proofs of ``make mutant-proofs`` and then
+``scripts/mutants run``, which applies each row of ``dv/mutants.tsv`` to its
+own copy of the tree and runs the tests named in the row. A row is killed when
+one of its tests reports the failure itself, with its failure count, an
+assertion, ``$fatal`` or ``$stop``. A build error or a test that ends without
+such a report gives no verdict, which fails the run. A row that survives
+counts as proved when ``dv/mutants_proved.tsv`` names the proof of it in
+``make mutant-proofs`` (see doc/formal.rst), and as waived when
+``dv/mutants_waived.tsv`` gives its reason. The run prints one line a row and
+then the count of rows killed, survived, proved, waived, survived but listed
+in dv/known_issues.txt, without a verdict, gone and not building. It fails on
+a survivor that is not proved, waived or listed, on a row without a verdict,
+and when more than two rows are waived.
+
+Rows 1 to 36 were drawn by ``scripts/mutants draw`` unit by unit. None has
+been redrawn and no fault has been rewritten. When an RTL change moves a line,
+``scripts/mutants relocate`` gives the row the number at which its unchanged
+text now stands. Rows 17, 18, 19, 20, 21, 22, 30, 33, 34 and 36 have moved so.
+Row 22 has also taken the formatter's spacing of its line
+(``borrow_p_q <= 1'b0``, the same fault), and row 36 names two more tests
+than it was drawn with. Rows 31 to 36 dropped out of the table in one commit
+and came back unchanged in the next.
+
+Row 11 negated the zeroize test of a register-file word's write data
+(``if (zeroize_i)``). The register file now clears the write data once per
+port, so the line is gone and the row is reported as gone. It stays in the
+table as drawn. Row 37 carries the same fault to the line that now makes that
+decision, ``assign write_data[p] = zeroize_i ? '0 : wr_i[p].data``, with the
+condition negated. This fault was written by hand, because the operator list
+would pick another operator for the new line.
+
+.. csv-table:: Rows that no test kills
+   :header: "Row", "Unit", "Fault", "Outcome"
+   :widths: 6, 12, 40, 42
+
+   "5", "ipk_keys", "``pipe_stale`` reset to one", "proved equivalent, eqy (``make mutant-proof-keys-stale``)"
+   "10", "ipk_alu", "``out_square`` reset to one", "proved equivalent, eqy (``make mutant-proof-alu-square``)"
+   "15", "ipk_mul", "``older`` set to one by a zeroize", "proved equivalent, SymbiYosys lemma and miter (``make mutant-proof-mul-older``)"
+   "22", "ipk_proto", "``borrow_p_q`` reset to one", "proved equivalent, SymbiYosys miter (``make mutant-proof-scalar-borrow``)"
+   "32", "ipk_proto", "``modulus_q`` set to ones by an abort", "proved equivalent, SymbiYosys miter (``make mutant-proof-random-abort``)"
+
+The last run of the whole table was ``scripts/mutants run`` with the proofs
+of ``make mutant-proofs`` run on their own, on the RTL of 25c84da.
+
+.. csv-table:: Mutant run
+   :header: "Killed", "Survived", "Proved", "Waived", "Survived but listed", "Without a verdict", "Gone", "Not building"
+   :widths: 12, 12, 12, 12, 14, 14, 12, 12
+
+   "31", "0", "5", "0", "0", "0", "1", "0"
+
+No row is waived, so the two waivers that the specification allows are
+unused. Rows 15 and 22 were waived before their proofs were written.
+
+Coverage
+--------
+
+``make coverage`` is planned. It will collect line
 and branch coverage over the unit and top-level tests with a goal of 90%, give
 a reason for every exclusion, and report the cover points of the tables above.

@@ -126,6 +126,17 @@ CI runs `make -j4 lint elab` and then `make -k -j2 mutants test` (see
 fails on the current design and is listed in `dv/known_issues.txt` is
 reported as KNOWN and does not fail the run.
 
+`make mutants` runs the equivalence proofs of `make mutant-proofs` and then
+every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
+against the tests that the row names. It prints the counts of rows killed,
+survived, proved, waived and gone, and fails on a survivor that is not proved,
+waived or listed as a known issue. The last run of the whole table
+(`scripts/mutants run`, with each proof of `make mutant-proofs` run on its
+own) on the RTL of 25c84da gave 31 killed, 0 survived,
+5 proved equivalent (rows 5, 10, 15, 22 and 32), 0 waived and 1 gone (row 11,
+whose fault row 37 carries to the line that now makes the decision). See
+`doc/testplan.rst` for the rows and `doc/formal.rst` for the proofs.
+
 ## Known issues
 
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
