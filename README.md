@@ -64,33 +64,47 @@ What runs today, checked against OpenSSL:
   `ipk_host` unit tests, `make test-top-abort`, `make test-top-fault`).
 - Key slots with ownership rules, generation counts and the RAM sweep, and
   the entropy intake with health-failure handling (`make test-top-key-policy`,
-  `make test-top-key-sweep`, `make test-top-entropy-fail`).
+  `make test-top-key-sweep`, `make test-top-entropy-fail`). The reference
+  model predicts the status of every job at a zeroize, whatever its state.
+- Dispatch that never waits on another core: a staged job whose core is ready
+  is dispatched within 10 cycles, 12 for a key writer (`make test-sched`,
+  `make test-top-dispatch-idle`, `make formal-sched`).
+- The redraw of a signature whose s is zero, reached through a digest of
+  -r d mod n, with the nonce predicted from the entropy words
+  (`make test-top-sign-redraw`).
 
 Every secret-scalar job of one operation and curve takes the same core time
 (`make test-top-const-time-p256-short` and its siblings, four jobs at a time on
 the four cores, with 8 scalars an operation, or 24 on B-233). The full sweep
 of the edge scalars and 67 random ones (`make test-top-const-time`) has run on
 B-233 only, see the known issues. The control-trace hash of each core is equal
-across 64 scalars on each ROM curve (`make test-top-trace-hash`). The difference-of-means test
+across 64 scalars on each ROM curve (`make test-top-trace-hash`, under
+`make signoff`; `make test` runs 64 on B-233 and 8 on the other curves). The difference-of-means test
 finds no key candidate at 85% or more (best 62.9%, on B-233,
 `make test-top-dom`) and finds the planted leak of a copy of the design
 (`make test-top-dom-planted`). A SymbiYosys proof by induction on a two-copy
 miter of the core without its job controller shows that no secret reaches a
 control, address, write-enable or select signal (`make formal-keyind`, see
-`doc/formal.rst`).
+`doc/formal.rst`). `make formal` also proves the sweep and generation rules
+of the key slots, the interrupt and pointer rules of the register block, the
+AXI4-Lite port rules, the read side of the bus manager (its write side and
+read order to a bounded depth) and the dispatcher's ownership, bound, ring
+order and records. Each of these properties is also a concurrent assertion in
+the RTL.
 
 Not finished, each listed with its reason in `dv/known_issues.txt`: the B-233
 ladder slot misses 48 cycles, the core misses 12.5 ns by 0.10 ns on one path
 of the scalar register's set-up, and a core has about 2.8 times the planned
-cells. Coverage is not written, and of the five top-level units only the
-entropy intake has been laid out.
+cells. Coverage is collected only on request (`make COVERAGE=1 test coverage`)
+and has no figure over the whole suite yet. Of the five top-level units only
+the entropy intake has been laid out.
 
 ## Measured results
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| P-256 verification throughput, two contexts, four cores busy | 80,000 cycles per job and core | 69,541 cycles per job and core | `make test-top-verify-cycles` |
-| P-256 verification span, first descriptor read to completion response, including the wait behind the core's previous job | | up to 140,345 cycles | `make test-top-verify-cycles` |
+| P-256 verification throughput, two contexts, four cores busy | 80,000 cycles per job and core | 69,539 cycles per job and core | `make test-top-verify-cycles` |
+| P-256 verification span, first descriptor read to completion response, including the wait behind the core's previous job | | up to 140,344 cycles | `make test-top-verify-cycles` |
 | P-256 verification in one core, typical signature, dispatch to done | | 69,074 cycles | `make test-core-p256` |
 | P-256 verification in one core, 255 additions | 80,000 cycles including DMA | 74,060 cycles | `make test-core-worst` |
 | P-224 verification in one core | | 61,586 cycles | `make test-core-p224` |
@@ -124,7 +138,7 @@ and OpenSSL's libcrypto (Debian package `libssl-dev`) for the testbenches.
 make lint      # Verilator -Wall and slang on every build in rtl/*.f
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # unit and top-level tests, the long sweeps at reduced size
-make coverage  # line and branch coverage of the tests
+make COVERAGE=1 test coverage  # line, branch and cover-point coverage (outside CI)
 make formal    # SymbiYosys proofs (FORMAL_TARGETS)
 make mutants   # the RTL mutants of dv/mutants.tsv against their tests
 make signoff   # the long tests and sweeps at full size (outside CI)
@@ -135,7 +149,7 @@ make pnr       # OpenROAD flow layout of the top-level units (outside CI)
 `JOBS` sets the parallelism of each of them (the number of cores by default).
 CI runs `.ci/run` on a clean clone. It installs the packages, runs `make lint
 elab`, then `make test` while `make formal` and `make mutants` run beside it,
-and then `make coverage`, all with `JOBS` set from `nproc`. Verilator's C++
+all with `JOBS` set from `nproc`. Coverage is not part of CI yet. Verilator's C++
 builds go through ccache. `make test` and `make signoff` each end with a line
 "N passed, N failed". A test that fails on the current design and is listed in
 `dv/known_issues.txt` is reported as KNOWN and does not fail the run.
@@ -157,7 +171,7 @@ that still checks it, and `make signoff` runs the full counts:
 | `test-top-dom-planted` | | P-256 on the planted copy | passed on a759920 (448 passed, 0 failed) |
 | `test-top-loaded-wide-nine` | | in full | passed on e0ac57f (12826 passed, 0 failed) |
 | `test-core-loaded-ops-p521`, `-b571` | | in full | listed as passing before the split |
-| `formal-keyind-reach` | | the reach task of `formal-keyind` | passed within `make formal-keyind` on 8213d6e |
+| `formal-keyind-reach` | | the reach task of `formal-keyind` | passed with Bitwuzla in 37 min 35 s on the RTL with the registered set-up word |
 
 The test plan (`doc/testplan.rst`, Where the tests run) gives the CPU time of
 each.
