@@ -93,8 +93,7 @@ order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
 Not finished, each listed with its reason in `dv/known_issues.txt`: the B-233
-ladder slot misses 48 cycles, the core misses 12.5 ns by 0.10 ns on one path
-of the scalar register's set-up, and a core has about 2.8 times the planned
+ladder slot misses 48 cycles, and a core has about 2.8 times the planned
 cells. Coverage is collected only on request (`make COVERAGE=1 test coverage`)
 and has no figure over the whole suite yet. Of the five top-level units only
 the entropy intake has been laid out.
@@ -112,15 +111,15 @@ the entropy intake has been laid out.
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 50.15 cycles (slots of 46 to 50), multiplier busy every cycle (miss) | `make test-seq-b233-slot` |
-| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack -0.103 ns, 8 failing endpoints (scalar register set-up, miss); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
-| One core, cells | about 270,000 | 1,180,447, of them 423,272 ABC buffers (miss) | `make synth-ipk_core` |
+| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.392 ns, no failing endpoint (sequencer operand stage); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
+| One core, cells | about 270,000 | 1,178,909, of them 422,474 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,804 cells, 90,167 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +5.112 / +5.808 ns, hold +0.116 / +0.034 ns (slow / fast) | `make pnr-ipk_rng` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
 `syn/README.rst`, which also lists the cells of every unit). The figures come
-from `make -j2 synth` on the RTL of af28db3. Every unit meets 12.5 ns except 8
-parity bits of the scalar register's set-up, which start at the staging RAM. `make synth-ipk_top` (the top level with the
+from `make synth-ipk_core` on the RTL of f076798, the core of the present tree,
+which meets 12.5 ns before placement. `make synth-ipk_top` (the top level with the
 cores as boxes) gives 113,821 cells and a worst setup slack of +2.818 ns.
 `make pnr` lays out the top-level units one after another, each as its own top
 with its own ports, through the stock flow to detailed routing and the final
