@@ -893,8 +893,8 @@ This section collects every case where requests meet on one resource.
    "Jobs of one ring", "Dispatched in ring order. Completion order is free. Records appear in completion order and carry INDEX and TAG."
    "Abort against a running job", "ABORTED with nothing written if the abort comes before the job's status is final, otherwise the job's own status and result. Which one a job near the boundary gets is free."
    "Abort against a result write", "The write and its completion finish with OK."
-   "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation finishes. It then signs with the new key, or ends KEY_POLICY if the key generation failed."
-   "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits for the writer and then uses the new key, or ends KEY_POLICY if the writer failed."
+   "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation finishes. It then signs with the new key, or ends KEY_POLICY if the key generation failed. A zeroize of the slot in between ends the sign job as `Zeroize`_ gives."
+   "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits for the writer and then uses the new key, or ends KEY_POLICY if the writer failed. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
    "Zeroize against slot use", "Metadata is cleared the cycle after the command. Jobs of a cleared slot end or wait as `Zeroize`_ gives, and no job is dispatched on the slot until the sweep ends."
    "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
    "Doorbell write against a fetch", "Each descriptor between RING_HEAD and the final RING_TAIL is fetched exactly once. Which fetch sees the new RING_TAIL first is free."
