@@ -22,7 +22,7 @@ define keyind_run
 	mkdir -p $(1)
 	for file in $(KEYIND_RTL) $(KEYIND_OWN); do echo "$(abspath $(2))/$$file"; done > $(1)/keyind.f
 	cp $(KEYIND_DIR)/keyind.sby $(KEYIND_DIR)/keyind_cut.ys $(1)/
-	cd $(1) && $(SBY) -f keyind.sby $(3) > sby.log 2>&1; grep 'DONE' $(1)/sby.log || true
+	cd $(1) && $(SBY) -f keyind.sby $(3) > sby.log 2>&1; grep 'DONE' $(abspath $(1))/sby.log || true
 endef
 
 # Proof and its reach check. Anything but PASS is a failure.
