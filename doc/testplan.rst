@@ -405,7 +405,9 @@ beside it, all with ``JOBS`` set from ``nproc``. Coverage is not part of CI
 yet, because the instrumented top-level model has not been built and timed
 (see the known issues).
 CI must finish in about half an hour on eight cores and well within two hours
-on two, so we keep its whole run near 120 CPU-minutes. Because of that, the
+on two, so we aim to keep its whole run near 120 CPU-minutes. The last
+clean-clone run took 387 CPU-minutes and 56 minutes on eight cores, so that
+aim is not met yet (see the known issues). Because of it, the
 long sweeps run twice over. ``make test`` runs them at a size that still
 checks their target, and ``make signoff`` runs the full counts outside CI,
 before a release.
@@ -435,9 +437,10 @@ the last column and under loads of 10 to 21, and those of the timing test at 72
 are scaled from its runs at 12 and 24. The reach task's figure is wall time.
 CPU time on this machine rises by up to a factor of two under heavy load (the
 Verilator lint of ipk_top took 0.6 CPU-minutes in one run and 1.2 in another),
-so the figures can be high by as much. The one clean-clone run of ``.ci/run``
-so far was stopped before the top-level models were built, and its finished
-parts are given in the known issues.
+so the figures can be high by as much. A first clean-clone run of
+``.ci/run`` was stopped before the top-level models were built. The second ran
+to the end and passed in 56 minutes on eight cores, with 387 CPU-minutes in
+all, which the per-test figures above do not yet break down.
 
 ``make COVERAGE=1 test coverage`` collects coverage from one run of the
 suite. With ``COVERAGE=1`` every Verilator build of a unit or top-level test

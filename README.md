@@ -154,8 +154,9 @@ builds go through ccache. `make test` and `make signoff` each end with a line
 `dv/known_issues.txt` is reported as KNOWN and does not fail the run.
 
 CI is planned at about 120 CPU-minutes in all, which is about half an hour on
-eight cores and about an hour on two. The whole run has not been timed to the
-end yet, see the known issues.
+eight cores and about an hour on two. The last clean-clone run passed in 56
+minutes on eight cores but took 387 CPU-minutes, so it does not yet fit a
+two-core machine (see the known issues).
 
 A few tests are too long for CI. `make test` keeps each stated target at a size
 that still checks it, and `make signoff` runs the full counts:
