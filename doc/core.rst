@@ -484,8 +484,11 @@ start as the interface specification requires, and again at step 20. Both
 reads check the generation recorded at dispatch. A zero r
 or s sends the table back to step 0, which copies G again and draws a new
 nonce, a new beta, new blinding words and a new lambda. Both cases have a
-probability of about 1/n, so they do not occur in the tests. The wait they cause
-depends only on the random words.
+probability of about 1/n with a random digest. A zero s can be forced,
+because the testbench knows the nonce: ``test-top-sign-redraw`` signs a digest
+of -r d mod n and checks the second attempt against the model and OpenSSL. A
+zero r cannot be forced and is not tested. The wait they cause depends only on
+the random words.
 
 Other operations
 ----------------
