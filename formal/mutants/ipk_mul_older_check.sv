@@ -42,28 +42,26 @@ module ipk_mul_older_check
     end
   end
 
-  // Reset writes older in both designs, a zeroize does not
-  logic written;
+  logic holds;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written <= 1'b1;
-    end else if (zeroize_i) begin
-      written <= 1'b0;
-    end else if (u_mul.accept && !u_mul.receiving) begin
-      written <= 1'b1;
-    end
-  end
-
-  // The issue arbiter takes pick from older only in this case
-  logic older_read;
-
-  assign older_read = u_mul.cand_valid[0] && u_mul.cand_valid[1] &&
-      u_mul.cand_chain[0] == u_mul.cand_chain[1];
+  ipk_mul_older_lemma u_lemma (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .zeroize_i     (zeroize_i),
+      .accept_i      (u_mul.accept),
+      .receiving_i   (u_mul.receiving),
+      .cand_valid_0_i(u_mul.cand_valid[0]),
+      .cand_valid_1_i(u_mul.cand_valid[1]),
+      .cand_chain_0_i(u_mul.cand_chain[0]),
+      .cand_chain_1_i(u_mul.cand_chain[1]),
+      .written_o     (),
+      .older_read_o  (),
+      .holds_o       (holds)
+  );
 
   always_comb begin
     if (!start) begin
-      assert (!older_read || written);
+      assert (holds);
     end
   end
 

@@ -183,29 +183,30 @@ module ipk_mul_older_miter
   end
 
   // older of the two copies. Reset writes it alike and a zeroize does not, and the first beat
-  // of the next product writes it alike again.
+  // of the next product writes it alike again. The arbiter reads older only after such a write:
+  // the lemma that mul_older.sby proves on the original design, taken here as an assumption.
   logic written;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written <= 1'b1;
-    end else if (zeroize_i) begin
-      written <= 1'b0;
-    end else if (u_gold.accept && !u_gold.receiving) begin
-      written <= 1'b1;
-    end
-  end
-
-  // The arbiter reads older only after such a write. This is the invariant that
-  // mul_older.sby proves on the original design, taken here as an assumption.
   logic older_read;
+  logic holds;
 
-  assign older_read = u_gold.cand_valid[0] && u_gold.cand_valid[1] &&
-      u_gold.cand_chain[0] == u_gold.cand_chain[1];
+  ipk_mul_older_lemma u_lemma (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .zeroize_i     (zeroize_i),
+      .accept_i      (u_gold.accept),
+      .receiving_i   (u_gold.receiving),
+      .cand_valid_0_i(u_gold.cand_valid[0]),
+      .cand_valid_1_i(u_gold.cand_valid[1]),
+      .cand_chain_0_i(u_gold.cand_chain[0]),
+      .cand_chain_1_i(u_gold.cand_chain[1]),
+      .written_o     (written),
+      .older_read_o  (older_read),
+      .holds_o       (holds)
+  );
 
   always_comb begin
     if (!start) begin
-      assume (!older_read || written);
+      assume (holds);
       assert (u_gold.older == u_gate.older || !written);
       assert (gold == gate);
     end

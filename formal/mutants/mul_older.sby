@@ -27,14 +27,15 @@ miter: smtbmc bitwuzla
 miter_reach: smtbmc bitwuzla
 
 [script]
-original: read_slang -DSYNTHESIS -f gold.f ipk_mul_older_check.sv --top ipk_mul_older_check
+original: read_slang -DSYNTHESIS -f gold.f ipk_mul_older_lemma.sv ipk_mul_older_check.sv --top ipk_mul_older_check
 original: prep -top ipk_mul_older_check
-paired: read_slang -DSYNTHESIS -f parts.f ipk_mul_gold.sv ipk_mul_gate.sv ipk_mul_older_miter.sv --top ipk_mul_older_miter
+paired: read_slang -DSYNTHESIS -f parts.f ipk_mul_gold.sv ipk_mul_gate.sv ipk_mul_older_lemma.sv ipk_mul_older_miter.sv --top ipk_mul_older_miter
 paired: script ipk_mul_older_cut.ys
 
 [files]
 gold.f
 parts.f
+ipk_mul_older_lemma.sv
 ipk_mul_older_check.sv
 ipk_mul_gold.sv
 ipk_mul_gate.sv

@@ -32,8 +32,8 @@ mutant-proof-alu-square:
 mutant-proof-mul-older:
 	rm -rf $(EQUIV)/mul_older
 	$(PROOFS)/mutate 15 $(EQUIV)/mul_older
-	cp $(PROOFS)/mul_older.sby $(PROOFS)/ipk_mul_older_check.sv $(PROOFS)/ipk_mul_older_miter.sv \
-	  $(PROOFS)/shiftx_zero.v $(PROOFS)/ipk_mul_older_cut.ys $(EQUIV)/mul_older/
+	cp $(PROOFS)/mul_older.sby $(PROOFS)/ipk_mul_older_lemma.sv $(PROOFS)/ipk_mul_older_check.sv \
+	  $(PROOFS)/ipk_mul_older_miter.sv $(PROOFS)/shiftx_zero.v $(PROOFS)/ipk_mul_older_cut.ys $(EQUIV)/mul_older/
 	grep -v '/ipk_mul\.sv$$' $(EQUIV)/mul_older/gold.f > $(EQUIV)/mul_older/parts.f
 	sed 's/^module ipk_mul$$/module ipk_mul_gold/' rtl/core/ipk_mul.sv > $(EQUIV)/mul_older/ipk_mul_gold.sv
 	sed 's/^module ipk_mul$$/module ipk_mul_gate/' $(EQUIV)/mul_older/ipk_mul.sv > $(EQUIV)/mul_older/ipk_mul_gate.sv
