@@ -650,8 +650,6 @@ package ipk_pkg;
 
   // Scheduler job record, one per staging bank and one for a job that fails before staging.
   // The usage bits are {ecdh, sign} as in the descriptor.
-  localparam int unsigned JobSeqBits = 8;
-
   typedef struct packed {
     ring_id_t                ring;
     ring_index_t             index;
@@ -665,7 +663,6 @@ package ipk_pkg;
     key_slot_t               slot;
     logic [1:0]              usage;
     axi_addr_t               result_addr;
-    logic [JobSeqBits-1:0]   seq;
     status_e                 status;
     axi_addr_t               err_addr;
     word_count_t             words_p;

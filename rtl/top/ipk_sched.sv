@@ -367,14 +367,21 @@ module ipk_sched
   end
 
   // Zeroize reach
+  logic [Cfg.num_key_slots-1:0] zeroize_slots;
   logic [NumEntries-1:0] zeroize_hit;
   logic [NumEntries-1:0] abort_hit;
   logic [NumEntries-1:0] discard_hit;
 
   always_comb begin
+    for (int slot = 0; slot < Cfg.num_key_slots; slot++) begin
+      zeroize_slots[slot] = key_zeroize_valid_i &&
+          (key_zeroize_i.all || key_zeroize_i.slot == key_slot_t'(slot));
+    end
+  end
+
+  always_comb begin
     for (int entry = 0; entry < NumEntries; entry++) begin
-      zeroize_hit[entry] = key_zeroize_valid_i && entry_job_q[entry].uses_slot &&
-          (key_zeroize_i.all || key_zeroize_i.slot == entry_job_q[entry].slot);
+      zeroize_hit[entry] = entry_job_q[entry].uses_slot && zeroize_slots[entry_job_q[entry].slot];
       abort_hit[entry] = abort_event[entry_job_q[entry].ring];
       discard_hit[entry] = discard_event[entry_job_q[entry].ring];
     end
@@ -383,15 +390,7 @@ module ipk_sched
   // Slots zeroized since the front end took its job. A reader fetched before a zeroize of its
   // slot ends with KEY_POLICY, also when it is still being staged.
   logic [Cfg.num_key_slots-1:0] front_zeroized_q;
-  logic [Cfg.num_key_slots-1:0] zeroize_slots;
   logic front_reader_cleared;
-
-  always_comb begin
-    for (int slot = 0; slot < Cfg.num_key_slots; slot++) begin
-      zeroize_slots[slot] = key_zeroize_valid_i &&
-          (key_zeroize_i.all || key_zeroize_i.slot == key_slot_t'(slot));
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

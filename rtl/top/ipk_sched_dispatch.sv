@@ -93,6 +93,10 @@ module ipk_sched_dispatch
     return CoreBits'(entry >> 1);
   endfunction
 
+  function automatic entry_t entry_of(int unsigned core, logic bank);
+    return entry_t'(2 * core + 32'(bank));
+  endfunction
+
   // Entries held by a pipe or by the reservation
   logic [NumEntries-1:0] held;
 
@@ -100,7 +104,7 @@ module ipk_sched_dispatch
     held = '0;
     for (int core = 0; core < NumCores; core++) begin
       if (pipe_state_q[core] != PipeIdle) begin
-        held[2*core+32'(pipe_bank_q[core])] = 1'b1;
+        held[entry_of(core, pipe_bank_q[core])] = 1'b1;
       end
     end
     if (rs_state_q != RsIdle) begin
@@ -358,7 +362,7 @@ module ipk_sched_dispatch
   always_comb begin
     for (int core = 0; core < NumCores; core++) begin
       entry_t entry;
-      entry = entry_t'({CoreBits'(core), pipe_bank_q[core]});
+      entry = entry_of(core, pipe_bank_q[core]);
       size_word[core] = '0;
       size_word[core].key_generation = pipe_generation_q[core];
       size_word[core].words_p = entry_job_i[entry].words_p;
@@ -407,7 +411,7 @@ module ipk_sched_dispatch
 
     for (int core = 0; core < NumCores; core++) begin
       if (pipe_state_q[core] == PipeDispatch && dispatch_ready_i[core]) begin
-        dispatched_o[2*core+32'(pipe_bank_q[core])] = 1'b1;
+        dispatched_o[entry_of(core, pipe_bank_q[core])] = 1'b1;
       end
     end
   end
@@ -417,11 +421,10 @@ module ipk_sched_dispatch
   // of a job that will run is the one its core's pipe waits for
   for (genvar core = 0; core < NumCores; core++) begin : g_pipe_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_state_q[core] != PipeIdle |->
-                     entry_staged_i[2*core+32'(pipe_bank_q[core])])
+                     entry_staged_i[entry_of(core, pipe_bank_q[core])])
     else $error("dispatch pipe holds an entry that is not staged");
     assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_state_q[core] == PipeReserve |->
-                     rs_state_q != RsIdle && rs_entry_q == entry_t'({CoreBits'(core),
-                     pipe_bank_q[core]}))
+                     rs_state_q != RsIdle && rs_entry_q == entry_of(core, pipe_bank_q[core]))
     else $error("dispatch pipe waits for a reservation it does not own");
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) rs_state_q != RsIdle |->
