@@ -1370,6 +1370,28 @@ module tb_sched;
     end
   end
 
+`ifndef IPK_SCHED_REAL_UNITS
+  // Key store model: a zeroize clears the slot and moves its generation on
+  task automatic clear_slot(int slot);
+    key_meta[slot] = '{default: '0, curve: CurveLoaded, generation: key_meta[slot].generation + 1'b1};
+  endtask
+`endif
+
+  // End of a zeroize phase: the one writer of the slot ran after the sweep and left its key
+  task automatic check_writer_after_sweep(input string what, input int slot, input int round);
+    slot_job_t writer;
+    int writers;
+    wait_idle(40000, what);
+    check_records(what);
+    check_all_seen(what);
+    check(key_meta[slot].valid && key_meta[slot].owner == 4'd2,
+          $sformatf("round %0d: slot %0d holds the key of the writer", round, slot));
+    writers = count_writers(writer);
+    check(writers == 1 && sweep_end != 0 && writer.dispatched > sweep_end, $sformatf(
+          "round %0d: writer dispatched at %0d, after the sweep ended at %0d",
+          round, writer.dispatched, sweep_end));
+  endtask
+
   function automatic int entries_in(int state);
     int count;
     count = 0;
@@ -1734,14 +1756,7 @@ module tb_sched;
     key_zeroize = '{all: 1'b0, slot: 5'd5};
     key_zeroize_valid = 1'b1;
 `ifndef IPK_SCHED_REAL_UNITS
-    key_meta[5] = '{
-        valid: 1'b0,
-        pending: 1'b0,
-        owner: '0,
-        curve: CurveLoaded,
-        usage: '0,
-        generation: key_meta[5].generation + 1'b1
-    };
+    clear_slot(5);
 `endif
     @(negedge clk);
     key_zeroize_valid = 1'b0;
@@ -1755,8 +1770,6 @@ module tb_sched;
     submit(8, OpKeyGen, CurveP256, 1'b0, 14);
     wait_idle(40000, "writer zeroize key");
     for (int round = 0; round < 2; round++) begin
-      slot_job_t writer;
-      int writers;
       stream_slot = 14;
       slot_log.delete();
       min_run = 3000;
@@ -1775,16 +1788,7 @@ module tb_sched;
       key_zeroize_valid = 1'b1;
 `ifndef IPK_SCHED_REAL_UNITS
       for (int slot = 0; slot < NumSlots; slot++) begin
-        if (round == 1 || slot == 14) begin
-          key_meta[slot] = '{
-              valid: 1'b0,
-              pending: 1'b0,
-              owner: '0,
-              curve: CurveLoaded,
-              usage: '0,
-              generation: key_meta[slot].generation + 1'b1
-          };
-        end
+        if (round == 1 || slot == 14) clear_slot(slot);
       end
 `endif
       @(negedge clk);
@@ -1794,15 +1798,7 @@ module tb_sched;
       repeat (300) @(negedge clk);
       key_sweep = 1'b0;
 `endif
-      wait_idle(40000, "writer zeroize");
-      check_records("writer zeroize");
-      check_all_seen("writer zeroize");
-      check(key_meta[14].valid && key_meta[14].owner == 4'd2,
-            $sformatf("round %0d: slot 14 holds the key of the writer", round));
-      writers = count_writers(writer);
-      check(writers == 1 && sweep_end != 0 && writer.dispatched > sweep_end, $sformatf(
-            "round %0d: writer dispatched at %0d, after the sweep ended at %0d",
-            round, writer.dispatched, sweep_end));
+      check_writer_after_sweep("writer zeroize", 14, round);
     end
     stream_slot = -1;
     max_run = 150;
@@ -1843,8 +1839,6 @@ module tb_sched;
 
     $display("phase: zeroize of a key writer whose reservation waits behind a sweep");
     for (int round = 0; round < 2; round++) begin
-      slot_job_t writer;
-      int writers;
       stream_slot = 20;
       slot_log.delete();
       sweep_seen = 1'b0;
@@ -1871,10 +1865,7 @@ module tb_sched;
             $sformatf("round %0d: writer asks for its reservation", round));
       key_sweep = 1'b1;
       for (int slot = 0; slot < NumSlots; slot++) begin
-        if (round == 1 || slot == 20) begin
-          key_meta[slot] = '{default: '0, curve: CurveLoaded,
-                             generation: key_meta[slot].generation + 1'b1};
-        end
+        if (round == 1 || slot == 20) clear_slot(slot);
       end
 `endif
       // Zeroize the writer's slot, or all slots, while its reservation waits
@@ -1888,15 +1879,7 @@ module tb_sched;
       key_sweep = 1'b0;
       reserve_stall = 1'b0;
 `endif
-      wait_idle(40000, "writer reservation zeroize");
-      check_records("writer reservation zeroize");
-      check_all_seen("writer reservation zeroize");
-      check(key_meta[20].valid && key_meta[20].owner == 4'd2,
-            $sformatf("round %0d: slot 20 holds the key of the writer", round));
-      writers = count_writers(writer);
-      check(writers == 1 && sweep_end != 0 && writer.dispatched > sweep_end, $sformatf(
-            "round %0d: writer dispatched at %0d, after the sweep ended at %0d",
-            round, writer.dispatched, sweep_end));
+      check_writer_after_sweep("writer reservation zeroize", 20, round);
     end
     stream_slot = -1;
 
@@ -1916,7 +1899,7 @@ module tb_sched;
       key_zeroize = '{all: 1'b0, slot: 5'd20};
       key_zeroize_valid = 1'b1;
 `ifndef IPK_SCHED_REAL_UNITS
-      key_meta[20] = '{default: '0, curve: CurveLoaded, generation: key_meta[20].generation + 1'b1};
+      clear_slot(20);
 `endif
       @(negedge clk);
       key_zeroize_valid = 1'b0;
