@@ -157,8 +157,10 @@ package ipk_pkg;
     chunk_t                  data;
   } rf_wr_t;
 
-  // Multiplier operand chunks, one per cycle, chunk 0 first
+  // Multiplier operand chunks, one per cycle, chunk 0 first. A lead product gets its rows
+  // ahead of the other context's.
   typedef struct packed {
+    logic         lead;
     mod_sel_e     mod_sel;
     logic         plain;
     rf_addr_t     dst;

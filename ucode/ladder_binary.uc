@@ -26,9 +26,11 @@
     ; The loop is software-pipelined. Pass i first finishes the sum of slot i + 1
     ; (x ZL, XL and XD), then selects the doubling input of slot i by bit i and issues
     ; b Z^4 before the cross products of slot i. The prologue values make the first
-    ; pass finish L = (lambda x : lambda) and D = (lambda : 0).
+    ; pass finish L = (lambda x : lambda) and D = (lambda : 0). x ZL and XL ZD are on
+    ; the loop's dependency chain, so they are lead products (mul.l), whose rows the
+    ; multiplier issues ahead of the other product's.
 binary_slot:
-    mul     bx_l, b_px, bz_l
+    mul.l   bx_l, b_px, bz_l
     ; z2 is dead until the end, and each load of 0 into it clears the ALU's result
     ; register, which would otherwise hold one of the two select inputs
     ldi     z2, 0
@@ -42,17 +44,19 @@ binary_slot:
     ldi     z2, 0
     sel     bx_i, bx_d, bx_l
     ; bz_d goes to port 0 here, so the port does not read bx_l just before bx_i
-    mul     t0, bz_d, bx_l
+    mul.l   t0, bz_d, bx_l
     sqr     t2, bx_i
     sqr     r9, t2
     mul     bz_d, t2, t3
-    xor     t5, t0, t1
+    ; the product of the cross products goes ahead of their sum, so that it enters
+    ; the multiplier as soon as t0 is written
     mul     r10, t0, t1
+    xor     t5, t0, t1
     sqr     bz_l, t5
     loop    c0, binary_slot
 
     ; sum of slot 0, then kP is the sum when k_0 is set and (k + 1)P the other point
-    mul     bx_l, b_px, bz_l
+    mul.l   bx_l, b_px, bz_l
     xor     bx_d, r9, t4
     xor     bx_l, bx_l, r10
     scal    bit

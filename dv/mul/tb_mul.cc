@@ -33,6 +33,7 @@ constexpr int kReqChunk = 513;
 constexpr int kReqDst = 515;
 constexpr int kReqPlain = 520;
 constexpr int kReqModSel = 521;
+constexpr int kReqLead = 522;
 constexpr int kRspCarry = 0;
 constexpr int kRspData = 64;
 constexpr int kRspLast = 320;
@@ -93,6 +94,7 @@ struct Product {
   Words b;
   int mod_sel = 0;
   bool plain = false;
+  bool lead = false;
   int words = 0;
   Words expected;
   uint64_t expected_carry = 0;
@@ -307,6 +309,7 @@ class Harness {
     SetBits(w, kReqDst, 5, static_cast<uint64_t>(p->dst));
     SetBits(w, kReqPlain, 1, p->plain);
     SetBits(w, kReqModSel, 1, static_cast<uint64_t>(p->mod_sel));
+    SetBits(w, kReqLead, 1, p->lead);
     top_->req_valid_i = 1;
   }
 
@@ -802,6 +805,7 @@ void GroupControl(Harness &h, mulref::Random &random) {
                            std::string(plain ? "plain" : "product") + (sel ? " mod-n " : " field ") +
                                std::to_string(i));
       p->gap = max_gap ? (random.Range(0, 2) == 0 ? random.Range(0, max_gap) : 0) : 0;
+      p->lead = random.Range(0, 3) == 0;
       out->push_back(std::move(p));
       BN_free(a);
       BN_free(b);
@@ -1026,12 +1030,53 @@ void RunTargets(Harness &h, mulref::Random &random, Field &p256, Field &b233, bo
   }
 }
 
+// A lead product that arrives while another product holds the other context
+// takes the row first, so it finishes in its lone latency
+void LeadLatency(Harness &h, mulref::Random &random, Field &field, FieldMode mode) {
+  h.secret_ = true;
+  h.Configure(field, mode, random.Next());
+  BIGNUM *bound = Bound(field, mode, 0);
+  std::vector<std::unique_ptr<Product>> products;
+  for (int i = 0; i < 3; i++) {
+    BIGNUM *a = random.Below(bound);
+    BIGNUM *b = random.Below(bound);
+    products.push_back(MakeProduct(field, mode, 0, false, a, b, "lead case " + std::to_string(i)));
+    BN_free(a);
+    BN_free(b);
+  }
+  Product *lone = products[0].get();
+  Product *other = products[1].get();
+  Product *lead = products[2].get();
+  lone->lead = true;
+  lead->lead = true;
+  for (int i = 0; i < 40; i++) h.Cycle();
+  h.Send(lone);
+  h.Drain();
+  for (int i = 0; i < 40; i++) h.Cycle();
+  h.Send(other);
+  h.Send(lead);
+  h.Drain();
+  h.secret_ = false;
+  uint64_t lone_latency = lone->end_cycle - lone->start_cycle;
+  uint64_t lead_latency = lead->end_cycle - lead->start_cycle;
+  uint64_t other_latency = other->end_cycle - other->start_cycle;
+  std::printf("%s: lead product alone %llu cycles, behind another %llu cycles, the other %llu cycles\n",
+              field.name.c_str(), static_cast<unsigned long long>(lone_latency),
+              static_cast<unsigned long long>(lead_latency), static_cast<unsigned long long>(other_latency));
+  Expect(lead->start_cycle > other->start_cycle && lead->start_cycle < other->end_cycle,
+         field.name + ": lead product starts while the other is in flight");
+  Expect(lead_latency == lone_latency, field.name + ": lead product keeps its lone latency");
+  BN_free(bound);
+}
+
 void GroupLatency(Harness &h, mulref::Random &random) {
   Field p256 = Curve("prime256v1");
   Field b233 = Curve("sect233r1");
   if (!p256.p || !b233.p) return;
   RunTargets(h, random, p256, b233, true);
   PrintMeasures();
+  LeadLatency(h, random, b233, mulref::kBinaryFast);
+  LeadLatency(h, random, p256, mulref::kPrime);
   mulref::FreeField(&p256);
   mulref::FreeField(&b233);
 }
@@ -1076,6 +1121,7 @@ void GroupThroughput(Harness &h, mulref::Random &random) {
                            std::string(plain ? "plain" : "product") + (sel ? " mod-n " : " field ") +
                                std::to_string(i));
       p->gap = max_gap ? (random.Range(0, 2) == 0 ? random.Range(0, max_gap) : 0) : 0;
+      p->lead = random.Range(0, 3) == 0;
       out->push_back(std::move(p));
       BN_free(a);
       BN_free(b);

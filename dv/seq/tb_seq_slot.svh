@@ -12,6 +12,8 @@ longint slot_shortest;
 int slot_count;
 longint idle_row_cycles;
 longint dummy_row_cycles;
+longint loop_dummy_first;
+longint loop_dummy_last;
 logic slot_begin;
 logic slot_end;
 
@@ -27,12 +29,13 @@ assign slot_end = dut.can_act && dut.is_ctrl && dut.ci.sel == 0
 localparam int LoggedSlot = 10;
 
 always @(posedge clk) begin
-  if (rst_n && busy && slot_count == LoggedSlot && !slot_end) begin
+  if (rst_n && busy && slot_count == LoggedSlot) begin
     $display("slot cycle %2d: %-6s %-22s %-16s %s", ladder_cycle - slot_start,
              (dut.beat_go || (dut.can_act && dut.is_ctrl)) ? $sformatf("pc %0d", dut.pc_q - 1) : "",
              (mul_req_valid && mul_req_ready) ? $sformatf("product r%0d issued", mul_req.dst) : "",
              row_dummy ? "dummy row" : (!row_issue ? "no row" : $sformatf(
-             "context %0d %s", u_mul.pick, u_mul.cand_chain[u_mul.pick] ? "fold" : "mult")),
+             "context %0d %s%s", u_mul.pick, u_mul.cand_chain[u_mul.pick] ? "fold" : "mult",
+             u_mul.cand_lead[u_mul.pick] ? " lead" : "")),
              (mul_rsp_valid && mul_rsp.last) ? $sformatf("product r%0d written", mul_rsp.dst) : "");
   end
 end
@@ -47,18 +50,22 @@ always @(posedge clk) begin
     slot_shortest = CaseTimeout;
     idle_row_cycles = 0;
     dummy_row_cycles = 0;
+    loop_dummy_first = 0;
+    loop_dummy_last = 0;
   end else if (rst_n && busy) begin
     if (!row_issue) idle_row_cycles++;
     if (row_dummy) dummy_row_cycles++;
     if (slot_begin) begin
       slot_start = ladder_cycle;
       slot_first = ladder_cycle;
+      loop_dummy_first = dummy_row_cycles;
     end
     if (slot_end) begin
       if (ladder_cycle - slot_start > slot_longest) slot_longest = ladder_cycle - slot_start;
       if (ladder_cycle - slot_start < slot_shortest) slot_shortest = ladder_cycle - slot_start;
       slot_start = ladder_cycle;
       slot_last  = ladder_cycle;
+      loop_dummy_last = dummy_row_cycles;
       slot_count++;
     end
     ladder_cycle++;
@@ -90,8 +97,9 @@ task automatic measure_slots(input string kind);
   $display("%s loop: %0d cycles, slots of %0d to %0d cycles, %0d before and %0d after it", kind,
            slot_last - slot_first, slot_shortest, slot_longest, slot_first,
            trace_cycles - slot_last);
-  $display("%s rows: %0d cycles without a row, %0d dummy rows, %0d real rows", kind,
-           idle_row_cycles, dummy_row_cycles, trace_cycles - idle_row_cycles - dummy_row_cycles);
+  $display("%s rows: %0d cycles without a row, %0d dummy rows (%0d in the loop), %0d real rows", kind,
+           idle_row_cycles, dummy_row_cycles, loop_dummy_last - loop_dummy_first,
+           trace_cycles - idle_row_cycles - dummy_row_cycles);
 
   check(trace_cycles <= longint'(SlotCycles) * slots, $sformatf(
         "%s routine within %0d cycles a slot (%0d cycles, limit %0d)",

@@ -12,8 +12,8 @@
 
 namespace ipk {
 
-// mul_req_t, packed from the top: mod_sel, plain, dst (5 bits), chunk (2 bits), last, a, b
-constexpr uint32_t kRequestBits = 522;
+// mul_req_t, packed from the top: lead, mod_sel, plain, dst (5 bits), chunk (2 bits), last, a, b
+constexpr uint32_t kRequestBits = 523;
 constexpr int kChunkWords = 4;
 constexpr int kLastBit = 512;
 constexpr int kChunkShift = 513;

@@ -272,6 +272,7 @@ module ipk_keyind_core
     control.mul_req_valid = mul_req_valid;
     control.mul_req_ready = mul_req_ready;
     if (mul_req_valid) begin
+      control.mul_lead = mul_req.lead;
       control.mul_mod_sel = mul_req.mod_sel;
       control.mul_plain = mul_req.plain;
       control.mul_dst = mul_req.dst;

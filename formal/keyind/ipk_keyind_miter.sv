@@ -295,6 +295,7 @@ module ipk_keyind_miter
     `KEYIND_TWIN(u_mul.g_context[x].u_ctx.chunk)
     `KEYIND_TWIN(u_mul.g_context[x].u_ctx.draining)
     `KEYIND_TWIN(u_mul.g_context[x].u_ctx.first_ready)
+    `KEYIND_TWIN(u_mul.g_context[x].u_ctx.lead)
     `KEYIND_TWIN_IF(!`KEYIND_A.u_mul.g_context[x].u_ctx.idle_o, u_mul.g_context[x].u_ctx.product)
   end
   `KEYIND_TWIN(u_mul.u_out.slot_valid[0])

@@ -36,6 +36,7 @@ package ipk_keyind_pkg;
     logic                      mul_cfg_busy;
     logic                      mul_req_valid;
     logic                      mul_req_ready;
+    logic                      mul_lead;
     mod_sel_e                  mul_mod_sel;
     logic                      mul_plain;
     rf_addr_t                  mul_dst;

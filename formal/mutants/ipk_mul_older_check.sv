@@ -54,6 +54,8 @@ module ipk_mul_older_check
       .cand_valid_1_i(u_mul.cand_valid[1]),
       .cand_chain_0_i(u_mul.cand_chain[0]),
       .cand_chain_1_i(u_mul.cand_chain[1]),
+      .cand_lead_0_i (u_mul.cand_lead[0]),
+      .cand_lead_1_i (u_mul.cand_lead[1]),
       .written_o     (),
       .older_read_o  (),
       .holds_o       (holds)

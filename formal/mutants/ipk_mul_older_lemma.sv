@@ -9,6 +9,8 @@ module ipk_mul_older_lemma (
     input  logic cand_valid_1_i,
     input  logic cand_chain_0_i,
     input  logic cand_chain_1_i,
+    input  logic cand_lead_0_i,
+    input  logic cand_lead_1_i,
     output logic written_o,
     output logic older_read_o,
     output logic holds_o
@@ -25,8 +27,9 @@ module ipk_mul_older_lemma (
     end
   end
 
-  // The arbiter takes its pick from older only when both candidates are on the same chain
-  assign older_read_o = cand_valid_0_i && cand_valid_1_i && cand_chain_0_i == cand_chain_1_i;
+  // The arbiter takes its pick from older only when both candidates are alike in lead and chain
+  assign older_read_o = cand_valid_0_i && cand_valid_1_i && cand_lead_0_i == cand_lead_1_i &&
+      cand_chain_0_i == cand_chain_1_i;
   assign holds_o = !older_read_o || written_o;
 
 endmodule

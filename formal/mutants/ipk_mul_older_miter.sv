@@ -155,12 +155,14 @@ module ipk_mul_older_miter
         u_gold.g_context[0].u_ctx.chunk == u_gate.g_context[0].u_ctx.chunk &&
         u_gold.g_context[0].u_ctx.draining == u_gate.g_context[0].u_ctx.draining &&
         u_gold.g_context[0].u_ctx.first_ready == u_gate.g_context[0].u_ctx.first_ready &&
+        u_gold.g_context[0].u_ctx.lead == u_gate.g_context[0].u_ctx.lead &&
         u_gold.g_context[1].u_ctx.state == u_gate.g_context[1].u_ctx.state &&
         u_gold.g_context[1].u_ctx.beats == u_gate.g_context[1].u_ctx.beats &&
         u_gold.g_context[1].u_ctx.digit == u_gate.g_context[1].u_ctx.digit &&
         u_gold.g_context[1].u_ctx.chunk == u_gate.g_context[1].u_ctx.chunk &&
         u_gold.g_context[1].u_ctx.draining == u_gate.g_context[1].u_ctx.draining &&
-        u_gold.g_context[1].u_ctx.first_ready == u_gate.g_context[1].u_ctx.first_ready;
+        u_gold.g_context[1].u_ctx.first_ready == u_gate.g_context[1].u_ctx.first_ready &&
+        u_gold.g_context[1].u_ctx.lead == u_gate.g_context[1].u_ctx.lead;
     data_equal &= u_gold.g_context[0].u_ctx.product == u_gate.g_context[0].u_ctx.product &&
         u_gold.g_context[0].u_ctx.operand_a == u_gate.g_context[0].u_ctx.operand_a &&
         u_gold.g_context[0].u_ctx.operand_b == u_gate.g_context[0].u_ctx.operand_b &&
@@ -199,6 +201,8 @@ module ipk_mul_older_miter
       .cand_valid_1_i(u_gold.cand_valid[1]),
       .cand_chain_0_i(u_gold.cand_chain[0]),
       .cand_chain_1_i(u_gold.cand_chain[1]),
+      .cand_lead_0_i (u_gold.cand_lead[0]),
+      .cand_lead_1_i (u_gold.cand_lead[1]),
       .written_o     (written),
       .older_read_o  (older_read),
       .holds_o       (holds)

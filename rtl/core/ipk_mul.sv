@@ -1,7 +1,7 @@
 // Dual-field Montgomery multiplier of one core.
 // Products arrive as operand beats into one of two contexts, and each
 // context offers the next row of its program. One row a cycle is issued into
-// the four-stage row pipeline, reduction and fold rows first, and the row's
+// the four-stage row pipeline, rows of a lead product first, and the row's
 // sum and carry are added into its context's accumulator. In secret mode a
 // cycle with no real row issues a dummy row on generator operands, which no
 // accumulator takes.
@@ -337,6 +337,7 @@ module ipk_mul
   // Contexts, accumulators and the row pipeline
   logic cand_valid[NumContexts];
   logic cand_chain[NumContexts];
+  logic cand_lead[NumContexts];
   word_t cand_digit[NumContexts];
   chunk_t cand_chunk[NumContexts];
   word_t cand_lookahead_a[NumContexts];
@@ -399,6 +400,7 @@ module ipk_mul
         .idle_o            (context_idle[x]),
         .cand_valid_o      (cand_valid[x]),
         .cand_chain_o      (cand_chain[x]),
+        .cand_lead_o       (cand_lead[x]),
         .cand_digit_o      (cand_digit[x]),
         .cand_chunk_o      (cand_chunk[x]),
         .cand_lookahead_a_o(cand_lookahead_a[x]),
@@ -428,8 +430,8 @@ module ipk_mul
       .high_o         (acc_high)
   );
 
-  // Issue. Chain rows (reduction and fold digits) go first, then the
-  // context holding the older product.
+  // Issue. Every row of a lead product goes first, then chain rows
+  // (reduction and fold digits), then the context holding the older product.
   context_t pick;
   logic real_row;
   logic issue_valid;
@@ -443,7 +445,9 @@ module ipk_mul
 
   always_comb begin
     if (cand_valid[0] && cand_valid[1]) begin
-      if (cand_chain[0] != cand_chain[1]) begin
+      if (cand_lead[0] != cand_lead[1]) begin
+        pick = cand_lead[1] ? context_t'(1) : context_t'(0);
+      end else if (cand_chain[0] != cand_chain[1]) begin
         pick = cand_chain[1] ? context_t'(1) : context_t'(0);
       end else begin
         pick = older;

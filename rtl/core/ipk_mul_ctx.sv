@@ -42,6 +42,7 @@ module ipk_mul_ctx
     output logic     idle_o,
     output logic     cand_valid_o,
     output logic     cand_chain_o,
+    output logic     cand_lead_o,
     output word_t    cand_digit_o,
     output chunk_t   cand_chunk_o,
     output word_t    cand_lookahead_a_o,
@@ -70,6 +71,7 @@ module ipk_mul_ctx
   word_t first_quotient;
   logic first_ready;
   logic draining;
+  logic lead;
 
   // Program position helpers
   digit_index_t last_digit;
@@ -259,6 +261,7 @@ module ipk_mul_ctx
   assign idle_o = state == StIdle;
   assign bypass_granted = grant_i && state == StIdle;
   assign cand_chain_o = chain;
+  assign cand_lead_o = (state == StIdle) ? load_req_i.lead : lead;
   assign cand_digit_o = row_digit;
   assign cand_chunk_o = row_chunk;
   assign cand_lookahead_a_o = lookahead_a;
@@ -344,6 +347,7 @@ module ipk_mul_ctx
       chunk <= '0;
       draining <= 1'b0;
       first_ready <= 1'b0;
+      lead <= 1'b0;
     end else if (zeroize_i) begin
       state <= StIdle;
       beats <= '0;
@@ -351,6 +355,7 @@ module ipk_mul_ctx
       chunk <= '0;
       draining <= 1'b0;
       first_ready <= 1'b0;
+      lead <= 1'b0;
     end else begin
       if (load_valid_i && load_first_i) begin
         first_ready <= 1'b0;
@@ -360,6 +365,7 @@ module ipk_mul_ctx
       if (load_valid_i && load_first_i) begin
         beats <= (ChunkIndexBits + 1)'(1);
         chunk <= '0;
+        lead <= load_req_i.lead;
         if (load_product_i.prog == ProgFast) begin
           state <= StFastM;
           digit <= digit_index_t'(load_product_i.words) - 1'b1;

@@ -247,6 +247,7 @@ module ipk_seq
                     || zero_parity_error;
   assign rom_bad = ir_valid_q && (^ir_q);
   assign misuse = ir_valid_q && (illegal || (is_unit && ui.reserved != '0)
+                || (is_unit && ui.lead && !to_mul)
                 || (is_ctrl && ci.reserved != '0)
                 || (call_q.secret && uses_public && call_q.mode == PublicPair)
                 || (call_q.secret && is_ctrl && ci.opcode == OpcJmp && ci.cond == CondPair)
@@ -530,6 +531,7 @@ module ipk_seq
   always_comb begin
     beat = '0;
     beat.to_mul = to_mul;
+    beat.lead = ui.lead;
     beat.opcode = ui.opcode;
     beat.mod_sel = ui.mod_sel;
     beat.dst = ui.dst;

@@ -183,6 +183,7 @@ module ipk_seq_operand
   assign imm_chunk = (o_q.chunk == '0) ? chunk_t'(o_q.imm) : '0;
 
   assign mul_req_valid_o = o_valid_q && o_q.to_mul;
+  assign mul_req_o.lead = o_q.lead;
   assign mul_req_o.mod_sel = o_q.mod_sel;
   assign mul_req_o.plain = 1'b0;
   assign mul_req_o.dst = o_q.dst;

@@ -55,7 +55,8 @@ package ipk_seq_pkg;
     rf_addr_t           b;
     rf_addr_t           dst2;
     logic               window;
-    logic [3:0]         reserved;
+    logic               lead;
+    logic [2:0]         reserved;
     logic [ImmBits-1:0] imm;
   } unit_instr_t;
 
@@ -73,6 +74,7 @@ package ipk_seq_pkg;
   // Operand stage contents, one chunk of one instruction
   typedef struct packed {
     logic               to_mul;
+    logic               lead;
     opcode_e            opcode;
     mod_sel_e           mod_sel;
     rf_addr_t           dst;
