@@ -46,9 +46,11 @@ following.
   request and the curve mode.
 * Register file: both read ports and both write ports (valid, address, chunk,
   word enables).
-* Multiplier: set-up busy, request valid and ready, modulus select, plain
-  flag, destination, chunk and last beat, response valid, destination, chunk
-  and last beat, the secret flag, row issue and dummy row.
+* Multiplier: set-up busy, request valid and ready, lead flag, modulus
+  select, plain flag, destination, chunk and last beat, response valid,
+  destination, chunk and last beat, the secret flag, row issue and dummy row.
+  The lead flag comes from the ``MUL`` word in the microcode ROM and steers
+  the row arbiter, so its equality in both copies is part of the proof.
 * ALU: set-up busy, request valid and ready, operation, modulus select, both
   destinations, chunk and last beat, response valid, destination, chunk and
   last beat, and the flag valid.
@@ -143,7 +145,7 @@ assertion.
    :widths: 20, 80
 
    "ipk_seq", "call state, PC, loop counters, return stack and stack pointer with all their parity bits, issue register and its valid, beat count, settle flag, scoreboard, fault, done, and in the operand stage its valid, the compare wait and the zero-flag parity check"
-   "ipk_mul", "out-of-reset flag, receive state, context order, first-word pipe valids and contexts, drain valid, both contexts' state, beat, digit and chunk counters, drain and first-ready flags, row stage valids, output stage state and slot valids, set-up mode, step, busy and fold table"
+   "ipk_mul", "out-of-reset flag, receive state, context order, first-word pipe valids and contexts, drain valid, both contexts' state, beat, digit and chunk counters, drain, first-ready and lead flags, row stage valids, output stage state and slot valids, set-up mode, step, busy and fold table"
    "ipk_alu", "input chunk count, the output sequencer (remaining beats, chunk, chunk count, second and square flags, both destinations), flag valid, set-up mode, decode and configured flags and chunk counts"
    "ipk_chk", "curve mode"
    "ipk_proto_scalar", "control state and its parity, inversion exponents with their word parity and borrows, the order carry and bit length of the preparation, the cofactor"
@@ -795,8 +797,9 @@ moved to the clear value instead (a real difference) fails the miter in step
 Row 15 sets ``older`` of ``ipk_mul`` to one on a zeroize. We prove it in two
 steps. The ``lemma`` task proves with ABC's PDR, on the original with every
 block and with no input assumptions, that the issue arbiter reads ``older``
-only when it was written after the last zeroize. The ``miter`` task takes that
-lemma as an assumption on the original copy. Because the lemma holds in every
+only when it was written after the last zeroize. The arbiter reads it when
+both contexts offer a row and the two rows are alike in lead and chain bits.
+The ``miter`` task takes that lemma as an assumption on the original copy. Because the lemma holds in every
 reachable state of the original, the assumption removes no real behaviour.
 The miter cuts the outputs of the set-up, the dummy-row generator, the row,
 the accumulator, the output stage and the two first-digit trees
@@ -813,9 +816,9 @@ in step 3, on the assertion about ``older``.
    :header: "Target and task", "Result", "Time"
    :widths: 40, 36, 24
 
-   "``make JOBS=2 mutant-proof-mul-older``, ``lemma`` (abc pdr)", "PASS", "109 s of process time"
-   "the same, ``miter`` (k-induction, depth 1)", "PASS", "192 s of process time"
-   "the same, ``miter_reach``", "PASS, older read after a zeroize in step 3", "115 s of process time"
+   "``make JOBS=1 mutant-proof-mul-older``, ``lemma`` (abc pdr)", "PASS", "97 s of process time"
+   "the same, ``miter`` (k-induction, depth 1)", "PASS", "169 s of process time"
+   "the same, ``miter_reach``", "PASS, older read after a zeroize in step 3", "172 s of process time"
    "``make mutant-proof-scalar-borrow``, ``miter`` (k-induction, depth 2)", "PASS", "217 s of process time"
    "the same, ``reach``", "PASS, word 1 of p in step 6", "48 s of process time"
    "``make JOBS=1 mutant-proof-scalar-borrow``, both tasks in turn", "PASS", "224 s of wall time"

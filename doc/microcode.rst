@@ -60,7 +60,8 @@ Bits    Field      Meaning
 30:26   b          second source register
 25:21   dst2       second destination (``SWAP`` only)
 20      window     add the public window value to ``b`` (``MUL`` only)
-19:16   reserved   zero
+19      lead       the product goes ahead of the other one in ipk_mul (``MUL`` only)
+18:16   reserved   zero
 15:0    imm        immediate (``LDI`` only)
 ======  =========  ==========================================================
 
@@ -294,65 +295,66 @@ Binary ladder slot
 
 The loop of ``RtLadderBinary`` is software-pipelined over two slots. Pass i first finishes the sum of slot i + 1 (x ZL, then XL = x ZL + (XL ZD)(XD ZL) and XD = X^4 + b Z^4), then selects the doubling input of slot i by bit i and issues, in this order, the cross product XD ZL, b Z^4, the cross product XL ZD, the doubling product X^2 Z^2 and the product of the two cross products, and it ends with the new ZL = (XL ZD + XD ZL)^2. The cross products need no swap, because the Lopez-Dahab sum is symmetric in its two points, so only the doubling input goes through a masked select. The prologue sets ZL, ZD, X^4, b Z^4 and the product of the cross products so that the first pass finishes L = (lambda x : lambda) and D = (lambda : 0), and an epilogue finishes the sum of slot 0.
 
-A slot has six products of eight rows each on B-233 (four multiplicand rows and four fold rows), so its 48 rows fill 48 cycles exactly. The multiplier holds two products at a time and fills the holes of one with rows of the other. The loop carries one dependency chain: x ZL, the XOR that gives XL, the cross product XL ZD, the sum and its square, and x ZL of the next pass. It has two products in series, and while both contexts are busy a product takes 18 to 20 cycles instead of the 14 of a lone product, because a row of the older product goes first and the chain's products are the younger ones. The chain is therefore about 50 cycles long, and the slot misses the 48-cycle target by about two cycles.
+A slot has six products of eight rows each on B-233 (four multiplicand rows and four fold rows), so its 48 rows fill 48 cycles exactly. The multiplier holds two products at a time and fills the holes of one with rows of the other. The loop carries one dependency chain: x ZL, the XOR that gives XL, the cross product XL ZD, the sum and its square, and x ZL of the next pass. It has two products in series, and a lone B-233 product takes 14 cycles, so the chain fits in a 48-cycle slot only if both of its products keep close to that latency while the other context is busy.
 
-The table is one steady-state slot as ``make test-seq-b233-slot`` logs it (the tenth slot of a B-233 ladder, 49 cycles). Each cycle shows the instruction that issues, the row that the multiplier issues (its context, and whether it is a multiplicand or a fold row) and the products that go in or come out.
+The two chain products are therefore written ``mul.l``, which sets the lead bit of the instruction. ipk_mul gives every row of a lead product priority over the other context, and the other product fills the cycles in which the lead product waits on its own fold rows. With the arbiter's usual order (the older product first) the chain products, which are the younger ones, took 18 to 20 cycles each and the slot about 50. The product of the two cross products is issued before the XOR that forms their sum, so that it enters the multiplier as soon as the second cross product is written and its first row takes a cycle that would otherwise get a dummy row. It stays an ordinary product, because its path to XL (one XOR) is shorter than the path through ZL (the square, x ZL and the XOR), and as a lead product it would push the other context's products back (the slot then took 56 cycles).
+
+The table is one steady-state slot as ``make test-seq-b233-slot`` logs it (the tenth slot of a B-233 ladder, 48 cycles). Each cycle shows the instruction that issues, the row that the multiplier issues (its context, whether it is a multiplicand or a fold row, and whether it belongs to a lead product) and the products that go in or come out. A product goes in when ipk_mul takes its operand beat, which can be a few cycles after the ``MUL`` issues while both contexts are busy. x ZL takes 14 cycles and XL ZD 15, against 14 for a lone product, and every cycle of the slot has a real row.
 
 .. csv-table:: B-233 slot, cycle by cycle
    :header: "Cycle", "Issue", "Row", "Products"
    :widths: 6, 28, 16, 24
 
-   "1", "", "context 1 mult", ""
-   "2", "mul bx_l, b_px, bz_l", "context 1 mult", ""
-   "3", "", "context 0 mult", "x ZL in"
-   "4", "", "context 1 mult", "X^2 Z^2 out"
-   "5", "sel bz_i, bz_d, bz_l", "context 1 fold", ""
-   "6", "xor bx_d, r9, t4", "context 1 fold", ""
-   "7", "", "context 0 mult", ""
-   "8", "sqr t3, bz_i", "context 0 mult", ""
-   "9", "mul t1, bx_d, bz_l", "context 1 fold", ""
-   "10", "", "context 1 fold", "XD ZL in"
-   "11", "sqr t4, t3", "context 0 mult", ""
-   "12", "", "context 0 fold", ""
-   "13", "", "context 0 fold", ""
-   "14", "mul t4, b_m, t4", "context 1 mult", "(XL ZD)(XD ZL) out"
-   "15", "", "context 1 mult", ""
-   "16", "", "context 0 fold", ""
-   "17", "", "context 0 fold", "b Z^4 in"
+   "1", "", "context 1 fold", ""
+   "2", "mul.l bx_l, b_px, bz_l", "context 1 fold", ""
+   "3", "ldi z2, 0", "context 1 mult, lead", "x ZL in"
+   "4", "", "context 1 mult, lead", ""
+   "5", "", "context 1 mult, lead", ""
+   "6", "", "context 1 mult, lead", "X^2 Z^2 out"
+   "7", "sel bz_i, bz_d, bz_l", "context 0 mult", ""
+   "8", "xor bx_d, r9, t4", "context 1 fold, lead", ""
+   "9", "", "context 1 fold, lead", ""
+   "10", "sqr t3, bz_i", "context 0 fold", ""
+   "11", "mul t1, bx_d, bz_l", "context 0 fold", ""
+   "12", "", "context 1 fold, lead", ""
+   "13", "sqr t4, t3", "context 1 fold, lead", "XD ZL in"
+   "14", "", "context 0 fold", ""
+   "15", "", "context 0 fold", ""
+   "16", "mul t4, b_m, t4", "context 1 mult", ""
+   "17", "", "context 0 mult", "b Z^4 in, x ZL out"
    "18", "", "context 1 mult", ""
-   "19", "", "context 1 mult", ""
-   "20", "", "context 1 fold", ""
-   "21", "", "context 0 mult", "x ZL out"
-   "22", "xor bx_l, bx_l, r10", "context 1 fold", ""
-   "23", "", "context 0 mult", ""
-   "24", "", "context 1 fold", ""
-   "25", "sel bx_i, bx_d, bx_l", "context 0 mult", ""
-   "26", "mul t0, bz_d, bx_l", "context 1 fold", ""
-   "27", "", "context 1 mult", "XL ZD in"
-   "28", "sqr t2, bx_i", "context 0 mult", ""
-   "29", "", "context 0 fold", ""
-   "30", "", "context 0 fold", "XD ZL out"
-   "31", "sqr r9, t2", "context 1 mult", ""
-   "32", "mul bz_d, t2, t3", "context 1 mult", ""
-   "33", "", "context 0 fold", ""
-   "34", "", "context 0 fold", "X^2 Z^2 in"
-   "35", "", "context 1 mult", ""
-   "36", "", "context 1 fold", ""
-   "37", "", "context 1 fold", ""
-   "38", "", "context 0 mult", "b Z^4 out"
-   "39", "", "context 0 mult", ""
-   "40", "", "context 1 fold", ""
-   "41", "", "context 1 fold", ""
-   "42", "", "context 0 mult", ""
-   "43", "", "context 0 mult", ""
-   "44", "", "context 0 fold", ""
-   "45", "", "dummy row", "XL ZD out"
-   "46", "xor t5, t0, t1", "context 0 fold", ""
-   "47", "mul r10, t0, t1", "dummy row", ""
-   "48", "", "context 0 fold", "(XL ZD)(XD ZL) in"
-   "49", "sqr bz_l, t5", "context 1 mult", ""
+   "19", "", "context 1 mult", "(XL ZD)(XD ZL) out"
+   "20", "xor bx_l, bx_l, r10", "context 1 mult", ""
+   "21", "ldi z2, 0", "context 0 mult", ""
+   "22", "", "context 1 fold", ""
+   "23", "sel bx_i, bx_d, bx_l", "context 1 fold", ""
+   "24", "mul.l t0, bz_d, bx_l", "context 0 mult", ""
+   "25", "", "context 0 mult", ""
+   "26", "", "context 1 fold", ""
+   "27", "sqr t2, bx_i", "context 1 fold", "XL ZD in"
+   "28", "", "context 1 mult, lead", ""
+   "29", "", "context 1 mult, lead", ""
+   "30", "sqr r9, t2", "context 1 mult, lead", ""
+   "31", "mul bz_d, t2, t3", "context 1 mult, lead", "XD ZL out"
+   "32", "", "context 0 fold", ""
+   "33", "", "context 1 fold, lead", ""
+   "34", "", "context 1 fold, lead", ""
+   "35", "", "context 0 fold", ""
+   "36", "", "context 0 fold", ""
+   "37", "", "context 1 fold, lead", ""
+   "38", "", "context 1 fold, lead", "X^2 Z^2 in"
+   "39", "", "context 0 fold", ""
+   "40", "", "context 1 mult", ""
+   "41", "", "context 1 mult", ""
+   "42", "", "context 1 mult", "XL ZD out"
+   "43", "mul r10, t0, t1", "context 1 mult", "b Z^4 out"
+   "44", "xor t5, t0, t1", "context 0 mult", "(XL ZD)(XD ZL) in"
+   "45", "", "context 1 fold", ""
+   "46", "", "context 1 fold", ""
+   "47", "sqr bz_l, t5", "context 0 mult", ""
+   "48", "loop c0, binary_slot", "context 0 mult", ""
 
-``make test-seq-b233-slot`` measures RtLadderBinary on B-233 at 11,685 cycles for 233 slots, 50.15 cycles a slot, with slots of 45 to 50 cycles and a multiplier row in every cycle (11,192 real rows and 493 dummy rows). The 48-cycle target is not met, and the test fails as a known issue.
+``make test-seq-b233-slot`` measures RtLadderBinary on B-233 at 11,217 cycles for 233 slots, 48.14 cycles a slot. The loop takes 11,179 of them (47.98 cycles a slot, slots of 43 to 48 cycles), and the other 38 are the 8 cycles before the loop and the 30 after it, which hold the epilogue's x ZL and the final selects. A multiplier row issues in every cycle (11,192 real rows and 25 dummy rows, 2 of them in the loop). Every slot meets the 48-cycle target. The test also checks the whole routine against 48 cycles a slot (11,184 cycles), which it misses, because the routine holds one product more than the 233 slots (11,192 real rows), so the test fails as a known issue.
 
 Binary verification
 -------------------
@@ -410,7 +412,7 @@ A port that reads the same select input twice, or the same register in two instr
 Faults
 ------
 
-The PC, every return-stack entry, the stack pointer, every loop counter and the call state (state, secret flag, bound, flags, scalar mode, chunk counts, field type) carry one even-parity bit each, written with the register and checked in every cycle, idle or not. Every fetched instruction is checked against its own parity bit. An illegal opcode, a nonzero reserved field, a return-stack overflow or underflow and the misuse of public bits in a secret call are faults too. A fault stops issue at once and holds ``fault_o`` until ``abort_i``. Only a chunk that was already offered to a unit stays offered until the unit takes it, because a request must not be withdrawn. Results already in the units still arrive, so ipk_proto zeroizes the units together with ``abort_i`` before it starts another call. ``abort_i`` drops an offered chunk, which is safe only with that zeroize.
+The PC, every return-stack entry, the stack pointer, every loop counter and the call state (state, secret flag, bound, flags, scalar mode, chunk counts, field type) carry one even-parity bit each, written with the register and checked in every cycle, idle or not. Every fetched instruction is checked against its own parity bit. An illegal opcode, a nonzero reserved field, a lead bit on anything but ``MUL``, a return-stack overflow or underflow and the misuse of public bits in a secret call are faults too. A fault stops issue at once and holds ``fault_o`` until ``abort_i``. Only a chunk that was already offered to a unit stays offered until the unit takes it, because a request must not be withdrawn. Results already in the units still arrive, so ipk_proto zeroizes the units together with ``abort_i`` before it starts another call. ``abort_i`` drops an offered chunk, which is safe only with that zeroize.
 
 Assembler
 ---------
@@ -423,6 +425,7 @@ Assembler
    .routine RtMulN                 ; entry of a routine in seq_routine_e
    loop_top:
        mul.n   s0, s1, s2          ; .n selects the group order
+       mul.l   t0, bz_d, bx_l      ; .l sets lead, .nl both
        mul     inv_acc, inv_acc, inv_tab+win
        jmp.pair 2, use_q           ; conditions: zero, nonzero, flag, noflag, binary, prime, pair
        setc    c0, bound-1
@@ -451,7 +454,7 @@ RtLadderPrime       132,654   448 slots of a blinded scalar, about 296 cycles a 
 RtSignS             6,771     64 windows of n - 2 (``make test-secret``)
 ==================  ========  ==========================================
 
-On B-233 RtLadderBinary takes 11,685 cycles for 233 slots (see `Binary ladder slot`_).
+On B-233 RtLadderBinary takes 11,217 cycles for 233 slots (see `Binary ladder slot`_).
 
 RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cycles, which leaves about 8,500 cycles of the 80,000-cycle P-256 verification for staging, conversions, the result checks and DMA. The general-a formulas keep the published order and take 265 (addition) and 274 (doubling) cycles on secp256k1.
 

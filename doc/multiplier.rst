@@ -31,10 +31,15 @@ The unit holds two product contexts. Each context has its own operand latches,
 its own accumulator registers and a small sequencer that walks the product's
 row program. Only one row is added per cycle, so one add datapath serves the
 accumulator registers of both contexts. Every cycle each context offers the next row of its program if that
-row is ready, and the issue stage takes one. Reduction and fold rows go first,
-because they sit on the four-cycle loop, and between two rows of the same kind
-the older product wins. When no context offers a row, the row idles, or in
-secret mode it takes a dummy row.
+row is ready, and the issue stage takes one. A product whose first beat has
+``lead`` set goes ahead of the other context in every row, so it finishes in
+its lone latency and the other product only fills the cycles in which the lead
+product waits on its own rows. Microcode sets ``lead`` on the products of a
+loop's dependency chain (see the microcode document). Between two lead or two
+ordinary products, reduction and fold rows go first, because they sit on the
+four-cycle loop, and between two rows of the same kind the older product wins.
+When no context offers a row, the row idles, or in secret mode it takes a
+dummy row.
 
 Every carry-propagate add in the unit is a Kogge-Stone adder and every
 64 x 64 multiply is a carry-save tree with one such add, written out in the
@@ -75,7 +80,7 @@ Ports
    "cfg_busy_o", "out", "logic", "Derived constants are being computed"
    "req_valid_i", "in", "logic", "Operand beat valid"
    "req_ready_o", "out", "logic", "Operand beat taken"
-   "req_i", "in", "mul_req_t", "Operand beat: chunk k of A and B, modulus select, plain flag, tag"
+   "req_i", "in", "mul_req_t", "Operand beat: chunk k of A and B, modulus select, plain flag, lead flag (read on the first beat), tag"
    "rsp_valid_o", "out", "logic", "Result beat, never stalled"
    "rsp_o", "out", "mul_rsp_t", "Result beat: chunk k, tag, last flag, carry word"
    "secret_i", "in", "logic", "Level, fill every idle row cycle with a dummy row"
@@ -339,8 +344,8 @@ seven-word odd modulus are made up by the testbench.
    "test-mul-binary", "Fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and four made-up trinomials, among them x^233 + x^159 + 1 and x^575 + x^260 + 1, whose low part takes two fold rows per digit) and their orders, x^232 times x^232 on B-233 against the model and against x^231 + x^146 + x^72"
    "test-mul-binary-mont", "Carry-less Montgomery on B-233's polynomial, x^233 + x^159 + 1, x^193 + x^150 + 1 and one polynomial per word count, trinomials and pentanomials"
    "test-mul-throughput", "P-256 interval against its target with secret mode off and on, field and order products interleaved back to back on P-256 and B-233, a 3,000-cycle secret-mode stretch with random traffic that must issue a row in every cycle"
-   "test-mul-latency", "Lone P-256 and B-233 latency against the targets, secret mode off and on"
-   "test-mul-control", "Plain products on P-256, B-233 and P-521, zeroize at several points of a product (no result afterwards, every data register zero, correct products after), reset at several points (set-up in the first cycle after reset), equal cycle traces for different operand values and seeds, and a soak of 150 mixed products on each of five fields with secret mode toggling and random zeroize pulses"
+   "test-mul-latency", "Lone P-256 and B-233 latency against the targets, secret mode off and on, and on both curves a lead product sent right behind an ordinary one, which must finish in its own lone latency"
+   "test-mul-control", "Plain products on P-256, B-233 and P-521, zeroize at several points of a product (no result afterwards, every data register zero, correct products after), reset at several points (set-up in the first cycle after reset), equal cycle traces for different operand values and seeds, and a soak of 150 mixed products (one in three of the random products with ``lead`` set) on each of five fields with secret mode toggling and random zeroize pulses"
 
 The RTL carries assertions for the request handshake, for results only with a
 product in flight, for dummy rows never reaching an accumulator, for a row in
