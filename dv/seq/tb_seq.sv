@@ -860,6 +860,39 @@ module tb_seq;
     test_case("prime256v1", "add");
   endtask
 
+  // A lead bit on anything but a MUL faults. The issue register is forced to an XOR
+  // with even parity, with and without the bit.
+  task automatic lead_misuse(input bit lead);
+    int routine;
+    int secret;
+    int bound;
+    int flags;
+    logic [47:0] word;
+    set_curve("prime256v1");
+    routine = tb_case("selftest");
+    tb_call_params(secret, bound, flags);
+    call.routine = seq_routine_e'(routine);
+    call.secret = 1'b1;
+    call.bound = loop_count_t'(bound);
+    call.flags = '0;
+    expect_secret = 1'b1;
+    call_valid = 1'b1;
+    @(negedge clk);
+    call_valid = 1'b0;
+    repeat (150) @(negedge clk);
+    word = 48'(5) << 42 | 48'(12) << 36 | 48'(12) << 31 | 48'(12) << 26 | 48'(lead) << 19;
+    word[47] = ^word[46:0];
+    check(!fault && busy, $sformatf("call running before the XOR with lead %0d", lead));
+    force dut.ir_q = word;
+    @(negedge clk);
+    release dut.ir_q;
+    @(negedge clk);
+    check(fault == lead, $sformatf("XOR with lead %0d %s", lead, lead ? "faults" : "runs"));
+    drain_and_abort();
+    check(!fault && !busy, $sformatf("abort after the XOR with lead %0d", lead));
+    test_case("prime256v1", "mulp");
+  endtask
+
   // A secret call of a routine that branches on public bits must fault
   task automatic misuse();
     bit finished;
@@ -1094,6 +1127,8 @@ module tb_seq;
     for (int target = 0; target < 5; target++) begin
       inject(target);
     end
+    lead_misuse(1'b0);
+    lead_misuse(1'b1);
     misuse();
     abort_mid_call();
 
