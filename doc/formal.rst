@@ -246,7 +246,11 @@ flops equal in both copies. On that RTL, with a load average of 25 to 46 on 8
 cores, the ``prove`` task passed in about two minutes. The ``reach`` task with
 Yices hit its 40-minute time-out while checking step 70, and the same task with
 Bitwuzla reached the first binary ladder select in step 70 after 37 min 35 s,
-so the task now uses Bitwuzla with a time-out of 4,000 seconds.
+so the task now uses Bitwuzla with a time-out of 4,000 seconds. After the
+multiplier request gained its lead flag (in the trace) and the contexts their
+lead flags (in the invariant), ``make JOBS=1 formal-keyind`` passed in 9 min 4 s
+of wall time and 262 s of CPU time. The reach task has not been rerun on that
+RTL.
 
 So the proof itself decides in about eight minutes, and the reach check is
 what makes the target long. Its cover search slows from a few seconds a step
