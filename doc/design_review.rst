@@ -24,7 +24,7 @@ its reason in dv/known_issues.txt.
    "5", "Zeroize and the reset sweep raced with slot use. A key loaded just after reset was overwritten by the sweep still running. A zeroize in the middle of a nine-word slot read let the core release d'Q with OK. A signing job staged behind a long job ran after a zeroize had completed.", "high", "No slot is granted or written during a sweep, and key jobs wait. Slot reads are checked against the slot's generation count at the end of the read. A zeroize ends every dispatched job holding a cleared slot with KEY_POLICY.", "test-keys covers the unit rules: a zeroize during a slot read, no grant during the reset sweep, and a key access in the first cycles after reset. test-sched and test-sched-units end a running signature whose slot is zeroized with KEY_POLICY. At the top level: test-top-key-sweep (passes) and test-top-reset (passes)."
    "6", "Parts of a result could leave before the status was final. A nine-word signature with r inside the window and s outside wrote r and then failed with BOUNDS, and the same with SLVERR on the second burst or an abort between bursts. A failed key generation left a valid key. A failed completion write broke the one-record-per-descriptor rule.", "medium", "Every range is checked at descriptor check. Results are written only when the status is final and OK. An abort during the result write lets it finish with OK. A bus error in the result write gives BUS_ERROR with the area undefined. A slot becomes valid only after its writer's checks pass. A failed completion write puts the ring into its error state with an interrupt.", "test-sched and test-sched-units cover the range check before any access, SLVERR on an operand read and on a result write, a failing completion write, an abort during a result write, and failed writers wiping their slot. At the top level: test-top-result-order (passes) and test-top-bounds-bus (passes)."
    "7", "Ring 0 with KEY_GEN to slot 5 and then ECDSA_SIGN with slot 5 staged the sign job while the key generation ran, and signed with an empty or stale key.", "medium", "A slot is PENDING from the dispatch of its writer until the writer ends, and readers wait in the scheduler. The interface states the order.", "test-sched and test-sched-units run KEY_GEN and then signing on one slot against their core model. At the top level: test-top-keygen-sign (passes)."
-   "8", "The B-233 slot could not meet 48 cycles. Six products fill all 48 row cycles, each feeds the next slot through the swap, and the planned chain took 53 to 55 cycles.", "high (target)", "Software-pipelined slot. The ladder addition is symmetric, so the cross products need no swap, and only the doubling input is a masked select. The next slot's b Z^4 product issues in the current slot, and each product's digit holes are filled by rows of the other.", "test-seq-b233-slot (fails, known issue) measures 50.15 cycles a slot (slots of 46 to 50) with the software-pipelined slot and a multiplier row in every cycle, against 48."
+   "8", "The B-233 slot could not meet 48 cycles. Six products fill all 48 row cycles, each feeds the next slot through the swap, and the planned chain took 53 to 55 cycles.", "high (target)", "Software-pipelined slot. The ladder addition is symmetric, so the cross products need no swap, and only the doubling input is a masked select. The next slot's b Z^4 product issues in the current slot, and each product's digit holes are filled by rows of the other. The microcode marks the two products on the loop chain as lead products, and the row arbiter serves a lead product's rows first.", "test-seq-b233-slot measures 47.98 cycles a slot in the loop (slots of 43 to 48) with a multiplier row in every cycle. Its check of the whole routine (11,217 cycles against 11,184) fails, known issue."
    "9", "The 576-bit squarer with three folds in series needs at least 47 logic levels with the register-file read, which may not close at 12.5 ns at the slow corner.", "medium", "Shift controls are decoded into registers at curve set-up. The squarer is synthesized early and split into two stages at one squaring a cycle if it misses timing.", "Partly measured. The squarer is built as two pipeline stages, and the quotient by f(x) is formed from the operand's upper half with no fold waiting for another. A mapping of the squarer alone onto the slow-corner cells (Yosys and ABC at 12.5 ns, not make synth) gives 6.75 ns. make synth-ipk_core, which would time it with the register-file read, has not completed."
    "10", "Area was undercounted. The register file's multiplexers add about 85,000 cells, the squarer is about 80,000 cells, and a core is about 270,000 cells, 1.1 million for four.", "medium", "Budget restated. Register writes use clock-gate wrappers, and layout runs unit by unit or at reduced sizes.", "Partly measured. make synth-ipk_top gives 112,031 cells for the top level without its cores. make synth-ipk_core has not completed. Mappings of single modules (Yosys and ABC, not make synth) give the squarer 49,544 cells, the register file 82,374, the multiplier accumulator 77,831 and its row 123,410, so the multiplier stays well over its share (dv/known_issues.txt)."
    "11", "A 64-bit blinding factor left 48 to 76 top bits of a fixed key unblinded on B-233, P-224 and B-283, because h n is close to a power of two and t h n has long runs of equal bits.", "high", "The blinding factor has rw = ceil(wn / 2) + 1 words, and the ladder runs bitlen(h n) + 64 rw slots.", "The blinding length is in the specification and in ipk_proto_scalar (test-proto-scalar). test-top-ladder-length (passes) sees one job time for scalars with long runs of leading zeros and full-length ones, and test-core-ladder-slots (passes) counts the slots. test-top-dom (passes, best key candidate 62.9% on B-233) runs the difference-of-means test."

@@ -366,9 +366,10 @@ is fetched into the free staging bank while its core still runs the previous
 one. On the core alone, ``make test-core-p256`` measures 69,074 cycles
 from dispatch to done for one P-256 verification, and ``make test-core-worst``
 measures 74,060 cycles for the case with an addition in 255 of the 256 slots.
-``make test-seq-b233-slot`` measures 11,685 cycles for the 233 slots of a
-B-233 ladder, 50.15 cycles a slot with slots of 46 to 50 cycles, while the
-multiplier issues a row in every cycle.
+``make test-seq-b233-slot`` measures 11,217 cycles for the 233 slots of a
+B-233 ladder routine (48.14 a slot), of which the loop takes 11,179 cycles
+(47.98 a slot, slots of 43 to 48 cycles), while the multiplier issues a row in
+every cycle.
 
 Corner cases
 ------------

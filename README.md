@@ -92,9 +92,10 @@ read order to a bounded depth) and the dispatcher's ownership, bound, ring
 order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
-Not finished, each listed with its reason in `dv/known_issues.txt`: the B-233
-ladder slot misses 48 cycles, and a core has about 2.8 times the planned
-cells. Coverage is collected only on request (`make COVERAGE=1 test coverage`)
+Not finished, each listed with its reason in `dv/known_issues.txt`: every
+B-233 ladder slot meets 48 cycles, but the whole ladder routine, with its entry
+and exit, takes 33 cycles more than 48 a slot, and a core has about 2.8 times
+the planned cells. Coverage is collected only on request (`make COVERAGE=1 test coverage`)
 and has no figure over the whole suite yet. Of the five top-level units only
 the entropy intake has been laid out.
 
@@ -110,7 +111,7 @@ the entropy intake has been laid out.
 | Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 147,787, P-224 137,051, B-233 25,571, B-283 57,488 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
-| B-233 ladder slot | 48 cycles, multiplier busy every cycle | 50.15 cycles (slots of 46 to 50), multiplier busy every cycle (miss) | `make test-seq-b233-slot` |
+| B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle; the whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
 | One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.392 ns, no failing endpoint (sequencer operand stage); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
 | One core, cells | about 270,000 | 1,178,909, of them 422,474 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
