@@ -1,6 +1,8 @@
 # Transaction-level reference model, built once and linked by the top-level tests
 MODEL_DIR := $(BUILD)/model
-MODEL_CXX ?= g++
+# OBJCACHE (ccache in CI) also serves the model and the top-level test objects, which every
+# mutant copy of a top-level row compiles again
+MODEL_CXX ?= $(strip $(OBJCACHE) g++)
 MODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Wno-deprecated-declarations -Idv/model -Iinclude
 MODEL_SOURCES := dv/model/ipk_curve.cc dv/model/ipk_ops.cc dv/model/ipk_job.cc
 MODEL_HEADERS := $(wildcard dv/model/*.h) include/ipk_regs.h
