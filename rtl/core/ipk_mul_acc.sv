@@ -1,16 +1,13 @@
 // Accumulators of the product contexts, in carry-save form.
 // Only one row is added per cycle, so one add datapath serves the register
 // banks of all contexts and reads and writes the bank the row's tag names.
-// Each row is placed at its word offset and added with a 4:2 step. A shift
-// row (the first reduction row of a Montgomery digit) retires the low word,
-// whose value is then 0 or 2^64, and keeps that carry to inject at bit 0 of
-// the next add. A row marked form_q resolves the next low word and adds the
-// low word of a_(i+1) b_0 that the row brings along (M(i+1,0) may not have
-// been added yet). The next reduction digit is that word times the modulus
-// constant. Its partial products and first two 4:2 levels follow the resolve,
-// and the rest of the multiply follows the register. For the binary fast path
-// the accumulator is kept shifted down by m so that the sequencer can pick the
-// next fold digit.
+// Integer rows land at the few word offsets of their program and are added
+// with a 4:2 step over the low words that can hold an integer product. The
+// words above take carry-less fast-path rows only and add them by XOR. A shift
+// row retires the low word, keeps its carry for bit 0 of the next add, and
+// resolves the next low word, from which the next reduction digit is formed.
+// For the binary fast path the accumulator is kept shifted down by m so that
+// the sequencer can pick the next fold digit.
 module ipk_mul_acc
   import ipk_pkg::*;
   import ipk_mul_pkg::*;
@@ -38,6 +35,13 @@ module ipk_mul_acc
 
   localparam int unsigned DigitVectors = WordBits / 4;
 
+  // An integer accumulator stays below 2^(64 (n + 1) + 2), and every integer
+  // row lands within its words, so the carry vector needs only these words
+  localparam int unsigned SaveWords = MaxWords + 2;
+  localparam int unsigned SaveBits = SaveWords * WordBits;
+
+  typedef logic [SaveBits-1:0] save_t;
+
   typedef struct packed {
     word_t sum;
     word_t carry;
@@ -62,7 +66,7 @@ module ipk_mul_acc
   // Bank views. The testbenches check them after zeroize, so Verilator must
   // keep them although the banks are separate registers.
   acc_t sum[NumContexts]  /* verilator public_flat_rd */;
-  acc_t carry[NumContexts]  /* verilator public_flat_rd */;
+  save_t carry[NumContexts]  /* verilator public_flat_rd */;
   logic carry_in[NumContexts];
   word_t digit_vector[NumContexts][DigitVectors]  /* verilator public_flat_rd */;
   logic digit_carryless[NumContexts];
@@ -71,45 +75,62 @@ module ipk_mul_acc
 
   assign bank = row_tag_i.context_id;
 
-  // Row placement
+  // Row placement. The carry vector is zero in carry-less mode, so only
+  // integer rows place it, at the offsets of the Montgomery and plain programs
+  // (4 k for M rows and R(i, 0), 4 k - 1 for R(i, k)).
   acc_t placed_sum;
-  acc_t placed_carry;
+  save_t placed_carry;
   logic carryless;
 
   assign carryless = row_tag_i.info.carryless;
 
   always_comb begin
-    placed_sum   = acc_t'(row_sum_i) << (row_tag_i.offset * WordBits);
-    placed_carry = acc_t'(row_carry_i) << (row_tag_i.offset * WordBits);
+    placed_sum = acc_t'(row_sum_i) << (row_tag_i.offset * WordBits);
+    unique case (row_tag_i.offset)
+      offset_t'(0): placed_carry = save_t'(row_carry_i);
+      offset_t'(3): placed_carry = save_t'(row_carry_i) << (3 * WordBits);
+      offset_t'(4): placed_carry = save_t'(row_carry_i) << (4 * WordBits);
+      offset_t'(7): placed_carry = save_t'(row_carry_i) << (7 * WordBits);
+      offset_t'(8): placed_carry = save_t'(row_carry_i) << (8 * WordBits);
+      default: placed_carry = '0;
+    endcase
   end
 
-  // Add
-  acc_t base_sum;
-  acc_t base_carry;
+  // Add. The words above SaveWords only ever see fast-path rows.
+  save_t base_sum;
+  save_t base_carry;
+  save_t row_low;
   logic inject;
-  acc_t first_sum;
-  acc_t first_carry;
+  save_t first_sum;
+  save_t first_carry;
+  save_t next_low;
+  save_t next_carry;
+  logic [AccBits-SaveBits-1:0] base_high;
   acc_t next_sum;
-  acc_t next_carry;
 
   always_comb begin
-    base_sum = row_tag_i.first ? '0 : sum[bank];
+    base_sum = row_tag_i.first ? '0 : save_t'(sum[bank]);
     base_carry = row_tag_i.first ? '0 : carry[bank];
+    row_low = save_t'(placed_sum);
     inject = !row_tag_i.first && carry_in[bank] && !carryless;
 
-    first_sum = base_sum ^ base_carry ^ placed_sum;
-    first_carry = (base_sum & base_carry) | (base_sum & placed_sum) | (base_carry & placed_sum);
-    first_carry = {first_carry[AccBits-2:0], inject};
+    first_sum = base_sum ^ base_carry ^ row_low;
+    first_carry = (base_sum & base_carry) | (base_sum & row_low) | (base_carry & row_low);
+    first_carry = {first_carry[SaveBits-2:0], inject};
     if (carryless) begin
       first_carry = '0;
     end
 
-    next_sum = first_sum ^ first_carry ^ placed_carry;
-    next_carry = (first_sum & first_carry) | (first_sum & placed_carry) | (first_carry & placed_carry);
+    next_low = first_sum ^ first_carry ^ placed_carry;
+    next_carry = (first_sum & first_carry) | (first_sum & placed_carry) |
+        (first_carry & placed_carry);
     next_carry = next_carry << 1;
     if (carryless) begin
       next_carry = '0;
     end
+
+    base_high = row_tag_i.first ? '0 : sum[bank][AccBits-1:SaveBits];
+    next_sum = {base_high ^ placed_sum[AccBits-1:SaveBits], next_low};
   end
 
   // Low word retire and digit resolve
@@ -187,14 +208,18 @@ module ipk_mul_acc
   // cleared once, ahead of both banks, so zeroize wins over any row in the
   // same cycle.
   acc_t  written_sum;
-  acc_t  written_carry;
+  save_t written_carry;
   high_t written_high;
   word_t written_digit[DigitVectors];
   logic  written_carryless;
 
   always_comb begin
-    written_sum = row_tag_i.shift ? next_sum >> WordBits : next_sum;
-    written_carry = row_tag_i.shift ? next_carry >> WordBits : next_carry;
+    written_sum = next_sum;
+    written_carry = next_carry;
+    if (row_tag_i.shift) begin
+      written_sum[SaveBits-1:0] = next_low >> WordBits;
+      written_carry = next_carry >> WordBits;
+    end
     written_high = high_t'(next_sum >> m_i);
     written_digit = digit_level2;
     written_carryless = carryless;
@@ -247,7 +272,7 @@ module ipk_mul_acc
     );
 
     acc_t  bank_sum;
-    acc_t  bank_carry;
+    save_t bank_carry;
     word_t bank_digit     [DigitVectors];
     logic  bank_carryless;
     high_t bank_high;
@@ -273,7 +298,7 @@ module ipk_mul_acc
     assign high[x] = bank_high;
 
     assign sum_o[x] = sum[x];
-    assign carry_o[x] = carry[x];
+    assign carry_o[x] = acc_t'(carry[x]);
     assign carry_in_o[x] = carry_in[x];
     // Quotient multiply, second half: the last three 4:2 levels and the add,
     // in the issue stage of the reduction row that reads the digit
@@ -323,6 +348,25 @@ module ipk_mul_acc
       (WordBits + 1)'(next_sum[WordBits-1:0]) + (WordBits + 1)'(next_carry[WordBits-1:0]) ==
       (low_nonzero ? (WordBits + 1)'(1) << WordBits : '0))
   else $error("retired accumulator word is not a multiple of 2^64");
+
+  // Integer rows and their accumulators stay within the carry-save words
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && !carryless |->
+      placed_sum[AccBits-1:SaveBits] == '0 && base_high == '0 &&
+      (row_tag_i.offset == offset_t'(0) || row_tag_i.offset == offset_t'(3) ||
+       row_tag_i.offset == offset_t'(4) || row_tag_i.offset == offset_t'(7) ||
+       row_tag_i.offset == offset_t'(8)) &&
+      (row_sum_i >> ((SaveWords - 32'(row_tag_i.offset)) * WordBits)) == '0 &&
+      (row_carry_i >> ((SaveWords - 32'(row_tag_i.offset)) * WordBits)) == '0)
+  else $error("integer row outside the carry-save words");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && !carryless |-> next_low[SaveBits-1] == 1'b0 && next_carry[SaveBits-1] == 1'b0)
+  else $error("integer accumulator reached the top carry-save bit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && carryless |-> row_carry_i == '0)
+  else $error("carry-less row with a carry vector");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> !row_tag_i.dummy)
   else $error("dummy row reached a product accumulator");
