@@ -33,7 +33,8 @@ module ipk_mul_acc
     output high_t    high_o         [NumContexts]
 );
 
-  localparam int unsigned DigitVectors = WordBits / 4;
+  localparam int unsigned BoothDigits = WordBits / 2;
+  localparam int unsigned DigitVectors = BoothDigits / 4;
 
   // An integer accumulator stays below 2^(64 (n + 1) + 2), and every integer
   // row lands within its words, so the carry vector needs only these words
@@ -174,17 +175,56 @@ module ipk_mul_acc
       .sum_o  (resolve_total)
   );
 
-  // Quotient multiply, first half: partial products and two 4:2 levels
-  word_t digit_partial[WordBits];
-  word_t digit_level1[WordBits/2];
+  // Quotient multiply, first half: radix-4 partial products and two 4:2
+  // levels. Integer digits are Booth digits of the constant (-2 to 2), and
+  // the +1 of a negated product goes into the free low bits of the next one.
+  // Carry-less digits take bit pairs as they are, with no sign. The top
+  // product keeps two bits only and is formed whole.
+  logic booth_one[BoothDigits];
+  logic booth_two[BoothDigits];
+  logic booth_negate[BoothDigits];
+  word_t digit_partial[BoothDigits];
+  word_t digit_level1[BoothDigits/2];
   word_t digit_level2[DigitVectors];
   word_pair_t digit_step;
+  logic [1:0] top_magnitude;
 
   always_comb begin
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      digit_partial[i] = inverse_i[i] ? (resolved << i) : '0;
+    for (int unsigned k = 0; k < BoothDigits; k++) begin
+      logic bit_below;
+      logic bit_low;
+      logic bit_high;
+      bit_below = (k == 0) ? 1'b0 : inverse_i[2*k-1];
+      bit_low = inverse_i[2*k];
+      bit_high = inverse_i[2*k+1];
+      if (carryless) begin
+        booth_one[k] = bit_low;
+        booth_two[k] = bit_high;
+        booth_negate[k] = 1'b0;
+      end else begin
+        booth_one[k] = bit_low ^ bit_below;
+        booth_two[k] = (bit_high ^ bit_low) && !(bit_low ^ bit_below);
+        booth_negate[k] = bit_high && !(bit_low && bit_below);
+      end
     end
-    for (int unsigned i = 0; i < WordBits / 4; i++) begin
+
+    for (int unsigned k = 0; k < BoothDigits - 1; k++) begin
+      digit_partial[k] = ({WordBits{booth_one[k]}} & resolved) ^
+          ({WordBits{booth_two[k]}} & (resolved << 1)) ^ {WordBits{booth_negate[k]}};
+      digit_partial[k] = digit_partial[k] << (2 * k);
+      if (k > 0) begin
+        digit_partial[k][2*k-2] = booth_negate[k-1];
+      end
+    end
+    top_magnitude = ({2{booth_one[BoothDigits-1]}} & resolved[1:0]) ^
+        ({2{booth_two[BoothDigits-1]}} & {resolved[0], 1'b0});
+    digit_partial[BoothDigits-1] = '0;
+    digit_partial[BoothDigits-1][WordBits-1] = top_magnitude[1] ^
+        (booth_negate[BoothDigits-1] && top_magnitude[0]);
+    digit_partial[BoothDigits-1][WordBits-2] = top_magnitude[0];
+    digit_partial[BoothDigits-1][WordBits-4] = booth_negate[BoothDigits-2];
+
+    for (int unsigned i = 0; i < BoothDigits / 4; i++) begin
       digit_step = word_add4(
         digit_partial[4*i],
         digit_partial[4*i+1],
@@ -195,7 +235,7 @@ module ipk_mul_acc
       digit_level1[2*i] = digit_step.sum;
       digit_level1[2*i+1] = digit_step.carry;
     end
-    for (int unsigned i = 0; i < WordBits / 8; i++) begin
+    for (int unsigned i = 0; i < BoothDigits / 8; i++) begin
       digit_step = word_add4(digit_level1[4*i], digit_level1[4*i+1], digit_level1[4*i+2],
                              digit_level1[4*i+3], carryless);
       digit_level2[2*i] = digit_step.sum;
@@ -300,10 +340,9 @@ module ipk_mul_acc
     assign sum_o[x] = sum[x];
     assign carry_o[x] = acc_t'(carry[x]);
     assign carry_in_o[x] = carry_in[x];
-    // Quotient multiply, second half: the last three 4:2 levels and the add,
+    // Quotient multiply, second half: the last two 4:2 levels and the add,
     // in the issue stage of the reduction row that reads the digit
     word_t level3[DigitVectors/2];
-    word_t level4[DigitVectors/4];
     word_pair_t step;
     word_pair_t last_pair;
 
@@ -319,13 +358,7 @@ module ipk_mul_acc
         level3[2*i] = step.sum;
         level3[2*i+1] = step.carry;
       end
-      for (int unsigned i = 0; i < DigitVectors / 8; i++) begin
-        step =
-            word_add4(level3[4*i], level3[4*i+1], level3[4*i+2], level3[4*i+3], digit_carryless[x]);
-        level4[2*i] = step.sum;
-        level4[2*i+1] = step.carry;
-      end
-      last_pair = word_add4(level4[0], level4[1], level4[2], level4[3], digit_carryless[x]);
+      last_pair = word_add4(level3[0], level3[1], level3[2], level3[3], digit_carryless[x]);
     end
 
     // In carry-less mode the carry is zero and the add passes the XOR through
@@ -342,6 +375,20 @@ module ipk_mul_acc
   end
 
 `ifndef SYNTHESIS
+  // The registered vectors of an integer digit add up to the low word of the product
+  word_t digit_total;
+
+  always_comb begin
+    digit_total = '0;
+    for (int unsigned i = 0; i < DigitVectors; i++) begin
+      digit_total += digit_level2[i];
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && row_tag_i.form_q && !carryless |-> digit_total == resolved * inverse_i)
+  else $error("reduction digit vectors do not add up to the digit");
+
   // A retired Montgomery word holds exactly 0 or 2^64
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_valid_i && row_tag_i.shift && !carryless |->
