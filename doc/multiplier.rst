@@ -17,8 +17,10 @@ vectors with 4:2 steps, stage 3 compresses those to one sum and one carry, and
 stage 4 adds the row into the accumulator of its context. Every adder in the
 tree is a carry-save adder whose carry is gated in carry-less mode, so the sum
 vector is then the XOR of the partial products and the carry vector stays
-zero. The accumulator (18 words, sum and carry) also stays in carry-save form.
-It is resolved only in two places. A 64-bit add gives the word that the next
+zero. The accumulator also stays in carry-save form. Its sum vector has 18
+words, enough for the full carry-less product of two nine-word elements, and
+its carry vector has the 11 low words that an integer product can reach. It
+is resolved only in two places. A 64-bit add gives the word that the next
 Montgomery digit is formed from, and one wide add at the end gives the result.
 
 A row issued in cycle t is added in cycle t + 3, and whatever stage 4 derives
@@ -158,13 +160,22 @@ R(i, 0) is added. That retires the low word, whose value is then exactly 0 or
 2^64, and its carry (1 when any of its sum or carry bits is set) is injected
 at bit 0 of the next add. In the same cycle the new low word is resolved and
 registered. The multiply by -p^-1 (or by f^-1 carry-less) that gives q_(i+1)
-straddles that register. Its partial products and first two 4:2 levels follow
-the resolve, so the register holds 16 vectors instead of the word, and its
-last three 4:2 levels and its 64-bit add sit in the issue stage of R(i+1, 0),
-which can issue four cycles after R(i, 0). We split the loop this way so that
-neither the accumulate stage nor the issue stage holds a whole 64 x 64
-multiply. Each row lands at a word offset fixed by its place in the program (0
-for R(i, 0), 4k - 1 for R(i, k) and 4k for M(i, k)).
+straddles that register. Its 32 radix-4 partial products and first two 4:2
+levels follow the resolve, so the register holds 8 vectors instead of the
+word, and its last two 4:2 levels and its 64-bit add sit in the issue stage of
+R(i+1, 0), which can issue four cycles after R(i, 0). We split the loop this
+way so that neither the accumulate stage nor the issue stage holds a whole
+64 x 64 multiply. The constant is fixed at set-up, so its radix-4 digits cost
+no time on the loop. For integer products they are Booth digits from -2 to 2,
+and the +1 of a negated partial product goes into two free low bits of the
+next one. Carry-less digits are the bit pairs of the constant.
+
+Each row lands at a word offset fixed by its place in the program (0 for
+R(i, 0), 4k - 1 for R(i, k) and 4k for M(i, k)). The row's carry vector is
+therefore placed by a select over these five offsets. The 4:2 step spans the
+11 low words, because the accumulator before a shift stays below
+2^(64 (w + 1) + 2) and the top chunk of a nine-word operand has one word.
+Assertions check both bounds on every integer row.
 
 The new low word still lacks the low word of a_(i+1) b_0, because M(i+1, 0)
 is only issued after R(i, 0). R(i, 0) therefore carries a_(i+1) and b_0, a
@@ -187,6 +198,13 @@ are.
 multiplicand rows top word first, and then reduced from the top. Digit j is
 the 64 bits at bit m + 64 j. The accumulate stage keeps a copy of the
 accumulator shifted down by m, so the digit can be picked in the issue stage.
+The row's carry vector is zero in carry-less mode, and the words above the
+carry-save words take the row's sum by XOR. The row sum is placed by a word
+shifter, because fast-path rows land at any word from 0 to 16. We do not move
+the accumulator up a word with each fold digit, which would fix the offset of
+the fold rows. The sequencer may take digit j while rows of digit j + 1 that do
+not reach it are still in the pipeline, so the digit's place in a moving
+accumulator would depend on rows not yet added.
 Each digit is folded by rows of the digit times the low polynomial part,
 placed at word j, which adds the digit at 64 j + k for every term x^k. Fold
 digits are taken from the top down. A fold row waits until the multiplicand
@@ -345,5 +363,7 @@ seven-word odd modulus are made up by the testbench.
 The RTL carries assertions for the request handshake, for results only with a
 product in flight, for dummy rows never reaching an accumulator, for a row in
 every secret-mode cycle, for beat order, for set-up writes during products,
-for polynomials outside their mode, for result-slot overruns, and for the
-retired Montgomery word being 0 or 2^64.
+for polynomials outside their mode, for result-slot overruns, for the
+retired Montgomery word being 0 or 2^64, for integer rows and accumulators
+staying within the carry-save words, and for the reduction-digit vectors
+adding up to the word times the constant.

@@ -375,18 +375,27 @@ module ipk_mul_acc
   end
 
 `ifndef SYNTHESIS
-  // The registered vectors of an integer digit add up to the low word of the product
+  // The registered vectors of a digit add up to the low word of the product
   word_t digit_total;
+  word_t digit_expected;
 
   always_comb begin
     digit_total = '0;
+    digit_expected = '0;
     for (int unsigned i = 0; i < DigitVectors; i++) begin
-      digit_total += digit_level2[i];
+      digit_total = carryless ? digit_total ^ digit_level2[i] : digit_total + digit_level2[i];
+    end
+    if (carryless) begin
+      for (int unsigned i = 0; i < WordBits; i++) begin
+        digit_expected ^= inverse_i[i] ? resolved << i : '0;
+      end
+    end else begin
+      digit_expected = resolved * inverse_i;
     end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_valid_i && row_tag_i.form_q && !carryless |-> digit_total == resolved * inverse_i)
+      row_valid_i && row_tag_i.form_q |-> digit_total == digit_expected)
   else $error("reduction digit vectors do not add up to the digit");
 
   // A retired Montgomery word holds exactly 0 or 2^64
