@@ -35,8 +35,63 @@ module ipk_mul_out
 
   // Two guard bits: the value is below 2^641 and the sign sits on top
   localparam int unsigned WideBits = ResultBits + 2;
+  localparam int unsigned GroupBits = 4;
+  localparam int unsigned Groups = (WideBits + GroupBits - 1) / GroupBits;
+  localparam int unsigned PaddedBits = Groups * GroupBits;
+  localparam int unsigned GroupLevels = $clog2(Groups);
 
   typedef logic [WideBits-1:0] wide_t;
+  typedef logic [PaddedBits-1:0] padded_t;
+  typedef logic [Groups-1:0] groups_t;
+
+  // Sparse prefix add. A Kogge-Stone tree forms the carry into every group of
+  // four bits, and the carries inside a group follow from its own prefixes.
+  function automatic wide_t add_wide(wide_t a, wide_t b, logic carry_in);
+    padded_t bit_generate;
+    padded_t bit_propagate;
+    padded_t local_generate;
+    padded_t local_propagate;
+    groups_t group_generate;
+    groups_t group_propagate;
+    groups_t group_carry;
+    padded_t carry;
+
+    bit_generate = padded_t'(a) & padded_t'(b);
+    bit_propagate = padded_t'(a) ^ padded_t'(b);
+
+    // Prefixes inside each group
+    for (int unsigned g = 0; g < Groups; g++) begin
+      local_generate[g*GroupBits] = bit_generate[g*GroupBits];
+      local_propagate[g*GroupBits] = bit_propagate[g*GroupBits];
+      for (int unsigned j = 1; j < GroupBits; j++) begin
+        local_generate[g*GroupBits+j] = bit_generate[g*GroupBits+j] |
+            (bit_propagate[g*GroupBits+j] & local_generate[g*GroupBits+j-1]);
+        local_propagate[g*GroupBits+j] = bit_propagate[g*GroupBits+j] &
+            local_propagate[g*GroupBits+j-1];
+      end
+      group_generate[g] = local_generate[g*GroupBits+GroupBits-1];
+      group_propagate[g] = local_propagate[g*GroupBits+GroupBits-1];
+    end
+
+    // Carry out of every group, with the carry in joined at group 0
+    group_generate[0] = group_generate[0] | (group_propagate[0] & carry_in);
+    group_propagate[0] = 1'b0;
+    for (int unsigned level = 0; level < GroupLevels; level++) begin
+      group_generate = group_generate | (group_propagate & (group_generate << (1 << level)));
+      group_propagate = group_propagate & (group_propagate << (1 << level));
+    end
+    group_carry = {group_generate[Groups-2:0], carry_in};
+
+    // Carries inside each group
+    for (int unsigned g = 0; g < Groups; g++) begin
+      carry[g*GroupBits] = group_carry[g];
+      for (int unsigned j = 1; j < GroupBits; j++) begin
+        carry[g*GroupBits+j] = local_generate[g*GroupBits+j-1] |
+            (local_propagate[g*GroupBits+j-1] & group_carry[g]);
+      end
+    end
+    return wide_t'(bit_propagate ^ carry);
+  endfunction
 
   // Resolve and canonical step
   product_t product;
@@ -54,24 +109,8 @@ module ipk_mul_out
   word_t final_carry;
 
   assign product = drain_tag_i.info;
-
-  ipk_mul_adder #(
-      .Width(WideBits)
-  ) u_resolve (
-      .a_i    (sum_wide),
-      .b_i    (carry_wide),
-      .carry_i(drain_carry_in_i),
-      .sum_o  (resolved)
-  );
-
-  ipk_mul_adder #(
-      .Width(WideBits)
-  ) u_difference (
-      .a_i    (step_sum),
-      .b_i    (step_carry),
-      .carry_i(1'b1),
-      .sum_o  (difference)
-  );
+  assign resolved = add_wide(sum_wide, carry_wide, drain_carry_in_i);
+  assign difference = add_wide(step_sum, step_carry, 1'b1);
 
   always_comb begin
     sum_wide = wide_t'(drain_sum_i);
