@@ -38,10 +38,14 @@ because they sit on the four-cycle loop, and between two rows of the same kind
 the older product wins. When no context offers a row, the row idles, or in
 secret mode it takes a dummy row.
 
-Every carry-propagate add in the unit is a Kogge-Stone adder and every
-64 x 64 multiply is a carry-save tree with one such add, written out in the
+Every carry-propagate add in the unit is a prefix adder written out in the
 RTL, so the carry depth does not depend on how synthesis maps an add
-operator.
+operator. The 64-bit adds are Kogge-Stone adders, and every 64 x 64 multiply
+is a carry-save tree with one such add. The two 642-bit adds of the output
+stage form the carry into every group of four bits with a Kogge-Stone tree and
+the carries inside a group from the group's own prefixes. This costs two
+levels more than a full-width Kogge-Stone tree and took the output stage from
+51,533 to 32,963 cells without ABC's buffers (``synth-ipk_mul``).
 
 Each 4:2 step of the row's two trees is an instance of
 ``ipk_mul_compressor`` that covers only the columns its inputs can reach. A
