@@ -307,12 +307,17 @@ trees add 64 partial products of 256 bits with about 16,600 dual-field full
 adders and the lookahead multiply with about 2,300 more. Each adder is two XNOR
 gates, a majority function and the gate that clears its carry in carry-less
 mode, about eight cells in the SG13G2 library, which has no full-adder cell.
-The accumulator (198,443 cells, 102,039 without buffers) adds a 4:2 step over
-18 words, two 18-word word-offset shifters that place the row, the shift by m
-that keeps the fast-path high part, and the two register banks (sum, carry,
-digit vectors and high part of each context). These sizes follow from the
-64 x 256 row and the carry-save accumulator of the architecture, so they are
-not reduced by restructuring.
+The row's size follows from the architecture's 64 x 256 row.
+
+The accumulator had 198,443 cells in that run (102,039 without buffers), with
+a 4:2 step over 18 words, two 18-word word-offset shifters that placed the
+row's sum and carry, and 64 partial products in the reduction-digit multiply.
+With the carry-save part cut to 11 words, the carry placed by an offset
+select and the radix-4 digit multiply, ``synth-ipk_mul`` gives it 148,376
+cells (74,546 without buffers, against 104,345 for the old RTL in the same
+run). What remains is the 4:2 step, the word shifter of the row sum and the
+shift by m of the fast path, the digit multiply, and the two register banks
+(sum, carry, digit vectors and high part of each context).
 
 Secret mode
 -----------
