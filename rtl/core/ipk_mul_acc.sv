@@ -1,16 +1,13 @@
 // Accumulators of the product contexts, in carry-save form.
 // Only one row is added per cycle, so one add datapath serves the register
 // banks of all contexts and reads and writes the bank the row's tag names.
-// Each row is placed at its word offset and added with a 4:2 step. A shift
-// row (the first reduction row of a Montgomery digit) retires the low word,
-// whose value is then 0 or 2^64, and keeps that carry to inject at bit 0 of
-// the next add. A row marked form_q resolves the next low word and adds the
-// low word of a_(i+1) b_0 that the row brings along (M(i+1,0) may not have
-// been added yet). The next reduction digit is that word times the modulus
-// constant. Its partial products and first two 4:2 levels follow the resolve,
-// and the rest of the multiply follows the register. For the binary fast path
-// the accumulator is kept shifted down by m so that the sequencer can pick the
-// next fold digit.
+// Integer rows land at the few word offsets of their program and are added
+// with a 4:2 step over the low words that can hold an integer product. The
+// words above take carry-less fast-path rows only and add them by XOR. A shift
+// row retires the low word, keeps its carry for bit 0 of the next add, and
+// resolves the next low word, from which the next reduction digit is formed.
+// For the binary fast path the accumulator is kept shifted down by m so that
+// the sequencer can pick the next fold digit.
 module ipk_mul_acc
   import ipk_pkg::*;
   import ipk_mul_pkg::*;
@@ -36,7 +33,15 @@ module ipk_mul_acc
     output high_t    high_o         [NumContexts]
 );
 
-  localparam int unsigned DigitVectors = WordBits / 4;
+  localparam int unsigned BoothDigits = WordBits / 2;
+  localparam int unsigned DigitVectors = BoothDigits / 4;
+
+  // An integer accumulator stays below 2^(64 (n + 1) + 2), and every integer
+  // row lands within its words, so the carry vector needs only these words
+  localparam int unsigned SaveWords = MaxWords + 2;
+  localparam int unsigned SaveBits = SaveWords * WordBits;
+
+  typedef logic [SaveBits-1:0] save_t;
 
   typedef struct packed {
     word_t sum;
@@ -62,7 +67,7 @@ module ipk_mul_acc
   // Bank views. The testbenches check them after zeroize, so Verilator must
   // keep them although the banks are separate registers.
   acc_t sum[NumContexts]  /* verilator public_flat_rd */;
-  acc_t carry[NumContexts]  /* verilator public_flat_rd */;
+  save_t carry[NumContexts]  /* verilator public_flat_rd */;
   logic carry_in[NumContexts];
   word_t digit_vector[NumContexts][DigitVectors]  /* verilator public_flat_rd */;
   logic digit_carryless[NumContexts];
@@ -71,45 +76,62 @@ module ipk_mul_acc
 
   assign bank = row_tag_i.context_id;
 
-  // Row placement
+  // Row placement. The carry vector is zero in carry-less mode, so only
+  // integer rows place it, at the offsets of the Montgomery and plain programs
+  // (4 k for M rows and R(i, 0), 4 k - 1 for R(i, k)).
   acc_t placed_sum;
-  acc_t placed_carry;
+  save_t placed_carry;
   logic carryless;
 
   assign carryless = row_tag_i.info.carryless;
 
   always_comb begin
-    placed_sum   = acc_t'(row_sum_i) << (row_tag_i.offset * WordBits);
-    placed_carry = acc_t'(row_carry_i) << (row_tag_i.offset * WordBits);
+    placed_sum = acc_t'(row_sum_i) << (row_tag_i.offset * WordBits);
+    unique case (row_tag_i.offset)
+      offset_t'(0): placed_carry = save_t'(row_carry_i);
+      offset_t'(3): placed_carry = save_t'(row_carry_i) << (3 * WordBits);
+      offset_t'(4): placed_carry = save_t'(row_carry_i) << (4 * WordBits);
+      offset_t'(7): placed_carry = save_t'(row_carry_i) << (7 * WordBits);
+      offset_t'(8): placed_carry = save_t'(row_carry_i) << (8 * WordBits);
+      default: placed_carry = '0;
+    endcase
   end
 
-  // Add
-  acc_t base_sum;
-  acc_t base_carry;
+  // Add. The words above SaveWords only ever see fast-path rows.
+  save_t base_sum;
+  save_t base_carry;
+  save_t row_low;
   logic inject;
-  acc_t first_sum;
-  acc_t first_carry;
+  save_t first_sum;
+  save_t first_carry;
+  save_t next_low;
+  save_t next_carry;
+  logic [AccBits-SaveBits-1:0] base_high;
   acc_t next_sum;
-  acc_t next_carry;
 
   always_comb begin
-    base_sum = row_tag_i.first ? '0 : sum[bank];
+    base_sum = row_tag_i.first ? '0 : save_t'(sum[bank]);
     base_carry = row_tag_i.first ? '0 : carry[bank];
+    row_low = save_t'(placed_sum);
     inject = !row_tag_i.first && carry_in[bank] && !carryless;
 
-    first_sum = base_sum ^ base_carry ^ placed_sum;
-    first_carry = (base_sum & base_carry) | (base_sum & placed_sum) | (base_carry & placed_sum);
-    first_carry = {first_carry[AccBits-2:0], inject};
+    first_sum = base_sum ^ base_carry ^ row_low;
+    first_carry = (base_sum & base_carry) | (base_sum & row_low) | (base_carry & row_low);
+    first_carry = {first_carry[SaveBits-2:0], inject};
     if (carryless) begin
       first_carry = '0;
     end
 
-    next_sum = first_sum ^ first_carry ^ placed_carry;
-    next_carry = (first_sum & first_carry) | (first_sum & placed_carry) | (first_carry & placed_carry);
+    next_low = first_sum ^ first_carry ^ placed_carry;
+    next_carry = (first_sum & first_carry) | (first_sum & placed_carry) |
+        (first_carry & placed_carry);
     next_carry = next_carry << 1;
     if (carryless) begin
       next_carry = '0;
     end
+
+    base_high = row_tag_i.first ? '0 : sum[bank][AccBits-1:SaveBits];
+    next_sum = {base_high ^ placed_sum[AccBits-1:SaveBits], next_low};
   end
 
   // Low word retire and digit resolve
@@ -153,17 +175,56 @@ module ipk_mul_acc
       .sum_o  (resolve_total)
   );
 
-  // Quotient multiply, first half: partial products and two 4:2 levels
-  word_t digit_partial[WordBits];
-  word_t digit_level1[WordBits/2];
+  // Quotient multiply, first half: radix-4 partial products and two 4:2
+  // levels. Integer digits are Booth digits of the constant (-2 to 2), and
+  // the +1 of a negated product goes into the free low bits of the next one.
+  // Carry-less digits take bit pairs as they are, with no sign. The top
+  // product keeps two bits only and is formed whole.
+  logic booth_one[BoothDigits];
+  logic booth_two[BoothDigits];
+  logic booth_negate[BoothDigits];
+  word_t digit_partial[BoothDigits];
+  word_t digit_level1[BoothDigits/2];
   word_t digit_level2[DigitVectors];
   word_pair_t digit_step;
+  logic [1:0] top_magnitude;
 
   always_comb begin
-    for (int unsigned i = 0; i < WordBits; i++) begin
-      digit_partial[i] = inverse_i[i] ? (resolved << i) : '0;
+    for (int unsigned k = 0; k < BoothDigits; k++) begin
+      logic bit_below;
+      logic bit_low;
+      logic bit_high;
+      bit_below = (k == 0) ? 1'b0 : inverse_i[2*k-1];
+      bit_low = inverse_i[2*k];
+      bit_high = inverse_i[2*k+1];
+      if (carryless) begin
+        booth_one[k] = bit_low;
+        booth_two[k] = bit_high;
+        booth_negate[k] = 1'b0;
+      end else begin
+        booth_one[k] = bit_low ^ bit_below;
+        booth_two[k] = (bit_high ^ bit_low) && !(bit_low ^ bit_below);
+        booth_negate[k] = bit_high && !(bit_low && bit_below);
+      end
     end
-    for (int unsigned i = 0; i < WordBits / 4; i++) begin
+
+    for (int unsigned k = 0; k < BoothDigits - 1; k++) begin
+      digit_partial[k] = ({WordBits{booth_one[k]}} & resolved) ^
+          ({WordBits{booth_two[k]}} & (resolved << 1)) ^ {WordBits{booth_negate[k]}};
+      digit_partial[k] = digit_partial[k] << (2 * k);
+      if (k > 0) begin
+        digit_partial[k][2*k-2] = booth_negate[k-1];
+      end
+    end
+    top_magnitude = ({2{booth_one[BoothDigits-1]}} & resolved[1:0]) ^
+        ({2{booth_two[BoothDigits-1]}} & {resolved[0], 1'b0});
+    digit_partial[BoothDigits-1] = '0;
+    digit_partial[BoothDigits-1][WordBits-1] = top_magnitude[1] ^
+        (booth_negate[BoothDigits-1] && top_magnitude[0]);
+    digit_partial[BoothDigits-1][WordBits-2] = top_magnitude[0];
+    digit_partial[BoothDigits-1][WordBits-4] = booth_negate[BoothDigits-2];
+
+    for (int unsigned i = 0; i < BoothDigits / 4; i++) begin
       digit_step = word_add4(
         digit_partial[4*i],
         digit_partial[4*i+1],
@@ -174,7 +235,7 @@ module ipk_mul_acc
       digit_level1[2*i] = digit_step.sum;
       digit_level1[2*i+1] = digit_step.carry;
     end
-    for (int unsigned i = 0; i < WordBits / 8; i++) begin
+    for (int unsigned i = 0; i < BoothDigits / 8; i++) begin
       digit_step = word_add4(digit_level1[4*i], digit_level1[4*i+1], digit_level1[4*i+2],
                              digit_level1[4*i+3], carryless);
       digit_level2[2*i] = digit_step.sum;
@@ -187,14 +248,18 @@ module ipk_mul_acc
   // cleared once, ahead of both banks, so zeroize wins over any row in the
   // same cycle.
   acc_t  written_sum;
-  acc_t  written_carry;
+  save_t written_carry;
   high_t written_high;
   word_t written_digit[DigitVectors];
   logic  written_carryless;
 
   always_comb begin
-    written_sum = row_tag_i.shift ? next_sum >> WordBits : next_sum;
-    written_carry = row_tag_i.shift ? next_carry >> WordBits : next_carry;
+    written_sum = next_sum;
+    written_carry = next_carry;
+    if (row_tag_i.shift) begin
+      written_sum[SaveBits-1:0] = next_low >> WordBits;
+      written_carry = next_carry >> WordBits;
+    end
     written_high = high_t'(next_sum >> m_i);
     written_digit = digit_level2;
     written_carryless = carryless;
@@ -247,7 +312,7 @@ module ipk_mul_acc
     );
 
     acc_t  bank_sum;
-    acc_t  bank_carry;
+    save_t bank_carry;
     word_t bank_digit     [DigitVectors];
     logic  bank_carryless;
     high_t bank_high;
@@ -273,12 +338,11 @@ module ipk_mul_acc
     assign high[x] = bank_high;
 
     assign sum_o[x] = sum[x];
-    assign carry_o[x] = carry[x];
+    assign carry_o[x] = acc_t'(carry[x]);
     assign carry_in_o[x] = carry_in[x];
-    // Quotient multiply, second half: the last three 4:2 levels and the add,
+    // Quotient multiply, second half: the last two 4:2 levels and the add,
     // in the issue stage of the reduction row that reads the digit
     word_t level3[DigitVectors/2];
-    word_t level4[DigitVectors/4];
     word_pair_t step;
     word_pair_t last_pair;
 
@@ -294,13 +358,7 @@ module ipk_mul_acc
         level3[2*i] = step.sum;
         level3[2*i+1] = step.carry;
       end
-      for (int unsigned i = 0; i < DigitVectors / 8; i++) begin
-        step =
-            word_add4(level3[4*i], level3[4*i+1], level3[4*i+2], level3[4*i+3], digit_carryless[x]);
-        level4[2*i] = step.sum;
-        level4[2*i+1] = step.carry;
-      end
-      last_pair = word_add4(level4[0], level4[1], level4[2], level4[3], digit_carryless[x]);
+      last_pair = word_add4(level3[0], level3[1], level3[2], level3[3], digit_carryless[x]);
     end
 
     // In carry-less mode the carry is zero and the add passes the XOR through
@@ -317,12 +375,54 @@ module ipk_mul_acc
   end
 
 `ifndef SYNTHESIS
+  // The registered vectors of a digit add up to the low word of the product
+  word_t digit_total;
+  word_t digit_expected;
+
+  always_comb begin
+    digit_total = '0;
+    digit_expected = '0;
+    for (int unsigned i = 0; i < DigitVectors; i++) begin
+      digit_total = carryless ? digit_total ^ digit_level2[i] : digit_total + digit_level2[i];
+    end
+    if (carryless) begin
+      for (int unsigned i = 0; i < WordBits; i++) begin
+        digit_expected ^= inverse_i[i] ? resolved << i : '0;
+      end
+    end else begin
+      digit_expected = resolved * inverse_i;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && row_tag_i.form_q |-> digit_total == digit_expected)
+  else $error("reduction digit vectors do not add up to the digit");
+
   // A retired Montgomery word holds exactly 0 or 2^64
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_valid_i && row_tag_i.shift && !carryless |->
       (WordBits + 1)'(next_sum[WordBits-1:0]) + (WordBits + 1)'(next_carry[WordBits-1:0]) ==
       (low_nonzero ? (WordBits + 1)'(1) << WordBits : '0))
   else $error("retired accumulator word is not a multiple of 2^64");
+
+  // Integer rows and their accumulators stay within the carry-save words
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && !carryless |->
+      placed_sum[AccBits-1:SaveBits] == '0 && base_high == '0 &&
+      (row_tag_i.offset == offset_t'(0) || row_tag_i.offset == offset_t'(3) ||
+       row_tag_i.offset == offset_t'(4) || row_tag_i.offset == offset_t'(7) ||
+       row_tag_i.offset == offset_t'(8)) &&
+      (row_sum_i >> ((SaveWords - 32'(row_tag_i.offset)) * WordBits)) == '0 &&
+      (row_carry_i >> ((SaveWords - 32'(row_tag_i.offset)) * WordBits)) == '0)
+  else $error("integer row outside the carry-save words");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && !carryless |-> next_low[SaveBits-1] == 1'b0 && next_carry[SaveBits-1] == 1'b0)
+  else $error("integer accumulator reached the top carry-save bit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i && carryless |-> row_carry_i == '0)
+  else $error("carry-less row with a carry vector");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> !row_tag_i.dummy)
   else $error("dummy row reached a product accumulator");
