@@ -111,6 +111,30 @@ module tb_proto_scalar;
   end
   /* verilator lint_on BLKSEQ */
 
+  // Leak watch: while a blinded scalar is prepared, loaded and converted, no word of either
+  // bank or of the offset may equal a nonzero word of k, t h n or k + t h n
+  localparam int unsigned BankWords = ScalarBits / WordBits;
+
+  logic watch;
+  word_t watched[3*BankWords];
+  int unsigned leaks;
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (watch) begin
+      for (int w = 0; w < BankWords; w++) begin
+        for (int r = 0; r < 3 * BankWords; r++) begin
+          if (watched[r] != '0 && (dut.share0_q[w*WordBits+:WordBits] == watched[r] ||
+                                   dut.share1_q[w*WordBits+:WordBits] == watched[r] ||
+                                   dut.offset_q[w*WordBits+:WordBits] == watched[r])) begin
+            leaks++;
+          end
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   task automatic expect_that(input logic condition, input string what);
     if (condition) begin
       passed++;
@@ -217,6 +241,14 @@ module tb_proto_scalar;
     logic [ScalarBits-1:0] load_masks;
     logic [ScalarBits-1:0] expected_share0;
     int length;
+    int width;
+    wide_t offset_words;
+    wide_t offset;
+    wide_t fresh_words;
+    logic [ScalarBits-1:0] sum;
+    logic [ScalarBits-1:0] converted0;
+    logic [ScalarBits-1:0] converted1;
+    logic [1:0] carry;
 
     blind_words = (words_n + 1) / 2 + 1;
     total_words = words_n + 1 + blind_words;
@@ -234,6 +266,11 @@ module tb_proto_scalar;
       t_value[w*WordBits+:WordBits] = {$urandom, $urandom};
       random_queue.push_back(t_value[w*WordBits+:WordBits]);
     end
+    offset_words = '0;
+    for (int w = 0; w < total_words; w++) begin
+      offset_words[w*WordBits+:WordBits] = {$urandom, $urandom};
+      random_queue.push_back(offset_words[w*WordBits+:WordBits]);
+    end
     for (int w = 0; w < total_words; w++) begin
       mask_words[w*WordBits+:WordBits] = {$urandom, $urandom};
       random_queue.push_back(mask_words[w*WordBits+:WordBits]);
@@ -241,6 +278,14 @@ module tb_proto_scalar;
     hn = wide_t'(order) * wide_t'(cofactor);
     blinded = k_value + t_value * hn;
     length = bit_length(hn) + 64 * blind_words;
+    width = 64 * total_words;
+
+    for (int w = 0; w < BankWords; w++) begin
+      watched[w] = k_value[w*WordBits+:WordBits];
+      watched[BankWords+w] = word_t'((t_value * hn) >> (w * WordBits));
+      watched[2*BankWords+w] = blinded[w*WordBits+:WordBits];
+    end
+    watch = 1'b1;
 
     // Preparation
     busy_cycles  = 0;
@@ -250,8 +295,8 @@ module tb_proto_scalar;
     @(negedge clk);
     blind_start = 1'b0;
     while (blind_busy) @(negedge clk);
-    expected_cycles = blind_words + 64 * (words_n + 1) + 64 * blind_words * total_words +
-        total_words;
+    expected_cycles = blind_words + total_words + 64 * (words_n + 1) +
+        64 * blind_words * total_words + total_words;
     expect_that(busy_cycles - stall_cycles == expected_cycles,
                 $sformatf("%s: preparation takes %0d cycles besides waits, not %0d", what,
                           expected_cycles, busy_cycles - stall_cycles));
@@ -262,25 +307,69 @@ module tb_proto_scalar;
                 $sformatf("%s: k + t h n fits the slot count", what));
     slot_count = int'(slots);
 
-    // Secret load, chunks in ascending order, then the tail
+    // The sum left by the preparation is t h n + X, X being the offset rotated left by 64 rw
+    // bits within the width
+    offset = ((offset_words << (64 * blind_words)) | (offset_words >> (width - 64 * blind_words)))
+        & ((wide_t'(1) << width) - 1'b1);
+    expect_that(dut.offset_q == offset[ScalarBits-1:0] && (dut.share0_q ^ dut.share1_q) ==
+                    ScalarBits'((t_value * hn + offset) & ((wide_t'(1) << width) - 1'b1)),
+                $sformatf("%s: preparation leaves t h n + X in shares and X rotated", what));
+
+    // Secret load, chunks in ascending order, then the tail and the conversion, which takes
+    // one random word for every 64 bits
     load_masks = use_load_mask ? random_bits() : '0;
     for (int c = chunks; c < ScalarChunks; c++) load_masks[c*ChunkBits+:ChunkBits] = '0;
-    busy_cycles = 0;
+    fresh_words = '0;
+    for (int w = 0; w < total_words; w++) begin
+      fresh_words[w*WordBits+:WordBits] = {$urandom, $urandom};
+      random_queue.push_back(fresh_words[w*WordBits+:WordBits]);
+    end
+    busy_cycles  = 0;
+    stall_cycles = 0;
     load(1'b0, 1'b0, k_value[ScalarBits-1:0], load_masks, chunks);
     while (blind_busy) @(negedge clk);
-    tail_cycles = ScalarChunks - chunks;
-    expect_that(busy_cycles == tail_cycles,
-                $sformatf("%s: tail of %0d chunks takes %0d cycles", what, tail_cycles,
-                          busy_cycles));
-    expected_share0 = mask_words ^ load_masks;
+    watch = 1'b0;
+    tail_cycles = ScalarChunks - chunks + width;
+    expect_that(busy_cycles - stall_cycles == tail_cycles,
+                $sformatf("%s: tail and conversion take %0d cycles besides waits, not %0d", what,
+                          busy_cycles - stall_cycles, tail_cycles));
+    expect_that(leaks == 0, $sformatf("%s: %0d bank words equal a word of k, t h n or k + t h n",
+                                      what, leaks));
+    leaks = 0;
+
+    // Shares of the masked subtraction, bit by bit: u0 in bank 1 and u1 in bank 0, add ~X_j
+    // with the carry in two shares from 1, and one fresh bit for the AND of u and the carry
+    sum = ScalarBits'((k_value + ((t_value * hn + offset) & ((wide_t'(1) << width) - 1'b1))) &
+                      ((wide_t'(1) << width) - 1'b1));
+    converted0 = mask_words[ScalarBits-1:0] ^ load_masks;
+    converted1 = sum ^ converted0;
+    carry = 2'b01;
+    for (int j = 0; j < width; j++) begin
+      logic u0;
+      logic u1;
+      logic q;
+      logic r;
+      logic [1:0] next;
+      u0 = converted1[j];
+      u1 = converted0[j];
+      q = !offset[j];
+      r = fresh_words[j];
+      next[0] = (u0 & carry[0]) ^ r ^ (q & (u0 ^ carry[0]));
+      next[1] = (u1 & carry[1]) ^ (u0 & carry[1]) ^ r ^ (u1 & carry[0]) ^ (q & (u1 ^ carry[1]));
+      converted1[j] = u0 ^ q ^ carry[0];
+      converted0[j] = u1 ^ carry[1];
+      carry = next;
+    end
+    expected_share0 = converted0;
 
     errors = 0;
     for (int i = 0; i < ScalarBits; i++) begin
       read(ScalarBit, loop_count_t'(i));
       if ((response.share0 ^ response.share1) != blinded[i]) errors++;
-      if (response.share0 != expected_share0[i]) errors++;
+      if (response.share0 != expected_share0[i] || response.share1 != converted1[i]) errors++;
     end
-    expect_that(errors == 0, $sformatf("%s: shares of k + t h n and the mask", what));
+    expect_that(errors == 0, $sformatf("%s: shares of k + t h n as the masked subtraction gives",
+                                       what));
 
     errors = 0;
     for (int i = 0; i < length; i++) begin
@@ -288,8 +377,9 @@ module tb_proto_scalar;
       if ((response.share0 ^ response.share1) != (blinded[i] ^ blinded[i+1])) errors++;
     end
     expect_that(errors == 0, $sformatf("%s: ladder bits over %0d slots", what, length));
-    expect_that(dut.share1_q != blinded[ScalarBits-1:0] && dut.share0_q != '0,
-                $sformatf("%s: neither bank holds k + t h n in the clear", what));
+    expect_that(dut.share1_q != blinded[ScalarBits-1:0] && dut.share0_q != '0 &&
+                    dut.offset_q != blinded[ScalarBits-1:0],
+                $sformatf("%s: no bank holds k + t h n in the clear", what));
 
     // A later cofactor load leaves the shares alone
     expected_share0 = dut.share0_q;
@@ -309,6 +399,8 @@ module tb_proto_scalar;
 
     passed = 0;
     failed = 0;
+    watch = 1'b0;
+    leaks = 0;
     clear = 1'b0;
     cfg_valid = 1'b0;
     cfg = '0;

@@ -163,7 +163,9 @@ module ipk_proto_scalar_miter
       u_gold.shift_q == u_gate.shift_q && u_gold.carry_q == u_gate.carry_q &&
       u_gold.order_carry_q == u_gate.order_carry_q &&
       u_gold.product_bits_q == u_gate.product_bits_q &&
-      u_gold.load_carry_q == u_gate.load_carry_q;
+      u_gold.load_carry_q == u_gate.load_carry_q && u_gold.offset_q == u_gate.offset_q &&
+      u_gold.offset_shift_q == u_gate.offset_shift_q &&
+      u_gold.carry_share_q == u_gate.carry_share_q && u_gold.fresh_q == u_gate.fresh_q;
 
   // SetupConfig is state 1 and ConfigP is phase 1 of ipk_proto_setup
   assign setup_p_high = u_setup.setup_q.state == 3'd1 && u_setup.config_phase == 3'd1 &&

@@ -1,9 +1,9 @@
 // Scalar register of one core.
 // A secret scalar is held as two Boolean shares and read share by share, so no flop holds a
-// scalar bit or a ladder select bit in the clear. A preparation draws t from random words,
-// forms t h n word by word and masks it with fresh mask words, and the secret load then adds
-// k to it, leaving k + t h n in shares. A verification keeps u1 and u2 in the two banks
-// instead.
+// scalar bit or a ladder select bit in the clear. A preparation draws t and a random offset X,
+// forms B = t h n + X word by word with X rotating alongside, and splits B into Boolean shares.
+// The secret load adds k to B, and a bit-serial masked subtraction of X with a shared carry
+// then leaves k + t h n in shares. A verification keeps u1 and u2 in the two banks instead.
 module ipk_proto_scalar
   import ipk_pkg::*;
 #(
@@ -63,7 +63,8 @@ module ipk_proto_scalar
     PhaseTimesH,
     PhaseTimesT,
     PhaseDrawMask,
-    PhaseTail
+    PhaseTail,
+    PhaseConvert
   } phase_e;
 
   // Control state, covered by one parity bit
@@ -92,6 +93,10 @@ module ipk_proto_scalar
   scalar_rsp_t rsp_q, rsp_d;
 
   // Blinding data
+  bank_t offset_q;
+  logic offset_shift_q;
+  logic [1:0] carry_share_q;
+  logic [WordBits-2:0] fresh_q;
   logic [BlindBits-1:0] blind_q;
   word_t cofactor_q;
   logic shift_q;
@@ -104,17 +109,24 @@ module ipk_proto_scalar
   word_count_t blind_words;
   word_index_t cofactor_words;
   word_index_t total_words;
+  word_index_t draw_words;
   logic [ScalarChunkBits-1:0] last_chunk;
 
   assign blind_words = word_count_t'((ctrl_q.words_n + 1'b1) >> 1) + 1'b1;
   assign cofactor_words = word_index_t'(ctrl_q.words_n) + 1'b1;
   assign total_words = cofactor_words + word_index_t'(blind_words);
+  assign draw_words = word_index_t'(blind_words) + total_words;
   assign last_chunk = ScalarChunkBits'((ctrl_q.words_n + 4'd3) >> 2) - 1'b1;
 
   // Word-serial shift and add
   // One word a cycle of acc = 2 acc + bit * addend. The top bit of each old word is kept for
-  // the next word, and word 0 starts with no carry and no shift-in.
+  // the next word, and word 0 starts with no carry. While t h n is formed, the offset X rotates
+  // left by one bit in the same pass and its old top bit is shifted into word 0 of the sum as
+  // well, so the sum stays t h n + X modulo 2^(64 total_words) after every step.
   logic first_word;
+  logic offset_top;
+  logic shift_in;
+  word_t offset_word;
   word_t acc_word;
   word_t addend_word;
   word_t order_word;
@@ -124,9 +136,12 @@ module ipk_proto_scalar
   word_t share0_word;
   word_t share1_word;
 
-  assign first_word  = (ctrl_q.word == '0);
+  assign first_word = (ctrl_q.word == '0);
   assign share0_word = share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
   assign share1_word = share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
+  assign offset_word = offset_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
+  assign offset_top = offset_q[LoopBits'({total_words, 6'b0}-1'b1)];
+  assign shift_in = first_word ? (ctrl_q.phase == PhaseTimesT) && offset_top : shift_q;
 
   // n = (n - 2) + 2, formed word by word from the exponent register
   always_comb begin
@@ -148,7 +163,7 @@ module ipk_proto_scalar
       step_bit = blind_q[ctrl_q.step];
       addend_word = share0_word;
     end
-    acc_sum = {1'b0, acc_word[WordBits-2:0], !first_word && shift_q} +
+    acc_sum = {1'b0, acc_word[WordBits-2:0], shift_in} +
         {1'b0, addend_word & {WordBits{step_bit}}} + (WordBits + 1)'(!first_word && carry_q);
   end
 
@@ -190,12 +205,73 @@ module ipk_proto_scalar
   assign sum_carry_in = (sum_chunk != '0) && (load_carry_q ^ carry_mask[sum_chunk]);
   assign sum = {1'b0, sum_data} + {1'b0, blind_chunk} + (ChunkBits + 1)'(sum_carry_in);
 
+  // k + B can reach 2^(64 total_words), and the subtraction of X works modulo that power, so a
+  // prepared sum keeps its words below total_words only
+  chunk_t sum_keep;
+  chunk_t sum_kept;
+
+  always_comb begin
+    for (int lane = 0; lane < ChunkWords; lane++) begin
+      sum_keep[lane*WordBits+:WordBits] = {WordBits{!ctrl_q.prepared ||
+          ({1'b0, sum_chunk, 2'(lane)} < total_words)}};
+    end
+  end
+
+  assign sum_kept = sum[ChunkBits-1:0] & sum_keep;
+
+  // Masked subtraction of X, one bit a cycle
+  // Bit j of A = k + B is held as u0 in bank 1 and u1 in bank 0, and we add ~X_j with the carry
+  // held in two shares, starting from a carry of 1. The AND of the shared bit and the shared
+  // carry takes one fresh random bit, and each result share is written back into the bank that
+  // held its own input share, so no bank flips by an unmasked value.
+  localparam int unsigned BitBits = 6;
+
+  logic [BitBits-1:0] bit_index;
+  logic convert;
+  logic convert_take;
+  logic convert_step;
+  logic fresh_bit;
+  logic offset_bit;
+  logic invert_bit;
+  logic [1:0] share_in;
+  logic [1:0] share_out;
+  logic [1:0] carry_out;
+  logic cross_term;
+  word_t share0_converted;
+  word_t share1_converted;
+
+  assign bit_index = ctrl_q.step[BitBits-1:0];
+  assign convert = (ctrl_q.phase == PhaseConvert);
+  assign convert_take = convert && (bit_index == '0);
+  assign convert_step = convert && (!convert_take || rand_valid_i);
+  assign fresh_bit = (bit_index == '0) ? rand_i.data[0] : fresh_q[0];
+  assign offset_bit = offset_word[bit_index];
+  assign invert_bit = !offset_bit;
+  assign share_in = {share0_word[bit_index], share1_word[bit_index]};
+
+  assign share_out[0] = share_in[0] ^ invert_bit ^ carry_share_q[0];
+  assign share_out[1] = share_in[1] ^ carry_share_q[1];
+  assign cross_term = ((share_in[0] & carry_share_q[1]) ^ fresh_bit) ^
+      (share_in[1] & carry_share_q[0]);
+  assign carry_out[0] = (share_in[0] & carry_share_q[0]) ^ fresh_bit ^
+      (invert_bit & (share_in[0] ^ carry_share_q[0]));
+  assign carry_out[1] = (share_in[1] & carry_share_q[1]) ^ cross_term ^
+      (invert_bit & (share_in[1] ^ carry_share_q[1]));
+
+  always_comb begin
+    share0_converted = share0_word;
+    share1_converted = share1_word;
+    share0_converted[bit_index] = share_out[1];
+    share1_converted[bit_index] = share_out[0];
+  end
+
   // Control
   logic take;
   logic last_word;
 
   assign take = rand_valid_i && rand_ready_o;
-  assign rand_ready_o = (ctrl_q.phase == PhaseDrawT) || (ctrl_q.phase == PhaseDrawMask);
+  assign rand_ready_o = (ctrl_q.phase == PhaseDrawT) || (ctrl_q.phase == PhaseDrawMask) ||
+      convert_take;
 
   curve_mode_t cfg_mode;
 
@@ -221,7 +297,8 @@ module ipk_proto_scalar
           ctrl_d.slots = '0;
         end else if (secret_load && load_chunk_i == last_chunk) begin
           if (load_chunk_i == ScalarChunkBits'(ScalarChunks - 1)) begin
-            ctrl_d.prepared = 1'b0;
+            ctrl_d.phase = ctrl_q.prepared ? PhaseConvert : PhaseIdle;
+            ctrl_d.step  = '0;
           end else begin
             ctrl_d.phase = PhaseTail;
             ctrl_d.chunk = load_chunk_i + 1'b1;
@@ -231,7 +308,7 @@ module ipk_proto_scalar
       PhaseDrawT: begin
         if (take) begin
           ctrl_d.word = ctrl_q.word + 1'b1;
-          if (ctrl_q.word == word_index_t'(blind_words - 1'b1)) begin
+          if (ctrl_q.word == draw_words - 1'b1) begin
             ctrl_d.phase = PhaseTimesH;
             ctrl_d.word  = '0;
             ctrl_d.step  = step_t'(WordBits - 1);
@@ -268,9 +345,23 @@ module ipk_proto_scalar
       PhaseTail: begin
         ctrl_d.chunk = ctrl_q.chunk + 1'b1;
         if (ctrl_q.chunk == ScalarChunkBits'(ScalarChunks - 1)) begin
-          ctrl_d.phase = PhaseIdle;
-          ctrl_d.prepared = 1'b0;
+          ctrl_d.phase = ctrl_q.prepared ? PhaseConvert : PhaseIdle;
           ctrl_d.chunk = '0;
+          ctrl_d.step  = '0;
+        end
+      end
+      PhaseConvert: begin
+        if (convert_step) begin
+          ctrl_d.step = ctrl_q.step + 1'b1;
+          if (bit_index == '1) begin
+            ctrl_d.step = '0;
+            ctrl_d.word = ctrl_q.word + 1'b1;
+            if (ctrl_q.word == total_words - 1'b1) begin
+              ctrl_d.phase = PhaseIdle;
+              ctrl_d.prepared = 1'b0;
+              ctrl_d.word = '0;
+            end
+          end
         end
       end
       default: begin
@@ -297,9 +388,49 @@ module ipk_proto_scalar
   assign slots_o = ctrl_q.slots;
 
   // Blinding datapath
+  // After the rw words of t, the draw gives X word by word, into the offset and into bank 1 as
+  // the start of the sum.
   logic arithmetic;
+  logic draw_offset;
+  logic [WordIndexBits-2:0] offset_index;
 
-  assign arithmetic = (ctrl_q.phase == PhaseTimesH) || (ctrl_q.phase == PhaseTimesT);
+  assign arithmetic   = (ctrl_q.phase == PhaseTimesH) || (ctrl_q.phase == PhaseTimesT);
+  assign draw_offset  = (ctrl_q.word >= word_index_t'(blind_words));
+  assign offset_index = (WordIndexBits - 1)'(ctrl_q.word - word_index_t'(blind_words));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q       <= '0;
+      offset_shift_q <= 1'b0;
+      carry_share_q  <= 2'b01;
+      fresh_q        <= '0;
+    end else if (clear_i) begin
+      offset_q       <= '0;
+      offset_shift_q <= 1'b0;
+      carry_share_q  <= 2'b01;
+      fresh_q        <= '0;
+    end else begin
+      if (ctrl_q.phase == PhaseIdle && blind_start_i) begin
+        offset_q <= '0;
+      end
+      if (ctrl_q.phase == PhaseDrawT && take && draw_offset) begin
+        offset_q[offset_index*WordBits+:WordBits] <= rand_i.data;
+      end
+      if (ctrl_q.phase == PhaseTimesT) begin
+        offset_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= {
+          offset_word[WordBits-2:0], first_word ? offset_top : offset_shift_q
+        };
+        offset_shift_q <= offset_word[WordBits-1];
+      end
+
+      if (!convert) begin
+        carry_share_q <= 2'b01;
+      end else if (convert_step) begin
+        carry_share_q <= carry_out;
+        fresh_q <= convert_take ? rand_i.data[WordBits-1:1] : fresh_q >> 1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,7 +457,7 @@ module ipk_proto_scalar
         blind_q <= '0;
         product_bits_q <= '0;
       end
-      if (ctrl_q.phase == PhaseDrawT && take) begin
+      if (ctrl_q.phase == PhaseDrawT && take && !draw_offset) begin
         blind_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= rand_i.data;
       end
       if (arithmetic) begin
@@ -358,12 +489,17 @@ module ipk_proto_scalar
       share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= acc_sum[WordBits-1:0];
     end else if (ctrl_q.phase == PhaseTimesT) begin
       share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= acc_sum[WordBits-1:0];
+    end else if (ctrl_q.phase == PhaseDrawT && take && draw_offset) begin
+      share1_q[offset_index*WordBits+:WordBits] <= rand_i.data;
     end else if (ctrl_q.phase == PhaseDrawMask && take) begin
       share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= rand_i.data;
       share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share1_word ^ rand_i.data;
     end else if (secret_load || tail) begin
       share0_q[sum_chunk*ChunkBits+:ChunkBits] <= share0_chunk;
-      share1_q[sum_chunk*ChunkBits+:ChunkBits] <= sum[ChunkBits-1:0] ^ share0_chunk;
+      share1_q[sum_chunk*ChunkBits+:ChunkBits] <= sum_kept ^ share0_chunk;
+    end else if (convert_step) begin
+      share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share0_converted;
+      share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share1_converted;
     end else if (load_valid_i && load_public_i && !load_cofactor_i) begin
       if (load_bank_i) begin
         share1_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_data_i;
