@@ -386,8 +386,8 @@ same steps in the same cycles.
    "6", "Copy the scalar into s0, checked to lie in [1, n - 1]. ECDH with KEY_IN_SLOT reads d from the slot, and key generation draws d", ""
    "7", "Report a scalar out of range", "SCALAR_INVALID"
    "8", "Write d into the slot (key load and key generation)", "KEY_POLICY if refused"
-   "9 to 11", "Copy h into s2, load it into the scalar register and run the blinding preparation, which draws t and the share mask", ""
-   "12 to 13", "Draw a load mask into s1, then load s0 into the scalar register, which leaves k + t h n in two shares", ""
+   "9 to 11", "Copy h into s2, load it into the scalar register and run the blinding preparation, which draws t, the offset X and the share mask and leaves t h n + X in two shares", ""
+   "12 to 13", "Draw a load mask into s1, then load s0 into the scalar register, which adds k and subtracts X under masks and leaves k + t h n in two shares", ""
    "14", "Draw lambda in [1, p - 1] into z1", ""
    "15", "``RtLadderPrime`` over bitlen(h n) + 64 rw slots", ""
    "16", "Z of the result is zero", "POINT_INVALID"
@@ -423,9 +423,10 @@ and becomes the dummy-row seed of set-up, so the set-up of a secret job starts
 only once that word has arrived. A verification uses the fixed public seed and
 takes no word.
 
-Random words go to three users, one at a time: the random fill, the blinding
-preparation of the scalar register (t and its own mask, see the microcode
-document) and the seed register. The random fill (``ipk_proto_random``) writes
+Random words go to three users, one at a time: the random fill, the scalar
+register (t, the offset and the share mask of the blinding preparation, and
+the bits of the masked subtraction, see `Masking of the blinded scalar`_) and
+the seed register. The random fill (``ipk_proto_random``) writes
 random words into a register one word at a time. In sampling mode it clears the bits at and above bitlen(n),
 compares each word with the matching word of n from the staged table while it
 passes (least significant word first, as the copy engine does), and draws the
@@ -440,6 +441,94 @@ The waits for random words, and the number of rejected candidates, depend
 only on the words the rng port delivers. With the port always valid, every
 job of one operation on one curve takes the same cycle count, whatever its
 scalar, point or key, and the core tests check this.
+
+Masking of the blinded scalar
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ladder runs on k' = k + t h n (see the microcode document for t, h and the
+slot count). The scalar register (``ipk_proto_scalar``) forms k' so that no
+flop and no wire of it holds t h n or k' in the clear. We keep t h n under an
+arithmetic mask X while it is formed, add k to it under the same mask, and then
+turn the sum into two Boolean shares with a bit-serial masked subtraction of X.
+The sum is W = 64 (wn + 1 + rw) bits wide (512 on P-256, P-224 and B-233, 640
+on B-283), wn being the units' word count of n, and the arithmetic below is
+modulo 2^W. The steps are:
+
+#. Draw. A pulse on ``blind_start_i`` clears the banks, and the unit takes rw
+   random words for t and then W / 64 words of an offset X0, which go into
+   the offset register and into bank 1, where the sum starts.
+#. h n. Bank 0 gets h n, which is public, in 64 steps of shift and
+   conditional add of n, one word a cycle.
+#. t h n + X. For each of the 64 rw bits of t, from the top, bank 1 is doubled
+   and h n is added when the bit is set, one word a cycle. In the same pass the
+   offset register rotates left by one bit, and its old top bit is shifted
+   into word 0 of bank 1. Bank 1 minus the offset therefore equals the partial
+   t h n after every step, and the pass ends with B = t h n + X in bank 1 and
+   X = X0 rotated left by 64 rw bits in the offset register. B is uniform
+   whatever t is, because X is.
+#. Share mask. W / 64 more words M are drawn into bank 0 and XORed into bank
+   1, so the banks hold B in two Boolean shares.
+#. Load. Chunk j of k arrives with chunk j of the load mask m (register s1).
+   The unit forms chunk j of B from the two banks, adds k_j and the carry, and
+   writes bank 0 = M_j XOR m_j and bank 1 = (k_j + B_j + c) XOR bank 0. The sum
+   A = k + B = k' + X is under the mask X, and its words at and above W are
+   dropped. The carry between chunks is kept XORed with a bit of t. The chunks
+   above the scalar's own chunk count follow with k_j = 0, one a cycle.
+#. Subtraction. The unit adds NOT X and 1 to A, one bit a cycle from bit 0 to
+   bit W - 1. Bit j of A is u0 in bank 1 and u1 in bank 0, the carry is held in
+   two shares c0 and c1 that start at 1 and 0, and each bit takes one fresh
+   random bit r. With q = NOT X_j the unit writes:
+
+.. csv-table:: One step of the masked subtraction
+   :header: "Result", "Value"
+   :widths: 14, 60
+
+   "bank 1, bit j", "u0 XOR q XOR c0"
+   "bank 0, bit j", "u1 XOR c1"
+   "c0", "(u0 AND c0) XOR r XOR (q AND (u0 XOR c0))"
+   "c1", "(u1 AND c1) XOR ((u0 AND c1) XOR r) XOR (u1 AND c0) XOR (q AND (u1 XOR c1))"
+
+c0 XOR c1 is the majority of u, q and the carry, so after W steps the two
+banks hold k' in two Boolean shares, and the bits at and above W hold equal
+shares (zero). Each result share is written back into the bank that held its
+own input share, so a bank bit flips by q XOR c0 or by c1 and never by a bit
+of A or k'. The flops of the carry change by a value that contains r. For
+example, on P-256 the subtraction runs 512 steps after a load of one chunk and
+a tail of three.
+
+A secret load without a preparation since the previous one adds nothing and
+runs no subtraction, so bank 0 = m and bank 1 = k XOR m.
+
+Every random value of the scalar register comes from the core's rng port, as
+t and lambda do. The preparation takes rw + W / 64 words before the
+arithmetic and W / 64 after it, and the subtraction takes one word at bit 0
+of every 64 and uses its bits in turn, so a job draws rw + 3 W / 64 words for
+the scalar register (27 on P-256, P-224 and B-233, 34 on B-283). We do not
+take these bits from the dummy-row generator, because its operands show in
+the multiplier's activity. The subtraction waits for its word when the port
+is not valid, and the wait depends only on the entropy source. With the port
+always valid the draw of X0 adds W / 64 cycles to a secret job and the
+subtraction W cycles. Every control signal, address and write enable of these
+steps follows from the phase, the word and bit counters and the curve's word
+counts, and none from the data.
+
+Some values remain in the clear:
+
+* k itself, in the register file (s0) from its copy out of the staging bank
+  or its read from the key slot until the zeroize, and on the register
+  file's read port when the load reads it. The range check, the slot write
+  and signing use k there, so the scalar register masks it only as it
+  arrives. The chunk adder of the load sees k_j beside B_j.
+* t, in its own register. t alone says nothing about k, and k' is never
+  formed from it in the clear.
+* The masked AND of the subtraction forms its cross terms in the same cycle
+  as the rest of the step, so glitches in that logic cone can combine the two
+  shares of a bit. The activity trace of the top-level tests counts register
+  flips and does not see this.
+
+``test-proto-scalar`` watches every cycle of a preparation, load and
+subtraction and fails if a word of bank 0, bank 1 or the offset equals a
+nonzero word of k, t h n or k'.
 
 Key slots
 ~~~~~~~~~
@@ -623,13 +712,15 @@ point and key of one operation on one curve, with the rng port always valid.
    :header: "Curve", "Ladder slots", "Point multiplication", "ECDH", "Key load", "Signing"
    :widths: 10, 10, 16, 12, 12, 12
 
-   "P-256", "448", "141,717", "141,712", "141,588", "148,497"
-   "P-224", "416", "131,445", "131,440", "131,316", "137,425"
-   "B-233", "426", "25,571", "25,566", "25,494", "31,996"
-   "B-283", "539", "57,487", "57,481", "57,353", "67,630"
+   "P-256", "448", "148,307", "148,302", "148,168", "155,760"
+   "P-224", "416", "137,571", "137,566", "137,432", "144,144"
+   "B-233", "426", "26,091", "26,086", "26,014", "33,146"
+   "B-283", "539", "58,138", "58,132", "58,004", "68,652"
 
-Key generation takes as long as key load plus the time of its rejected
-candidates. Signing draws k and beta by rejection, so its figure holds for the
+The masked subtraction of the scalar register and the draw of its offset
+take W + W / 64 of these cycles (520 on P-256, P-224 and B-233, 650 on B-283,
+see `Masking of the blinded scalar`_). Key generation takes as long as key
+load plus the time of its rejected candidates. Signing draws k and beta by rejection, so its figure holds for the
 test's random words. On B-233 and B-283 about half of all candidates are
 rejected, because n lies just above a power of two. ``make test-core-verify-b233`` measures a B-233 verification at
 50,396 cycles.
@@ -645,7 +736,10 @@ middle of a check.
 ``test-proto-scalar`` drives the scalar register alone: exponent windows of
 p - 2 and n - 2 against the same subtraction done in the testbench (with moduli
 whose low words borrow), secret loads in two shares read bit by bit and in
-ladder mode, public pairs, and the clear.
+ladder mode, public pairs, and the clear. Its blinded loads check t h n + X
+and the rotated offset after the preparation, both shares after the masked
+subtraction against the steps of `Masking of the blinded scalar`_ worked in
+the testbench, the cycle counts, and the leak watch described there.
 
 ``test-core-p256``, ``test-core-p224`` and ``test-core-worst`` share one build of a C++ harness
 around ipk_core. The harness stages each job through the staging port with

@@ -822,6 +822,14 @@ starts:
   (lambda x : lambda) on binary curves.
 * A seed for the pseudo-random operands that keep the multiplier busy where
   the schedule has no real product.
+* Masks for the blinded scalar: 3 (wn + 1 + rw) words, an offset and a share
+  mask for the blinding and one random bit for each bit of the masked
+  subtraction that leaves k + t h n in two shares.
+
+The core holds k + t h n only in two Boolean shares and t h n only under a
+random offset, from the blinding until the zeroize, so neither appears in the
+clear in any register of the core. The scalar k itself is held in the clear in
+the core's operand registers while its job runs and is cleared with them.
 
 A 64-bit t is not enough. On B-233, P-224 and B-283 the value h n is close to a
 power of two, so t h n has long runs of equal bits and leaves 48 to 76 top bits

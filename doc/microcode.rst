@@ -251,13 +251,13 @@ Blinding, projective start and signing
 
 A secret scalar reaches the ladder as k' = k + t h n, where t is a random number of rw = ceil(wn / 2) + 1 words drawn for each job and h is the cofactor. We need the factor h because k' P = k P must hold for every P on the curve, not only for points of order n. k' is below 2^L with L = bitlen(h n) + 64 rw, so the ladder runs exactly L slots, whatever k is, and L depends on the curve only (448 on P-256, 416 on P-224, 426 on B-233, 539 on B-283).
 
-The scalar register (``ipk_proto_scalar``) forms k' itself, because the register file has no integer adder with carry and the multiplier's plain mode has no instruction. It never holds k or k' in the clear. The preparation and the load run as follows:
+The scalar register (``ipk_proto_scalar``) forms k' itself, because the register file has no integer adder with carry and the multiplier's plain mode has no instruction. It never holds t h n or k' in the clear. The preparation and the load run as follows:
 
 #. ipk_proto loads h with ``load_cofactor_i`` (word 0 of chunk 0 of the load data).
-#. A pulse on ``blind_start_i`` clears both banks and draws rw random words into t from the random-word port. The unit then forms h n in bank 0 (64 steps of shift and conditional add of n, one word a cycle), and t h n in bank 1 (64 rw steps of shift and conditional add of h n). Both are word-serial passes whose length depends only on wn. It then draws one random word for each of the wn + 1 + rw low words of bank 0, which become the mask, XORs each of them into the same word of bank 1, and sets ``slots_o`` to L.
-#. ``blind_busy_o`` falls. ipk_proto then loads k with a secret load (``load_public_i`` low), chunks in ascending order. For chunk j the unit writes bank 0 = m_j XOR mask_j and bank 1 = (k_j + T_j + c) XOR bank 0, where m_j is the mask drawn in step 2, mask_j is ``load_mask_i`` and T_j is the chunk of t h n, the XOR of the two banks. The carry c between chunks is kept XORed with a bit of t. After chunk ceil(wn / 4) - 1 the unit finishes the higher chunks with k_j = 0, one a cycle, with ``blind_busy_o`` high.
+#. A pulse on ``blind_start_i`` clears both banks and draws rw random words into t and W / 64 words of an offset, W being 64 (wn + 1 + rw). The unit then forms h n in bank 0 (64 steps of shift and conditional add of n, one word a cycle), and t h n + X in bank 1 (64 rw steps of shift and conditional add of h n, with the offset X rotating alongside), so that t h n is never held in the clear. It then draws W / 64 mask words into bank 0, XORs each of them into the same word of bank 1, and sets ``slots_o`` to L.
+#. ``blind_busy_o`` falls. ipk_proto then loads k with a secret load (``load_public_i`` low), chunks in ascending order, with the load mask on ``load_mask_i``. The unit adds k to the masked sum chunk by chunk, finishes the higher chunks with k_j = 0, one a cycle, and then subtracts X one bit a cycle with a masked carry, with ``blind_busy_o`` high. The two banks end with k + t h n in two Boolean shares. The core document describes each step (Masking of the blinded scalar).
 
-Bank 1 holds t h n in the clear only while the preparation forms it. The last step of the preparation XORs each word with the mask word it draws into bank 0, so from then until the load the two banks hold t h n in two shares, and the load adds k to their XOR. t h n is a product of random and public values and says nothing about k on its own, while the register file holds k itself in any case. The waits for random words depend only on the entropy source. The preparation takes 64 (wn + 1) + 64 rw (wn + 1 + rw) cycles of arithmetic (1,856 for wn = 4) plus the draws. A secret load without a preparation since the previous one adds nothing and masks with ``load_mask_i`` alone, so bank 0 = ``load_mask_i`` and bank 1 = k XOR ``load_mask_i``.
+The waits for random words depend only on the entropy source. The preparation takes 64 (wn + 1) + 64 rw (wn + 1 + rw) cycles of arithmetic (1,856 for wn = 4) plus the draws, and the subtraction W cycles (512 for wn = 4). A secret load without a preparation since the previous one adds nothing and masks with ``load_mask_i`` alone, so bank 0 = ``load_mask_i`` and bank 1 = k XOR ``load_mask_i``.
 
 .. csv-table:: Blinding ports of ipk_proto_scalar
    :header: "Port", "Dir", "Type", "Use"
@@ -265,8 +265,8 @@ Bank 1 holds t h n in the clear only while the preparation forms it. The last st
 
    "load_cofactor_i", "in", "logic", "With ``load_valid_i``, word 0 of the chunk is h"
    "blind_start_i", "in", "logic", "Pulse, start the preparation, after set-up and the cofactor load"
-   "rand_valid_i, rand_ready_o, rand_i", "", "rng_rsp_t", "Random words for t and the mask, taken only while the preparation wants them"
-   "blind_busy_o", "out", "logic", "Preparation or the tail of a secret load running"
+   "rand_valid_i, rand_ready_o, rand_i", "", "rng_rsp_t", "Random words for t, the offset, the mask and the subtraction, taken only while the unit wants them"
+   "blind_busy_o", "out", "logic", "Preparation, or the tail and subtraction of a secret load, running"
    "slots_o", "out", "loop_count_t", "L = bitlen(h n) + 64 rw, the ladder's call bound, valid while the unit is not busy"
    "parity_error_o", "out", "logic", "Parity error in the preparation state"
 

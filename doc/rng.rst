@@ -10,7 +10,8 @@ plain valid/ready handshake, and each word goes to exactly one core.
 ipk_rng does no arithmetic on the words. Each core draws its nonce k, its key
 d and the mask beta by rejection sampling in ipk_proto: it takes as many words
 as the group order has, clears the bits at and above bitlen(n), and draws again
-until the candidate lies in [1, n - 1]. The blinding factor, lambda and the
+until the candidate lies in [1, n - 1]. The blinding factor, the masks and the
+fresh bits of the blinded scalar's masked arithmetic, lambda and the
 dummy-operand seed are also built in the core from these words. We keep this in the core because
 the core already holds n and its compare logic, and the wait for another
 candidate depends only on entropy words.
