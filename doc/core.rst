@@ -221,9 +221,9 @@ that a prime curve runs as well.
    :header: "Curve", "Mode", "wp, wn", "h", "Point multiplication", "Signing", "Verification"
    :widths: 18, 18, 8, 5, 14, 10, 12
 
-   "secp128r1", "prime", "2, 2", "1", "60,810", "63,315", ""
-   "secp128r2", "prime", "2, 2", "4", "106,634", "109,139", ""
-   "sect163k1", "binary, fast path", "3, 3", "2", "20,997", "25,066", "33,251"
+   "secp128r1", "prime", "2, 2", "1", "62,162", "64,667", ""
+   "secp128r2", "prime", "2, 2", "4", "107,986", "110,491", ""
+   "sect163k1", "binary, fast path", "3, 3", "2", "21,452", "25,512", "32,735"
    "sect233k1", "binary, fast path", "4, 4", "4", "27,636", "34,485", "52,221"
    "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "4", "71,289", "78,057", "90,161"
    "secp521r1", "prime", "9, 9", "1", "1,512,523", "", ""
@@ -239,6 +239,11 @@ that a prime curve runs as well.
    "x^261 + x^257 + x^255 + x^254 + 1, b in GF(2^9)", "binary, Montgomery mode", "5, 4", "31,034", "152,530", "161,697", "160,747"
    "x^515 + x^511 + x^508 + x^501 + 1, b in GF(2^5)", "binary, Montgomery mode", "9, 8", "30", "648,190", "688,834", "778,075"
    "x^130 + x^3 + 1, b in GF(2^10)", "binary, fast path", "3, 2", "137,288", "21,695", "24,632", "27,523"
+
+The rows of secp128r1, secp128r2 and sect163k1 were measured with the masked
+subtraction of the scalar register. The other rows were measured before it,
+and their point multiplication and signing now take W + W / 64 cycles more
+(see `Masking of the blinded scalar`_), which has not been measured.
 
 ``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
 as OpenSSL gives it (the x^233 + x^159 + 1 curve is built in OpenSSL as in
