@@ -54,8 +54,10 @@ What runs today, checked against OpenSSL:
   order, and the affine signature compare of large-cofactor curves.
 - The secret-scalar countermeasures: the ladder runs bitlen(h n) + 64 rw
   slots on k + t h n with a fresh t of rw = ceil(wn / 2) + 1 words, starts
-  from randomized projective coordinates, holds the scalar in two Boolean
-  shares, swaps by a masked select on data, and keeps the multiplier busy with
+  from randomized projective coordinates, forms t h n under a random offset
+  and k + t h n directly in two Boolean shares (k itself is read in the clear
+  from the register file, see the known issues), swaps by a masked select on
+  data, and keeps the multiplier busy with
   dummy rows. Signing computes s = (beta k)^-1 (beta e + r (beta d)).
 - Curve set-up of loaded tables, with every constant derived in hardware and
   CURVE_INVALID for a table outside the acceptance rules (`make test-setup`).
@@ -108,7 +110,7 @@ the entropy intake has been laid out.
 | P-256 verification in one core, typical signature, dispatch to done | | 69,074 cycles | `make test-core-p256` |
 | P-256 verification in one core, 255 additions | 80,000 cycles including DMA | 74,060 cycles | `make test-core-worst` |
 | P-224 verification in one core | | 61,586 cycles | `make test-core-p224` |
-| Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 147,787, P-224 137,051, B-233 25,571, B-283 57,488 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
+| Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 148,307, P-224 137,571, B-233 26,091, B-283 58,138 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle; the whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
