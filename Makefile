@@ -13,7 +13,7 @@ export BUILD VERILATOR
 # UNOPTFLAT. That warning is about simulation speed only, and make lint still checks for it.
 # make COVERAGE=1 test coverage builds them in; plain make test builds without them.
 COVERAGE ?= 0
-COVERAGE_FLAGS ?= $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -Wno-UNOPTFLAT)
+COVERAGE_FLAGS ?= $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -Wno-UNOPTFLAT dv/cover/coverage.vlt)
 COVERAGE_DIR := $(BUILD)/coverage
 coverage_file = $(if $(COVERAGE_FLAGS),+verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat)
 
@@ -84,7 +84,7 @@ signoff:
 
 # Tests that simulate no RTL of rtl/, or only the side-channel trace model, write no coverage data
 UNCOVERED_TESTS := test-curve-rom test-model test-regs test-seq-ucode test-top-harness test-top-activity-trace \
-  $(addprefix test-top-trace-hash-,$(SCA_CURVES)) test-top-dom test-top-dom-planted test-core-sign-mask \
+  $(addprefix test-top-trace-hash-,$(SCA_CURVES)) $(SCA_HASH_SHORT) test-top-dom test-top-dom-planted test-core-sign-mask \
   test-core-ladder-slots
 
 # Merges the data files of the last make test and runs no test itself

@@ -113,8 +113,8 @@ TOP_TEST_TARGETS += $(SCA_TESTS) $(SCA_SIGNOFF)
 # Three nine-word ladders take test-top-loaded-wide-nine to 3.1 million cycles
 TOP_SIGNOFF := test-top-loaded-wide-nine $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
-# Cover points, bound into this model only
-COVER_SOURCES := $(if $(COVERAGE_FLAGS),$(sort $(wildcard dv/cover/*.sv)))
+# Cover points, bound into this model only, and no counters in the four cores (dv/cover/top.vlt)
+COVER_SOURCES := $(if $(COVERAGE_FLAGS),$(sort $(wildcard dv/cover/*.sv)) dv/cover/top.vlt)
 TOP_SOURCES := dv/top/main.cc $(wildcard dv/top/test_*.cc)
 
 TOP_TRACE_SIM := $(TOP_BUILD)/trace/Vipk_top_trace
