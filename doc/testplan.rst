@@ -442,54 +442,6 @@ so the figures can be high by as much. A first clean-clone run of
 to the end and passed in 56 minutes on eight cores, with 387 CPU-minutes in
 all, which the per-test figures above do not yet break down.
 
-``make COVERAGE=1 test coverage`` collects coverage from one run of the
-suite. With ``COVERAGE=1`` every Verilator build of a unit or top-level test
-gets the flags of the make variable ``COVERAGE_FLAGS`` (``--coverage-line
---coverage-user``), and every run writes its own data file,
-``$(BUILD)/coverage/<test>.dat``.
-``make coverage`` runs no test. It merges the files with ``verilator_coverage
---write``, prints the figures of every module and the cover points, and fails
-when a data file is missing, when a line of the merged data is not understood,
-or when a figure is below 90% or a cover point is missed without a line in
-dv/known_issues.txt. The side-channel trace model (test-top-trace-hash,
-test-top-dom, test-core-sign-mask, test-core-ladder-slots) and the mutant
-copies are built without the counters, and the tests that simulate no RTL
-write no data either. The Makefile lists these tests. A plain ``make test``
-builds every model without the counters, and CI runs it that way. The
-counters keep Verilator from splitting some bit-sliced adders, so the flags
-also turn off the UNOPTFLAT warning, which ``make lint`` still checks.
-
-Verilator tells line and branch points apart by their type. A line point
-(``t=line``) counts one block of statements, such as a process body, each arm
-of an ``if`` with an ``else`` and each case item. A branch point
-(``t=branch``) counts one arm of an ``if`` without an ``else`` (the missing
-arm is a point of its own) or of a conditional operator. ``make coverage``
-reports the two kinds separately, per module and in total, over the files of
-rtl/ only. A point is hit when any instance of its module hit it in any test.
-The exclusions are listed with their reasons in dv/coverage_exclusions.txt:
-the two generated ROMs and every ``ifndef SYNTHESIS`` block, which holds a
-module's assertions.
-
-The cover points are SVA ``cover property`` statements in dv/cover/, one bind
-module per area, bound into the top-level model only. Verilator counts them
-with ``--coverage-user``, and each is reported as hit or missed under the name
-``cover-<module>.<label>``.
-
-``make coverage`` has not yet run over a whole ``make test``, so this section
-gives no figures and no list of missed points yet (see dv/known_issues.txt).
-
-.. csv-table:: Cover points
-   :header: "File", "Bound into", "Points"
-   :widths: 22, 14, 52
-
-   "ipk_proto_cover.sv", "ipk_proto", "Every operation on every ROM curve and on a loaded curve, every operation on each field type (prime, binary fast path, binary Montgomery), field word counts 2 to 9 of prime and binary curves and order word counts 2 to 9, each completed with OK. Ring abort and key zeroize against the queued job and each phase of the running job (header and set-up, operand copies, random draw, routine call, key slot access, scalar load and blinding, result store, finish). An entropy failure against an idle core, a public job and each phase of a secret job"
-   "ipk_sched_cover.sv", "ipk_sched", "A ring full, a ring empty, a full completion queue, ring abort of an idle ring, during a fetch and against each state of the job table (staging, staged, dispatched, done, writing), key zeroize against each state of the job table"
-   "ipk_sched_comp_cover.sv", "ipk_sched_comp", "Every status code in a completion record, a completion record that meets a bus error"
-   "ipk_sched_front_cover.sv", "ipk_sched_front", "Every cause of BAD_DESCRIPTOR, KEY_POLICY at the descriptor check, a descriptor read error, a curve header outside the window, with a read error or invalid, and each range check failing"
-   "ipk_dma_rd_cover.sv", "ipk_dma_rd", "Eight reads outstanding, and a ninth burst waiting"
-   "ipk_keys_cover.sv", "ipk_keys", "Every change of slot state (empty to pending, pending to valid, pending to empty, valid to pending, valid to empty), zeroize of one slot and of all, a zeroize during a sweep, a refused reservation"
-   "ipk_top_cover.sv", "ipk_top", "Reset while a register access, a memory read, a memory write or an entropy transfer is under way, while the key sweep runs and while a core is busy, and a register access in the first cycle after the block leaves reset"
-
 ``make mutants`` runs the mutant proofs of ``make mutant-proofs`` and then
 ``scripts/mutants run``, which applies each row of ``dv/mutants.tsv`` to its
 own copy of the tree and runs the tests named in the row. A row is killed when
@@ -546,6 +498,151 @@ unused. Rows 15 and 22 were waived before their proofs were written.
 Coverage
 --------
 
-``make coverage`` is planned. It will collect line
-and branch coverage over the unit and top-level tests with a goal of 90%, give
-a reason for every exclusion, and report the cover points of the tables above.
+``make COVERAGE=1 test coverage`` collects coverage from one run of the
+suite, so that CI needs no second run. With ``COVERAGE=1`` every Verilator
+build of a unit or top-level test gets the flags of the make variable
+``COVERAGE_FLAGS``, and every run writes its own data file,
+``$(BUILD)/coverage/<test>.dat``. The flags are ``--coverage-line``, which
+counts lines and branches, and ``--coverage-user``, which counts the cover
+points. Toggle coverage is not collected. The counters keep Verilator from
+splitting some bit-sliced adders, so the flags also turn off the UNOPTFLAT
+warning, which ``make lint`` still checks. A plain ``make test`` builds every
+model without the counters.
+
+Two Verilator configuration files decide where counters go. The first,
+dv/cover/coverage.vlt, is part of ``COVERAGE_FLAGS`` and leaves out the two
+generated ROMs. The second, dv/cover/top.vlt, is read by the top-level model
+only and turns the counters off for every file of rtl/core/. The core's units
+are therefore counted from their own unit tests and from the core-level tests
+(``test-core-*``, test-setup, test-seq-units and the like), and a core line that
+only a top-level test reaches (an abort, a zeroize or an entropy failure
+against a running job, for example) counts as missed. We accept that because
+four instrumented cores would make the top-level model several times larger.
+With top.vlt, the top-level model verilates to 55.1 MB of C++ against
+52.3 MB without counters. The cover points bound into ``ipk_proto`` sit in
+dv/cover/ and are still counted in the top-level model. The side-channel trace
+model (test-top-trace-hash, test-top-dom, test-core-sign-mask,
+test-core-ladder-slots) and the mutant copies are built without counters, and
+the tests that simulate no RTL write no data. The Makefile lists these tests
+in ``UNCOVERED_TESTS``.
+
+``make coverage`` runs no test. It merges the data files with
+``verilator_coverage --write``, prints the line and branch figures of every
+module and in total, prints each cover point as hit or missed, and fails when
+a data file is missing, when a line of the merged data is not understood, or
+when a figure is below 90% or a cover point is missed without a line in
+dv/known_issues.txt. A listed figure or point is printed as KNOWN and does not
+fail the run, in the same way as a listed test in ``make test``.
+
+Verilator tells line and branch points apart by their type. A line point
+(``t=line``) counts one block of statements, such as a process body, each arm
+of an ``if`` with an ``else`` and each case item. A branch point
+(``t=branch``) counts one arm of an ``if`` without an ``else`` (the missing
+arm is a point of its own) or of a conditional operator. The figures cover
+the files of rtl/ only. A point is hit when any instance of its module hit it
+in any test. The exclusions are listed with their reasons in
+dv/coverage_exclusions.txt: the two generated ROMs and every ``ifndef
+SYNTHESIS`` block, which holds a module's assertions.
+
+The cover points are SVA ``cover property`` statements in dv/cover/, one bind
+module per unit, bound into the top-level model only. Each is reported as hit
+or missed under the name ``cover-<unit>.<label>``, for example
+``cover-ipk_dma_rd.reads_outstanding_8``.
+
+.. csv-table:: Cover points
+   :header: "File", "Bound into", "Points"
+   :widths: 22, 14, 52
+
+   "ipk_proto_cover.sv", "ipk_proto", "Every operation on every ROM curve and on a loaded curve, every operation on each field type (prime, binary fast path, binary Montgomery), field word counts 2 to 9 of prime and binary curves and order word counts 2 to 9, each completed with OK. Ring abort and key zeroize against the queued job and each phase of the running job (header and set-up, operand copies, random draw, routine call, key slot access, scalar load and blinding, result store, finish). An entropy failure against an idle core, a public job and each phase of a secret job"
+   "ipk_sched_cover.sv", "ipk_sched", "A ring full, a ring empty, a full completion queue, ring abort of an idle ring, during a fetch and against each state of the job table (staging, staged, dispatched, done, writing), key zeroize against each state of the job table"
+   "ipk_sched_comp_cover.sv", "ipk_sched_comp", "Every status code in a completion record, a completion record that meets a bus error"
+   "ipk_sched_front_cover.sv", "ipk_sched_front", "Every cause of BAD_DESCRIPTOR, KEY_POLICY at the descriptor check, a descriptor read error, a curve header outside the window, with a read error or invalid, and each range check failing"
+   "ipk_dma_rd_cover.sv", "ipk_dma_rd", "Eight reads outstanding, and a ninth burst waiting"
+   "ipk_keys_cover.sv", "ipk_keys", "Every change of slot state (empty to pending, pending to valid, pending to empty, valid to pending, valid to empty), zeroize of one slot and of all, a zeroize during a sweep, a refused reservation"
+   "ipk_top_cover.sv", "ipk_top", "Reset while a register access, a memory read, a memory write or an entropy transfer is under way, while the key sweep runs and while a core is busy, and a register access in the first cycle after the block leaves reset"
+
+Results
+~~~~~~~
+
+No run of ``make COVERAGE=1 test coverage`` has covered the whole suite yet.
+On the shared machine the instrumented tests were run in two parts, the unit
+and core-level tests with one job and the top-level tests with two, and the
+run was stopped when 49 of the 93 tests that write coverage data had ended.
+dv/known_issues.txt names the tests that did not run. Over those 49 data files
+``scripts/coverage`` gives 1,089 of 1,154 line points (94.4%) and 1,243 of
+1,332 branch points (93.3%), and 83 of the 165 cover points are hit. The
+modules below 90% are listed in dv/known_issues.txt. Most of them are units of
+``ipk_proto`` whose loaded-curve tests (test-setup, test-core-loaded and
+``test-core-loaded-ops-*``) had not run, and most missed cover points belong to
+top-level tests that had not run either, so the missed points are not yet
+listed one by one and ``make coverage`` fails on them.
+
+.. csv-table:: Line and branch points of the partial run
+   :header: "Module", "Lines hit", "Line %", "Branches hit", "Branch %"
+   :widths: 30, 14, 10, 14, 10
+
+   "ipk_alu", "38 of 38", "100.0", "42 of 42", "100.0"
+   "ipk_alu_fold", "2 of 2", "100.0", "5 of 6", "83.3"
+   "ipk_alu_fold_narrow", "4 of 4", "100.0", "4 of 4", "100.0"
+   "ipk_alu_setup", "15 of 15", "100.0", "14 of 14", "100.0"
+   "ipk_alu_squarer", "5 of 5", "100.0", "4 of 4", "100.0"
+   "ipk_chk", "22 of 24", "91.7", "23 of 24", "95.8"
+   "ipk_clock_gate", "1 of 1", "100.0", "2 of 2", "100.0"
+   "ipk_dma_rd", "6 of 6", "100.0", "28 of 28", "100.0"
+   "ipk_dma_split", "5 of 5", "100.0", "14 of 14", "100.0"
+   "ipk_dma_wr", "9 of 9", "100.0", "22 of 22", "100.0"
+   "ipk_fifo", "7 of 7", "100.0", "9 of 10", "90.0"
+   "ipk_host", "68 of 68", "100.0", "35 of 40", "87.5"
+   "ipk_host_axil", "9 of 9", "100.0", "26 of 28", "92.9"
+   "ipk_keys", "18 of 18", "100.0", "32 of 32", "100.0"
+   "ipk_keys_sweep", "8 of 8", "100.0", "6 of 6", "100.0"
+   "ipk_mul", "49 of 49", "100.0", "42 of 42", "100.0"
+   "ipk_mul_acc", "19 of 19", "100.0", "24 of 24", "100.0"
+   "ipk_mul_adder", "2 of 2", "100.0", "0 of 0", "100.0"
+   "ipk_mul_compressor", "2 of 2", "100.0", "4 of 4", "100.0"
+   "ipk_mul_ctx", "42 of 42", "100.0", "52 of 52", "100.0"
+   "ipk_mul_lfsr", "7 of 7", "100.0", "4 of 4", "100.0"
+   "ipk_mul_out", "18 of 18", "100.0", "30 of 30", "100.0"
+   "ipk_mul_row", "24 of 25", "96.0", "10 of 10", "100.0"
+   "ipk_mul_setup", "19 of 19", "100.0", "24 of 24", "100.0"
+   "ipk_proto", "4 of 4", "100.0", "4 of 4", "100.0"
+   "ipk_proto_copy", "19 of 19", "100.0", "25 of 26", "96.2"
+   "ipk_proto_ctrl", "82 of 84", "97.6", "65 of 74", "87.8"
+   "ipk_proto_path", "45 of 45", "100.0", "29 of 30", "96.7"
+   "ipk_proto_scalar", "42 of 43", "97.7", "80 of 80", "100.0"
+   "ipk_proto_setup", "37 of 38", "97.4", "53 of 62", "85.5"
+   "ipk_proto_stage", "8 of 8", "100.0", "12 of 12", "100.0"
+   "ipk_proto_steps", "7 of 7", "100.0", "3 of 6", "50.0"
+   "ipk_proto_steps_secret_binary", "28 of 29", "96.6", "21 of 26", "80.8"
+   "ipk_proto_steps_secret_prime", "28 of 28", "100.0", "20 of 20", "100.0"
+   "ipk_proto_steps_sign", "28 of 28", "100.0", "14 of 14", "100.0"
+   "ipk_proto_steps_verify", "27 of 27", "100.0", "2 of 4", "50.0"
+   "ipk_proto_steps_verify_binary", "27 of 27", "100.0", "2 of 4", "50.0"
+   "ipk_ram_1p", "1 of 1", "100.0", "4 of 4", "100.0"
+   "ipk_ram_2p", "2 of 2", "100.0", "4 of 4", "100.0"
+   "ipk_reset_sync", "1 of 1", "100.0", "2 of 2", "100.0"
+   "ipk_rf", "7 of 7", "100.0", "12 of 12", "100.0"
+   "ipk_rng", "16 of 16", "100.0", "14 of 14", "100.0"
+   "ipk_sched", "30 of 30", "100.0", "39 of 40", "97.5"
+   "ipk_sched_arb", "11 of 11", "100.0", "17 of 18", "94.4"
+   "ipk_sched_comp", "21 of 22", "95.5", "52 of 56", "92.9"
+   "ipk_sched_decode", "2 of 2", "100.0", "20 of 20", "100.0"
+   "ipk_sched_dispatch", "38 of 40", "95.0", "45 of 48", "93.8"
+   "ipk_sched_front", "56 of 58", "96.6", "80 of 86", "93.0"
+   "ipk_sched_range", "12 of 12", "100.0", "10 of 10", "100.0"
+   "ipk_sched_ring", "11 of 11", "100.0", "24 of 24", "100.0"
+   "ipk_sched_rom", "6 of 6", "100.0", "8 of 8", "100.0"
+   "ipk_seq", "44 of 47", "93.6", "31 of 34", "91.2"
+   "ipk_seq_operand", "20 of 21", "95.2", "48 of 48", "100.0"
+   "total", "1089 of 1154", "94.4", "1243 of 1332", "93.3"
+
+The counters cost little to build and about a third at run time. The
+instrumented top-level model took 1,233 CPU-seconds to build (user and
+system) against 1,092 without counters, and four top-level tests
+(test-top-bounds-bus, -op-errors, -arbitration and -bounds-context) took
+124.9 CPU-seconds together against 93.2 without counters, or 1.34 times. The
+instrumented core model of ``test-core-*`` took 503 CPU-seconds to build, and
+verilates to 15.3 MB of C++ against 12.2 MB without counters. The cover
+points are evaluated in every cycle of each core and may account for much of
+the top-level slowdown, which has not been measured apart.
+test-sched fails only when built with counters (see the known issues).
