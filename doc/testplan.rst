@@ -567,15 +567,15 @@ Results
 No run of ``make COVERAGE=1 test coverage`` has covered the whole suite yet.
 On the shared machine the instrumented tests were run in two parts, the unit
 and core-level tests with one job and the top-level tests with two, and the
-run was stopped when 49 of the 93 tests that write coverage data had ended.
-dv/known_issues.txt names the tests that did not run. Over those 49 data files
-``scripts/coverage`` gives 1,089 of 1,154 line points (94.4%) and 1,243 of
-1,332 branch points (93.3%), and 83 of the 165 cover points are hit. The
-modules below 90% are listed in dv/known_issues.txt. Most of them are units of
-``ipk_proto`` whose loaded-curve tests (test-setup, test-core-loaded and
-``test-core-loaded-ops-*``) had not run, and most missed cover points belong to
-top-level tests that had not run either, so the missed points are not yet
-listed one by one and ``make coverage`` fails on them.
+run was stopped when 55 of the 97 tests that write coverage data had ended.
+dv/known_issues.txt names the tests that did not run. Over those 55 data files
+``scripts/coverage`` gives 1,138 of 1,154 line points (98.6%) and 1,279 of
+1,332 branch points (96.0%), and 89 of the 165 cover points are hit. The
+seven module figures below 90% are listed in dv/known_issues.txt. Five of them
+are units of ``ipk_proto`` whose loaded-curve tests (``test-core-loaded-ops-*``)
+had not run. Most missed cover points belong to top-level tests that had not
+run either, so the missed points are not yet listed one by one and ``make
+coverage`` fails on them.
 
 .. csv-table:: Line and branch points of the partial run
    :header: "Module", "Lines hit", "Line %", "Branches hit", "Branch %"
@@ -607,10 +607,12 @@ listed one by one and ``make coverage`` fails on them.
    "ipk_mul_setup", "19 of 19", "100.0", "24 of 24", "100.0"
    "ipk_proto", "4 of 4", "100.0", "4 of 4", "100.0"
    "ipk_proto_copy", "19 of 19", "100.0", "25 of 26", "96.2"
-   "ipk_proto_ctrl", "82 of 84", "97.6", "65 of 74", "87.8"
+   "ipk_proto_ctrl", "83 of 84", "98.8", "67 of 74", "90.5"
+   "ipk_proto_derive", "69 of 69", "100.0", "62 of 64", "96.9"
    "ipk_proto_path", "45 of 45", "100.0", "29 of 30", "96.7"
+   "ipk_proto_random", "8 of 9", "88.9", "12 of 12", "100.0"
    "ipk_proto_scalar", "42 of 43", "97.7", "80 of 80", "100.0"
-   "ipk_proto_setup", "37 of 38", "97.4", "53 of 62", "85.5"
+   "ipk_proto_setup", "38 of 38", "100.0", "60 of 62", "96.8"
    "ipk_proto_stage", "8 of 8", "100.0", "12 of 12", "100.0"
    "ipk_proto_steps", "7 of 7", "100.0", "3 of 6", "50.0"
    "ipk_proto_steps_secret_binary", "28 of 29", "96.6", "21 of 26", "80.8"
@@ -634,7 +636,7 @@ listed one by one and ``make coverage`` fails on them.
    "ipk_sched_rom", "6 of 6", "100.0", "8 of 8", "100.0"
    "ipk_seq", "44 of 47", "93.6", "31 of 34", "91.2"
    "ipk_seq_operand", "20 of 21", "95.2", "48 of 48", "100.0"
-   "total", "1089 of 1154", "94.4", "1243 of 1332", "93.3"
+   "total", "1138 of 1154", "98.6", "1279 of 1332", "96.0"
 
 The counters cost little to build and about a third at run time. The
 instrumented top-level model took 1,233 CPU-seconds to build (user and
