@@ -14,6 +14,12 @@ export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl
 export VERILOG_DEFINES  = -D IPK_ASIC
 export SDC_FILE         = $(SYN_DIR)/constraint.sdc
 
+# ipk_sched is past 40,000 cells at full size, so it is laid out with two cores and
+# four rings. slang sets the top's configuration struct from this Tcl dictionary.
+ifeq ($(SYN_TOP),ipk_sched)
+export VERILOG_TOP_PARAMS = Cfg {'{num_cores:2,num_rings:4,num_contexts:16,num_key_slots:32,max_words:9,rf_entries:32,staging_words:256,ucode_depth:1024,axi_addr_width:40,axi_id_width:4,reg_addr_width:16}}
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
@@ -38,13 +44,23 @@ export CORE_MARGIN       = 20
 export PDN_TCL           = $(SYN_DIR)/pdn.tcl
 
 # The key slot macro with its 40 um halos is 864 um wide, more than the core that
-# 45% utilization gives ipk_keys, so the blocks with macros get a fixed die.
+# 45% utilization gives ipk_keys, so the blocks with macros get a fixed die. So do
+# the blocks whose ports need more pin positions than that core's edge offers.
 ifeq ($(SYN_TOP),ipk_keys)
-export DIE_AREA  = 0 0 1000 800
-export CORE_AREA = 20 20 980 780
+export DIE_AREA  = 0 0 1200 1000
+export CORE_AREA = 20 20 1180 980
+else ifeq ($(SYN_TOP),ipk_host)
+export DIE_AREA  = 0 0 1200 1200
+export CORE_AREA = 20 20 1180 1180
 else ifeq ($(SYN_TOP),ipk_dma)
 export DIE_AREA  = 0 0 1300 1300
 export CORE_AREA = 20 20 1280 1280
+else ifeq ($(SYN_TOP),ipk_sched)
+export DIE_AREA  = 0 0 1100 1100
+export CORE_AREA = 20 20 1080 1080
+else ifeq ($(SYN_TOP),ipk_seq)
+export DIE_AREA  = 0 0 900 900
+export CORE_AREA = 20 20 880 880
 else
 export CORE_UTILIZATION = 45
 endif
@@ -54,6 +70,13 @@ endif
 # 0.2 ns on top, hold repair reached its limit of buffers (a fifth of the cells)
 # on the entropy intake, so we repair to 0.05 ns and sign off at zero.
 export HOLD_SLACK_MARGIN = 0.05
+
+# On the key slots, global routing ended with an overflow of 95 (of 798,608 tracks)
+# along the pin edge and at the macro's corner, so there it hands its overflow on to
+# detailed routing, whose violation count is the one we sign off on.
+ifeq ($(SYN_TOP),ipk_keys)
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
+endif
 
 # Layout figures for the report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
