@@ -50,7 +50,7 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%: synth-check
 # as its own top, one block after another, then the layout report.
 PNR_WORK ?= $(abspath $(BUILD))/pnr
 PNR_THREADS ?= 2
-PNR_BLOCKS := ipk_rng ipk_keys ipk_host ipk_dma ipk_sched
+PNR_BLOCKS := ipk_rng ipk_keys ipk_host ipk_dma ipk_sched ipk_seq ipk_chk
 
 .PHONY: $(addprefix pnr-,$(PNR_BLOCKS)) pnr-report
 
@@ -72,3 +72,49 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: synth-check
 	  WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_THREADS) finish > $(PNR_WORK)/$*.log 2>&1 \
 	  || { tail -30 $(PNR_WORK)/$*.log; exit 1; }
 	@python3 syn/report.py --layout $(PNR_WORK) $*
+
+# make netlist-x and make netlist-test: the top-level netlist of make synth in simulation.
+# netlist-x starts it from X in Icarus with the PDK's cell models and an idle box for each
+# core. netlist-test gives it Yosys's functions of the Liberty cells and the cores' RTL,
+# and runs it under the top-level harness in Verilator.
+GATE_WORK ?= $(abspath $(BUILD))/gate
+GATE_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GATE_RAMS = $(foreach m,$(SRAM_MACROS),$(SYN_SRAM)/verilog/$(m).v) \
+  $(SYN_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  $(SYN_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+GATE_RAM_LIBS = $(foreach m,$(SRAM_MACROS),$(SYN_SRAM)/lib/$(m)_typ_1p20V_25C.lib)
+GATE_SIM := $(GATE_WORK)/test/Vipk_top_gate
+GATE_BOXED = read_liberty -lib $(SYN_SLOW_LIBS); read_verilog $(call syn_netlist,ipk_top); \
+  chtype -set ipk_core t:ipk_core$$*
+GATE_FUNCTIONS = read_liberty -ignore_miss_func $(SYN_PLATFORM)/lib/sg13g2_stdcell_typ_1p20V_25C.lib; \
+  read_liberty -lib $(GATE_RAM_LIBS); read_verilog $(call syn_netlist,ipk_top); \
+  chtype -set ipk_core t:ipk_core$$*; hierarchy -top ipk_top; flatten; opt_clean
+
+.PHONY: netlist-x netlist-test
+
+$(GATE_WORK)/top_boxed.v: $(call syn_netlist,ipk_top)
+	@mkdir -p $(GATE_WORK)
+	$(YOSYS) -q -l $(GATE_WORK)/top_boxed.log -p '$(GATE_BOXED); write_verilog -noattr $@'
+
+# Icarus's warnings about the cells' timing paths are kept in the log
+netlist-x: $(GATE_WORK)/top_boxed.v
+	iverilog -g2005 -DFUNCTIONAL -s tb_reset_x -o $(GATE_WORK)/reset_x.vvp dv/gate/tb_reset_x.v $< dv/gate/ipk_core_box.v \
+	  $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_RAMS) 2> $(GATE_WORK)/reset_x_build.log
+	vvp -n $(GATE_WORK)/reset_x.vvp > $(GATE_WORK)/reset_x.log
+	python3 dv/gate/check_reset_x.py $(GATE_WORK)/reset_x.log
+
+$(GATE_WORK)/top_cells.v: $(call syn_netlist,ipk_top)
+	@mkdir -p $(GATE_WORK)
+	$(YOSYS) -q -l $(GATE_WORK)/top_cells.log -p '$(GATE_FUNCTIONS); write_verilog -noattr $@'
+
+# The model is compiled without optimization. At -Os its C++ had compiled 4 of its 79 files
+# after 25 minutes on the shared machine.
+$(GATE_SIM): $(GATE_WORK)/top_cells.v dv/gate/test_gate.cc $(TOP_HEADERS) $(MODEL_LIB) $(TOP_RTL)
+	$(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style -DFUNCTIONAL \
+	  -Irtl rtl/lint/waivers.vlt $< -f rtl/ipk_core.f $(GATE_RAMS) --top-module ipk_top \
+	  -Mdir $(GATE_WORK)/test -o Vipk_top_gate -j $(JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  -CFLAGS "$(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
+	  -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto" dv/gate/test_gate.cc
+
+netlist-test: $(GATE_SIM)
+	$(GATE_SIM) +seed=160 +verilator+rand+reset+2 > $(GATE_WORK)/test.log 2>&1; status=$$?; tail -3 $(GATE_WORK)/test.log; exit $$status
