@@ -107,8 +107,8 @@ $(GATE_WORK)/top_cells.v: $(call syn_netlist,ipk_top)
 	@mkdir -p $(GATE_WORK)
 	$(YOSYS) -q -l $(GATE_WORK)/top_cells.log -p '$(GATE_FUNCTIONS); write_verilog -noattr $@'
 
-# The model is compiled without optimization. At -Os its C++ had compiled 4 of its 79 files
-# after 25 minutes on the shared machine.
+# The model's C++ (about 190 MB) is compiled without optimization to shorten its build,
+# which is slow enough as it is.
 $(GATE_SIM): $(GATE_WORK)/top_cells.v dv/gate/test_gate.cc $(TOP_HEADERS) $(MODEL_LIB) $(TOP_RTL)
 	$(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style -DFUNCTIONAL \
 	  -Irtl rtl/lint/waivers.vlt $< -f rtl/ipk_core.f $(GATE_RAMS) --top-module ipk_top \
