@@ -1,5 +1,4 @@
 # Equivalence proofs of surviving mutants, each rebuilt from dv/mutants.tsv
-EQY ?= eqy
 SBY ?= sby
 EQUIV := $(BUILD)/equiv
 PROOFS := formal/mutants
@@ -10,21 +9,35 @@ PROOFS := formal/mutants
 mutant-proofs: mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older \
   mutant-proof-random-abort mutant-proof-scalar-borrow
 
-# Row 5, ipk_keys
+# Row 5, ipk_keys. Both copies are renamed so that one miter holds them, and the reach task
+# must find its cover, so a proof of two identical copies fails.
 mutant-proof-keys-stale:
 	rm -rf $(EQUIV)/keys_stale
-	$(PROOFS)/mutate 5 $(EQUIV)/keys_stale rtl/common/ipk_ram_1p.sv=$(PROOFS)/ipk_ram_1p_box.sv
-	cp $(PROOFS)/keys_stale.eqy $(EQUIV)/keys_stale/
-	cd $(EQUIV)/keys_stale && $(EQY) -f -j $(JOBS) keys_stale.eqy > eqy.log 2>&1; \
-	  tail -n 3 eqy.log; grep -q 'DONE (PASS, rc=0)' eqy.log
+	$(PROOFS)/mutate 5 $(EQUIV)/keys_stale
+	cp $(PROOFS)/keys_stale.sby $(PROOFS)/ipk_keys_stale_miter.sv $(PROOFS)/ipk_ram_1p_box.sv rtl/ipk_pkg.sv \
+	  rtl/top/ipk_keys_sweep.sv $(EQUIV)/keys_stale/
+	sed 's/^module ipk_keys$$/module ipk_keys_gold/' rtl/top/ipk_keys.sv > $(EQUIV)/keys_stale/ipk_keys_gold.sv
+	sed 's/^module ipk_keys$$/module ipk_keys_gate/' $(EQUIV)/keys_stale/ipk_keys.sv > $(EQUIV)/keys_stale/ipk_keys_gate.sv
+	grep -q '^module ipk_keys_gold$$' $(EQUIV)/keys_stale/ipk_keys_gold.sv
+	grep -q '^module ipk_keys_gate$$' $(EQUIV)/keys_stale/ipk_keys_gate.sv
+	cd $(EQUIV)/keys_stale && $(SBY) -j $(JOBS) -f keys_stale.sby > sby.log 2>&1; \
+	  grep 'DONE' sby.log; \
+	  for task in miter reach; do grep -q '^PASS' keys_stale_$$task/status || exit 1; done
 
-# Row 10, ipk_alu
+# Row 10, ipk_alu. Both copies are renamed so that one miter holds them, and the reach task
+# must find its cover, so a proof of two identical copies fails.
 mutant-proof-alu-square:
 	rm -rf $(EQUIV)/alu_square
-	$(PROOFS)/mutate 10 $(EQUIV)/alu_square rtl/core/ipk_alu_squarer.sv=$(PROOFS)/ipk_alu_squarer_box.sv
-	cp $(PROOFS)/alu_square.eqy $(PROOFS)/ipk_alu_observed.sv $(EQUIV)/alu_square/
-	cd $(EQUIV)/alu_square && $(EQY) -f -j $(JOBS) alu_square.eqy > eqy.log 2>&1; \
-	  tail -n 3 eqy.log; grep -q 'DONE (PASS, rc=0)' eqy.log
+	$(PROOFS)/mutate 10 $(EQUIV)/alu_square
+	cp $(PROOFS)/alu_square.sby $(PROOFS)/ipk_alu_square_miter.sv $(PROOFS)/ipk_alu_squarer_box.sv rtl/ipk_pkg.sv \
+	  rtl/core/ipk_alu_setup.sv rtl/core/ipk_alu_fold.sv rtl/core/ipk_alu_fold_narrow.sv $(EQUIV)/alu_square/
+	sed 's/^module ipk_alu$$/module ipk_alu_gold/' rtl/core/ipk_alu.sv > $(EQUIV)/alu_square/ipk_alu_gold.sv
+	sed 's/^module ipk_alu$$/module ipk_alu_gate/' $(EQUIV)/alu_square/ipk_alu.sv > $(EQUIV)/alu_square/ipk_alu_gate.sv
+	grep -q '^module ipk_alu_gold$$' $(EQUIV)/alu_square/ipk_alu_gold.sv
+	grep -q '^module ipk_alu_gate$$' $(EQUIV)/alu_square/ipk_alu_gate.sv
+	cd $(EQUIV)/alu_square && $(SBY) -j $(JOBS) -f alu_square.sby > sby.log 2>&1; \
+	  grep 'DONE' sby.log; \
+	  for task in miter reach; do grep -q '^PASS' alu_square_$$task/status || exit 1; done
 
 # Row 15, ipk_mul. The lemma runs on the original, and the miter on both copies renamed. The
 # reach task must find its cover, so a vacuous miter proof fails.
