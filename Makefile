@@ -92,7 +92,7 @@ coverage:
 	scripts/coverage $(COVERAGE_DIR) dv/coverage_exclusions.txt dv/known_issues.txt \
 	  $(filter-out $(UNCOVERED_TESTS),$(TESTS))
 
-# Survivors proved equivalent in dv/mutants_proved.tsv are proved again first.
+# Survivors proved in dv/mutants_proved.tsv are proved again first and run no test.
 # The mutant copies are built without coverage counters.
 mutants: mutant-proofs
 	COVERAGE_FLAGS= scripts/mutants run

@@ -504,6 +504,15 @@ in dv/known_issues.txt, without a verdict, gone and not building. It fails on
 a survivor that is not proved, waived or listed, on a row without a verdict,
 and when more than two rows are waived.
 
+A row that ``dv/mutants_proved.tsv`` names is applied and linted but runs no
+test, because ``make mutants`` has just proved it again. The other rows run
+their tests in the order of the table and stop at the first failure, so each
+row names first a test that kills it. The copies live under
+``build/mutants/<row>`` and compile through ccache like the tree itself
+(``.ci/run`` sets ``OBJCACHE=ccache`` and puts ``CCACHE_BASEDIR`` at the top of
+the tree), so a copy compiles again only the C++ of the modules that its fault
+changes.
+
 Rows 1 to 36 were drawn by ``scripts/mutants draw`` unit by unit. None has
 been redrawn and no fault has been rewritten. When an RTL change moves a line,
 ``scripts/mutants relocate`` gives the row the number at which its unchanged
@@ -525,8 +534,8 @@ would pick another operator for the new line.
    :header: "Row", "Unit", "Fault", "Outcome"
    :widths: 6, 12, 40, 42
 
-   "5", "ipk_keys", "``pipe_stale`` reset to one", "proved equivalent, eqy (``make mutant-proof-keys-stale``)"
-   "10", "ipk_alu", "``out_square`` reset to one", "proved equivalent, eqy (``make mutant-proof-alu-square``)"
+   "5", "ipk_keys", "``pipe_stale`` reset to one", "proved equivalent, SymbiYosys miter (``make mutant-proof-keys-stale``)"
+   "10", "ipk_alu", "``out_square`` reset to one", "proved equivalent, SymbiYosys miter (``make mutant-proof-alu-square``)"
    "15", "ipk_mul", "``older`` set to one by a zeroize", "proved equivalent, SymbiYosys lemma and miter (``make mutant-proof-mul-older``)"
    "22", "ipk_proto", "``borrow_p_q`` reset to one", "proved equivalent, SymbiYosys miter (``make mutant-proof-scalar-borrow``)"
    "32", "ipk_proto", "``modulus_q`` set to ones by an abort", "proved equivalent, SymbiYosys miter (``make mutant-proof-random-abort``)"
