@@ -506,12 +506,21 @@ and when more than two rows are waived.
 
 A row that ``dv/mutants_proved.tsv`` names is applied and linted but runs no
 test, because ``make mutants`` has just proved it again. The other rows run
-their tests in the order of the table and stop at the first failure, so each
-row names first a test that kills it. The copies live under
+their tests in the order of the table and stop at the first failure, so a
+row should name first a test that kills it. The copies live under
 ``build/mutants/<row>`` and compile through ccache like the tree itself
 (``.ci/run`` sets ``OBJCACHE=ccache`` and puts ``CCACHE_BASEDIR`` at the top of
-the tree), so a copy compiles again only the C++ of the modules that its fault
+the tree), so a copy compiles again only the C++ files that its fault
 changes.
+
+The proofs of rows 5 and 10 are miters of the original and the mutant, like
+those of rows 22 and 32, in which we assert that every register but the
+mutated one is equal in both copies and that the mutated one is equal whenever
+it is read. k-induction then needs one step. On the shared machine
+``make JOBS=2 mutant-proof-keys-stale`` took 28 s of CPU time and
+``make JOBS=2 mutant-proof-alu-square`` 64 s (user and system), where the eqy
+proof of row 5 that they replace took 238 s. All five proofs of
+``make JOBS=1 mutant-proofs`` took 640 s, most of it in rows 22 and 15.
 
 Rows 1 to 36 were drawn by ``scripts/mutants draw`` unit by unit. None has
 been redrawn and no fault has been rewritten. When an RTL change moves a line,
