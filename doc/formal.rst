@@ -17,30 +17,41 @@ input sequence under which the copies differ.
 Miter
 -----
 
-A copy (``ipk_keyind_core``) is ``ipk_core`` without its job controller
-(``ipk_proto``) and curve ROM. It holds the real ``ipk_seq`` with the microcode
-ROM, ``ipk_rf``, ``ipk_mul`` (set-up, row sequencing, dummy rows, output
-stage), ``ipk_alu``, ``ipk_chk`` and the scalar register ``ipk_proto_scalar``.
-The signals that ``ipk_proto`` would drive become inputs of the miter
-(``ipk_keyind_miter``), split as follows.
+A copy (``ipk_keyind_core``) is the whole ``ipk_core``: the job controller
+``ipk_proto`` with its staging RAM, step tables, set-up, copy and random
+engines and the scalar register, the curve ROM, and ``ipk_seq`` with the
+microcode ROM, ``ipk_rf``, ``ipk_mul``, ``ipk_alu`` and ``ipk_chk``. The miter
+(``ipk_keyind_miter``) drives the ports of both copies as follows.
 
 .. csv-table:: Miter inputs
-   :header: "Input", "Public or secret", "Note"
-   :widths: 30, 14, 56
+   :header: "Core port", "Public or secret", "Note"
+   :widths: 34, 14, 52
 
-   "curve set-up bus (mode, moduli, seed, start)", "public", "same in both copies"
-   "sequencer call, abort", "public", "every call has the secret flag set"
-   "register reads and writes by the job controller", "public", "address, chunk and word enables"
-   "register write data", "secret", "own value in each copy"
-   "checks, failure and parity inputs of ipk_chk, zeroize", "public", ""
-   "scalar loads (valid, bank, chunk, public flag), blinding start", "public", ""
-   "scalar load data", "secret", "same in both copies only for a public load (cofactor)"
-   "scalar load masks", "secret", "own value in each copy"
-   "random words of the blinding preparation", "secret", "their valid is public"
+   "staging write valid, bank and address", "public", "same in both copies"
+   "staging write data", "secret", "own word in each copy"
+   "staging reads, dispatch, kill, done ready, release", "public", ""
+   "key-slot request ready, response valid, denied and stale", "public", ""
+   "key-slot response data", "secret", "own word in each copy"
+   "entropy valid and health flag", "public", ""
+   "entropy words", "secret", "own word in each copy"
+
+Every staged word is thus secret to begin with. Which of them are public is
+decided by the controller's reads (see below), so the miter does not need the
+staging layout.
 
 The control trace of a copy (``control_t`` in ``ipk_keyind_pkg``) holds the
 following.
 
+* Core ports: staging write and read ready, read data valid, free banks,
+  dispatch, kill and release ready, busy, done valid with its bank, status and
+  result length, the key-slot request (valid, operation, slot, word, context,
+  curve, usage, generation) and entropy ready.
+* Job controller: the staging RAM's enable, write and address, the curve ROM
+  address, the set-up bus valid, select and index, the sequencer call, abort
+  and job secret flag, register reads and writes by the controller (valid,
+  address, chunk, word enables), clear, check, close and failure inputs of
+  ``ipk_chk``, the parity error, both zeroizes, and the scalar register's load
+  strobes (valid, public, bank, cofactor, chunk) and blinding start.
 * Sequencer: PC, call state, scalar mode, the four loop counters, the stack
   pointer, the register scoreboard, call ready, busy, done, fault, the scalar
   request and the curve mode.
@@ -55,38 +66,27 @@ following.
 * Scalar register: random-word ready, blinding busy, slot count and parity
   error.
 
-A payload field counts only while its valid is high. The multiplier's output
-stage keeps the destination of its last result in a register without reset,
-so the field differs between the copies after reset until the first result,
-while no unit reads it.
-
-The verdict of ``ipk_chk`` is left out. It depends on the data by design (a
-point that is not on the curve must fail), and in ``ipk_core`` only the job
-controller reads it. The share bits that ``ipk_seq`` hands to the ALU for
-``SEL`` and ``SWAP`` are data, and so are all operand and result words.
+A payload field counts only while its valid is high. Data is left out: the
+set-up bus data (curve words, and the dummy-row seed, which is a random word),
+the key-slot write word, staging and register data, and the share bits that
+``ipk_seq`` hands to the ALU for ``SEL`` and ``SWAP``.
 
 Environment
 -----------
 
-Reset is asserted in the first cycle and released after it. Every write of the
-curve mode sets ``words_p`` and ``words_n`` to 2, and every call has the secret
-flag set, as every call of a secret job does. Two port rules of the job
-controller hold as well:
+Reset is asserted in the first cycle and released after it. Every job is a
+secret operation on a loaded two-word curve: the job word that the controller
+reads names a point multiplication, ECDH, key generation, key load or
+signing on ``CurveLoaded``, and the size word gives ``words_p`` and
+``words_n`` of 2. The curve header and table words are otherwise free, so the
+field may be prime or binary and the table may also fail its checks. All other
+public inputs are free in every cycle, so the solver also tries kills, stage
+reads, releases, refused key-slot accesses, entropy failures and new
+dispatches at any time. No port rule of ``ipk_proto`` is assumed, because the
+controller itself drives the scalar register, the sequencer and the check unit.
 
-* A cofactor load is a public load. ``ipk_proto`` sets the public flag for
-  every step that is not the secret scalar, so a cofactor chunk is the same in
-  both copies.
-* No chunk is loaded while the blinding preparation runs.
-  ``ipk_proto_scalar`` asserts this in simulation. Without the rule a secret
-  load during the preparation would enter the h n that it forms in share 0,
-  and through it the slot count.
-
-All other inputs are free in every cycle, so the solver also tries aborts,
-zeroizes, set-up writes, scalar loads and new calls at any time and in any
-order.
-
-Cut points
-----------
+Cut points and public values
+----------------------------
 
 The proof replaces data signals with cut points, which give a free value in
 each copy and cycle. A cut value covers every value that the real signal can
@@ -95,7 +95,7 @@ behaviour. A path from data to control through a cut is still seen as a
 difference, and the worst a needless cut can do is a false counterexample. No
 signal of the control trace is cut.
 
-.. csv-table:: Cut points
+.. csv-table:: Cut points, own value in each copy
    :header: "Signal", "What it carries"
    :widths: 40, 60
 
@@ -108,9 +108,40 @@ signal of the control trace is cut.
    "ipk_seq zero tests of both write ports (wr0_zero, wr1_zero)", "one bit a port, the only place where result data meets the sequencer's own state"
    "ipk_proto_scalar share 1 bank and its word read", "the second share of the blinded scalar"
    "ipk_proto_scalar chunk reads of the blinding (blind_chunk, mask_chunk)", "the addend and the mask of a secret load"
+   "staging RAM read data (ram_rdata of ipk_proto_stage)", "every staged word, so the two RAM banks drop out"
+   "ipk_chk error and status", "the check unit's verdict"
 
-The zero flags are the one data path into sequencer state. A secret call
-clears them and faults on a branch that reads them, and the cut checks that
+Some of these values are public, and a few values computed from secrets are
+published by the job itself. For those, an assumption makes the value the same
+in both copies. Such an assumption removes the pairs of runs in which the two
+copies differ in the value, so it declares the value public, and we use it
+only where the interface publishes the value or where the value comes from
+public words alone.
+
+.. csv-table:: Values that are the same in both copies
+   :header: "Value", "When", "Why it is public"
+   :widths: 28, 32, 40
+
+   "staging read data", "in the header steps, and after a read of the set-up or of a random fill", "these read only the job word, the size word, the curve table and the moduli of a random draw"
+   "register read data", "in a cofactor load of the scalar register", "h comes from the curve table"
+   "value and modulus word of ipk_proto_derive", "when the engine's step reads them", "the engine computes only from curve table words, and its registers have no reset"
+   "range verdict of an operand copy (less, nonzero)", "when the copy ends", "a failed check ends the job with its status (SCALAR_INVALID, POINT_INVALID)"
+   "acceptance of a random candidate", "after its last word", "a rejected candidate is dropped and a new one drawn from fresh entropy"
+   "zero test of a register stream", "in a zero-test step", "a zero point ends the job with its status, and a zero r or s draws a new nonce"
+   "error and status of ipk_chk", "always", "the check unit's verdict becomes the job's status"
+
+Only the operand copy reads staged secrets (the scalar of a point
+multiplication, ECDH or key load, and the private key of a signature), so
+there each copy keeps its own staging data and only the verdict is shared. At
+two-word fields a value is one chunk, so the zero test of a chunk is the zero
+test of the value. A redraw whose timing depended on the candidate, or a copy
+whose reads depended on the value, would still be seen, because only the
+verdict is shared. The requests to ``ipk_chk`` (check, close, flags valid)
+stay in the control trace.
+
+The zero flags of ``ipk_seq`` are the one data path into sequencer state. The
+job's secret flag from ``ipk_proto`` holds them clear from the job word on, and
+a secret call faults on a branch that reads them, so the cut checks that
 claim for every possible result value. The scalar register keeps share 0,
 because the slot count of the blinded scalar is the bit length of h n, which
 the preparation forms in share 0. It also keeps the inversion exponents and
@@ -129,10 +160,10 @@ Inductive invariant
 -------------------
 
 The trace assertion alone is not inductive. A solver that starts from an
-arbitrary state with equal traces can put different PCs or loop counters in
-the two copies, and the traces then differ one cycle later. In a
+arbitrary state with equal traces can put different PCs, step indices or loop
+counters in the two copies, and the traces then differ one cycle later. In a
 key-independent design, though, the next control state of a copy is a function
-of its control state, the public inputs and the cut values only. So the
+of its control state, the public inputs and the public values only. So the
 equality of every control flop with its twin in the other copy is an inductive
 invariant, and we assert it next to the trace. These assertions make the
 property stronger, never weaker, and they are proved like the trace
@@ -142,14 +173,22 @@ assertion.
    :header: "Unit", "Flops"
    :widths: 20, 80
 
+   "ipk_proto", "control register and its parity (state, step, count, job fields, flags, key phase, done status), staging bank states with their parity and the scheduler's read grant, the copy engine's command, busy, done, slot and parity, the set-up sequencer's state and parity, the constant engine's state, the random fill's state and done"
    "ipk_seq", "call state, PC, loop counters, return stack and stack pointer with all their parity bits, issue register and its valid, beat count, settle flag, scoreboard, fault, done, and in the operand stage its valid, the compare wait and the zero-flag parity check"
    "ipk_mul", "out-of-reset flag, receive state, context order, first-word pipe valids and contexts, drain valid, both contexts' state, beat, digit and chunk counters, drain and first-ready flags, row stage valids, output stage state and slot valids, set-up mode, step, busy and fold table"
    "ipk_alu", "input chunk count, the output sequencer (remaining beats, chunk, chunk count, second and square flags, both destinations), flag valid, set-up mode, decode and configured flags and chunk counts"
    "ipk_chk", "curve mode"
    "ipk_proto_scalar", "control state and its parity, inversion exponents with their word parity and borrows, the order carry and bit length of the preparation, the cofactor"
 
-Payload flops without reset are equal only while their valid says they hold
-something.
+Two control words of ``ipk_proto`` carry a data bit under their parity. The
+random fill keeps the running compare of a candidate (less, nonzero), which is
+secret, and the constant engine keeps a shift bit, which takes the top bit of
+every value word it passes, also in a load, where the value register still
+holds an older or uninitialized value. The random fill's word is compared
+without its two bits, the constant engine's shift bit only in a doubling from
+its second word on, where it is read, and both parities with those bits taken
+out. Payload flops without reset are equal only while their valid says they
+hold something.
 
 .. csv-table:: Flops that are equal while their condition holds
    :header: "Flop", "Condition"
@@ -163,137 +202,133 @@ something.
    "ipk_proto_scalar share 0", "preparation in DrawT, TimesH or TimesT, where share 0 holds h n"
    "ipk_proto_scalar shift and carry", "TimesH after word 0"
 
-The following flops hold data and are not compared. The zero flags of
-``ipk_seq`` follow host writes of secret values (only their parity check is
-compared). Share 0 outside the preparation, the blinding words, the load carry
-and the share bits and pair bits of the scalar response hold secrets. The
-scalar response is one cycle behind the request, and the proof runs two steps
-of induction, so its public windows of the exponents are equal through the
+The following flops hold data and are not compared: the dummy-row seed, the
+key word and mask of ``ipk_proto_path``, the copy engine's previous word,
+modulus word and verdict, the random fill's modulus word, the constant
+engine's value and modulus, the zero flags of ``ipk_seq`` (only their parity
+check is compared), share 0 outside the preparation, the blinding words, the
+load carry and the share bits and pair bits of the scalar response. The scalar
+response is one cycle behind the request, and the proof runs two steps of
+induction, so its public windows of the exponents are equal through the
 request that made them.
 
-Two facts about a single copy complete the invariant. A running call has its
-secret flag set, so a branch on a zero flag always faults. An instruction with
-a window operand is a ``MUL`` (``scripts/ucasm`` refuses a window on any other
-instruction), so the pair bits of a pair-mode scalar, which are secret in a
-secret call, can reach an address only through the window check, which faults
-in a secret call.
+Facts about a single copy complete the invariant, and they are proved with it.
+
+* A running job past its job word has its secret flag set (a job aborted at its
+  job word goes to ``StFinish`` with the flag clear), so every call it makes is
+  secret, and a job with the flag set runs a secret operation.
+* A running job past its size word has two-word p and n.
+* The blinding preparation runs only in the controller's blinding step (or in
+  the cycle of an abort), so no chunk is loaded while share 0 holds h n, and
+  ``StSecret`` always runs a secret step, so its load is a secret one.
+* A running call has its secret flag set, so a branch on a zero flag always
+  faults.
+* An instruction with a window operand is a ``MUL`` (``scripts/ucasm`` refuses
+  a window on any other instruction), so the pair bits of a pair-mode scalar,
+  which are secret in a secret call, can reach an address only through the
+  window check, which faults in a secret call.
 
 If a data flop could steer a control flop, the induction step fails, and its
-counterexample shows the path. Both failures we met while writing the
-invariant were states that cannot be reached: an output stage sending from a
-result slot that was not valid, and an issue register holding a non-``MUL``
-instruction with a window bit, whose b address (taken with the pair bits)
-stayed in the operand stage. The slot condition and the window fact above
-remove them. Neither was a path from data to control.
+counterexample shows the path. The failures we met while writing the
+invariant were states that cannot be reached (an output stage sending from a
+result slot that was not valid, an issue register holding a non-``MUL``
+instruction with a window bit, a job aborted at its job word with the secret
+flag clear, a secret load during the preparation, a zero test of a fifteen-word
+value whose chunk count wraps) and the constant engine's registers without
+reset. None was a path from a secret to control.
 
 Proof and reach check
 ---------------------
 
-The proof has two SymbiYosys tasks. ``make formal-keyind`` runs ``prove`` and
-``make formal-keyind-reach`` runs ``reach``, which takes most of the time and
-so runs under ``make signoff`` rather than in CI. Each task elaborates the
-miter, places the cut points with ``keyind_cut.ys`` and runs its engine.
+``make formal-keyind`` runs the SymbiYosys task ``prove``, k-induction with
+smtbmc and Bitwuzla, two steps deep. The base case checks every assertion in
+the first two cycles from reset, and the induction step shows that two cycles
+in which they all hold are always followed by a third. Together they cover
+every depth, so a pass is an unbounded proof: it covers whole jobs of every
+secret operation, every slot of every ladder, and any number of jobs in a row.
+The scalar response is registered, and with two steps its request lies inside
+the induction window.
 
-* ``prove`` is k-induction with smtbmc and Bitwuzla, two steps deep. The base
-  case checks every assertion in the first two cycles from reset, and the
-  induction step shows that two cycles in which they all hold are always
-  followed by a third. Together they cover every depth, so a pass is an
-  unbounded proof and every slot of every ladder is covered, the prime ladder
-  included. The scalar response is registered, and with two steps its request
-  lies inside the induction window. We have not tried a single step.
-* ``reach`` is a cover task with smtbmc and Bitwuzla to a depth of 100. It must
-  reach the first masked select of ``RtLadderBinary`` in the miter, which shows
-  that the assumptions leave the ladder reachable and the proof is not vacuous.
+``make formal-keyind-reach`` runs the cover task ``reach`` to a depth of 40.
+It must reach a secret job that has passed its job word, size word and header
+and taken its dummy-row seed, and that starts the curve set-up, behind the 24
+zeroize cycles after reset and the seven header cycles. This shows
+that the environment does not rule out a secret job. It does not reach a
+routine call: the set-up of a loaded curve alone takes several hundred cycles
+(the constant engine doubles 128 times for each Montgomery constant, and the
+multiplier's set-up takes 64 cycles), and a cover search that deep on two
+whole cores is out of reach. Whole jobs are run in simulation instead (see
+below).
 
-The reach task runs one fixed job (``KEYIND_FIXED_JOB``). A two-word binary
-curve is set up in the first two cycles after reset, the ladder is called in
-the third, and every other valid stays low. These assumptions only remove
-behaviour, so a select reached there is reachable in the full miter as well.
-Every select of a ladder follows a product, and the multiplier takes no
-product until its 64-cycle set-up after the start of the curve has finished,
-so the first select comes late, in cycle 70 after reset. On the full miter,
-with the shifts still mapped to multiplexers, the cover search had reached
-only step 34 after 20 minutes.
-
-A time-out, an unknown result or an unreached cover fails the target.
-
-Results
--------
-
-These figures come from one run of each make target on the RTL of 8213d6e,
-on the shared machine with a load average between 8 and 22 on 8 cores. The
-``prove`` and ``reach`` tasks ran in parallel, each with its own elaboration,
-in the one target that held both at the time.
-
-.. csv-table:: Runs of the proof, the reach check, the simulation and the planted leak
-   :header: "Target and step", "Result", "Wall time"
-   :widths: 40, 40, 20
-
-   "``make formal-keyind``", "passes", "33 min 49 s"
-   "``prove``, elaboration and cut points", "", "4 min 57 s"
-   "``prove``, k-induction (Bitwuzla)", "PASS, base case and induction step", "3 min 23 s"
-   "``reach``, elaboration and cut points", "", "5 min 8 s"
-   "``reach``, cover search (Yices)", "PASS, first binary ladder select in step 70", "28 min 40 s"
-   "``make formal-keyind-sim``", "24 passed, 0 failed", "5 min 15 s"
-   "``make formal-keyind-planted`` with Yices", "no verdict: the check of step 68 had run for 15 minutes when it was stopped", ""
-   "the same model, smtbmc with Bitwuzla run by hand on steps 68 and 69", "counterexample in step 68, on the trace assertion", "7 min 38 s"
-
-The scalar register later gained a registered set-up word (four flops between
-the subtraction and the inversion exponent), and the invariant holds those
-flops equal in both copies. On that RTL, with a load average of 25 to 46 on 8
-cores, the ``prove`` task passed in about two minutes. The ``reach`` task with
-Yices hit its 40-minute time-out while checking step 70, and the same task with
-Bitwuzla reached the first binary ladder select in step 70 after 37 min 35 s,
-so the task now uses Bitwuzla with a time-out of 4,000 seconds.
-
-So the proof itself decides in about eight minutes, and the reach check is
-what makes the target long. Its cover search slows from a few seconds a step
-to about 45 seconds a step near step 70.
-
-We also tried engines on the way there, on the same miter with the shifts
-mapped to bit-level multiplexers as before. The prove task took 10 min 48 s
-with Yices and 3 min 32 s with Bitwuzla. Leaving the shifts at word level
-halved the time per step of the cover search. In an earlier run, on the trace
-assertion alone before the invariant was written, ABC's PDR timed out at
-1,200 seconds in frame 2.
+Each task elaborates the miter, places the cut points with ``keyind_cut.ys``
+and runs its engine. A time-out, an unknown result or an unreached cover fails
+the target.
 
 Simulation
 ----------
 
 ``make formal-keyind-sim`` runs the same assertions as concurrent SVA in
-Verilator, the trace and the whole invariant, on the real register file and
-multiplier with no cut. The testbench sets up random two-word prime and binary
-fields, fills every register with its own random data in each copy, blinds
-and loads the scalar with new random words and masks in each copy, and calls
-the secret routines (``RtLadderPrime``, ``RtAffineP``, ``RtSignR`` and
-``RtSignS``, or ``RtLadderBinary`` and ``RtYRecovery``) with a few slots
-each. A call passes when it ends without a fault, issued multiplier rows where
-the routine has products, and the traces never differed. The run ends with 24
-calls passed and none failed.
+Verilator, the trace and the whole invariant, on the two whole cores with no
+cut. The testbench (``ipk_keyind_tb``) stages a job on a loaded two-word prime
+curve from OpenSSL (secp128r1, then secp128r2 with cofactor 4) into both
+copies, with the same public words and a scalar or private key of its own in
+each copy, and runs every secret operation on each curve: point
+multiplication and ECDH of G, key generation, key load and signing of a random
+digest. Every cycle both copies get their own entropy words and key-slot
+words, and the entropy valid is random. A job passes when it ends with OK,
+issued multiplier rows, and the traces never differed.
 
 Planted leak
 ------------
 
 ``make formal-keyind-planted`` applies the deliberate test bug of the
 side-channel test (``dv/sca/planted_leak.patch``, a secret ``SEL`` that reads
-the register picked by the key bit) to a copy of the tree and runs the
-``leak`` task there. It is a bounded check of the same assertions with smtbmc
-and Bitwuzla, on the fixed job of the reach check, from step 68 to step 76. In
-the reach trace the select is issued in step 67 and sits in the operand stage
-in step 68, so the planted bug changes a read address or the operand stage by
-step 68. The multiplier takes the product
-before it only after its set-up, so no select can come much earlier, and
-each check of an earlier step costs minutes. The target passes when the check
-fails with a counterexample trace. The task used Yices until the run in the table
-above, and the target has not been run to its verdict with Bitwuzla yet.
+the register picked by the key bit) to a copy of the tree and runs the task
+``leak`` there, which is the ``prove`` task on the patched RTL. The target
+passes only when that proof fails with an assertion of the miter and a
+counterexample trace, and it fails if the proof passes, times out or ends
+without a failed assertion. The counterexample is one of the induction step:
+from a state in which the two copies agree, a secret ``SEL`` reads a
+different register in each copy. It shows that the proof catches the leak,
+but it is not a trace from reset, which the whole core would reach only after
+several hundred cycles of set-up.
+
+Results
+-------
+
+These figures come from one run of each make target on this miter and the
+RTL it was committed with, on the shared machine with a load average of about
+30 on 8 cores, so the wall times are long against the CPU times.
+
+.. csv-table:: Runs of the proof, the simulation and the planted leak
+   :header: "Target and step", "Result", "Wall time", "CPU time"
+   :widths: 34, 36, 15, 15
+
+   "``make formal-keyind``", "PASS", "17 min 53 s", "9 min 9 s"
+   "``prove``, elaboration and cut points", "", "5 min 16 s", ""
+   "``prove``, base case and induction step in parallel (Bitwuzla)", "both pass", "12 min 36 s", ""
+   "``make formal-keyind-sim``", "10 passed, 0 failed", "10 min 12 s", "6 min 47 s"
+   "``make formal-keyind-planted``", "proof fails: induction step on the trace assertion, with a counterexample", "17 min 11 s", "8 min 56 s"
+
+In the planted run both copies issue the secret ``SEL``, and the key bit makes
+copy a read one register and copy b another on read port 0, so the trace
+assertion fails. In the simulation a job on secp128r1, whose a is p - 3, takes
+about 62,000 cycles (64,000 for a signature), and a job on secp128r2, whose a
+is not, about 108,000.
+
+``make formal-keyind-reach`` had not finished when these figures were taken,
+so the reach check of this miter has no result yet.
 
 Limits
 ------
 
-The job controller is outside the miter, so staging, key-slot requests, the
-entropy port of the core and the order of calls within a job are not proved
-here. The simulation tests of the control trace cover them (see the test
-plan).
+The proof covers secret jobs on loaded two-word curves. The four ROM curves
+and values of several chunks are checked in simulation only (the control-trace
+hash and the constant-time tests of the test plan). The values of the table of
+public values are shared by assumption, as stated there, and a path from any
+other secret to control is still found. Verification jobs are public and are
+not part of the proof. The reach check stops at the start of the curve set-up,
+and whole jobs with their assertions run only in ``make formal-keyind-sim``.
 
 Key slots
 ---------

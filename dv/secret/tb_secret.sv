@@ -68,6 +68,7 @@ module tb_secret;
   logic call_ready;
   seq_call_t call;
   curve_mode_t curve_mode;
+  logic job_secret;
   logic busy;
   logic done;
   logic fault;
@@ -126,6 +127,7 @@ module tb_secret;
       .call_ready_o   (call_ready),
       .call_i         (call),
       .curve_mode_i   (curve_mode),
+      .job_secret_i   (job_secret),
       .abort_i        (1'b0),
       .busy_o         (busy),
       .done_o         (done),
@@ -429,6 +431,9 @@ module tb_secret;
     string what;
     what = $sformatf("%s case %0d/%0d", curve_name, use_generator, kind);
 
+    // ipk_proto raises the job's secret flag at the job word, before the curve set-up, and
+    // holds it until the next job starts, which here is secret too
+    job_secret = 1'b1;
     set_curve(curve_name, a_minus_3);
     binary = (curve_mode.field_mode != FieldPrime);
     sc_new_case(use_generator, kind);
@@ -498,6 +503,7 @@ module tb_secret;
     call_valid = 1'b0;
     call = '0;
     curve_mode = '0;
+    job_secret = 1'b0;
     host_rd_valid = 1'b0;
     host_rd = '0;
     host_wr_valid = 1'b0;

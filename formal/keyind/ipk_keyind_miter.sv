@@ -2,191 +2,183 @@
 // trace of copy a must equal that of copy b in every cycle after reset.
 module ipk_keyind_miter
   import ipk_pkg::*;
+  import ipk_proto_pkg::*;
   import ipk_keyind_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
     // Public
-    input logic                       cfg_valid_i,
-    input cfg_wr_t                    cfg_i,
-    input logic                       call_valid_i,
-    input seq_call_t                  call_i,
-    input logic                       seq_abort_i,
-    input logic                       host_rd_valid_i,
-    input rf_rd_req_t                 host_rd_i,
-    input logic                       host_wr_valid_i,
-    input rf_wr_t                     host_wr_i,
-    input logic                       chk_clear_i,
-    input logic                       check_valid_i,
-    input check_req_t                 check_i,
-    input logic                       check_close_i,
-    input logic                       fail_valid_i,
-    input status_e                    fail_status_i,
-    input logic                       proto_parity_error_i,
-    input logic                       zeroize_i,
-    input logic                       mul_zeroize_i,
-    input logic                       scalar_clear_i,
-    input logic                       load_valid_i,
-    input logic                       load_public_i,
-    input logic                       load_bank_i,
-    input logic                       load_cofactor_i,
-    input logic [ScalarChunkBits-1:0] load_chunk_i,
-    input chunk_t                     load_public_data_i,
-    input logic                       blind_start_i,
-    input logic                       rand_valid_i,
+    input logic                 stage_wr_valid_i,
+    input logic                 stage_wr_bank_i,
+    input stage_addr_t          stage_wr_addr_i,
+    input logic                 stage_rd_valid_i,
+    input stage_rd_req_t        stage_rd_i,
+    input logic                 dispatch_valid_i,
+    input dispatch_cmd_t        dispatch_i,
+    input logic                 kill_valid_i,
+    input dispatch_kill_t       kill_i,
+    input logic                 done_ready_i,
+    input logic                 release_valid_i,
+    input logic                 release_bank_i,
+    input logic                 key_req_ready_i,
+    input logic                 key_rsp_valid_i,
+    input logic                 key_denied_i,
+    input logic                 key_stale_i,
+    input logic                 rng_valid_i,
+    input logic                 entropy_fail_i,
 
     // Secret, one set a copy
-    input chunk_t   host_data_a_i,
-    input chunk_t   host_data_b_i,
-    input chunk_t   load_data_a_i,
-    input chunk_t   load_data_b_i,
-    input chunk_t   load_mask_a_i,
-    input chunk_t   load_mask_b_i,
-    input rng_rsp_t rand_a_i,
-    input rng_rsp_t rand_b_i,
+    input word_t stage_data_a_i,
+    input word_t stage_data_b_i,
+    input word_t key_data_a_i,
+    input word_t key_data_b_i,
+    input word_t rng_data_a_i,
+    input word_t rng_data_b_i,
 
     output control_t control_a_o,
     output control_t control_b_o
 );
 
+  // Codes of the set-up sequencer's state, its constant engine's operation and the scalar
+  // register's phase (setup_state_e, derive_op_e and phase_e in their modules)
+  localparam logic [2:0] SetupIdle = 3'd0;
+  localparam logic [2:0] DeriveModulus = 3'd0;
+  localparam logic [2:0] DeriveAdd = 3'd2;
+  localparam logic [2:0] DeriveDouble = 3'd3;
+  localparam logic [2:0] DeriveEmit = 3'd4;
+  localparam logic [2:0] PhaseDrawT = 3'd1;
+  localparam logic [2:0] PhaseTimesH = 3'd2;
+  localparam logic [2:0] PhaseTimesT = 3'd3;
+  localparam logic [2:0] PhaseDrawMask = 3'd4;
+
   control_t control[2];
-  rf_wr_t host_wr_a;
-  rf_wr_t host_wr_b;
-  chunk_t load_data_a;
-  chunk_t load_data_b;
+  stage_wr_t stage_wr[2];
+  key_rsp_t key_rsp[2];
+  rng_rsp_t rng[2];
 
-  // Own register write data in each copy
+  // Own staged words, key words and random words in each copy
   always_comb begin
-    host_wr_a = host_wr_i;
-    host_wr_a.data = host_data_a_i;
-    host_wr_b = host_wr_i;
-    host_wr_b.data = host_data_b_i;
+    stage_wr[0] = '{bank: stage_wr_bank_i, addr: stage_wr_addr_i, data: stage_data_a_i};
+    stage_wr[1] = '{bank: stage_wr_bank_i, addr: stage_wr_addr_i, data: stage_data_b_i};
+    key_rsp[0] = '{data: key_data_a_i, denied: key_denied_i, stale: key_stale_i};
+    key_rsp[1] = '{data: key_data_b_i, denied: key_denied_i, stale: key_stale_i};
+    rng[0] = '{data: rng_data_a_i};
+    rng[1] = '{data: rng_data_b_i};
   end
-
-  // A public chunk (cofactor or verification scalar) is the same in both copies
-  assign load_data_a = load_public_i ? load_public_data_i : load_data_a_i;
-  assign load_data_b = load_public_i ? load_public_data_i : load_data_b_i;
 
   for (genvar c = 0; c < 2; c++) begin : g_copy
     ipk_keyind_core u_core (
-        .clk_i               (clk_i),
-        .rst_ni              (rst_ni),
-        .cfg_valid_i         (cfg_valid_i),
-        .cfg_i               (cfg_i),
-        .call_valid_i        (call_valid_i),
-        .call_i              (call_i),
-        .seq_abort_i         (seq_abort_i),
-        .host_rd_valid_i     (host_rd_valid_i),
-        .host_rd_i           (host_rd_i),
-        .host_wr_valid_i     (host_wr_valid_i),
-        .host_wr_i           (c == 0 ? host_wr_a : host_wr_b),
-        .chk_clear_i         (chk_clear_i),
-        .check_valid_i       (check_valid_i),
-        .check_i             (check_i),
-        .check_close_i       (check_close_i),
-        .fail_valid_i        (fail_valid_i),
-        .fail_status_i       (fail_status_i),
-        .proto_parity_error_i(proto_parity_error_i),
-        .zeroize_i           (zeroize_i),
-        .mul_zeroize_i       (mul_zeroize_i),
-        .scalar_clear_i      (scalar_clear_i),
-        .load_valid_i        (load_valid_i),
-        .load_public_i       (load_public_i),
-        .load_bank_i         (load_bank_i),
-        .load_cofactor_i     (load_cofactor_i),
-        .load_chunk_i        (load_chunk_i),
-        .load_data_i         (c == 0 ? load_data_a : load_data_b),
-        .load_mask_i         (c == 0 ? load_mask_a_i : load_mask_b_i),
-        .blind_start_i       (blind_start_i),
-        .rand_valid_i        (rand_valid_i),
-        .rand_i              (c == 0 ? rand_a_i : rand_b_i),
-        .control_o           (control[c]),
-        .chk_error_o         (),
-        .chk_status_o        ()
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .stage_wr_valid_i (stage_wr_valid_i),
+        .stage_wr_i       (stage_wr[c]),
+        .stage_rd_valid_i (stage_rd_valid_i),
+        .stage_rd_i       (stage_rd_i),
+        .dispatch_valid_i (dispatch_valid_i),
+        .dispatch_i       (dispatch_i),
+        .kill_valid_i     (kill_valid_i),
+        .kill_i           (kill_i),
+        .done_ready_i     (done_ready_i),
+        .release_valid_i  (release_valid_i),
+        .release_bank_i   (release_bank_i),
+        .key_req_ready_i  (key_req_ready_i),
+        .key_rsp_valid_i  (key_rsp_valid_i),
+        .key_rsp_i        (key_rsp[c]),
+        .rng_valid_i      (rng_valid_i),
+        .rng_i            (rng[c]),
+        .entropy_fail_i   (entropy_fail_i),
+        .control_o        (control[c])
     );
   end
 
   assign control_a_o = control[0];
   assign control_b_o = control[1];
 
-`ifdef FORMAL
-  // Environment of a secret job at two-word fields
-  logic reset_done_q = 1'b0;
-  logic mode_write;
-  curve_mode_t mode_written;
+`define KEYIND_A g_copy[0].u_core.u_core
+`define KEYIND_B g_copy[1].u_core.u_core
 
-  assign mode_write = cfg_valid_i && cfg_i.sel == CfgMode;
-  assign mode_written = curve_mode_t'(cfg_i.data[$bits(curve_mode_t)-1:0]);
+`ifdef FORMAL
+  // Environment: every job is a secret operation on a loaded two-word curve
+  logic reset_done_q = 1'b0;
+  stage_job_word_t job_word;
+  stage_size_word_t size_word;
+  logic job_word_in;
+  logic size_word_in;
 
   always_ff @(posedge clk_i) begin
     reset_done_q <= 1'b1;
   end
 
+  assign job_word = stage_job_word_t'(`KEYIND_A.u_proto.ram_rdata);
+  assign size_word = stage_size_word_t'(`KEYIND_A.u_proto.ram_rdata);
+  assign job_word_in = `KEYIND_A.u_proto.ctrl_q.state == StHeader
+      && `KEYIND_A.u_proto.ctrl_q.count == count_t'(1);
+  assign size_word_in = `KEYIND_A.u_proto.ctrl_q.state == StHeader
+      && `KEYIND_A.u_proto.ctrl_q.count == count_t'(2);
+
   always_comb begin
     assume (rst_ni == reset_done_q);
-    assume (!mode_write || (mode_written.words_p == 4'd2 && mode_written.words_n == 4'd2));
-    assume (!call_valid_i || call_i.secret);
+    assume (!job_word_in || (job_word.curve == CurveLoaded
+        && job_word.op inside {OpPointMul, OpEcdh, OpKeyGen, OpKeyLoad, OpEcdsaSign}));
+    assume (!size_word_in || (size_word.words_p == 4'd2 && size_word.words_n == 4'd2));
   end
 
-  // Port rules that ipk_proto keeps and ipk_proto_scalar asserts in simulation: a cofactor
-  // load is a public load, and no chunk is loaded while the blinding runs
-  always_comb begin
-    assume (!load_cofactor_i || load_public_i);
-    assume (!load_valid_i || !control_a_o.blind_busy);
-  end
+  // Public values. The staging RAM's read data is cut in each copy. The words that the
+  // controller reads in its header steps (job word, size word, curve header), the set-up and
+  // its constant engine read (curve table) and the random fill reads (moduli of a draw) are
+  // public, so they are the same in both copies. The data answers the read of the cycle
+  // before, which these engines only make while they run. An operand copy reads secrets.
+  logic public_read;
 
-  // Reach: the first masked select of the binary ladder going to the ALU
-  localparam int unsigned SelectCountBits = 3;
-
-  seq_routine_e routine_q;
-  logic [SelectCountBits-1:0] selects_q;
-  logic select_issued;
-
-  assign select_issued = control_a_o.running && control_a_o.alu_req_valid
-      && control_a_o.alu_req_ready && control_a_o.alu_op == AluSelect;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      routine_q <= seq_routine_e'('0);
-      selects_q <= '0;
-    end else if (call_valid_i && control_a_o.call_ready) begin
-      routine_q <= call_i.routine;
-      selects_q <= '0;
-    end else if (select_issued && selects_q != '1) begin
-      selects_q <= selects_q + 1'b1;
-    end
-  end
-
-  cover property (@(posedge clk_i) rst_ni && routine_q == RtLadderBinary && selects_q == 3'd1);
-
-`ifdef KEYIND_FIXED_JOB
-  // The reach check and the planted-leak run use one fixed job: a two-word binary curve is
-  // set up right after reset, and the binary ladder is called while the multiplier's 64-cycle
-  // set-up runs. These only remove behaviour, so a trace found here is a trace of the full
-  // miter too.
-  localparam int unsigned JobCycleBits = 7;
-
-  logic [JobCycleBits-1:0] job_cycle_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_cycle_q <= '0;
-    end else if (job_cycle_q != '1) begin
-      job_cycle_q <= job_cycle_q + 1'b1;
-    end
-  end
+  assign public_read = `KEYIND_A.u_proto.ctrl_q.state == StHeader
+      || `KEYIND_A.u_proto.u_setup.setup_q.state != SetupIdle
+      || `KEYIND_A.u_proto.u_setup.u_derive.derive_q.running
+      || `KEYIND_A.u_proto.u_random.state_q.reading;
 
   always_comb begin
-    assume (cfg_valid_i == (job_cycle_q <= 7'd1));
-    assume (job_cycle_q != 7'd0 || (cfg_i.sel == CfgMode && mode_written.field_mode == FieldBinaryFast));
-    assume (job_cycle_q != 7'd1 || cfg_i.sel == CfgStart);
-    assume (call_valid_i == (job_cycle_q == 7'd2));
-    assume (call_i.routine == RtLadderBinary);
-    assume (!seq_abort_i && !zeroize_i && !mul_zeroize_i && !scalar_clear_i && !chk_clear_i);
-    assume (!host_rd_valid_i && !host_wr_valid_i && !load_valid_i && !blind_start_i);
-    assume (!check_valid_i && !check_close_i && !fail_valid_i && !proto_parity_error_i);
+    assume (!public_read || `KEYIND_A.u_proto.ram_rdata == `KEYIND_B.u_proto.ram_rdata);
+    assume (!(`KEYIND_A.u_proto.scalar_load && `KEYIND_A.u_proto.u_scalar.load_cofactor_i)
+        || `KEYIND_A.host_rd_data == `KEYIND_B.host_rd_data);
   end
+
+  // The set-up's constant engine (ipk_proto_derive) works only on curve table words, which are
+  // public, and its value and modulus registers have no reset. We let a value or modulus word
+  // be the same in both copies when the engine works on it, instead of comparing the registers.
+  logic derive_value_read;
+  logic derive_modulus_read;
+
+  assign derive_value_read = `KEYIND_A.u_proto.u_setup.u_derive.word_valid
+      && `KEYIND_A.u_proto.u_setup.u_derive.step.op inside {DeriveAdd, DeriveDouble, DeriveEmit};
+  assign derive_modulus_read = `KEYIND_A.u_proto.u_setup.u_derive.word_valid
+      && `KEYIND_A.u_proto.u_setup.u_derive.step.op != DeriveModulus;
+
+  always_comb begin
+    assume (!derive_value_read || `KEYIND_A.u_proto.u_setup.u_derive.value_word
+        == `KEYIND_B.u_proto.u_setup.u_derive.value_word);
+    assume (!derive_modulus_read || `KEYIND_A.u_proto.u_setup.u_derive.modulus_word
+        == `KEYIND_B.u_proto.u_setup.u_derive.modulus_word);
+  end
+
+  // Verdicts on secret values that the job's status or its redraw makes public: the range
+  // checks of a staged operand, the acceptance of a random candidate, the zero test of a
+  // value, and the verdict of the check unit
+  always_comb begin
+    assume (!`KEYIND_A.u_proto.copy_done
+        || (`KEYIND_A.u_proto.copy_less == `KEYIND_B.u_proto.copy_less
+            && `KEYIND_A.u_proto.copy_nonzero == `KEYIND_B.u_proto.copy_nonzero));
+    assume (!(`KEYIND_A.u_proto.u_random.take && `KEYIND_A.u_proto.u_random.last_word)
+        || `KEYIND_A.u_proto.u_random.accept == `KEYIND_B.u_proto.u_random.accept);
+    assume (!(`KEYIND_A.u_proto.ctrl_q.state == StStream && `KEYIND_A.u_proto.step.kind == StepKindZero)
+        || `KEYIND_A.u_proto.chunk_zero == `KEYIND_B.u_proto.chunk_zero);
+    assume (`KEYIND_A.chk_error == `KEYIND_B.chk_error);
+    assume (`KEYIND_A.chk_status == `KEYIND_B.chk_status);
+  end
+
+`ifdef KEYIND_REACH
+  // Reach: a secret job gets past its header and seed and starts the curve set-up
+  cover property (@(posedge clk_i) rst_ni && `KEYIND_A.u_proto.ctrl_q.state == StSetup
+                  && `KEYIND_A.u_proto.ctrl_q.secret);
 `endif
 `endif
 
@@ -194,27 +186,101 @@ module ipk_keyind_miter
   assert property (@(posedge clk_i) !rst_ni || control_a_o == control_b_o);
 
   // Inductive strengthening. Every control flop of copy a equals its twin in copy b, a payload
-  // flop while its valid is set. Data flops are left out: the zero flags, the scalar shares
-  // outside the blinding preparation, the blinding words and the scalar response.
-`define KEYIND_A g_copy[0].u_core
-`define KEYIND_B g_copy[1].u_core
+  // flop while its valid is set. Data flops are left out.
 `define KEYIND_TWIN(path) \
   assert property (@(posedge clk_i) !rst_ni || `KEYIND_A.path == `KEYIND_B.path);
 `define KEYIND_TWIN_IF(valid, path) \
   assert property (@(posedge clk_i) !rst_ni || !(valid) || `KEYIND_A.path == `KEYIND_B.path);
 
-  // Phase codes of the scalar register (phase_e in ipk_proto_scalar). From the start of a
-  // preparation to the end of t h n, share 0 holds h n, which is public.
-  localparam logic [2:0] PhaseDrawT = 3'd1;
-  localparam logic [2:0] PhaseTimesH = 3'd2;
-  localparam logic [2:0] PhaseTimesT = 3'd3;
+  // A running job past its job word is a secret operation, so its calls are secret. A job
+  // aborted at its job word goes to StFinish with the flag clear.
+  assert property (@(posedge clk_i) !rst_ni
+                   || `KEYIND_A.u_proto.ctrl_q.state inside {StIdle, StFinish, StDone}
+                   || (`KEYIND_A.u_proto.ctrl_q.state == StHeader
+                       && `KEYIND_A.u_proto.ctrl_q.count <= count_t'(1))
+                   || `KEYIND_A.u_proto.ctrl_q.secret);
+  // The blinding preparation runs only in the controller's blinding step, so no chunk is loaded
+  // while share 0 holds h n
+  assert property (@(posedge clk_i) !rst_ni || !(`KEYIND_A.u_proto.u_scalar.ctrl_q.phase inside
+                   {PhaseDrawT, PhaseTimesH, PhaseTimesT, PhaseDrawMask})
+                   || `KEYIND_A.u_proto.ctrl_q.state inside {StBlind, StFinish});
 
+  // A job past its size word works at two-word fields
+  assert property (@(posedge clk_i) !rst_ni
+                   || `KEYIND_A.u_proto.ctrl_q.state inside {StIdle, StFinish, StDone}
+                   || (`KEYIND_A.u_proto.ctrl_q.state == StHeader
+                       && `KEYIND_A.u_proto.ctrl_q.count <= count_t'(2))
+                   || (`KEYIND_A.u_proto.ctrl_q.words_p == 4'd2
+                       && `KEYIND_A.u_proto.ctrl_q.words_n == 4'd2));
+
+  // StSecret always runs a secret step, whose load is a secret one
+  assert property (@(posedge clk_i) !rst_ni || `KEYIND_A.u_proto.ctrl_q.state != StSecret
+                   || `KEYIND_A.u_proto.step.kind == StepKindSecret);
+  assert property (@(posedge clk_i) !rst_ni || !`KEYIND_A.u_proto.ctrl_q.secret
+                   || `KEYIND_A.u_proto.ctrl_q.op inside {OpPointMul, OpEcdh, OpKeyGen, OpKeyLoad,
+                                                         OpEcdsaSign});
+
+  // job controller
+  `KEYIND_TWIN(u_proto.ctrl_q)
+  `KEYIND_TWIN(u_proto.ctrl_parity_q)
+  `KEYIND_TWIN(u_proto.u_stage.bank_q)
+  `KEYIND_TWIN(u_proto.u_stage.bank_parity_q)
+  `KEYIND_TWIN(u_proto.u_stage.read_grant_q)
+  `KEYIND_TWIN(u_proto.u_copy.cmd_q)
+  `KEYIND_TWIN(u_proto.u_copy.busy_q)
+  `KEYIND_TWIN(u_proto.u_copy.done_q)
+  `KEYIND_TWIN(u_proto.u_copy.slot_q)
+  `KEYIND_TWIN(u_proto.u_copy.control_parity_q)
+  `KEYIND_TWIN(u_proto.u_setup.setup_q)
+  `KEYIND_TWIN(u_proto.u_setup.setup_parity_q)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.running)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.done)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.invalid)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.a_minus_3)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.compare_bound)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.pc)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.repeats)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.cycle)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.sign)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.carry)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.nonzero)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.all_ones)
+
+  // The constant engine's shift bit takes the top bit of every value word it passes, also in a
+  // load, where the value register still holds an older or uninitialized value. Only a doubling
+  // reads the bit back, from its second word on, so it is compared only there, and the parity
+  // with the bit taken out.
+  logic derive_shift_read;
+
+  assign derive_shift_read = `KEYIND_A.u_proto.u_setup.u_derive.derive_q.running
+      && `KEYIND_A.u_proto.u_setup.u_derive.step.op == DeriveDouble
+      && `KEYIND_A.u_proto.u_setup.u_derive.derive_q.cycle != '0;
+
+  `KEYIND_TWIN_IF(derive_shift_read, u_proto.u_setup.u_derive.derive_q.shift)
+  assert property (@(posedge clk_i) !rst_ni || (`KEYIND_A.u_proto.u_setup.u_derive.derive_parity_q
+                   ^ `KEYIND_A.u_proto.u_setup.u_derive.derive_q.shift)
+                   == (`KEYIND_B.u_proto.u_setup.u_derive.derive_parity_q
+                   ^ `KEYIND_B.u_proto.u_setup.u_derive.derive_q.shift));
+  `KEYIND_TWIN(u_proto.u_random.done_q)
+
+  // The random fill keeps the running compare of a candidate, which is secret, in the two low
+  // bits of its control word (less, nonzero), so the word is compared without them and its
+  // parity with them taken out
+  assert property (@(posedge clk_i) !rst_ni || (`KEYIND_A.u_proto.u_random.state_q >> 2)
+                   == (`KEYIND_B.u_proto.u_random.state_q >> 2));
+  assert property (@(posedge clk_i) !rst_ni || (`KEYIND_A.u_proto.u_random.parity_q
+                   ^ `KEYIND_A.u_proto.u_random.state_q.less ^ `KEYIND_A.u_proto.u_random.state_q.nonzero)
+                   == (`KEYIND_B.u_proto.u_random.parity_q
+                   ^ `KEYIND_B.u_proto.u_random.state_q.less ^ `KEYIND_B.u_proto.u_random.state_q.nonzero));
+
+  // sequencer, units and scalar register
+  // From the start of a preparation to the end of t h n, share 0 holds h n, which is public
   logic share0_public;
   logic carry_public;
 
-  assign share0_public = `KEYIND_A.u_scalar.ctrl_q.phase inside {PhaseDrawT, PhaseTimesH, PhaseTimesT};
-  assign carry_public = `KEYIND_A.u_scalar.ctrl_q.phase == PhaseTimesH
-      && `KEYIND_A.u_scalar.ctrl_q.word != '0;
+  assign share0_public = `KEYIND_A.u_proto.u_scalar.ctrl_q.phase inside {PhaseDrawT, PhaseTimesH, PhaseTimesT};
+  assign carry_public = `KEYIND_A.u_proto.u_scalar.ctrl_q.phase == PhaseTimesH
+      && `KEYIND_A.u_proto.u_scalar.ctrl_q.word != '0;
 
   // A running call is a secret one, so no zero flag can steer a branch
   assert property (@(posedge clk_i) !rst_ni || !`KEYIND_A.u_seq.call_q.state
@@ -341,24 +407,24 @@ module ipk_keyind_miter
   `KEYIND_TWIN(u_chk.mode_q)
 
   // scalar register
-  `KEYIND_TWIN(u_scalar.ctrl_q)
-  `KEYIND_TWIN(u_scalar.parity_q)
-  `KEYIND_TWIN(u_scalar.exponent_p_q)
-  `KEYIND_TWIN(u_scalar.exponent_n_q)
-  `KEYIND_TWIN(u_scalar.exponent_p_parity_q)
-  `KEYIND_TWIN(u_scalar.exponent_n_parity_q)
-  `KEYIND_TWIN(u_scalar.borrow_p_q)
-  `KEYIND_TWIN(u_scalar.borrow_n_q)
-  `KEYIND_TWIN(u_scalar.stage_p_q)
-  `KEYIND_TWIN(u_scalar.stage_n_q)
-  `KEYIND_TWIN(u_scalar.stage_index_q)
-  `KEYIND_TWIN(u_scalar.stage_word_q)
-  `KEYIND_TWIN(u_scalar.order_carry_q)
-  `KEYIND_TWIN(u_scalar.product_bits_q)
-  `KEYIND_TWIN(u_scalar.cofactor_q)
-  `KEYIND_TWIN_IF(share0_public, u_scalar.share0_q)
-  `KEYIND_TWIN_IF(carry_public, u_scalar.shift_q)
-  `KEYIND_TWIN_IF(carry_public, u_scalar.carry_q)
+  `KEYIND_TWIN(u_proto.u_scalar.ctrl_q)
+  `KEYIND_TWIN(u_proto.u_scalar.parity_q)
+  `KEYIND_TWIN(u_proto.u_scalar.exponent_p_q)
+  `KEYIND_TWIN(u_proto.u_scalar.exponent_n_q)
+  `KEYIND_TWIN(u_proto.u_scalar.exponent_p_parity_q)
+  `KEYIND_TWIN(u_proto.u_scalar.exponent_n_parity_q)
+  `KEYIND_TWIN(u_proto.u_scalar.borrow_p_q)
+  `KEYIND_TWIN(u_proto.u_scalar.borrow_n_q)
+  `KEYIND_TWIN(u_proto.u_scalar.stage_p_q)
+  `KEYIND_TWIN(u_proto.u_scalar.stage_n_q)
+  `KEYIND_TWIN(u_proto.u_scalar.stage_index_q)
+  `KEYIND_TWIN(u_proto.u_scalar.stage_word_q)
+  `KEYIND_TWIN(u_proto.u_scalar.order_carry_q)
+  `KEYIND_TWIN(u_proto.u_scalar.product_bits_q)
+  `KEYIND_TWIN(u_proto.u_scalar.cofactor_q)
+  `KEYIND_TWIN_IF(share0_public, u_proto.u_scalar.share0_q)
+  `KEYIND_TWIN_IF(carry_public, u_proto.u_scalar.shift_q)
+  `KEYIND_TWIN_IF(carry_public, u_proto.u_scalar.carry_q)
 
 `undef KEYIND_TWIN_IF
 `undef KEYIND_TWIN

@@ -1,10 +1,21 @@
-// Random secrets through the key-independence miter, with its assertion on
+// Secret jobs on loaded two-word curves through the key-independence miter, with its
+// assertions on
 module ipk_keyind_tb;
   import ipk_pkg::*;
   import ipk_keyind_pkg::*;
 
-  localparam int unsigned Cases = 8;
-  localparam int unsigned CallTimeout = 200_000;
+  import "DPI-C" function int kt_curve(input string name);
+  import "DPI-C" function longint kt_value_word(
+    input int sel,
+    input int index
+  );
+  import "DPI-C" function void kt_new_scalar();
+  import "DPI-C" function longint kt_scalar_word(input int index);
+  import "DPI-C" function longint kt_random_word();
+
+  localparam int unsigned JobTimeout = 400_000;
+  localparam int unsigned Words = 2;
+  localparam int unsigned DigestBits = 128;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -12,25 +23,20 @@ module ipk_keyind_tb;
   always #5 clk = !clk;
 
   // Public
-  logic cfg_valid;
-  cfg_wr_t cfg;
-  logic call_valid;
-  seq_call_t call;
-  logic host_wr_valid;
-  rf_wr_t host_wr;
-  logic load_valid;
-  logic load_public;
-  logic load_cofactor;
-  logic [ScalarChunkBits-1:0] load_chunk;
-  chunk_t load_public_data;
-  logic blind_start;
-  logic rand_valid;
+  logic stage_wr_valid;
+  logic stage_wr_bank;
+  stage_addr_t stage_wr_addr;
+  logic dispatch_valid;
+  dispatch_cmd_t dispatch;
+  logic done_ready;
+  logic release_valid;
+  logic release_bank;
+  logic rng_valid;
 
   // Secret
-  chunk_t host_data[2];
-  chunk_t load_data[2];
-  chunk_t load_mask[2];
-  rng_rsp_t rand_word[2];
+  word_t stage_data[2];
+  word_t key_data[2];
+  word_t rng_data[2];
 
   control_t control_a;
   control_t control_b;
@@ -39,68 +45,46 @@ module ipk_keyind_tb;
   int failed;
   int mismatches;
   int rows;
-  int elapsed;
-  int first_slot;
+  int cycles;
 
   ipk_keyind_miter u_miter (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .cfg_valid_i         (cfg_valid),
-      .cfg_i               (cfg),
-      .call_valid_i        (call_valid),
-      .call_i              (call),
-      .seq_abort_i         (1'b0),
-      .host_rd_valid_i     (1'b0),
-      .host_rd_i           ('0),
-      .host_wr_valid_i     (host_wr_valid),
-      .host_wr_i           (host_wr),
-      .chk_clear_i         (1'b0),
-      .check_valid_i       (1'b0),
-      .check_i             ('0),
-      .check_close_i       (1'b0),
-      .fail_valid_i        (1'b0),
-      .fail_status_i       (status_e'('0)),
-      .proto_parity_error_i(1'b0),
-      .zeroize_i           (1'b0),
-      .mul_zeroize_i       (1'b0),
-      .scalar_clear_i      (1'b0),
-      .load_valid_i        (load_valid),
-      .load_public_i       (load_public),
-      .load_bank_i         (1'b0),
-      .load_cofactor_i     (load_cofactor),
-      .load_chunk_i        (load_chunk),
-      .load_public_data_i  (load_public_data),
-      .blind_start_i       (blind_start),
-      .rand_valid_i        (rand_valid),
-      .host_data_a_i       (host_data[0]),
-      .host_data_b_i       (host_data[1]),
-      .load_data_a_i       (load_data[0]),
-      .load_data_b_i       (load_data[1]),
-      .load_mask_a_i       (load_mask[0]),
-      .load_mask_b_i       (load_mask[1]),
-      .rand_a_i            (rand_word[0]),
-      .rand_b_i            (rand_word[1]),
-      .control_a_o         (control_a),
-      .control_b_o         (control_b)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .stage_wr_valid_i(stage_wr_valid),
+      .stage_wr_bank_i (stage_wr_bank),
+      .stage_wr_addr_i (stage_wr_addr),
+      .stage_rd_valid_i(1'b0),
+      .stage_rd_i      ('0),
+      .dispatch_valid_i(dispatch_valid),
+      .dispatch_i      (dispatch),
+      .kill_valid_i    (1'b0),
+      .kill_i          ('0),
+      .done_ready_i    (done_ready),
+      .release_valid_i (release_valid),
+      .release_bank_i  (release_bank),
+      .key_req_ready_i (1'b1),
+      .key_rsp_valid_i (1'b0),
+      .key_denied_i    (1'b0),
+      .key_stale_i     (1'b0),
+      .rng_valid_i     (rng_valid),
+      .entropy_fail_i  (1'b0),
+      .stage_data_a_i  (stage_data[0]),
+      .stage_data_b_i  (stage_data[1]),
+      .key_data_a_i    (key_data[0]),
+      .key_data_b_i    (key_data[1]),
+      .rng_data_a_i    (rng_data[0]),
+      .rng_data_b_i    (rng_data[1]),
+      .control_a_o     (control_a),
+      .control_b_o     (control_b)
   );
 
-  function automatic word_t random_word();
-    return {$urandom(), $urandom()};
-  endfunction
-
-  function automatic chunk_t random_chunk();
-    return {random_word(), random_word(), random_word(), random_word()};
-  endfunction
-
-  // Fresh secrets in every cycle, and the entropy port's valid at random
+  // Own random and key words in every cycle, and the entropy port's valid at random
   always @(negedge clk) begin
     for (int c = 0; c < 2; c++) begin
-      host_data[c] = random_chunk();
-      load_data[c] = random_chunk();
-      load_mask[c] = random_chunk();
-      rand_word[c].data = random_word();
+      rng_data[c] = word_t'(kt_random_word());
+      key_data[c] = word_t'(kt_random_word());
     end
-    rand_valid = ($urandom_range(3) != 0);
+    rng_valid = ($urandom_range(3) != 0);
   end
 
   // Trace comparison and multiplier rows
@@ -108,167 +92,174 @@ module ipk_keyind_tb;
     if (rst_n) begin
       if (control_a != control_b) mismatches++;
       if (control_a.row_issue) rows++;
-      elapsed++;
-      if (first_slot < 0 && control_a.running && call.bound >= 2
-          && control_a.counters[0] == call.bound - 2) begin
-        first_slot = elapsed;
-      end
+      cycles++;
     end
   end
 
-  // Two-word curve with public moduli drawn at random
-  task automatic set_curve(input bit binary);
-    curve_mode_t mode;
-    mode = '0;
-    mode.field_mode = binary ? FieldBinaryFast : FieldPrime;
-    mode.words_p = 4'd2;
-    mode.words_n = 4'd2;
-    if (binary) begin
-      mode.m  = degree_t'($urandom_range(128, 100));
-      mode.k1 = degree_t'($urandom_range(30, 1));
-    end
+  // One staged word, the same in both copies or one of its own in each
+  task automatic stage_word(input logic bank, input int address, input word_t data_a,
+                            input word_t data_b);
     @(negedge clk);
-    cfg_valid = 1'b1;
-    cfg.sel = CfgMode;
-    cfg.index = '0;
-    cfg.data = word_t'(mode);
-    @(negedge clk);
-    for (int i = 0; i < MaxWords; i++) begin
-      cfg.sel = CfgModP;
-      cfg.index = word_count_t'(i);
-      cfg.data = '0;
-      if (i == 0) cfg.data = random_word() | 64'd1;
-      if (i == 1) cfg.data = random_word() | 64'h8000_0000_0000_0000;
-      if (binary && i == 0) cfg.data = 64'd1 | (64'd1 << mode.k1);
-      if (binary && i == 1) cfg.data = 64'd1 << (mode.m - 64);
+    stage_wr_valid = 1'b1;
+    stage_wr_bank = bank;
+    stage_wr_addr = stage_addr_t'(address);
+    stage_data[0] = data_a;
+    stage_data[1] = data_b;
+    #1;
+    while (!control_a.stage_wr_ready) begin
       @(negedge clk);
+      #1;
     end
-    for (int i = 0; i < MaxWords; i++) begin
-      cfg.sel = CfgModN;
-      cfg.index = word_count_t'(i);
-      cfg.data = '0;
-      if (i == 0) cfg.data = random_word() | 64'd1;
-      if (i == 1) cfg.data = random_word() | 64'h4000_0000_0000_0000;
-      @(negedge clk);
-    end
-    cfg.sel = CfgSeed;
-    cfg.index = '0;
-    cfg.data = random_word();
     @(negedge clk);
-    cfg.sel = CfgStart;
-    cfg.data = '0;
-    @(negedge clk);
-    cfg_valid = 1'b0;
-    @(negedge clk);
-    while (control_a.mul_cfg_busy || control_a.alu_cfg_busy) @(negedge clk);
+    stage_wr_valid = 1'b0;
   endtask
 
-  // Every register gets a different secret in each copy
-  task automatic fill_registers();
-    for (int r = 0; r < IpkCfg.rf_entries; r++) begin
-      host_wr_valid = 1'b1;
-      host_wr = '0;
-      host_wr.addr = rf_addr_t'(r);
-      host_wr.word_enable = '1;
-      @(negedge clk);
+  // Job word, size word and the curve table of a loaded prime curve
+  task automatic stage_job(input logic bank, input job_op_e op);
+    stage_job_word_t job_word;
+    stage_size_word_t size_word;
+    int address;
+    job_word = '0;
+    job_word.op = op;
+    job_word.curve = CurveLoaded;
+    job_word.digest_bits = (op == OpEcdsaSign) ? 16'(DigestBits) : '0;
+    size_word = '0;
+    size_word.words_p = word_count_t'(Words);
+    size_word.words_n = word_count_t'(Words);
+    size_word.digest_words = (op == OpEcdsaSign) ? word_count_t'(DigestBits / 64) : '0;
+    stage_word(bank, int'(StageJobAddr), word_t'(job_word), word_t'(job_word));
+    stage_word(bank, int'(StageSizeAddr), word_t'(size_word), word_t'(size_word));
+    stage_word(bank, int'(StageCurveAddr), word_t'({Words[3:0], Words[3:0], 8'h00}),
+               word_t'({Words[3:0], Words[3:0], 8'h00}));
+    address = int'(StageCurveAddr) + 1;
+    for (int sel = 0; sel < 6; sel++) begin
+      for (int i = 0; i < Words; i++) begin
+        stage_word(bank, address, word_t'(kt_value_word(sel, i)), word_t'(kt_value_word(sel, i)));
+        address++;
+      end
     end
-    host_wr_valid = 1'b0;
+    stage_word(bank, address, word_t'(kt_value_word(6, 0)), word_t'(kt_value_word(6, 0)));
   endtask
 
-  // Cofactor, blinding preparation and the masked load of k
-  task automatic load_scalar();
-    @(negedge clk);
-    load_valid = 1'b1;
-    load_public = 1'b1;
-    load_cofactor = 1'b1;
-    load_chunk = '0;
-    load_public_data = chunk_t'($urandom_range(4, 1));
-    @(negedge clk);
-    load_valid = 1'b0;
-    load_public = 1'b0;
-    load_cofactor = 1'b0;
-    blind_start = 1'b1;
-    @(negedge clk);
-    blind_start = 1'b0;
-    while (control_a.blind_busy) @(negedge clk);
-    load_valid = 1'b1;
-    load_chunk = '0;
-    @(negedge clk);
-    load_valid = 1'b0;
-    @(negedge clk);
-    while (control_a.blind_busy) @(negedge clk);
+  // Public operand words from address on
+  task automatic stage_public(input logic bank, inout int address, input int sel);
+    for (int i = 0; i < Words; i++) begin
+      stage_word(bank, address, word_t'(kt_value_word(sel, i)), word_t'(kt_value_word(sel, i)));
+      address++;
+    end
   endtask
 
-  // One secret call. It passes when it ends without a fault and the traces never differed.
-  task automatic run_call(input seq_routine_e routine, input loop_count_t bound,
-                          input logic [CallFlagBits-1:0] flags, input bit expect_rows);
-    int cycles;
-    int differing;
-    mismatches = 0;
-    rows = 0;
-    call = '0;
-    call.routine = routine;
-    call.secret = 1'b1;
-    call.bound = bound;
-    call.flags = flags;
-    while (!control_a.call_ready) @(negedge clk);
-    call_valid = 1'b1;
-    elapsed = 0;
-    first_slot = -1;
-    @(negedge clk);
-    call_valid = 1'b0;
-    cycles = 0;
-    while (!control_a.done && !control_a.fault && cycles < CallTimeout) begin
-      @(negedge clk);
-      cycles++;
+  // A scalar of its own in each copy
+  task automatic stage_scalar(input logic bank, input int address);
+    word_t scalar[2][Words];
+    for (int c = 0; c < 2; c++) begin
+      kt_new_scalar();
+      for (int i = 0; i < Words; i++) scalar[c][i] = word_t'(kt_scalar_word(i));
     end
-    differing = mismatches;
-    if (control_a.done && !control_a.fault && mismatches == 0 && (rows > 0 || !expect_rows)) begin
+    for (int i = 0; i < Words; i++) stage_word(bank, address + i, scalar[0][i], scalar[1][i]);
+  endtask
+
+  // One secret job from staging to release. It passes when it ends with OK, issued multiplier
+  // rows, and the traces never differed.
+  task automatic run_job(input string curve_name, input job_op_e op, input logic bank);
+    int address;
+    int waited;
+    int start_mismatches;
+    int start_rows;
+    status_e status;
+    start_mismatches = mismatches;
+    start_rows = rows;
+    stage_job(bank, op);
+    address = int'(StageOperandAddr);
+    unique case (op)
+      OpPointMul, OpEcdh: begin
+        stage_public(bank, address, 3);
+        stage_public(bank, address, 4);
+        stage_scalar(bank, address);
+      end
+      OpKeyLoad: stage_scalar(bank, address);
+      OpEcdsaSign: begin
+        for (int i = 0; i < DigestBits / 64; i++) begin
+          word_t digest;
+          digest = word_t'(kt_random_word());
+          stage_word(bank, address, digest, digest);
+          address++;
+        end
+        stage_scalar(bank, address);
+      end
+      default: ;
+    endcase
+
+    @(negedge clk);
+    dispatch_valid = 1'b1;
+    dispatch.bank = bank;
+    #1;
+    while (!control_a.dispatch_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    dispatch_valid = 1'b0;
+
+    waited = 0;
+    while (!control_a.done_valid && waited < JobTimeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    status = control_a.done.status;
+    done_ready = 1'b1;
+    @(negedge clk);
+    done_ready = 1'b0;
+    release_valid = 1'b1;
+    release_bank = bank;
+    @(negedge clk);
+    release_valid = 1'b0;
+
+    if (waited < JobTimeout && status == StatusOk && rows > start_rows
+        && mismatches == start_mismatches) begin
       passed++;
-      $display("%s with bound %0d: %0d cycles, %0d rows, first slot done %0d cycles after the call",
-               routine.name(), bound, cycles, rows, first_slot);
+      $display("%s %s: OK after %0d cycles, %0d rows", curve_name, op.name(), waited,
+               rows - start_rows);
     end else begin
       failed++;
-      $display("FAIL %s: done %0d fault %0d, %0d cycles, %0d differing cycles, %0d rows",
-               routine.name(), control_a.done, control_a.fault, cycles, differing, rows);
+      $display("%s %s: status %s after %0d cycles, %0d rows, %0d cycles with differing traces",
+               curve_name, op.name(), status.name(), waited, rows - start_rows,
+               mismatches - start_mismatches);
     end
-    @(negedge clk);
   endtask
 
   initial begin
+    string curves[2];
+    job_op_e ops[5];
+    int job;
     passed = 0;
     failed = 0;
-    cfg_valid = 1'b0;
-    cfg = '0;
-    call_valid = 1'b0;
-    call = '0;
-    host_wr_valid = 1'b0;
-    host_wr = '0;
-    load_valid = 1'b0;
-    load_public = 1'b0;
-    load_cofactor = 1'b0;
-    load_chunk = '0;
-    load_public_data = '0;
-    blind_start = 1'b0;
+    mismatches = 0;
+    rows = 0;
+    cycles = 0;
+    stage_wr_valid = 1'b0;
+    stage_wr_bank = 1'b0;
+    stage_wr_addr = '0;
+    stage_data = '{default: '0};
+    dispatch_valid = 1'b0;
+    dispatch = '0;
+    done_ready = 1'b0;
+    release_valid = 1'b0;
+    release_bank = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    repeat (10) @(negedge clk);
 
-    for (int c = 0; c < Cases; c++) begin
-      bit binary;
-      binary = c[0];
-      set_curve(binary);
-      fill_registers();
-      load_scalar();
-      if (binary) begin
-        run_call(RtLadderBinary, loop_count_t'($urandom_range(6, 2)), '0, 1'b1);
-        run_call(RtYRecovery, loop_count_t'(32), '0, 1'b0);
-      end else begin
-        run_call(RtLadderPrime, loop_count_t'($urandom_range(4, 2)), {3'b000, c[1]}, 1'b1);
-        run_call(RtAffineP, loop_count_t'(32), '0, 1'b0);
-        run_call(RtSignR, '0, '0, 1'b0);
-        run_call(RtSignS, loop_count_t'(32), '0, 1'b0);
+    // Both banks are cleared after reset, and a released bank again before its next job
+    curves = '{"secp128r1", "secp128r2"};
+    ops = '{OpPointMul, OpEcdh, OpKeyGen, OpKeyLoad, OpEcdsaSign};
+    job = 0;
+    foreach (curves[c]) begin
+      if (kt_curve(curves[c]) != Words) $fatal(1, "%s is not a two-word curve", curves[c]);
+      foreach (ops[o]) begin
+        while (!control_a.bank_free[job % 2]) @(negedge clk);
+        run_job(curves[c], ops[o], logic'(job % 2));
+        job++;
       end
     end
 

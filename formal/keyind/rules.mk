@@ -4,19 +4,19 @@ SBY ?= sby
 KEYIND := $(BUILD)/keyind
 KEYIND_DIR := formal/keyind
 
-# ipk_core less the job controller and curve ROM, keeping the scalar register
-KEYIND_RTL = $(shell grep -v -E '/ipk_(core|curve_rom|ram_1p|proto[a-z_]*)\.sv$$' rtl/ipk_core.f) \
-  rtl/core/ipk_proto_scalar.sv
+# The whole core
+KEYIND_RTL = $(shell cat rtl/ipk_core.f)
 KEYIND_OWN := $(addprefix $(KEYIND_DIR)/,ipk_keyind_pkg.sv ipk_keyind_core.sv ipk_keyind_miter.sv)
 
 .PHONY: formal formal-keyind formal-keyind-reach formal-keyind-sim formal-keyind-planted
 
-# The reach check takes most of the half hour, so it runs under make signoff with a result file
+# The reach check and the planted leak each elaborate the miter again, so they run under make
+# signoff with a result file
 FORMAL_TARGETS += formal-keyind formal-keyind-sim
-SIGNOFF_TESTS += formal-keyind-reach
+SIGNOFF_TESTS += formal-keyind-reach formal-keyind-planted
 
-# $(1) run folder, $(2) tree holding rtl/ and formal/, $(3) SymbiYosys tasks. Each task
-# elaborates the miter and places the cut points itself, and the tasks run in parallel.
+# $(1) run folder, $(2) tree holding rtl/ and formal/, $(3) SymbiYosys task, which elaborates
+# the miter and places the cut points itself
 define keyind_run
 	rm -rf $(1)
 	mkdir -p $(1)
@@ -37,25 +37,30 @@ formal-keyind-reach:
 	cp $(KEYIND)/reach/sby.log $(BUILD)/results/$@.log
 	grep -q '^PASS' $(KEYIND)/reach/keyind_reach/status && touch $(BUILD)/results/$@.pass
 
-# The same property as concurrent SVA in Verilator, on the real register file and multipliers
+# The same property as concurrent SVA in Verilator, on whole secret jobs with no cut
 formal-keyind-sim:
 	@mkdir -p $(KEYIND)/sim $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
 	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 2 -Irtl --x-initial unique \
-	  -Mdir $(KEYIND)/sim/obj -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
-	  $(KEYIND_RTL) $(KEYIND_OWN) $(KEYIND_DIR)/ipk_keyind_tb.sv --top-module ipk_keyind_tb \
-	  > $(BUILD)/results/$@.log 2>&1 \
+	  -Mdir $(KEYIND)/sim/obj -CFLAGS "-std=c++17 -O2" -LDFLAGS -lcrypto -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
+	  $(KEYIND_RTL) $(KEYIND_OWN) $(KEYIND_DIR)/ipk_keyind_tb.sv $(KEYIND_DIR)/keyind_dpi.cc \
+	  --top-module ipk_keyind_tb > $(BUILD)/results/$@.log 2>&1 \
 	  && $(KEYIND)/sim/obj/Vipk_keyind_tb +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
-# The planted leak of the side-channel test, on a copy of the tree. Passes when the bounded run
-# of the miter fails with a counterexample trace.
+# The planted leak of the side-channel test, on a copy of the tree. Passes only when the
+# proof fails there with a counterexample trace.
 formal-keyind-planted:
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass
 	rm -rf $(KEYIND)/planted
 	mkdir -p $(KEYIND)/planted/tree
 	cp -r rtl formal $(KEYIND)/planted/tree/
 	patch -d $(KEYIND)/planted/tree -p1 < dv/sca/planted_leak.patch
 	$(call keyind_run,$(KEYIND)/planted/run,$(KEYIND)/planted/tree,leak)
-	grep -q '^FAIL' $(KEYIND)/planted/run/keyind_leak/status
-	test -s $(KEYIND)/planted/run/keyind_leak/engine_0/trace.vcd
+	cp $(KEYIND)/planted/run/sby.log $(BUILD)/results/$@.log
+	grep -q -E '^(FAIL|UNKNOWN)' $(KEYIND)/planted/run/keyind_leak/status
+	grep -q 'Assert failed in ipk_keyind_miter' $(KEYIND)/planted/run/sby.log
+	ls $(KEYIND)/planted/run/keyind_leak/engine_0/trace*.vcd
+	touch $(BUILD)/results/$@.pass

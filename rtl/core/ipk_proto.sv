@@ -303,9 +303,8 @@ module ipk_proto
   assign rom_curve_o = ctrl_q.curve;
 
   ipk_proto_setup #(
-      .cfg_t     (cfg_t),
-      .rf_wr_t   (rf_wr_t),
-      .PublicSeed(PublicSeed)
+      .cfg_t  (cfg_t),
+      .rf_wr_t(rf_wr_t)
   ) u_setup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -9,10 +9,7 @@ module ipk_proto_setup
   import ipk_pkg::*;
 #(
     parameter type cfg_t = ipk_pkg::cfg_wr_t,
-    parameter type rf_wr_t = ipk_pkg::rf_wr_t,
-    // Dummy-row seed of a public job. The multiplier never runs in secret mode during a
-    // verification, so this seed only leaves its generator in a defined state.
-    parameter word_t PublicSeed = 64'h9e37_79b9_7f4a_7c15
+    parameter type rf_wr_t = ipk_pkg::rf_wr_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,9 +19,9 @@ module ipk_proto_setup
     input  word_count_t                  words_p_i,
     input  word_count_t                  words_n_i,
     input  curve_mode_t                  mode_i,
-    input  logic                         loaded_i = 1'b0,
-    input  word_t                        header_i = '0,
-    input  word_t                        seed_i = PublicSeed,
+    input  logic                         loaded_i,
+    input  word_t                        header_i,
+    input  word_t                        seed_i,
     output logic                         done_o,
     output logic                         mismatch_o,
     output logic                         invalid_o,

@@ -27,7 +27,7 @@ module ipk_seq
     output logic        call_ready_o,
     input  call_t       call_i,
     input  curve_mode_t curve_mode_i,
-    input  logic        job_secret_i = 1'b0,
+    input  logic        job_secret_i,
     input  logic        abort_i,
     output logic        busy_o,
     output logic        done_o,
