@@ -316,8 +316,10 @@ assertion fails. In the simulation a job on secp128r1, whose a is p - 3, takes
 about 62,000 cycles (64,000 for a signature), and a job on secp128r2, whose a
 is not, about 108,000.
 
-``make formal-keyind-reach`` had not finished when these figures were taken,
-so the reach check of this miter has no result yet.
+``make formal-keyind-reach`` reached its cover in step 34, after 5 min 28 s of
+elaboration and 5 min 1 s of cover search, but smtbmc was still writing the
+trace of the cover six minutes later, when these figures were taken, so the
+target has not yet ended with its result file.
 
 Limits
 ------
