@@ -318,8 +318,8 @@ is not, about 108,000.
 
 ``make formal-keyind-reach`` reached its cover in step 34, after 5 min 28 s of
 elaboration and 5 min 1 s of cover search, but smtbmc was still writing the
-trace of the cover six minutes later, when these figures were taken, so the
-target has not yet ended with its result file.
+trace of the cover 17 minutes later, when the run was stopped, so the target
+has not ended with its result file.
 
 Limits
 ------
