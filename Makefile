@@ -57,10 +57,9 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/$(1).f --top $(1); \
 # goals in this order as their models are built, so a long test that waits behind several others
 # of the same model goes near the front.
 TESTS_FIRST := test-top-random-mix test-top-loaded-curves test-top-const-time-p256-short \
-  test-top-const-time-p224-short test-top-loaded-wide test-top-sign-order-words test-top-trace-hash-b233 \
-  test-top-const-time-b283-short test-top-const-time-b233-short test-top-dom test-top-trace-hash-p256-short \
-  test-top-trace-hash-p224-short test-top-trace-hash-b283-short
-SIGNOFF_FIRST := test-top-dom-planted formal-keyind-reach test-top-const-time-p256-kp test-top-const-time-p256-ecdh \
+  test-top-sign-order-words test-top-trace-hash-b233 test-top-const-time-b233-short test-top-dom \
+  test-top-trace-hash-p256-short test-top-ecdh test-top-fault test-top-entropy-fail
+SIGNOFF_FIRST := test-top-dom-planted formal-keyind-reach test-top-curve-switch test-top-keyload test-top-const-time-p256-kp test-top-const-time-p256-ecdh \
   test-top-const-time-p256-keygen test-top-const-time-p256-sign test-top-const-time-p224-kp \
   test-top-const-time-p224-ecdh test-top-const-time-p224-keygen test-top-const-time-p224-sign \
   test-top-trace-hash-p256 test-top-trace-hash-p224 test-top-loaded-wide-nine test-core-loaded-ops-p521

@@ -96,22 +96,26 @@ TOP_TESTS += test-top-sign-redraw:sign-redraw:155 test-top-dispatch-idle:dispatc
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
-# operation, so that make -j runs them side by side. make test runs the -short ones, with fewer
-# scalars, and make signoff the full counts.
+# operation, so that make -j runs them side by side. make test runs the hash over 64 scalars on
+# B-233 and the -short ones, with fewer scalars, on P-256 and B-233 (one prime and one binary
+# ladder); make signoff runs the full counts on every ROM curve.
 SCA_CURVES := p256 p224 b283 b233
 SCA_OPERATIONS := kp ecdh keygen sign
 SCA_HASH_FULL := $(addprefix test-top-trace-hash-,$(SCA_CURVES))
-SCA_HASH_SHORT := $(addsuffix -short,$(filter-out test-top-trace-hash-b233,$(SCA_HASH_FULL)))
+SCA_HASH_SHORT := test-top-trace-hash-p256-short
 SCA_TIME_FULL := $(foreach c,$(SCA_CURVES),$(addprefix test-top-const-time-$(c)-,$(SCA_OPERATIONS)))
-SCA_TIME_SHORT := $(addsuffix -short,$(addprefix test-top-const-time-,$(SCA_CURVES)))
+SCA_TIME_SHORT := test-top-const-time-p256-short test-top-const-time-b233-short
 SCA_TESTS := test-top-trace-hash-b233 $(SCA_HASH_SHORT) $(SCA_TIME_SHORT) test-top-dom
 SCA_SIGNOFF := $(filter-out test-top-trace-hash-b233,$(SCA_HASH_FULL)) $(SCA_TIME_FULL)
 
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
 TOP_TEST_TARGETS += test-core-sign-mask test-core-ladder-slots
 TOP_TEST_TARGETS += $(SCA_TESTS) $(SCA_SIGNOFF)
-# Three nine-word ladders take test-top-loaded-wide-nine to 3.1 million cycles
-TOP_SIGNOFF := test-top-loaded-wide-nine $(SCA_SIGNOFF)
+# Three nine-word ladders take test-top-loaded-wide-nine to 3.1 million cycles. The others here
+# take three to eight CPU-minutes each, too long for the per-landing CI on two cores.
+TOP_LONG := test-top-loaded-wide-nine test-top-curve-switch test-top-keyload test-top-ladder-length \
+  test-top-key-sweep test-top-curve-change test-top-fault-proto test-top-fault-secret test-top-loaded-wide
+TOP_SIGNOFF := $(TOP_LONG) $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 # Cover points, bound into this model only, and no counters in the four cores (dv/cover/top.vlt)
 COVER_SOURCES := $(if $(COVERAGE_FLAGS),$(sort $(wildcard dv/cover/*.sv)) dv/cover/top.vlt)
