@@ -853,8 +853,8 @@ row no longer matches the RTL.
    :header: "Row", "Target", "Method"
    :widths: 8, 32, 60
 
-   "5", "``mutant-proof-keys-stale``", "eqy on ``ipk_keys``, key RAM a black box in both designs"
-   "10", "``mutant-proof-alu-square``", "eqy on ``ipk_alu``, squarer a black box in both designs"
+   "5", "``mutant-proof-keys-stale``", "SymbiYosys miter of ``ipk_keys``, key RAM one black box whose inputs must be equal in both copies"
+   "10", "``mutant-proof-alu-square``", "SymbiYosys miter of ``ipk_alu``, squarer one black box whose inputs must be equal in both copies"
    "15", "``mutant-proof-mul-older``", "SymbiYosys lemma on the original ``ipk_mul``, then a miter of original and mutant"
    "22", "``mutant-proof-scalar-borrow``", "SymbiYosys miter of ``ipk_proto_scalar`` behind the real ``ipk_proto_setup``"
    "32", "``mutant-proof-random-abort``", "SymbiYosys miter of ``ipk_proto_random``"
@@ -915,9 +915,12 @@ in step 3, on the assertion about ``older``.
    "the same, ``reach``", "PASS, word 1 of p in step 6", "48 s of process time"
    "``make JOBS=1 mutant-proof-scalar-borrow``, both tasks in turn", "PASS", "224 s of wall time"
    "``make JOBS=1 mutant-proof-random-abort``, both tasks in turn", "PASS", "5 s of wall time"
-   "``make JOBS=1 mutant-proof-keys-stale``", "PASS, 1,233 partitions", "879 s of wall time"
-   "``make JOBS=1 mutant-proof-alu-square``", "PASS", "1,340 s of wall time"
+   "``make JOBS=2 mutant-proof-keys-stale``, miter and reach", "PASS", "28 s of CPU time"
+   "``make JOBS=2 mutant-proof-alu-square``, miter and reach", "PASS", "64 s of CPU time"
 
-The two eqy proofs run one small SAT job per partition, and on the loaded
-machine they took far longer than the SymbiYosys miters. Their CPU time was
-not measured.
+Rows 5 and 10 were proved by eqy before, which partitioned the whole unit and
+proved every partition by SAT although the two designs differ in one line
+(879 s and 1,340 s of wall time). The miters replace them. Row 22's miter
+grew with the masked preparation of the scalar register, whose four new flops
+it holds equal in both copies, and took 6 min 6 s of process time on the
+loaded machine.

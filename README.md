@@ -76,17 +76,19 @@ What runs today, checked against OpenSSL:
   (`make test-top-sign-redraw`).
 
 Every secret-scalar job of one operation and curve takes the same core time
-(`make test-top-const-time-p256-short` and its siblings, four jobs at a time on
-the four cores, with 8 scalars an operation, or 24 on B-233). The full sweep
-of the edge scalars and 67 random ones (`make test-top-const-time`) has run on
-B-233 only, see the known issues. The control-trace hash of each core is equal
-across 64 scalars on each ROM curve (`make test-top-trace-hash`, under
-`make signoff`; `make test` runs 64 on B-233 and 8 on the other curves). The difference-of-means test
-finds no key candidate at 85% or more (best 62.9%, on B-233,
+(`make test-top-const-time-p256-short` and `-b233-short` in `make test`, four
+jobs at a time on the four cores, with 8 scalars an operation on P-256 and 24
+on B-233; `make signoff` runs 72 an operation on every ROM curve, which has
+run on B-233 only, see the known issues). The control-trace hash of each core
+is equal across 64 scalars on B-233 (`make test-top-trace-hash-b233`), and
+`make signoff` runs 64 on every ROM curve. The difference-of-means test
+finds no key candidate at 85% or more (best 63.8%, on B-233,
 `make test-top-dom`) and finds the planted leak of a copy of the design
 (`make test-top-dom-planted`). A SymbiYosys proof by induction on a two-copy
-miter of the core without its job controller shows that no secret reaches a
-control, address, write-enable or select signal (`make formal-keyind`, see
+miter of the whole core, job controller included, shows that no secret
+reaches a control, address, write-enable or select signal of a kP, ECDH, key
+generation, key load or signing job on a two-word curve, and the planted leak
+fails it (`make formal-keyind`, `make formal-keyind-planted`, see
 `doc/formal.rst`). `make formal` also proves the sweep and generation rules
 of the key slots, the interrupt and pointer rules of the register block, the
 AXI4-Lite port rules, the read side of the bus manager (its write side and
@@ -133,14 +135,14 @@ nor have the core's units (`dv/known_issues.txt`).
 
 ## Building and testing
 
-The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys and eqy,
+The tools are Verilator 5, slang, Yosys with read_slang and SymbiYosys,
 and OpenSSL's libcrypto (Debian package `libssl-dev`) for the testbenches.
 
 ```
 make lint      # Verilator -Wall and slang on every build in rtl/*.f
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # unit and top-level tests, the long sweeps at reduced size
-make COVERAGE=1 test coverage  # line, branch and cover-point coverage (outside CI)
+make COVERAGE=1 test coverage  # the tests with line, branch and cover-point counters, then the report
 make formal    # SymbiYosys proofs (FORMAL_TARGETS)
 make mutants   # the RTL mutants of dv/mutants.tsv against their tests
 make signoff   # the long tests and sweeps at full size (outside CI)
@@ -206,4 +208,4 @@ features not built yet, a line and a reason each.
 | ucode/ | microcode sources, assembled by `scripts/ucasm` into `rtl/core/ipk_ucode_rom.sv` |
 | scripts/ | microcode assembler, curve ROM generator, test summary, mutant runner |
 | syn/ | synthesis and layout: flow config, SDC, power grid, STA and sign-off scripts, report |
-| formal/ | SymbiYosys and eqy proofs: the key-independence miter and the mutant equivalence proofs |
+| formal/ | SymbiYosys proofs: the unit properties, the key-independence miter and the mutant equivalence proofs |
