@@ -285,6 +285,17 @@ module tb_proto_scalar;
       watched[BankWords+w] = word_t'((t_value * hn) >> (w * WordBits));
       watched[2*BankWords+w] = blinded[w*WordBits+:WordBits];
     end
+
+    // A secret word that equals a word of h n shifted by up to 64 rw bits is not watched. The
+    // bank holds those public multiples of h n while t h n is formed, and the top words of both
+    // are small numbers (often 1) that coincide by chance.
+    for (int r = 0; r < 3 * BankWords; r++) begin
+      for (int shift = 0; shift <= 64 * blind_words; shift++) begin
+        for (int w = 0; w < BankWords; w++) begin
+          if (watched[r] == word_t'((hn << shift) >> (w * WordBits))) watched[r] = '0;
+        end
+      end
+    end
     watch = 1'b1;
 
     // Preparation
