@@ -555,7 +555,10 @@ module ipk_sched
               entry_kill_status_q[entry] <= status;
             end
           end
-        end else if (entry_state_q[entry] != EnEmpty && discard_hit[entry]) begin
+        // A staging entry still holds its last job, so it takes its discard from the front end
+        // at the handoff
+        end else if (entry_state_q[entry] != EnEmpty && entry_state_q[entry] != EnStaging &&
+                     discard_hit[entry]) begin
           entry_discard_q[entry] <= 1'b1;
         end
 
@@ -683,6 +686,10 @@ module ipk_sched
                      (entry_state_q[entry] == EnDispatched || (entry_state_q[entry] == EnStaged &&
                      ds_held[entry])) |=> entry_kill_q[entry] || entry_state_q[entry] == EnDone)
     else $error("held or running job not marked for a kill by an abort, discard or zeroize");
+    assert property (@(posedge clk_i) disable iff (!rst_ni) front_staged &&
+                     staged_entry == entry_t'(entry) && discard_event[front_job.ring] |=>
+                     entry_discard_q[entry] && entry_state_q[entry] == EnDone)
+    else $error("job handed over in the cycle of its ring's discard not discarded");
   end
 `endif
 

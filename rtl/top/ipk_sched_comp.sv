@@ -244,6 +244,11 @@ module ipk_sched_comp
     end
   end
 
+  // A discard in the cycle of the take is not yet in the entry
+  logic take_discard;
+
+  assign take_discard = entry_discard_i[entry_pick] || ring_discard_i[entry_job_i[entry_pick].ring];
+
   // State machine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,8 +283,8 @@ module ipk_sched_comp
             job_q <= entry_job_i[entry_pick];
             from_entry_q <= 1'b1;
             entry_q <= entry_pick;
-            discard_q <= entry_discard_i[entry_pick];
-            if (entry_job_i[entry_pick].status == StatusOk && !entry_discard_i[entry_pick]) begin
+            discard_q <= take_discard;
+            if (entry_job_i[entry_pick].status == StatusOk && !take_discard) begin
               words_q <= entry_result_words_i[entry_pick];
               state_q <= entry_result_words_i[entry_pick] != '0 ? CmResultCmd : CmRelease;
             end else begin

@@ -363,11 +363,13 @@ module ipk_sched_front
       result_inside && bank_found;
   assign staged_o = state_q == FrFinish && claimed_q;
   assign early_valid_o = state_q == FrFinish && !claimed_q;
-  assign discard_o = discard_q;
+  // An abort or discard in the handoff cycle is not yet in abort_q or discard_q, so the
+  // handoff carries it too. Otherwise the job would leave as if it had come after the event.
+  assign discard_o = discard_q || hit_discard;
 
   always_comb begin
     job_o = job_q;
-    if (abort_q && job_q.status == StatusOk && !discard_q) begin
+    if ((abort_q || hit_abort) && job_q.status == StatusOk && !discard_o) begin
       job_o.status = StatusAborted;
     end
   end
