@@ -1244,6 +1244,30 @@ module tb_sched;
     expected.delete();
   endtask
 
+  // Front end in FrFinish with a claimed bank, so the job enters the table at the next edge
+  task automatic wait_handoff(input int ring, input string what);
+    int waited;
+    waited = 0;
+    while (!(dut.u_front.state_q == 4'd15 && dut.u_front.claimed_q &&
+             int'(dut.u_front.job_q.ring) == ring) && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 4000, what);
+  endtask
+
+  function automatic int queue_writes(int ring);
+    int count;
+    count = 0;
+    foreach (write_log[i]) begin
+      if (write_log[i].addr >= queue_base(ring) &&
+          write_log[i].addr < queue_base(ring) + 40'h200) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   task automatic do_reset();
     rst_n = 1'b0;
     ring_abort = '0;
@@ -1649,6 +1673,56 @@ module tb_sched;
     end
     expected.delete();
     max_run = 150;
+
+    $display("phase: ring reset and ring abort in the cycle of a job's handoff or take");
+    setup_ring(14, 1, 0, 1);
+    setup_ring(15, 1, 0, 1);
+    write_log.delete();
+    dispatch_count = 0;
+
+    // Reset in the cycle of the handoff
+    submit(14, OpPointMul, CurveP256);
+    wait_handoff(14, "job of ring 14 reaches its handoff");
+    ring_reset[14] = 1'b1;
+    @(negedge clk);
+    ring_reset[14] = 1'b0;
+    wait_idle(20000, "ring reset at the handoff");
+    check(dispatch_count == 0 && queue_writes(14) == 0,
+          "job handed over in the cycle of its ring reset is discarded");
+    expected.delete();
+
+    // Abort in the cycle of the handoff
+    submit(15, OpPointMul, CurveP256, 1'b0, 0, StatusOk, StatusAborted);
+    wait_handoff(15, "job of ring 15 reaches its handoff");
+    ring_abort[15] = 1'b1;
+    ring_cfg[15].enable = 1'b0;
+    @(negedge clk);
+    ring_abort[15] = 1'b0;
+    wait_idle(20000, "ring abort at the handoff");
+    check(dispatch_count == 0, "job handed over in the cycle of its ring abort is not dispatched");
+    check_records("ring abort at the handoff");
+    check_all_seen("ring abort at the handoff");
+
+    // Reset in the cycle the completion writer takes the finished job
+    setup_ring(14, 1, 0, 1);
+    write_log.delete();
+    submit(14, OpPointMul, CurveP256);
+    begin
+      int waited;
+      waited = 0;
+      while (!(dut.u_comp.take_o && int'(dut.entry_job_q[dut.u_comp.take_entry_o].ring) == 14) &&
+             waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 4000, "finished job of ring 14 taken by the completion writer");
+    end
+    ring_reset[14] = 1'b1;
+    @(negedge clk);
+    ring_reset[14] = 1'b0;
+    wait_idle(20000, "ring reset at the completion writer's take");
+    check(queue_writes(14) == 0, "job taken in the cycle of its ring reset writes no record");
+    expected.delete();
 
     $display("phase: key generation then signing on one slot in one ring");
     open_window(2);

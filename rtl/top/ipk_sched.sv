@@ -555,10 +555,10 @@ module ipk_sched
               entry_kill_status_q[entry] <= status;
             end
           end
-        // A staging entry still holds its last job, so it takes its discard from the front end
-        // at the handoff
         end else if (entry_state_q[entry] != EnEmpty && entry_state_q[entry] != EnStaging &&
                      discard_hit[entry]) begin
+          // A staging entry still holds its last job, so it takes its discard from the front
+          // end at the handoff
           entry_discard_q[entry] <= 1'b1;
         end
 
