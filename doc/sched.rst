@@ -246,8 +246,11 @@ and the key generation runs after the sweep and leaves its slot valid), the
 start gap of saturated cores,
 a ring reset with jobs in flight, a key load whose operand read fails and a key
 generation whose Q write fails (both wipe their slot), a reader of a foreign
-slot whose read also fails (KEY_POLICY wins), and a reset in mid-traffic with
-new work in the first cycle after it. At every dispatch the core model also
+slot whose read also fails (KEY_POLICY wins), a ring reset and a ring abort in
+the cycle in which the front end hands a job of that ring to the job table, and
+a ring reset in the cycle in which the completion writer takes a finished job
+of that ring (each job must be discarded, or end ABORTED, with no second
+record), and a reset in mid-traffic with new work in the first cycle after it. At every dispatch the core model also
 checks the staged bank: the job word against the descriptor, the size word,
 and the curve table word by word, against memory for a loaded curve and
 against a table that the testbench lays out from its own curve ROM instance for
