@@ -400,11 +400,12 @@ Where the tests run
 -------------------
 
 CI runs ``.ci/run`` on a clean clone for every landing. It runs ``make lint``
-and ``make elab``, then ``make COVERAGE=1 test`` and ``make coverage``, with
-``make formal`` and ``make mutants`` beside them, all with ``JOBS`` set from
-``nproc``. CI must finish in about half an hour on eight cores and well within
-two hours on two. The whole run must therefore stay near 200 CPU-minutes, and
-the long tests run in ``make signoff`` instead, outside CI, before a release.
+and ``make elab``, then ``make test``, with ``make formal`` and ``make mutants``
+beside it, all with ``JOBS`` set from ``nproc``. Coverage (``make COVERAGE=1
+test coverage``, see Coverage below) is not part of CI yet, because no
+instrumented run of the whole suite has listed its missed points. CI must finish in about half an hour on eight cores and well within
+two hours on two, so the long tests run in ``make signoff`` instead, outside
+CI, before a release.
 ``make test`` keeps each stated target at a size that still checks it: the
 timing test and the control-trace hash on one prime and one binary ROM curve,
 and the difference-of-means test on all four.

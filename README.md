@@ -142,7 +142,7 @@ and OpenSSL's libcrypto (Debian package `libssl-dev`) for the testbenches.
 make lint      # Verilator -Wall and slang on every build in rtl/*.f
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # unit and top-level tests, the long sweeps at reduced size
-make COVERAGE=1 test coverage  # the tests with line, branch and cover-point counters, then the report
+make COVERAGE=1 test coverage  # the tests with line, branch and cover-point counters, then the report (outside CI)
 make formal    # SymbiYosys proofs (FORMAL_TARGETS)
 make mutants   # the RTL mutants of dv/mutants.tsv against their tests
 make signoff   # the long tests and sweeps at full size (outside CI)
@@ -153,33 +153,37 @@ make pnr       # OpenROAD flow layout of the top-level units (outside CI)
 `JOBS` sets the parallelism of each of them (the number of cores by default).
 CI runs `.ci/run` on a clean clone. It installs the packages, runs `make lint
 elab`, then `make test` while `make formal` and `make mutants` run beside it,
-all with `JOBS` set from `nproc`. Coverage is not part of CI yet. Verilator's C++
+all with `JOBS` set from `nproc`. Coverage is not part of CI yet, because no
+instrumented run of the whole suite has listed its missed points. Verilator's C++
 builds go through ccache. `make test` and `make signoff` each end with a line
 "N passed, N failed". A test that fails on the current design and is listed in
 `dv/known_issues.txt` is reported as KNOWN and does not fail the run.
 
-CI is planned at about 120 CPU-minutes in all, which is about half an hour on
-eight cores and about an hour on two. The last clean-clone run passed in 56
-minutes on eight cores but took 387 CPU-minutes, so it does not yet fit a
-two-core machine (see the known issues).
+CI must finish in about half an hour on eight cores and well within two hours
+on two. A clean-clone run with every make recipe timed showed where the
+387 CPU-minutes of the previous CI went: Verilator builds of the unit and core
+models, the mutant copies, the eqy proofs of two mutants and the top-level
+suite (about 136 CPU-minutes). The eqy proofs are now SymbiYosys miters, proved
+mutant rows run no test, and the longest top-level tests and sweeps run in
+`make signoff`:
 
-A few tests are too long for CI. `make test` keeps each stated target at a size
-that still checks it, and `make signoff` runs the full counts:
-
-| Test | In make test | In make signoff | Last result |
-| --- | --- | --- | --- |
-| `test-top-trace-hash-b233` | 64 scalars | | passed on a759920 (5969 passed, 0 failed) |
-| `test-top-trace-hash-p256`, `-p224`, `-b283` | 8 scalars (`-short` targets) | 64 scalars | not run yet at 8; at 64 on a759920 10689, 10241 and 7601 passed, 0 failed |
-| `test-top-const-time-p256`, `-p224`, `-b283` | 8 scalars an operation (`-short` targets) | 72 an operation, one target each | not run yet at 8 (12 and 24 passed on a759920); never run at 72 |
-| `test-top-const-time-b233` | 24 scalars an operation (`-short`) | 72 an operation, one target each | not run yet at 24; at 72 on a759920 39083 passed, 0 failed |
-| `test-top-dom` | all four ROM curves | | passed on a759920 (1302 passed, 0 failed, best candidate 62.9%) |
-| `test-top-dom-planted` | | P-256 on the planted copy | passed on a759920 (448 passed, 0 failed) |
-| `test-top-loaded-wide-nine` | | in full | passed on e0ac57f (12826 passed, 0 failed) |
-| `test-core-loaded-ops-p521`, `-b571` | | in full | listed as passing before the split |
-| `formal-keyind-reach` | | the reach task of `formal-keyind` | passed with Bitwuzla in 37 min 35 s on the RTL with the registered set-up word |
+| Test | In make test | In make signoff |
+| --- | --- | --- |
+| `test-top-trace-hash-b233` | 64 scalars | |
+| `test-top-trace-hash-p256` | 8 scalars (`-short`) | 64 scalars |
+| `test-top-trace-hash-p224`, `-b283` | | 64 scalars |
+| `test-top-const-time-p256` | 8 scalars an operation (`-short`) | 72 an operation, one target each |
+| `test-top-const-time-b233` | 24 scalars an operation (`-short`) | 72 an operation, one target each |
+| `test-top-const-time-p224`, `-b283` | | 72 an operation, one target each |
+| `test-top-dom` | all four ROM curves | |
+| `test-top-dom-planted` | | P-256 on the planted copy |
+| `test-top-curve-switch`, `-keyload`, `-ladder-length`, `-key-sweep`, `-curve-change`, `-fault-proto`, `-fault-secret`, `-loaded-wide`, `-loaded-wide-nine` | | in full |
+| `test-core-loaded-ops-p521`, `-b571` | | in full |
+| `formal-keyind-reach`, `formal-keyind-planted` | | in full |
 
 The test plan (`doc/testplan.rst`, Where the tests run) gives the CPU time of
-each.
+each. Whether the whole CI now fits a two-core machine has not been measured
+(see the known issues).
 
 `make mutants` runs the equivalence proofs of `make mutant-proofs` and then
 every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
