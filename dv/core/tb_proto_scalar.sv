@@ -234,6 +234,7 @@ module tb_proto_scalar;
     int expected_cycles;
     int tail_cycles;
     wide_t t_value;
+    word_t public_word;
     wide_t hn;
     wide_t blinded;
     wide_t k_value;
@@ -289,10 +290,11 @@ module tb_proto_scalar;
     // A secret word that equals a word of h n shifted by up to 64 rw bits is not watched. The
     // bank holds those public multiples of h n while t h n is formed, and the top words of both
     // are small numbers (often 1) that coincide by chance.
-    for (int r = 0; r < 3 * BankWords; r++) begin
-      for (int shift = 0; shift <= 64 * blind_words; shift++) begin
-        for (int w = 0; w < BankWords; w++) begin
-          if (watched[r] == word_t'((hn << shift) >> (w * WordBits))) watched[r] = '0;
+    for (int shift = 0; shift <= 64 * blind_words; shift++) begin
+      for (int w = 0; w < BankWords; w++) begin
+        public_word = word_t'((hn << shift) >> (w * WordBits));
+        for (int r = 0; r < 3 * BankWords; r++) begin
+          if (watched[r] == public_word) watched[r] = '0;
         end
       end
     end
