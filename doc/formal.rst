@@ -521,11 +521,11 @@ its ``TAG``, which catches that case. Note that a job's own operand read that
 happened to have the length, context and address of the ring's next
 descriptor would be taken for a fetch. No test places operands there.
 
-The scheduler does not reduce ``RING_HEAD`` and ``RING_CQ_TAIL`` modulo a new
-E when ``SIZE`` shrinks. A ring shrunk while ``RING_HEAD`` lies outside the new
-size would fetch outside the ring, and the bound pointer assertion would fail.
-No test shrinks a ring that has fetched, so this is listed in the known
-issues.
+When ``SIZE`` shrinks, the scheduler takes ``RING_HEAD`` and
+``RING_CQ_TAIL`` modulo the new E in the next cycle. The bound checks do not
+count that step as a fetch or a record, and assert that it happens only on a
+ring that is neither busy nor in reset. ``test-top-irq`` shrinks a ring of 64
+entries after ten jobs and runs three more jobs across its new wrap.
 
 Planted faults
 --------------

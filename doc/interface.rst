@@ -545,8 +545,10 @@ Ring r has its registers at 0x1000 + 0x40 r.
 
 A ring has E = 2^SIZE entries and its completion queue has E records. A write
 of SIZE below 2 stores 2 and a write above 12 stores 12. A write of WEIGHT 0
-stores 1. Writes to RING_TAIL and RING_CQ_HEAD store the value modulo E, and
-a RING_CFG write reduces both of them modulo the new E.
+stores 1. Writes to RING_TAIL and RING_CQ_HEAD store the value modulo E. A RING_CFG
+write reduces all four pointers (RING_TAIL, RING_HEAD, RING_CQ_HEAD and
+RING_CQ_TAIL) modulo the new E and leaves PHASE as it is, so a ring made
+smaller continues at the same indices taken modulo its new size.
 
 A RING_CTRL write with more than one of its bits set acts by the strongest:
 RESET over ABORT, and ABORT over ENABLE, so ENABLE ends at 0 in both cases.

@@ -96,6 +96,18 @@ class Engine {
                                                 uint32_t(weight) << IPK_RING_CFG_WEIGHT_SHIFT);
   }
 
+  // New size of a disabled, idle ring; the block takes every pointer modulo the new entry count
+  void resize_ring(int ring, int size_log2) {
+    RingState& state = rings_[ring];
+    state.config.size_log2 = size_log2;
+    h_.write(IPK_RING(ring) + IPK_RING_CFG, uint32_t(size_log2) << IPK_RING_CFG_SIZE_SHIFT |
+                                                uint32_t(state.config.context) << IPK_RING_CFG_CONTEXT_SHIFT |
+                                                uint32_t(state.config.priority) << IPK_RING_CFG_PRIORITY_SHIFT |
+                                                uint32_t(state.config.weight) << IPK_RING_CFG_WEIGHT_SHIFT);
+    state.tail %= entries(ring);
+    state.cq_head %= entries(ring);
+  }
+
   void enable_ring(int ring, bool on = true) { h_.write(IPK_RING(ring) + IPK_RING_CTRL, on ? IPK_RING_CTRL_ENABLE : 0); }
   void enable_block(bool on = true) { h_.write(IPK_CTRL, on ? IPK_CTRL_ENABLE : 0); }
 

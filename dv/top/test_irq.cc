@@ -86,6 +86,28 @@ int test_irq(int argc, char** argv, const Options& options) {
   complete_nop(1);
   checker.check(raised == 0, "irq_o stays low with every bit masked");
   h.after_edge.clear();
+
+  // A ring made smaller while idle takes all four pointers modulo its new size. Ten jobs on
+  // a ring of 64 leave every pointer at 10, which is 2 in a ring of 4.
+  const uint16_t ring2 = IPK_RING(2);
+  for (int n = 0; n < 10; ++n) engine.submit(2, bench.nop());
+  engine.doorbell(2);
+  h.wait_until([&] { return h.read(ring2 + IPK_RING_CQ_TAIL) == 10; }, 40000, "ten NOPs on ring 2");
+  engine.collect(2);
+  engine.enable_ring(2, false);
+  h.wait_until([&] { return (h.read(ring2 + IPK_RING_STATE) & IPK_RING_STATE_BUSY) == 0; }, 2000, "ring 2 idle");
+  engine.resize_ring(2, 2);
+  checker.check(h.read(ring2 + IPK_RING_HEAD) == 2 && h.read(ring2 + IPK_RING_CQ_TAIL) == 2,
+                "RING_HEAD and RING_CQ_TAIL taken modulo the new size");
+  checker.check(h.read(ring2 + IPK_RING_TAIL) == 2 && h.read(ring2 + IPK_RING_CQ_HEAD) == 2,
+                "RING_TAIL and RING_CQ_HEAD taken modulo the new size");
+
+  // Three more jobs run at indices 2, 3 and 0 of the smaller ring
+  engine.enable_ring(2);
+  for (int n = 0; n < 3; ++n) complete_nop(2);
+  checker.check(h.read(ring2 + IPK_RING_HEAD) == 1 && h.read(ring2 + IPK_RING_CQ_TAIL) == 1,
+                "the smaller ring wraps after index 3");
+  checker.check(engine.pending() == 0, "every job of the smaller ring has its record");
   return bench.finish();
 }
 

@@ -41,6 +41,8 @@ module ipk_ring_bind
     logic record_write;
     logic head_moved;
     logic cq_tail_moved;
+    logic head_shrunk;
+    logic cq_tail_shrunk;
 
     assign cfg = ring_cfg_i[ring];
     assign state = ring_state_o[ring];
@@ -66,8 +68,13 @@ module ipk_ring_bind
     count_t fetched_q;
     count_t records_q;
 
-    assign head_moved = state.head != state_q.head;
-    assign cq_tail_moved = state.cq_tail != state_q.cq_tail;
+    // A ring made smaller takes its pointers modulo the new size, which is no fetch or record
+    assign head_shrunk = !fetch_q && (state_q.head & ~mask_q) != '0 &&
+        state.head == (state_q.head & mask_q);
+    assign cq_tail_shrunk = !ring_irq_o[ring] && (state_q.cq_tail & ~mask_q) != '0 &&
+        state.cq_tail == (state_q.cq_tail & mask_q);
+    assign head_moved = state.head != state_q.head && !head_shrunk;
+    assign cq_tail_moved = state.cq_tail != state_q.cq_tail && !cq_tail_shrunk;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -124,6 +131,10 @@ module ipk_ring_bind
                      !(cfg.enable || state.busy) ||
                      ((state.head | cfg.tail | state.cq_tail | cfg.cq_head) & ~mask) == '0)
     else $error("ring %0d pointer outside its ring", ring);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !running_q || !(head_shrunk || cq_tail_shrunk) || !(state_q.busy || state_q.resetting))
+    else $error("ring %0d pointers reduced while busy", ring);
 
     // Completion: one step per record written, never more records than fetches
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -104,9 +104,12 @@ module ipk_sched_ring
       for (int ring = 0; ring < NumRings; ring++) begin
         outstanding_t count;
         count = outstanding_q[ring];
+        // A ring made smaller while idle takes its pointers modulo the new size
         if (front_fetch_i && front_ring_i == ring_id_t'(ring)) begin
           head_q[ring] <= (head_q[ring] + 1'b1) & index_mask(ring_cfg_i[ring].size);
           count = count + 1'b1;
+        end else begin
+          head_q[ring] <= head_q[ring] & index_mask(ring_cfg_i[ring].size);
         end
         if (comp_retire_i && comp_retire_ring_i == ring_id_t'(ring)) begin
           count = count - 1'b1;
@@ -119,6 +122,8 @@ module ipk_sched_ring
             phase_q[ring] <= !phase_q[ring];
           end
           ring_irq_o[ring] <= 1'b1;
+        end else begin
+          cq_tail_q[ring] <= cq_tail_q[ring] & index_mask(ring_cfg_i[ring].size);
         end
 
         if (abort_event[ring] && !ring_quiet[ring]) begin
