@@ -138,6 +138,7 @@ Top-level tests
    "test-top-arbitration", "Sixteen rings of NOPs in four priority levels released at once, then all sixteen at one level with weights 1 to 15 (1 and 15 both present), kept topped up for three rounds", "No fetch of a higher level after one of a lower level, each ring's share of fetches within one run of WEIGHT / (sum of WEIGHT), every grant run exactly WEIGHT fetches and in ascending ring order", "each priority level, weights 1 and 15", "passes"
    "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, key loads with signatures from the loaded slot, verifications on loaded sect233k1 and secp384r1, point multiplications, ECDH and signatures on loaded secp384r1 and sect163k1, and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, ROM and loaded, completion out of ring order", "passes"
    "test-top-no-key-leak", "Key generation, key load, signing and ECDH with slot and memory keys on every ROM curve, every mapped register read again and again while the jobs run", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "passes"
+   "test-top-key-watch", "Two point multiplications each on P-256 and B-233 and two KEY_LOAD and ECDH pairs with the loaded slot on B-233, with full-length random scalars and keys, on the trace model", "No word of a scalar or key, plain or in Montgomery form mod n, at any bit offset of any register outside the staging and key RAMs, in any cycle from the first read of the job's descriptor to the write response of its record; the x coordinate of each job's point seen in a core register; every record and result against the model; all four cores busy", "point multiplication and slot ECDH, prime and binary", "fails, known issue"
    "test-top-fault", "P-256 verifications with one bit flipped, through the model's public variables, in the sequencer call state, PC, a return-stack entry, the stack pointer and loop counters 0 and 3, each at a fixed delay into the inversion or the joint multiplication, and b R mod p in the register file flipped after the check of Q", "FAULT with nothing written, the core zeroized (register file, scalar shares, ALU work registers, multiplier accumulator, staging banks), then a later job on the same core passing, with one FAULT allowed on the next job for a parity error still present when done is taken", "each sequencer register, the result check", "passes"
    "test-top-fault-proto", "The same with the flip in ipk_proto's controller, the set-up state (during set-up and idle), the copy engine command and busy, the bank state, the inversion exponent register and the check unit state and mode", "As test-top-fault", "each ipk_proto and ipk_chk register", "passes"
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
@@ -321,6 +322,39 @@ test-top-no-key-leak compares every register read and every DMA write beat
 with every private key the test created or loaded. Keys made by KEY_GEN are not
 known to the harness, so the test repeats its key generations with KEY_LOAD of
 keys it chose.
+
+test-top-key-watch looks for the same secrets inside the block. It binds the
+register list of the trace model (``registers.tsv``) and, after every rising
+edge, compares every register with every word of the scalars and keys of its
+jobs, plain and in Montgomery form mod n. We compare by 32-bit pieces. A 64-bit
+word at any bit offset of a register holds one aligned 32-bit piece at an
+offset of 0 to 31 in the word, so each piece is looked up among those windows
+of the watched words and a hit is confirmed on all 64 bits. A struct register
+that holds a key word beside its tag is found this way (``u_keys.answer``,
+bits 65 to 2). Words with fewer than 16 ones or 16 zeros are not watched,
+because they turn up in counters and masks by chance. The staging and key RAMs
+and their read registers are left out, because these SRAM macros hold operands
+and keys by design. A register fails
+the test when it holds a watched word in any cycle of that job's window, from
+the first read of its descriptor to the write response of its record, and the
+log names the register, the bits, the cycle, the job and the word. To show
+that the watch reads live registers, the x coordinate of each job's point must
+be seen in a core register during the job. ECDH runs on B-233 only, because a
+P-256 key load and ECDH in a row would double the length of the run. The test
+runs 199,524 cycles and took 74 to 80 CPU-seconds on the shared machine at a
+load of about 20 (``make test-top-key-watch``).
+
+On the present RTL the test fails as doc/core.rst leads us to expect. Every
+core holds k in s0 (register-file entry 28) from its copy out of the staging
+bank on, and the data register of register-file read port 0, the copy
+engine's ``previous_q`` and the key path's ``key_word_q`` hold words of k or of
+a slot key for a few cycles. Outside the cores, the read buffer of ``ipk_dma``
+keeps the words of the scalar it fetched until they are overwritten, and
+``u_keys.answer`` keeps the last key word read from a slot. The known issue
+gives the figures. A scratch copy of the test that watched the x coordinate of
+the B-233 points as a secret found it in 54 more registers, among them the ALU
+work registers, the squarer, the multiplier's operand, row and accumulator
+registers and register-file entries 6, 15, 24 and 30.
 
 The same property is proved on a two-copy miter of one core at two-word fields
 (``make formal``, see `Formal proofs`_). The two copies get the same public inputs and

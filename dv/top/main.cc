@@ -54,6 +54,7 @@ int test_dispatch_idle(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
+int test_key_watch(int argc, char** argv, const Options& options);
 #endif
 }  // namespace ipk
 
@@ -110,6 +111,7 @@ int main(int argc, char** argv) {
 #ifdef IPK_TRACE_BUILD
   tests["trace-hash"] = ipk::test_trace_hash;
   tests["dom"] = ipk::test_dom;
+  tests["key-watch"] = ipk::test_key_watch;
 #endif
   // Line buffering, so a log cut short by a time-out still shows how far the test got
   std::setvbuf(stdout, nullptr, _IOLBF, 0);

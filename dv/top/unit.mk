@@ -213,6 +213,12 @@ test-core-sign-mask: $(TOP_TRACE_SIM)
 test-core-ladder-slots: $(TOP_TRACE_SIM)
 	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=ladder-slots +seed=138 +verilator+rand+reset+2)
 
+# Secret scalars and keys against every register word, read through the trace model's register list
+TESTS += test-top-key-watch
+.PHONY: test-top-key-watch
+test-top-key-watch: $(TOP_TRACE_SIM) $(SCA_REGISTERS)
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=key-watch +seed=157 +registers=$(SCA_REGISTERS) +verilator+rand+reset+2)
+
 define top_test_rule
 $(word 1,$(1)): $(TOP_SIM)
 	$$(call run_top_test,$$@,$(TOP_SIM) +test=$(word 2,$(1)) +seed=$(word 3,$(1)) +verilator+rand+reset+2 $$(call coverage_file,$$@))
