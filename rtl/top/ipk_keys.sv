@@ -37,7 +37,7 @@ module ipk_keys
   localparam int unsigned RowWords = 16;
   localparam int unsigned RowBits = $clog2(RowWords);
   localparam int unsigned RamDepth = Slots * RowWords;
-  localparam int unsigned CoreBits = $clog2(Cores);
+  localparam int unsigned CoreBits = (Cores > 1) ? $clog2(Cores) : 1;
 
   typedef struct packed {
     logic                valid;
@@ -86,7 +86,7 @@ module ipk_keys
     if (!rst_ni) begin
       round_robin <= '0;
     end else if (take_core) begin
-      round_robin <= core_pick + 1'b1;
+      round_robin <= (core_pick == CoreBits'(Cores - 1)) ? '0 : core_pick + 1'b1;
     end
   end
 
@@ -127,7 +127,7 @@ module ipk_keys
   assign reserve_ok = !reserve_i.wipe &&
       (!(reserve_slot.valid || reserve_slot.pending) || reserve_slot.owner == reserve_i.context_id);
   assign sched_wipe_ok = reserve_i.wipe && reserve_slot.writer_live &&
-      reserve_slot.writer == reserve_i.core;
+      reserve_slot.writer == CoreBits'(reserve_i.core);
 
   // Metadata update
   logic [Slots-1:0] zeroize_hit;
@@ -159,7 +159,7 @@ module ipk_keys
           next.usage = reserve_i.usage;
           next.generation = next.generation + 1'b1;
           next.writer_live = 1'b1;
-          next.writer = reserve_i.core;
+          next.writer = CoreBits'(reserve_i.core);
         end
 
         if (take_core && commit_ok && request.slot == key_slot_t'(index)) begin

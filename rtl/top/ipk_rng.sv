@@ -23,7 +23,7 @@ module ipk_rng
 );
 
   localparam int unsigned Cores = Cfg.num_cores;
-  localparam int unsigned CoreBits = $clog2(Cores);
+  localparam int unsigned CoreBits = (Cores > 1) ? $clog2(Cores) : 1;
   localparam int unsigned CountBits = $clog2(Depth + 1);
 
   logic active;
@@ -133,7 +133,7 @@ module ipk_rng
       if (queue_pop) begin
         held[fill_core] <= 1'b1;
         held_data[fill_core] <= queue_data;
-        round_robin <= fill_core + 1'b1;
+        round_robin <= (fill_core == CoreBits'(Cores - 1)) ? '0 : fill_core + 1'b1;
       end
     end
   end
