@@ -1,15 +1,17 @@
 # OpenROAD flow configuration for synthesis and layout, platform IHP SG13G2.
-# SYN_TOP picks the block: ipk_core alone, or ipk_top with the cores as boxes.
+# SYN_TOP picks the block: ipk_core alone, ipk_top with the cores as boxes, or
+# ipk_top_reduced, which is ipk_top at one core and four rings for the netlist checks.
 SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 SYN_TOP ?= ipk_core
+SYN_DESIGN := $(patsubst %_reduced,%,$(SYN_TOP))
 
 export PLATFORM         = ihp-sg13g2
-export DESIGN_NAME      = $(SYN_TOP)
+export DESIGN_NAME      = $(SYN_DESIGN)
 export DESIGN_NICKNAME  = $(SYN_TOP)
-export VERILOG_FILES    = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/$(SYN_TOP).f))
+export VERILOG_FILES    = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/$(SYN_DESIGN).f))
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl
 export VERILOG_DEFINES  = -D IPK_ASIC
 export SDC_FILE         = $(SYN_DIR)/constraint.sdc
@@ -18,6 +20,15 @@ export SDC_FILE         = $(SYN_DIR)/constraint.sdc
 # four rings. slang sets the top's configuration struct from this Tcl dictionary.
 ifeq ($(SYN_TOP),ipk_sched)
 export VERILOG_TOP_PARAMS = Cfg {'{num_cores:2,num_rings:4,num_contexts:16,num_key_slots:32,max_words:9,rf_entries:32,staging_words:256,ucode_depth:1024,axi_addr_width:40,axi_id_width:4,reg_addr_width:16}}
+endif
+
+# The netlist checks take the top level at the core and ring counts that syn/rules.mk
+# passes in (GATE_CORES, GATE_RINGS), because four cores do not fit a gate-level simulation.
+ifeq ($(SYN_TOP),ipk_top_reduced)
+ifeq ($(GATE_CORES)$(GATE_RINGS),)
+$(error ipk_top_reduced needs GATE_CORES and GATE_RINGS)
+endif
+export VERILOG_TOP_PARAMS = Cfg {'{num_cores:$(GATE_CORES),num_rings:$(GATE_RINGS),num_contexts:16,num_key_slots:32,max_words:9,rf_entries:32,staging_words:256,ucode_depth:1024,axi_addr_width:40,axi_id_width:4,reg_addr_width:16}}
 endif
 
 export SYNTH_HDL_FRONTEND = slang

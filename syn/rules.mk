@@ -23,7 +23,13 @@ syn_netlist = $(SYN_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
 SYN_STA_ipk_core = openroad -no_splash -threads $(SYN_THREADS) -exit
 SYN_STA_ipk_top = sta -no_splash -exit
 
-.PHONY: synth $(addprefix synth-,$(SYN_TOPS)) synth-check
+# ipk_top_reduced is ipk_top at GATE_CORES cores and GATE_RINGS rings for the netlist
+# checks, synthesized on demand and not part of make synth
+GATE_CORES := 1
+GATE_RINGS := 4
+SYN_STA_ipk_top_reduced = $(SYN_STA_ipk_top)
+
+.PHONY: synth $(addprefix synth-,$(SYN_TOPS) ipk_top_reduced) synth-check
 
 synth-check:
 	@test -d "$(FLOW_HOME)" && test -d "$(PDK_ROOT)" || (echo "FLOW_HOME and PDK_ROOT must name the flow and the PDK"; false)
@@ -33,15 +39,16 @@ synth: $(addprefix synth-,$(SYN_TOPS))
 	  || { cat $(SYN_WORK)/report.txt; exit 1; }
 	@cat $(SYN_WORK)/report.txt
 
-$(addprefix synth-,$(SYN_TOPS)): synth-%: synth-check
+$(addprefix synth-,$(SYN_TOPS) ipk_top_reduced): synth-%: synth-check
 	@rm -rf $(SYN_WORK)/$* $(SYN_WORK)/$*.log $(SYN_WORK)/$*.sta
 	@mkdir -p $(SYN_WORK)
 	@echo "synthesis of $*"
 	@TERM=xterm TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) SYN_TOP=$* \
+	  GATE_CORES=$(GATE_CORES) GATE_RINGS=$(GATE_RINGS) \
 	  WORK_HOME=$(SYN_WORK)/$* NUM_CORES=$(SYN_THREADS) $(call syn_netlist,$*) > $(SYN_WORK)/$*.log 2>&1 \
 	  || { tail -30 $(SYN_WORK)/$*.log; exit 1; }
 	@echo "timing of $*"
-	@STA_LEFS="$(SYN_LEFS)" STA_LIBS="$(SYN_SLOW_LIBS)" STA_TOP=$* STA_PATHS=$(SYN_PATHS) \
+	@STA_LEFS="$(SYN_LEFS)" STA_LIBS="$(SYN_SLOW_LIBS)" STA_TOP=$(patsubst %_reduced,%,$*) STA_PATHS=$(SYN_PATHS) \
 	  STA_NETLIST=$(call syn_netlist,$*) STA_SDC=$(abspath syn/constraint.sdc) STA_RC=$(SYN_PLATFORM)/setRC.tcl \
 	  $(SYN_STA_$*) syn/sta.tcl > $(SYN_WORK)/$*.sta 2>&1 \
 	  || { tail -30 $(SYN_WORK)/$*.sta; exit 1; }
@@ -73,10 +80,11 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: synth-check
 	  || { tail -30 $(PNR_WORK)/$*.log; exit 1; }
 	@python3 syn/report.py --layout $(PNR_WORK) $*
 
-# make netlist-x and make netlist-test: the top-level netlist of make synth in simulation.
-# netlist-x starts it from X in Icarus with the PDK's cell models and an idle box for each
-# core. netlist-test gives it Yosys's functions of the Liberty cells and the cores' RTL,
-# and runs it under the top-level harness in Verilator.
+# make netlist-x, netlist-x-reduced and netlist-test: the top-level netlist in simulation.
+# netlist-x starts the netlist of make synth-ipk_top from X in Icarus, with the PDK's cell
+# models and an idle box for each core, and netlist-x-reduced does the same for
+# ipk_top_reduced. netlist-test gives ipk_top_reduced Yosys's functions of the Liberty cells
+# and the core's RTL, and runs it under the top-level harness in Verilator.
 GATE_WORK ?= $(abspath $(BUILD))/gate
 GATE_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_RAMS = $(foreach m,$(SRAM_MACROS),$(SYN_SRAM)/verilog/$(m).v) \
@@ -84,37 +92,54 @@ GATE_RAMS = $(foreach m,$(SRAM_MACROS),$(SYN_SRAM)/verilog/$(m).v) \
   $(SYN_SRAM)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 GATE_RAM_LIBS = $(foreach m,$(SRAM_MACROS),$(SYN_SRAM)/lib/$(m)_typ_1p20V_25C.lib)
 GATE_SIM := $(GATE_WORK)/test/Vipk_top_gate
-GATE_BOXED = read_liberty -lib $(SYN_SLOW_LIBS); read_verilog $(call syn_netlist,ipk_top); \
+GATE_BOXED = read_liberty -lib $(SYN_SLOW_LIBS); read_verilog $(call syn_netlist,$(1)); \
   chtype -set ipk_core t:ipk_core$$*
+# Each flop cell comes out of flatten with its own inverter on the reset, and Verilator
+# makes a trigger of every such net, so opt_merge joins them. The 9,580 flops of
+# ipk_top_reduced then share 33 sensitivity lists instead of having one each.
 GATE_FUNCTIONS = read_liberty -ignore_miss_func $(SYN_PLATFORM)/lib/sg13g2_stdcell_typ_1p20V_25C.lib; \
-  read_liberty -lib $(GATE_RAM_LIBS); read_verilog $(call syn_netlist,ipk_top); \
-  chtype -set ipk_core t:ipk_core$$*; hierarchy -top ipk_top; flatten; opt_clean
+  read_liberty -lib $(GATE_RAM_LIBS); read_verilog $(call syn_netlist,$(1)); \
+  chtype -set ipk_core t:ipk_core$$*; hierarchy -top ipk_top; flatten; opt_merge; opt_clean
 
-.PHONY: netlist-x netlist-test
+.PHONY: netlist-x netlist-x-reduced netlist-test
 
-$(GATE_WORK)/top_boxed.v: $(call syn_netlist,ipk_top)
+# The reduced top is synthesized when the top-level RTL changes. The cores are boxes in it.
+$(call syn_netlist,ipk_top_reduced): rtl/ipk_top.f $(filter-out rtl/core/%,$(TOP_RTL)) rtl/core/ipk_core.sv syn/config.mk
+	$(MAKE) --no-print-directory synth-ipk_top_reduced
+
+# $(1) the synthesized top, $(2) the target. Icarus's warnings about the cells' timing
+# paths are kept in the build log.
+define gate_reset_rules
+$(GATE_WORK)/$(1)/top_boxed.v: $(call syn_netlist,$(1))
+	@mkdir -p $(GATE_WORK)/$(1)
+	$(YOSYS) -q -l $(GATE_WORK)/$(1)/top_boxed.log -p '$$(call GATE_BOXED,$(1)); write_verilog -noattr $$@'
+
+$(2): $(GATE_WORK)/$(1)/top_boxed.v
+	iverilog -g2005 -DFUNCTIONAL -s tb_reset_x -o $(GATE_WORK)/$(1)/reset_x.vvp dv/gate/tb_reset_x.v $$< \
+	  dv/gate/ipk_core_box.v $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_RAMS) \
+	  2> $(GATE_WORK)/$(1)/reset_x_build.log
+	vvp -n $(GATE_WORK)/$(1)/reset_x.vvp > $(GATE_WORK)/$(1)/reset_x.log
+	python3 dv/gate/check_reset_x.py $(GATE_WORK)/$(1)/reset_x.log
+endef
+$(eval $(call gate_reset_rules,ipk_top,netlist-x))
+$(eval $(call gate_reset_rules,ipk_top_reduced,netlist-x-reduced))
+
+$(GATE_WORK)/top_cells.v: $(call syn_netlist,ipk_top_reduced)
 	@mkdir -p $(GATE_WORK)
-	$(YOSYS) -q -l $(GATE_WORK)/top_boxed.log -p '$(GATE_BOXED); write_verilog -noattr $@'
+	$(YOSYS) -q -l $(GATE_WORK)/top_cells.log -p '$(call GATE_FUNCTIONS,ipk_top_reduced); write_verilog -noattr $@'
 
-# Icarus's warnings about the cells' timing paths are kept in the log
-netlist-x: $(GATE_WORK)/top_boxed.v
-	iverilog -g2005 -DFUNCTIONAL -s tb_reset_x -o $(GATE_WORK)/reset_x.vvp dv/gate/tb_reset_x.v $< dv/gate/ipk_core_box.v \
-	  $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_RAMS) 2> $(GATE_WORK)/reset_x_build.log
-	vvp -n $(GATE_WORK)/reset_x.vvp > $(GATE_WORK)/reset_x.log
-	python3 dv/gate/check_reset_x.py $(GATE_WORK)/reset_x.log
+# Light optimization in Verilator and in the C++ compiler keeps the build to minutes,
+# and the two jobs of the test still run in well under a minute
+GATE_OPT ?= -O1
 
-$(GATE_WORK)/top_cells.v: $(call syn_netlist,ipk_top)
-	@mkdir -p $(GATE_WORK)
-	$(YOSYS) -q -l $(GATE_WORK)/top_cells.log -p '$(GATE_FUNCTIONS); write_verilog -noattr $@'
-
-# The model's C++ (about 190 MB) is compiled without optimization to shorten its build,
-# which is slow enough as it is.
 $(GATE_SIM): $(GATE_WORK)/top_cells.v dv/gate/test_gate.cc $(TOP_HEADERS) $(MODEL_LIB) $(TOP_RTL)
 	$(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style -DFUNCTIONAL \
 	  -Irtl rtl/lint/waivers.vlt $< -f rtl/ipk_core.f $(GATE_RAMS) --top-module ipk_top \
-	  -Mdir $(GATE_WORK)/test -o Vipk_top_gate -j $(JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  -CFLAGS "$(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
+	  -Mdir $(GATE_WORK)/test -o Vipk_top_gate -j $(JOBS) \
+	  -MAKEFLAGS "OPT_FAST=$(GATE_OPT) OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT)" \
+	  -CFLAGS "$(subst -O2,,$(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS))))" \
 	  -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto" dv/gate/test_gate.cc
 
 netlist-test: $(GATE_SIM)
-	$(GATE_SIM) +seed=160 +verilator+rand+reset+2 > $(GATE_WORK)/test.log 2>&1; status=$$?; tail -3 $(GATE_WORK)/test.log; exit $$status
+	$(GATE_SIM) +seed=160 +cores=$(GATE_CORES) +rings=$(GATE_RINGS) +verilator+rand+reset+2 > $(GATE_WORK)/test.log 2>&1; \
+	  status=$$?; tail -3 $(GATE_WORK)/test.log; exit $$status

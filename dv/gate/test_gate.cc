@@ -1,14 +1,42 @@
 // Netlist test: one P-256 verification and one B-233 point multiplication through the register port and the DMA
+#include <cstring>
+
 #include "bench.h"
+
+namespace {
+
+// Core and ring counts of the synthesized configuration, from the make rule
+int plus_value(int argc, char** argv, const char* name) {
+  size_t length = std::strlen(name);
+  for (int i = 1; i < argc; ++i) {
+    if (argv[i][0] == '+' && !std::strncmp(argv[i] + 1, name, length) && argv[i][length + 1] == '=') {
+      return std::atoi(argv[i] + length + 2);
+    }
+  }
+  return 0;
+}
+
+}  // namespace
 
 int main(int argc, char** argv) {
   using namespace ipk;
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   Options options = Options::parse(argc, argv);
-  std::printf("test gate, seed %llu\n", static_cast<unsigned long long>(options.seed));
+  int cores = plus_value(argc, argv, "cores");
+  int rings = plus_value(argc, argv, "rings");
+  std::printf("test gate, seed %llu, %d cores, %d rings\n", static_cast<unsigned long long>(options.seed), cores,
+              rings);
   try {
     TopBench bench(argc, argv, options.seed);
     bench.h.reset();
+
+    // The harness drives ring 0 of context 0, which every configuration has
+    uint32_t hwcfg = bench.h.read(IPK_HWCFG);
+    bench.h.checker.check(cores > 0 && rings > 0, "+cores and +rings name the synthesized configuration");
+    bench.h.checker.check((hwcfg & IPK_HWCFG_CORES_MASK) >> IPK_HWCFG_CORES_SHIFT == uint32_t(cores),
+                          "HWCFG core count");
+    bench.h.checker.check((hwcfg & IPK_HWCFG_RINGS_MASK) >> IPK_HWCFG_RINGS_SHIFT == uint32_t(rings),
+                          "HWCFG ring count");
     bench.standard_setup(1, 1);
 
     auto signed_case = bench.signed_case(kCurveP256);
@@ -22,6 +50,10 @@ int main(int argc, char** argv) {
 
     bench.engine.doorbell(0);
     bench.engine.wait_all(400000, 512);
+    for (int job : {verify, point_mul}) {
+      bench.h.checker.check(bench.engine.jobs[job].done && static_cast<Status>(bench.engine.jobs[job].record.status) == Status::kOk,
+                            "job " + std::to_string(job) + " completed with OK");
+    }
     return bench.finish();
   } catch (const TestAbort& stop) {
     std::printf("FAIL test stopped: %s\n%d passed, %d failed\n", stop.reason.c_str(), stop.passed, stop.failed);

@@ -119,6 +119,8 @@ the entropy intake has been laid out.
 | One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.392 ns, no failing endpoint (sequencer operand stage); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
 | One core, cells | about 270,000 | 1,178,909, of them 422,474 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
+| Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 605 checks passed, 0 failed, 95,210 cycles | `make netlist-test` |
+| Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,804 cells, 90,167 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +5.112 / +5.808 ns, hold +0.116 / +0.034 ns (slow / fast) | `make pnr-ipk_rng` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
@@ -132,6 +134,14 @@ report at the slow and fast corners (see `syn/README.rst`). The entropy intake
 (`ipk_rng`) routes with no DRC violation and meets setup and hold at both
 corners. The key slots, host, DMA and scheduler have not been laid out yet,
 nor have the core's units (`dv/known_issues.txt`).
+
+The synthesized netlist is simulated at a reduced size. `make netlist-test`
+runs the top level at one core and four rings (`ipk_top_reduced`), as gates
+with the core's RTL in its box, through one P-256 verification and one B-233
+point multiplication under the top-level harness, and passes. `make netlist-x`
+starts the full-size top (four cores as idle boxes) from X in Icarus, and
+`make netlist-x-reduced` does the same at one core. No core netlist is
+simulated (see `syn/README.rst`, Netlist checks).
 
 ## Building and testing
 
@@ -148,6 +158,7 @@ make mutants   # the RTL mutants of dv/mutants.tsv against their tests
 make signoff   # the long tests and sweeps at full size (outside CI)
 make synth     # OpenROAD flow synthesis and OpenSTA timing (outside CI)
 make pnr       # OpenROAD flow layout of the top-level units (outside CI)
+make netlist-test  # the synthesized top level at one core under the top-level harness (outside CI)
 ```
 
 `JOBS` sets the parallelism of each of them (the number of cores by default).
