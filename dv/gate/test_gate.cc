@@ -39,6 +39,15 @@ int main(int argc, char** argv) {
                           "HWCFG ring count");
     bench.standard_setup(1, 1);
 
+    // Registers of a ring past the ring count are unmapped and read 0. The first of them
+    // would alias ring 0, which is configured by now, if the decode dropped index bits.
+    for (int ring = rings; ring < int(IPK_NUM_RINGS); ++ring) {
+      for (uint16_t offset : {IPK_RING_BASE_LO, IPK_RING_CFG, IPK_RING_CTRL}) {
+        bench.h.checker.check(bench.h.read(IPK_RING(ring) + offset) == 0,
+                              "ring " + std::to_string(ring) + " register " + std::to_string(offset) + " reads 0");
+      }
+    }
+
     auto signed_case = bench.signed_case(kCurveP256);
     int verify = bench.engine.submit(0, bench.verify(0, kCurveP256, signed_case.digest, signed_case.bits,
                                                      signed_case.signature.r, signed_case.signature.s, signed_case.q));

@@ -153,7 +153,7 @@ module ipk_host
   assign addr = {reg_req.addr[AddrBits-1:2], 2'b00};
   assign area_global = addr[15:8] == 8'h00;
   assign area_key = addr[15:7] == 9'h002;
-  assign area_ring = addr[15:10] == 6'h04;
+  assign area_ring = addr[15:10] == 6'h04 && 32'(ring_sel) < NumRings;
   assign area_context = addr[15:8] == 8'h20;
   assign global_offset = addr[7:0];
   assign ring_sel = addr[9:6];
