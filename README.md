@@ -119,7 +119,7 @@ the entropy intake has been laid out.
 | One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.392 ns, no failing endpoint (sequencer operand stage); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
 | One core, cells | about 270,000 | 1,178,909, of them 422,474 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
-| Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 605 checks passed, 0 failed, 95,210 cycles | `make netlist-test` |
+| Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 731 checks passed, 0 failed, 95,375 cycles | `make netlist-test` |
 | Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,804 cells, 90,167 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +5.112 / +5.808 ns, hold +0.116 / +0.034 ns (slow / fast) | `make pnr-ipk_rng` |
 
