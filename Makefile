@@ -7,6 +7,14 @@ YOSYS ?= yosys
 
 export BUILD VERILATOR
 
+# C++ optimization of a Verilator model: $(1) for the code that runs every cycle, none for the
+# code that runs once (constructors and initial values), which is a third of the C++ of ipk_top.
+# -CFLAGS must not carry a -O of its own, because it comes after these on the compile line.
+sim_opt = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0"
+# The models build with --build-jobs, not -j, and ipk_top also with --output-groups 0, so that
+# Verilator does not merge its generated files into one per job. Kept apart, most of them compile
+# the same for a mutant, and ccache hands the mutant copy every object its fault leaves unchanged.
+
 # Line, branch and cover-point counters in the unit and top-level test builds.
 # Each test run writes its own data file, and make coverage only merges them.
 # The counters keep Verilator from splitting the bit-sliced adders, which it then reports as
@@ -29,7 +37,7 @@ FORMAL_TARGETS :=
 include $(sort $(wildcard formal/*/rules.mk))
 include syn/rules.mk
 
-.PHONY: all lint elab test signoff coverage formal mutants model synth pnr clean $(TESTS) $(SIGNOFF_TESTS)
+.PHONY: all lint elab test signoff coverage formal mutants mutant-rows model synth pnr clean $(TESTS) $(SIGNOFF_TESTS)
 
 formal: $(FORMAL_TARGETS)
 
@@ -56,10 +64,11 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/$(1).f --top $(1); \
 # The longest tests start first, so that short ones fill the cores around them. Make starts the
 # goals in this order as their models are built, so a long test that waits behind several others
 # of the same model goes near the front.
-TESTS_FIRST := test-top-random-mix test-top-loaded-curves test-top-const-time-p256-short \
-  test-top-sign-order-words test-top-trace-hash-b233 test-top-const-time-b233-short test-top-dom \
-  test-top-trace-hash-p256-short test-top-ecdh test-top-fault test-top-entropy-fail
-SIGNOFF_FIRST := test-top-dom-planted formal-keyind-reach test-top-curve-switch test-top-keyload test-top-const-time-p256-kp test-top-const-time-p256-ecdh \
+TESTS_FIRST := test-top-random-mix test-top-const-time-p256-short test-top-verify-cofactor \
+  test-top-trace-hash-b233 test-top-dom test-top-const-time-b233-short test-top-no-key-leak \
+  test-top-scalar-edges test-top-entropy-fail test-top-fault test-top-trace-hash-p256-short \
+  test-core-secret-p256 test-core-secret-p224 test-core-loaded test-core-loaded-ops-chunks9-kp
+SIGNOFF_FIRST := test-top-dom-planted formal-keyind-reach test-top-loaded-curves test-top-curve-switch test-top-keyload test-top-const-time-p256-kp test-top-const-time-p256-ecdh \
   test-top-const-time-p256-keygen test-top-const-time-p256-sign test-top-const-time-p224-kp \
   test-top-const-time-p224-ecdh test-top-const-time-p224-keygen test-top-const-time-p224-sign \
   test-top-trace-hash-p256 test-top-trace-hash-p224 test-top-loaded-wide-nine test-core-loaded-ops-p521
@@ -91,10 +100,14 @@ coverage:
 	scripts/coverage $(COVERAGE_DIR) dv/coverage_exclusions.txt dv/known_issues.txt \
 	  $(filter-out $(UNCOVERED_TESTS),$(TESTS))
 
-# Survivors proved in dv/mutants_proved.tsv are proved again first and run no test.
-# The mutant copies are built without coverage counters.
+# Survivors proved in dv/mutants_proved.tsv are proved again first and run no test. The copies
+# are built with the flags of this make, COVERAGE included, so that they share ccache's objects
+# with a make test of the same flags.
 mutants: mutant-proofs
-	COVERAGE_FLAGS= scripts/mutants run
+	scripts/mutants run
+
+mutant-rows:
+	scripts/mutants run
 
 clean:
 	rm -rf $(BUILD)

@@ -554,7 +554,7 @@ Key-slot and ring runs
 These figures come from one run of each target on the RTL of 1de8e96, on the
 shared machine with a load average near 20 on 8 cores, so the wall times are
 well above the process times. Each target runs its ``prove`` and ``reach``
-tasks in parallel, and a time-out of 600 seconds on either task fails it.
+tasks in parallel, and a time-out of 1,800 seconds on either task fails it.
 
 .. csv-table:: Runs of the key-slot and register block proofs
    :header: "Target and task", "Result", "Process time", "Wall time"

@@ -8,7 +8,7 @@ $(ALU_BUILD)/Vtb_alu: $(ALU_SOURCES) dv/alu/alu_test.cc dv/alu/unit.mk
 	@mkdir -p $(ALU_BUILD)
 	$(VERILATOR) --cc --exe --build --assert -Wall -O2 -Irtl --x-initial unique $(COVERAGE_FLAGS) \
 	  -Mdir $(ALU_BUILD) --top-module tb_alu rtl/lint/waivers.vlt $(ALU_SOURCES) dv/alu/alu_test.cc \
-	  -CFLAGS -O2 -LDFLAGS -lcrypto -o Vtb_alu > $(ALU_BUILD)/build.log 2>&1 \
+	  $(call sim_opt,-O1) -LDFLAGS -lcrypto -o Vtb_alu > $(ALU_BUILD)/build.log 2>&1 \
 	  || (tail -30 $(ALU_BUILD)/build.log; false)
 
 $(ALU_TESTS): test-alu-%: $(ALU_BUILD)/Vtb_alu

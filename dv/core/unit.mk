@@ -3,7 +3,7 @@ TESTS += test-core-secret-p256 test-core-secret-p224 test-core-secret-b233 test-
 TESTS += test-core-verify-b233
 
 # The EC_KEY calls are deprecated in OpenSSL 3 but still the shortest route to ECDSA_do_verify
-CORE_CFLAGS := -O2 -std=c++17 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
+CORE_CFLAGS := -std=c++17 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
 CORE_LIBS := $(shell pkg-config --libs libcrypto)
 CORE_SIM := $(BUILD)/core/obj/Vtb_core
 CORE_SOURCES := $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core_test.cc \
@@ -13,9 +13,9 @@ CORE_SOURCES := $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core_test
 $(CORE_SIM): $(CORE_SOURCES)
 	@mkdir -p $(BUILD)/core $(BUILD)/results
 	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique $(COVERAGE_FLAGS) \
-	  -Irtl -Mdir $(BUILD)/core/obj -CFLAGS "$(CORE_CFLAGS)" -LDFLAGS "$(CORE_LIBS)" \
+	  -Irtl -Mdir $(BUILD)/core/obj -CFLAGS "$(CORE_CFLAGS)" $(call sim_opt,-O2) -LDFLAGS "$(CORE_LIBS)" \
 	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f dv/core/tb_core.sv \
-	  dv/core/core_test.cc --top-module tb_core -j $(JOBS) > $(BUILD)/core/build.log 2>&1 \
+	  dv/core/core_test.cc --top-module tb_core --build-jobs $(JOBS) > $(BUILD)/core/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/core/build.log; false)
 
 test-core-p256 test-core-p224 test-core-worst test-core-secret-p256 test-core-secret-p224 \

@@ -9,9 +9,9 @@ TESTS += $(MUL_TESTS)
 
 $(MUL_SIM): $(MUL_RTL) $(MUL_TB) dv/mul/mul_model.h rtl/ipk_mul.f
 	@mkdir -p $(MUL_DIR)
-	$(VERILATOR) --cc --exe --build -j 0 --assert --x-initial unique -Wall $(COVERAGE_FLAGS) \
+	$(VERILATOR) --cc --exe --build --build-jobs $(JOBS) --assert --x-initial unique -Wall $(COVERAGE_FLAGS) \
 	  -Irtl -Idv/mul --top-module ipk_mul rtl/lint/waivers.vlt -f rtl/ipk_mul.f $(abspath $(MUL_TB)) \
-	  -CFLAGS "-O1 -std=c++17 -I$(abspath dv/mul)" -LDFLAGS -lcrypto \
+	  -CFLAGS "-std=c++17 -I$(abspath dv/mul)" $(call sim_opt,-O1) -LDFLAGS -lcrypto \
 	  -Mdir $(MUL_DIR)/obj > $(MUL_DIR)/build.log 2>&1 || (tail -30 $(MUL_DIR)/build.log; false)
 
 $(MUL_TESTS): test-mul-%: $(MUL_SIM)

@@ -7,7 +7,7 @@ $(RF_BUILD)/Vtb_rf: $(RF_SOURCES) dv/rf/rf_test.cc dv/rf/unit.mk
 	@mkdir -p $(RF_BUILD)
 	$(VERILATOR) --cc --exe --build --assert -Wall -O2 -Irtl --x-initial unique $(COVERAGE_FLAGS) \
 	  -Mdir $(RF_BUILD) --top-module tb_rf rtl/lint/waivers.vlt $(RF_SOURCES) dv/rf/rf_test.cc \
-	  -CFLAGS -O2 -o Vtb_rf > $(RF_BUILD)/build.log 2>&1 || (tail -30 $(RF_BUILD)/build.log; false)
+	  $(call sim_opt,-O1) -o Vtb_rf > $(RF_BUILD)/build.log 2>&1 || (tail -30 $(RF_BUILD)/build.log; false)
 
 test-rf: $(RF_BUILD)/Vtb_rf
 	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)

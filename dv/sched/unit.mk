@@ -7,7 +7,7 @@ SCHED_RTL := rtl/ipk_pkg.sv rtl/common/ipk_fifo.sv rtl/core/ipk_curve_rom.sv \
 
 test-sched:
 	@mkdir -p $(BUILD)/sched $(BUILD)/results $(COVERAGE_DIR)
-	@$(VERILATOR) --binary -j 4 --assert --timing -Wall -Wno-fatal -Irtl --x-initial unique $(COVERAGE_FLAGS) \
+	@$(VERILATOR) --binary --build-jobs $(JOBS) --assert --timing -Wall -Wno-fatal -Irtl --x-initial unique $(COVERAGE_FLAGS) \
 	  -Mdir $(BUILD)/sched/sched $(SCHED_RTL) dv/sched/tb_sched.sv \
 	  --top-module tb_sched > $(BUILD)/results/$@.log 2>&1 \
 	  && $(BUILD)/sched/sched/Vtb_sched +verilator+rand+reset+2 $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
@@ -18,7 +18,7 @@ TESTS += test-sched-arb
 
 test-sched-arb:
 	@mkdir -p $(BUILD)/sched $(BUILD)/results $(COVERAGE_DIR)
-	@$(VERILATOR) --binary -j 4 --assert --timing -Wall -Wno-fatal -Irtl --x-initial unique $(COVERAGE_FLAGS) \
+	@$(VERILATOR) --binary --build-jobs $(JOBS) --assert --timing -Wall -Wno-fatal -Irtl --x-initial unique $(COVERAGE_FLAGS) \
 	  -Mdir $(BUILD)/sched/arb rtl/ipk_pkg.sv rtl/top/ipk_sched_arb.sv dv/sched/tb_sched_arb.sv \
 	  --top-module tb_sched_arb > $(BUILD)/results/$@.log 2>&1 \
 	  && $(BUILD)/sched/arb/Vtb_sched_arb +verilator+rand+reset+2 $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
@@ -34,7 +34,7 @@ SCHED_UNITS_RTL := $(SCHED_RTL) rtl/common/ipk_ram_1p.sv rtl/common/ipk_ram_2p.s
 
 test-sched-units:
 	@mkdir -p $(BUILD)/sched $(BUILD)/results $(COVERAGE_DIR)
-	@$(VERILATOR) --binary -j 4 --assert --timing -Wall -Wno-fatal -Irtl --x-initial unique $(COVERAGE_FLAGS) \
+	@$(VERILATOR) --binary --build-jobs $(JOBS) --assert --timing -Wall -Wno-fatal -Irtl --x-initial unique $(COVERAGE_FLAGS) \
 	  +define+IPK_SCHED_REAL_UNITS -Mdir $(BUILD)/sched/units $(SCHED_UNITS_RTL) dv/sched/tb_sched.sv \
 	  --top-module tb_sched > $(BUILD)/results/$@.log 2>&1 \
 	  && $(BUILD)/sched/units/Vtb_sched +verilator+rand+reset+2 $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \

@@ -10,7 +10,7 @@ test-secret:
 	@mkdir -p $(SECRET_BUILD) $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
 	@$(VERILATOR) --binary --assert --timing -Wall -O2 --build-jobs 2 -Irtl --x-initial unique $(COVERAGE_FLAGS) \
-	  -Mdir $(SECRET_BUILD)/obj -CFLAGS "-std=c++17 -O2 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
+	  -Mdir $(SECRET_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" $(call sim_opt,-O1) \
 	  -LDFLAGS -lcrypto rtl/lint/waivers.vlt $(SECRET_SOURCES) dv/secret/tb_secret.sv \
 	  dv/secret/secret_dpi.cc --top-module tb_secret > $(BUILD)/results/$@.log 2>&1 \
 	  && $(SECRET_BUILD)/obj/Vtb_secret +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \

@@ -25,7 +25,7 @@ test-seq:
 	@mkdir -p $(SEQ_BUILD) $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
 	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl --x-initial unique $(COVERAGE_FLAGS) \
-	  -Mdir $(SEQ_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" -LDFLAGS -lcrypto \
+	  -Mdir $(SEQ_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" $(call sim_opt,-O1) -LDFLAGS -lcrypto \
 	  -f rtl/ipk_seq.f $(SEQ_TB) dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
 	  && $(SEQ_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
@@ -39,7 +39,7 @@ test-seq-units:
 	@mkdir -p $(SEQ_BUILD) $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
 	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl --x-initial unique $(COVERAGE_FLAGS) \
-	  -DSEQ_REAL_UNITS -Mdir $(SEQ_BUILD)/units -CFLAGS "-std=c++17 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" -LDFLAGS -lcrypto \
+	  -DSEQ_REAL_UNITS -Mdir $(SEQ_BUILD)/units -CFLAGS "-std=c++17 -DVL_USER_FINISH" $(call sim_opt,-O1) -LDFLAGS -lcrypto \
 	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
 	  && $(SEQ_BUILD)/units/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
@@ -53,7 +53,7 @@ test-seq-b233-slot:
 	@mkdir -p $(SLOT_BUILD) $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
 	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 4 -Irtl -Idv/seq --x-initial unique $(COVERAGE_FLAGS) \
-	  -DSEQ_REAL_UNITS -DSEQ_SLOT -Mdir $(SLOT_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" -LDFLAGS -lcrypto \
+	  -DSEQ_REAL_UNITS -DSEQ_SLOT -Mdir $(SLOT_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" $(call sim_opt,-O1) -LDFLAGS -lcrypto \
 	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
 	  && $(SLOT_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \

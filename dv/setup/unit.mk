@@ -1,6 +1,6 @@
 TESTS += test-setup
 
-SETUP_CFLAGS := -O2 -std=c++17 $(shell pkg-config --cflags libcrypto)
+SETUP_CFLAGS := -std=c++17 $(shell pkg-config --cflags libcrypto)
 SETUP_LIBS := $(shell pkg-config --libs libcrypto)
 SETUP_SIM := $(BUILD)/setup/obj/Vtb_setup
 SETUP_RTL := rtl/ipk_pkg.sv rtl/core/ipk_mul_pkg.sv rtl/core/ipk_mul_adder.sv \
@@ -10,9 +10,9 @@ SETUP_RTL := rtl/ipk_pkg.sv rtl/core/ipk_mul_pkg.sv rtl/core/ipk_mul_adder.sv \
 $(SETUP_SIM): $(SETUP_RTL) dv/setup/tb_setup.sv dv/setup/setup_test.cc rtl/lint/waivers.vlt
 	@mkdir -p $(BUILD)/setup $(BUILD)/results
 	@$(VERILATOR) --cc --exe --build --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -O2 --x-initial unique $(COVERAGE_FLAGS) \
-	  -Irtl -Mdir $(BUILD)/setup/obj -CFLAGS "$(SETUP_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
+	  -Irtl -Mdir $(BUILD)/setup/obj -CFLAGS "$(SETUP_CFLAGS)" $(call sim_opt,-O1) -LDFLAGS "$(SETUP_LIBS)" \
 	  rtl/lint/waivers.vlt $(SETUP_RTL) dv/setup/tb_setup.sv dv/setup/setup_test.cc \
-	  --top-module tb_setup -j 2 > $(BUILD)/setup/build.log 2>&1 \
+	  --top-module tb_setup --build-jobs $(JOBS) > $(BUILD)/setup/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/setup/build.log; false)
 
 test-setup: $(SETUP_SIM)
@@ -34,9 +34,9 @@ $(LOADED_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.vlt \
   dv/setup/core_loaded_test.cc rtl/lint/waivers.vlt | $(CORE_SIM)
 	@mkdir -p $(BUILD)/setup $(BUILD)/results
 	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique $(COVERAGE_FLAGS) \
-	  -Irtl -Mdir $(BUILD)/setup/core -CFLAGS "$(LOADED_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
+	  -Irtl -Mdir $(BUILD)/setup/core -CFLAGS "$(LOADED_CFLAGS)" $(call sim_opt,-O2) -LDFLAGS "$(SETUP_LIBS)" \
 	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f dv/core/tb_core.sv \
-	  dv/setup/core_loaded_test.cc --top-module tb_core -j 2 > $(BUILD)/setup/core_build.log 2>&1 \
+	  dv/setup/core_loaded_test.cc --top-module tb_core --build-jobs $(JOBS) > $(BUILD)/setup/core_build.log 2>&1 \
 	  || (tail -30 $(BUILD)/setup/core_build.log; false)
 
 test-core-loaded: $(LOADED_SIM)
@@ -47,16 +47,18 @@ test-core-loaded: $(LOADED_SIM)
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
 
 # Secret operations and binary verification on loaded tables
-# secp521r1 and sect571r1 take minutes each, so they run under make signoff
+# secp521r1 and sect571r1 take minutes each, and the nine-word parts (chunks9) one to two, so they
+# run under make signoff. make test keeps the five-word parts, which check the same case of more
+# field chunks than order chunks, and one nine-word point multiplication.
 SIGNOFF_TESTS += test-core-loaded-ops-p521 test-core-loaded-ops-b571
+SIGNOFF_TESTS += test-core-loaded-ops-chunks9-ecdh test-core-loaded-ops-chunks9-sign \
+  test-core-loaded-ops-chunks9-verify test-core-loaded-ops-chunks9-binary \
+  test-core-loaded-ops-chunks9-compare test-core-loaded-ops-chunks9-mont
 TESTS += test-core-loaded-ops-small test-core-loaded-ops-b233 \
   test-core-loaded-ops-cofactor test-core-loaded-ops-wide \
   test-core-loaded-ops-switch test-core-loaded-ops-chunks5-kp test-core-loaded-ops-chunks5-sign \
-  test-core-loaded-ops-chunks5-compare test-core-loaded-ops-chunks9-kp \
-  test-core-loaded-ops-chunks9-ecdh test-core-loaded-ops-chunks9-sign \
-  test-core-loaded-ops-chunks9-verify test-core-loaded-ops-chunks5-binary \
-  test-core-loaded-ops-chunks9-binary test-core-loaded-ops-chunks5-mont \
-  test-core-loaded-ops-chunks9-compare test-core-loaded-ops-chunks9-mont
+  test-core-loaded-ops-chunks5-compare test-core-loaded-ops-chunks5-binary \
+  test-core-loaded-ops-chunks5-mont test-core-loaded-ops-chunks9-kp
 
 LOADED_OPS_SIM := $(BUILD)/setup/ops/Vtb_core
 
@@ -64,9 +66,9 @@ $(LOADED_OPS_SIM): $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core.v
   dv/setup/loaded_ops_test.cc rtl/lint/waivers.vlt | $(CORE_SIM)
 	@mkdir -p $(BUILD)/setup $(BUILD)/results
 	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique $(COVERAGE_FLAGS) \
-	  -Irtl -Mdir $(BUILD)/setup/ops -CFLAGS "$(LOADED_CFLAGS)" -LDFLAGS "$(SETUP_LIBS)" \
+	  -Irtl -Mdir $(BUILD)/setup/ops -CFLAGS "$(LOADED_CFLAGS)" $(call sim_opt,-O2) -LDFLAGS "$(SETUP_LIBS)" \
 	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f dv/core/tb_core.sv \
-	  dv/setup/loaded_ops_test.cc --top-module tb_core -j 2 > $(BUILD)/setup/ops_build.log 2>&1 \
+	  dv/setup/loaded_ops_test.cc --top-module tb_core --build-jobs $(JOBS) > $(BUILD)/setup/ops_build.log 2>&1 \
 	  || (tail -30 $(BUILD)/setup/ops_build.log; false)
 
 test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \

@@ -115,6 +115,10 @@ TOP_TEST_TARGETS += $(SCA_TESTS) $(SCA_SIGNOFF)
 # take three to eight CPU-minutes each, too long for the per-landing CI on two cores.
 TOP_LONG := test-top-loaded-wide-nine test-top-curve-switch test-top-keyload test-top-ladder-length \
   test-top-key-sweep test-top-curve-change test-top-fault-proto test-top-fault-secret test-top-loaded-wide
+# Each of these repeats in CI what other tests there check: every ROM curve's secret operations
+# (test-top-scalar-edges, -no-key-leak, -keygen-sign), a larger order than field (-sign-top-word)
+# and the nine-word curves (test-top-dispatch-idle, test-core-loaded-ops-chunks9-kp).
+TOP_LONG += test-top-loaded-curves test-top-kp test-top-sign test-top-ecdh test-top-sign-order-words
 TOP_SIGNOFF := $(TOP_LONG) $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 # Cover points, bound into this model only, and no counters in the four cores (dv/cover/top.vlt)
@@ -151,7 +155,7 @@ $(TOP_MODEL): rtl/ipk_top.f $(TOP_RTL) $(TOP_BINDS) dv/top/model_access.vlt $(CO
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) --cc --build -O2 --assert --x-initial unique --x-assign unique $(COVERAGE_FLAGS) \
 	  -Irtl rtl/lint/waivers.vlt dv/top/model_access.vlt -f rtl/ipk_top.f $(TOP_BINDS) $(COVER_SOURCES) --top-module ipk_top \
-	  -Mdir $(TOP_MODEL_DIR) -j $(JOBS) -CFLAGS "-O2"
+	  -Mdir $(TOP_MODEL_DIR) --build-jobs $(JOBS) --output-groups 0 $(call sim_opt,-O2)
 
 $(TOP_VERILATED): $(TOP_MODEL)
 
@@ -170,8 +174,8 @@ $(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) --cc --exe --build -O2 --assert --x-initial unique --x-assign unique -Wno-UNOPTFLAT \
 	  -Irtl rtl/lint/waivers.vlt $(SCA_VLT) -f rtl/ipk_top.f --top-module ipk_top \
-	  -Mdir $(TOP_BUILD)/trace -o Vipk_top_trace -j $(JOBS) \
-	  -CFLAGS "-DIPK_TRACE_BUILD $(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(TOP_CXXFLAGS)))" \
+	  -Mdir $(TOP_BUILD)/trace -o Vipk_top_trace --build-jobs $(JOBS) $(call sim_opt,-O1) \
+	  -CFLAGS "-DIPK_TRACE_BUILD $(subst -Idv,-I$(CURDIR)/dv,$(subst -Iinclude,-I$(CURDIR)/include,$(filter-out -O2,$(TOP_CXXFLAGS))))" \
 	  -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto" \
 	  $(TOP_TRACE_SOURCES)
 

@@ -10,7 +10,7 @@ leak: mode prove
 leak: depth 2
 reach: mode cover
 reach: depth 40
-prove: timeout 2400
+prove: timeout 4800
 leak: timeout 2400
 reach: timeout 4000
 

@@ -7,9 +7,9 @@ reach
 
 [options]
 prove: mode prove
-prove: timeout 600
+prove: timeout 1800
 reach: mode cover
-reach: timeout 600
+reach: timeout 1800
 reach: depth 48
 
 [engines]

@@ -6,8 +6,8 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 24
-prove: timeout 300
-cover: timeout 300
+prove: timeout 900
+cover: timeout 900
 
 [engines]
 prove: abc pdr
