@@ -269,7 +269,7 @@ batches of one size.
    "P-224", "137,063", "137,058", "136,954 to 136,982", "143,636"
    "P-256", "147,799", "147,794", "147,690 to 147,718", "155,252"
 
-The CPU time of each of these targets is given in `Where the tests run`_.
+The cycles of each of these targets are given in `Where the tests run`_.
 
 The activity trace is the Hamming distance of every register of
 ``registers.tsv`` in every cycle, together with the set of registers whose
@@ -400,15 +400,17 @@ Where the tests run
 -------------------
 
 CI runs ``.ci/run`` on a clean clone for every landing. It runs ``make lint``
-and ``make elab``, then ``make test``, with ``make formal`` and ``make mutants``
-beside it, all with ``JOBS`` set from ``nproc``. Coverage (``make COVERAGE=1
-test coverage``, see Coverage below) is not part of CI yet, because no
-instrumented run of the whole suite has listed its missed points. CI must finish in about half an hour on eight cores and well within
-two hours on two, so the long tests run in ``make signoff`` instead, outside
-CI, before a release.
+and ``make elab``, then ``make COVERAGE=1 test`` with ``make formal`` and
+``make mutant-proofs`` beside it, then ``make coverage`` on the data of that
+run, and last the mutant rows (``make COVERAGE=1 mutant-rows``), whose copies
+then find the objects of the tree in ccache. Every stage gets ``JOBS`` from
+``nproc`` and the memory. CI must finish in about half an hour on eight cores
+and well within two hours on two, so the long tests run in ``make signoff``
+instead, outside CI, before a release.
 ``make test`` keeps each stated target at a size that still checks it: the
 timing test and the control-trace hash on one prime and one binary ROM curve,
-and the difference-of-means test on all four.
+the difference-of-means test on all four, the P-256 verification cycles and
+the B-233 slot.
 
 A reduced sweep keeps its edge cases and at least two batches to compare. The
 control-trace hash needs two batches of four jobs, so 8 scalars put 1 and
@@ -416,30 +418,46 @@ n - 1 on core 0 in different batches. The timing test needs two batches for
 each operation, so 8 scalars hold the five edge scalars and three random ones.
 B-233 is the fastest curve, so its hash runs the full 64 scalars in CI.
 
-.. csv-table:: Tests in make signoff, and the sweeps that make test runs reduced
-   :header: "Test", "make test", "make signoff", "CPU minutes in make test"
-   :widths: 30, 22, 24, 12
+A test that repeats what others check in CI also runs only in
+``make signoff``. test-top-sign and -ecdh sign and run ECDH on every ROM
+curve, which test-top-scalar-edges, -no-key-leak and -keygen-sign also do.
+test-top-kp multiplies by the edge scalars on every ROM curve, which the
+timing tests do on P-256 and B-233, and test-top-kp-thesis and -kp-cofactor
+multiply on B-233 and B-283, so a P-224 point multiplication is left to
+test-top-random-mix's draw. test-top-sign-order-words signs with more order
+words than field words, as test-top-sign-top-word does on a smaller curve.
+test-top-loaded-curves runs every operation on seven loaded curves up to nine words, and CI keeps a
+nine-word point multiplication in test-core-loaded-ops-chunks9-kp and another
+in test-top-dispatch-idle. The other nine-word parts of test-core-loaded-ops
+check the case of more field chunks than order chunks that the five-word parts
+check in CI.
 
-   "test-top-trace-hash-b233", "64 scalars", "", "see below"
-   "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", ""
+.. csv-table:: Tests in make signoff, and the sweeps that make test runs reduced
+   :header: "Test", "make test", "make signoff", "Cycles, last result"
+   :widths: 30, 22, 24, 24
+
+   "test-top-trace-hash-b233", "64 scalars", "", "429,568, passes"
+   "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", "298,622 (-short), passes"
    "test-top-trace-hash-p224, -b283", "", "64 scalars", ""
-   "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "6.2"
-   "test-top-const-time-b233", "24 scalars an operation (-short)", "72 an operation, one target each", "3.2"
+   "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,207,842 (-short), passes"
+   "test-top-const-time-b233", "24 scalars an operation (-short)", "72 an operation, one target each", "665,664 (-short), passes"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", ""
-   "test-top-dom", "all four curves", "", "2.5"
+   "test-top-dom", "all four curves", "", "371,741, passes"
    "test-top-dom-planted", "", "P-256 on the planted copy", ""
-   "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "8.0, 6.0, 4.8, 4.6, 4.5, 4.1, 3.4, 3.4 when they ran there"
-   "test-top-loaded-wide-nine", "", "in full", ""
+   "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "8.0, 6.0, 4.8, 4.6, 4.5, 4.1, 3.4 and 3.4 CPU-minutes when they ran in make test"
+   "test-top-loaded-wide-nine", "", "in full", "3,108,944, passes"
+   "test-top-loaded-curves", "", "in full", "passed in the last plain CI run, more than 29 minutes of wall time in the instrumented one"
+   "test-top-kp, -sign, -ecdh, -sign-order-words", "", "in full", "573,195, 690,953, 736,500 and 591,625, pass with coverage counters"
+   "test-core-loaded-ops-chunks9-ecdh, -sign, -verify, -binary, -compare, -mont", "", "in full", "pass with coverage counters, 69 to 114 CPU-seconds each without them"
    "test-core-loaded-ops-p521, -b571", "", "in full", ""
    "formal-keyind-reach, formal-keyind-planted", "", "the reach and leak tasks of the key-independence miter", ""
 
-The CPU minutes were measured on the top-level model of this tree, one process
-each, while the machine ran at a load of 13 to 38, which can raise CPU time by
-up to a factor of two. The whole top-level suite took about 136 CPU-minutes
-before the moves above, and a clean-clone run of ``.ci/run`` with every recipe
-timed spent about 50 CPU-minutes on Verilator builds of the unit and core
-models, 28 on the equivalence proofs of the mutants (before the eqy proofs of
-rows 5 and 10 were replaced) and about 25 on the core-level tests.
+The cycle counts come from the last line of each test's log. The top-level
+model simulates about 2,300 to 3,300 cycles a CPU-second on the shared
+machine, depending on its load, and a quarter fewer with the coverage
+counters. The trace model is slower still, because the registers of the
+signal lists are public there and the activity trace is recorded. The CPU time of the whole CI is
+estimated in ``dv/known_issues.txt``.
 
 ``make mutants`` runs the mutant proofs of ``make mutant-proofs`` and then
 ``scripts/mutants run``, which applies each row of ``dv/mutants.tsv`` to its
@@ -461,8 +479,19 @@ their tests in the order of the table and stop at the first failure, so a
 row should name first a test that kills it. The copies live under
 ``build/mutants/<row>`` and compile through ccache like the tree itself
 (``.ci/run`` sets ``OBJCACHE=ccache`` and puts ``CCACHE_BASEDIR`` at the top of
-the tree), so a copy compiles again only the C++ files that its fault
-changes.
+the tree). A copy built with the flags of the tree's own build, after it,
+compiles again only the C++ files that its fault changes, so CI runs the rows
+after ``make COVERAGE=1 test`` and with ``COVERAGE=1``. How much that saves
+depends on the row. Row 36 changes 12 of the 58 C++ files of ipk_top (31% of
+its C++), and ``COVERAGE=1 scripts/mutants run 36`` after a build of the tree
+took 218 CPU-seconds, its test included. Row 35 changes a member of the core's
+model class, so every file of the core model is compiled again (140
+CPU-seconds for the whole row without counters).
+No core-level test kills row 36, whose fault only shows when the order has
+more words than the field: test-core-loaded-ops-chunks5-sign, -wide and
+-cofactor pass on its copy (21, 152 and 28 passed, 0 failed). Its row keeps
+test-top-sign-top-word first, which the run of the whole table found to kill
+it.
 
 The proofs of rows 5 and 10 are miters of the original and the mutant, like
 those of rows 22 and 32, in which we assert that every register but the
@@ -539,9 +568,10 @@ With top.vlt, the top-level model verilates to 55.1 MB of C++ against
 52.3 MB without counters. The cover points bound into ``ipk_proto`` sit in
 dv/cover/ and are still counted in the top-level model. The side-channel trace
 model (test-top-trace-hash, test-top-dom, test-core-sign-mask,
-test-core-ladder-slots) and the mutant copies are built without counters, and
-the tests that simulate no RTL write no data. The Makefile lists these tests
-in ``UNCOVERED_TESTS``.
+test-core-ladder-slots) is built without counters, and the tests that simulate
+no RTL write no data. The Makefile lists these tests in ``UNCOVERED_TESTS``.
+The mutant copies take the flags of the make that runs them, so in CI they
+carry the counters too, and their data stays in each copy.
 
 ``make coverage`` runs no test. It merges the data files with
 ``verilator_coverage --write``, prints the line and branch figures of every

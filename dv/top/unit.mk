@@ -115,9 +115,7 @@ TOP_TEST_TARGETS += $(SCA_TESTS) $(SCA_SIGNOFF)
 # take three to eight CPU-minutes each, too long for the per-landing CI on two cores.
 TOP_LONG := test-top-loaded-wide-nine test-top-curve-switch test-top-keyload test-top-ladder-length \
   test-top-key-sweep test-top-curve-change test-top-fault-proto test-top-fault-secret test-top-loaded-wide
-# Each of these repeats in CI what other tests there check: every ROM curve's secret operations
-# (test-top-scalar-edges, -no-key-leak, -keygen-sign), a larger order than field (-sign-top-word)
-# and the nine-word curves (test-top-dispatch-idle, test-core-loaded-ops-chunks9-kp).
+# These repeat checks that other tests make in CI (doc/testplan.rst, Where the tests run)
 TOP_LONG += test-top-loaded-curves test-top-kp test-top-sign test-top-ecdh test-top-sign-order-words
 TOP_SIGNOFF := $(TOP_LONG) $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests

@@ -99,7 +99,7 @@ the RTL.
 Not finished, each listed with its reason in `dv/known_issues.txt`: every
 B-233 ladder slot meets 48 cycles, but the whole ladder routine, with its entry
 and exit, takes 33 cycles more than 48 a slot, and a core has about 2.8 times
-the planned cells. Coverage is collected only on request (`make COVERAGE=1 test coverage`)
+the planned cells. Coverage is collected in CI (`make COVERAGE=1 test coverage`)
 and has no figure over the whole suite yet. Of the five top-level units only
 the entropy intake has been laid out.
 
@@ -142,7 +142,7 @@ and OpenSSL's libcrypto (Debian package `libssl-dev`) for the testbenches.
 make lint      # Verilator -Wall and slang on every build in rtl/*.f
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # unit and top-level tests, the long sweeps at reduced size
-make COVERAGE=1 test coverage  # the tests with line, branch and cover-point counters, then the report (outside CI)
+make COVERAGE=1 test coverage  # the tests with line, branch and cover-point counters, then the report
 make formal    # SymbiYosys proofs (FORMAL_TARGETS)
 make mutants   # the RTL mutants of dv/mutants.tsv against their tests
 make signoff   # the long tests and sweeps at full size (outside CI)
@@ -151,21 +151,32 @@ make pnr       # OpenROAD flow layout of the top-level units (outside CI)
 ```
 
 `JOBS` sets the parallelism of each of them (the number of cores by default).
-CI runs `.ci/run` on a clean clone. It installs the packages, runs `make lint
-elab`, then `make test` while `make formal` and `make mutants` run beside it,
-all with `JOBS` set from `nproc`. Coverage is not part of CI yet, because no
-instrumented run of the whole suite has listed its missed points. Verilator's C++
-builds go through ccache. `make test` and `make signoff` each end with a line
+CI runs `.ci/run` on a clean clone. It installs the packages and runs `make
+lint elab`. Then `make COVERAGE=1 test` runs every test once with the
+coverage counters, while `make formal mutant-proofs` runs beside it, and
+`make coverage` reports the figures of that run. The mutant rows
+(`make COVERAGE=1 mutant-rows`) come last, so that ccache already holds the
+tree's objects when the mutant copies are built. Every stage gets `JOBS` from
+`nproc` and the memory. `make test` and `make signoff` each end with a line
 "N passed, N failed". A test that fails on the current design and is listed in
 `dv/known_issues.txt` is reported as KNOWN and does not fail the run.
 
 CI must finish in about half an hour on eight cores and well within two hours
-on two. A clean-clone run with every make recipe timed showed where the
-387 CPU-minutes of the previous CI went: Verilator builds of the unit and core
-models, the mutant copies, the eqy proofs of two mutants and the top-level
-suite (about 136 CPU-minutes). The eqy proofs are now SymbiYosys miters, proved
-mutant rows run no test, and the longest top-level tests and sweeps run in
-`make signoff`:
+on two. Three things keep the builds short. The code that a Verilator model
+runs only once (constructors and initial values) is compiled without
+optimization. The top-level model took 1,092 CPU-seconds to build before, and
+about 700 in a build by hand with two jobs (30 for Verilator, 671 for the
+C++). The unit models, whose runs take seconds, are compiled at `-O1`. The
+top-level and core models stay at `-O2`, because the top-level model runs 21%
+slower at `-O1` (`test-top-verify-cycles` took 128 against 106 CPU-seconds).
+Last, Verilator keeps one C++ file per part of the design (`--build-jobs`
+instead of `-j`, and `--output-groups 0` for ipk_top). The three core-level
+models then share their objects through ccache (121 CPU-seconds for the
+first, 13 and 15 for the other two), and a mutant copy recompiles only the
+files that its fault changes. For row 36 that is 31% of the C++ of ipk_top,
+and the whole row took 218 CPU-seconds with the counters, where the rebuild of
+ipk_top alone took about 17 CPU-minutes before. The tests that do not fit CI
+run in `make signoff`:
 
 | Test | In make test | In make signoff |
 | --- | --- | --- |
@@ -178,12 +189,16 @@ mutant rows run no test, and the longest top-level tests and sweeps run in
 | `test-top-dom` | all four ROM curves | |
 | `test-top-dom-planted` | | P-256 on the planted copy |
 | `test-top-curve-switch`, `-keyload`, `-ladder-length`, `-key-sweep`, `-curve-change`, `-fault-proto`, `-fault-secret`, `-loaded-wide`, `-loaded-wide-nine` | | in full |
+| `test-top-loaded-curves`, `-kp`, `-sign`, `-ecdh`, `-sign-order-words` | | in full |
+| `test-core-loaded-ops-chunks9-kp` | in full | |
+| `test-core-loaded-ops-chunks9-ecdh`, `-sign`, `-verify`, `-binary`, `-compare`, `-mont` | | in full |
 | `test-core-loaded-ops-p521`, `-b571` | | in full |
 | `formal-keyind-reach`, `formal-keyind-planted` | | in full |
 
-The test plan (`doc/testplan.rst`, Where the tests run) gives the CPU time of
-each. Whether the whole CI now fits a two-core machine has not been measured
-(see the known issues).
+The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
+cycles of each and the last result of the moved ones. The whole CI has not been timed
+since these changes. The known issues give the estimate of its CPU time and
+how it was made.
 
 `make mutants` runs the equivalence proofs of `make mutant-proofs` and then
 every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
