@@ -94,6 +94,10 @@ TOP_TESTS += test-top-sign-top-word:sign-top-word:153
 # A signature drawn again after s = 0, and cores left idle with a job staged for them
 TOP_TESTS += test-top-sign-redraw:sign-redraw:155 test-top-dispatch-idle:dispatch-idle:156
 
+# make test runs the first 16 jobs of the random mix, make signoff all 48
+TOP_TESTS += test-top-random-mix-full:random-mix:104
+TOP_ARGS_test-top-random-mix := +jobs=16
+
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
 # operation, so that make -j runs them side by side. make test runs the hash over 64 scalars on
@@ -117,6 +121,7 @@ TOP_LONG := test-top-loaded-wide-nine test-top-curve-switch test-top-keyload tes
   test-top-key-sweep test-top-curve-change test-top-fault-proto test-top-fault-secret test-top-loaded-wide
 # These repeat checks that other tests make in CI (doc/testplan.rst, Where the tests run)
 TOP_LONG += test-top-loaded-curves test-top-kp test-top-sign test-top-ecdh test-top-sign-order-words
+TOP_LONG += test-top-verify-cofactor test-top-sign-redraw test-top-random-mix-full
 TOP_SIGNOFF := $(TOP_LONG) $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 # Cover points, bound into this model only, and no counters in the four cores (dv/cover/top.vlt)
@@ -184,7 +189,7 @@ $(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $
 SCA_HASH_RUNS := 64
 SCA_HASH_SHORT_RUNS := 8
 SCA_TIME_RUNS := 72
-SCA_TIME_SHORT_RUNS := p256:8 p224:8 b283:8 b233:24
+SCA_TIME_SHORT_RUNS := p256:8 p224:8 b283:8 b233:8
 
 define sca_curve_rules
 test-top-trace-hash-$(1): $(TOP_TRACE_SIM) $(SCA_CONTROL)
@@ -223,7 +228,7 @@ test-top-key-watch: $(TOP_TRACE_SIM) $(SCA_REGISTERS)
 
 define top_test_rule
 $(word 1,$(1)): $(TOP_SIM)
-	$$(call run_top_test,$$@,$(TOP_SIM) +test=$(word 2,$(1)) +seed=$(word 3,$(1)) +verilator+rand+reset+2 $$(call coverage_file,$$@))
+	$$(call run_top_test,$$@,$(TOP_SIM) +test=$(word 2,$(1)) +seed=$(word 3,$(1)) $(TOP_ARGS_$(word 1,$(1))) +verilator+rand+reset+2 $$(call coverage_file,$$@))
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call top_test_rule,$(subst :, ,$(t)))))
 
