@@ -51,6 +51,10 @@ int test_loaded_wide_nine(int argc, char** argv, const Options& options);
 int test_sign_top_word(int argc, char** argv, const Options& options);
 int test_sign_redraw(int argc, char** argv, const Options& options);
 int test_dispatch_idle(int argc, char** argv, const Options& options);
+int test_cover_phases(int argc, char** argv, const Options& options);
+int test_cover_key_zeroize(int argc, char** argv, const Options& options);
+int test_cover_ring(int argc, char** argv, const Options& options);
+int test_cover_reset(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -105,6 +109,10 @@ int main(int argc, char** argv) {
       {"sign-top-word", ipk::test_sign_top_word},
       {"sign-redraw", ipk::test_sign_redraw},
       {"dispatch-idle", ipk::test_dispatch_idle},
+      {"cover-phases", ipk::test_cover_phases},
+      {"cover-key-zeroize", ipk::test_cover_key_zeroize},
+      {"cover-ring", ipk::test_cover_ring},
+      {"cover-reset", ipk::test_cover_reset},
   };
 
 #ifdef IPK_TRACE_BUILD

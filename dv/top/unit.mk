@@ -94,6 +94,12 @@ TOP_TESTS += test-top-sign-top-word:sign-top-word:153
 # A signature drawn again after s = 0, and cores left idle with a job staged for them
 TOP_TESTS += test-top-sign-redraw:sign-redraw:155 test-top-dispatch-idle:dispatch-idle:156
 
+# Cover points: abort, zeroize and entropy failure aimed at each phase of a job and at each
+# state of the job table, every descriptor field error, a full ring, and resets during a
+# register access and the key sweep
+TOP_TESTS += test-top-cover-phases:cover-phases:160 test-top-cover-ring:cover-ring:161
+TOP_TESTS += test-top-cover-reset:cover-reset:162 test-top-cover-key-zeroize:cover-key-zeroize:163
+
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
 # operation, so that make -j runs them side by side. make test runs the hash over 64 scalars on
