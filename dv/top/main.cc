@@ -55,6 +55,7 @@ int test_cover_phases(int argc, char** argv, const Options& options);
 int test_cover_key_zeroize(int argc, char** argv, const Options& options);
 int test_cover_ring(int argc, char** argv, const Options& options);
 int test_cover_reset(int argc, char** argv, const Options& options);
+int test_cover_words(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -113,6 +114,7 @@ int main(int argc, char** argv) {
       {"cover-key-zeroize", ipk::test_cover_key_zeroize},
       {"cover-ring", ipk::test_cover_ring},
       {"cover-reset", ipk::test_cover_reset},
+      {"cover-words", ipk::test_cover_words},
   };
 
 #ifdef IPK_TRACE_BUILD

@@ -99,6 +99,8 @@ TOP_TESTS += test-top-sign-redraw:sign-redraw:155 test-top-dispatch-idle:dispatc
 # register access and the key sweep
 TOP_TESTS += test-top-cover-phases:cover-phases:160 test-top-cover-ring:cover-ring:161
 TOP_TESTS += test-top-cover-reset:cover-reset:162 test-top-cover-key-zeroize:cover-key-zeroize:163
+# Verifications on loaded c2pnb368w1 and sect409k1 (six and seven binary field words)
+TOP_TESTS += test-top-cover-words:cover-words:164
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
@@ -121,6 +123,8 @@ TOP_TEST_TARGETS += $(SCA_TESTS) $(SCA_SIGNOFF)
 # take three to eight CPU-minutes each, too long for the per-landing CI on two cores.
 TOP_LONG := test-top-loaded-wide-nine test-top-curve-switch test-top-keyload test-top-ladder-length \
   test-top-key-sweep test-top-curve-change test-top-fault-proto test-top-fault-secret test-top-loaded-wide
+# Two binary verifications of 134,000 and 167,000 cycles, 81 CPU-seconds with coverage counters
+TOP_LONG += test-top-cover-words
 TOP_SIGNOFF := $(TOP_LONG) $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 # Cover points, bound into this model only, and no counters in the four cores (dv/cover/top.vlt)
