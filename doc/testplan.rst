@@ -578,6 +578,49 @@ or missed under the name ``cover-<unit>.<label>``, for example
    "ipk_keys_cover.sv", "ipk_keys", "Every change of slot state (empty to pending, pending to valid, pending to empty, valid to pending, valid to empty), zeroize of one slot and of all, a zeroize during a sweep, a refused reservation"
    "ipk_top_cover.sv", "ipk_top", "Reset while a register access, a memory read, a memory write or an entropy transfer is under way, while the key sweep runs and while a core is busy, and a register access in the first cycle after the block leaves reset"
 
+Tests for the cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some cover points are met by no ordinary test, because the case lasts only a
+few cycles or needs the bus to be slow. The tests below aim at them. They
+check their jobs against the reference model like every other top-level test,
+and each also checks that it met the case it aimed at.
+
+test-top-cover-phases aims a ring abort, a key zeroize and an entropy failure
+at each phase of a running job. It first runs one B-233 key generation and
+records the controller state of its core after every edge, which gives the
+cycle at which each phase starts and ends, counted from the core's first cycle
+out of idle. A job of the same kind then runs again, and the RING_CTRL or
+KEY_CMD write is offered with no delay in the cycle that puts the kill into
+the middle of the chosen phase. The kill is taken three cycles after the first
+cycle of a RING_CTRL write and two after a KEY_CMD write, which the test
+measures on its first abort and zeroize and then checks on every one. Repeated
+jobs keep their timing because the entropy port offers a word in every cycle
+and every word has bit 8 clear, so each B-233 candidate (233-bit n) is
+accepted at once. For the key read the test uses a signature with the slot of
+the first key generation. For the finish phase it sends a second kill while
+the first one's zeroize runs. The entropy flag reaches every core in the cycle
+it rises, so the test raises it in the first cycle of the phase, with set-up
+standing for the header phase, because the header has not yet named the job
+secret in its first cycles. Five key generations on four cores leave one job
+queued for the abort and zeroize of a queued job.
+
+.. csv-table:: Tests for the cover points
+   :header: "Test", "Drives", "Cover points", "CPU seconds", "State"
+   :widths: 18, 40, 26, 8, 8
+
+   "test-top-cover-phases", "B-233 key generations and signatures with slot keys, each killed or failed at a chosen cycle, then five key generations at once, aborted and then zeroized", "abort and zeroize against the queued job and every phase but the zeroize of the key read, an entropy failure against an idle core, a public job and every phase of a secret job", "57", "passes"
+   "test-top-cover-key-zeroize", "As test-top-cover-phases, as far as a zeroize aimed at the key read of a signature", "zeroize against the key read", "18", "fails, known issue"
+   "test-top-cover-ring", "Each descriptor field rule broken on its own, a ring of four entries filled while its completion queue is full, signatures with an empty slot under read responses 200 cycles and write responses 1,200 cycles late, aborted and zeroized, and a key generation with a signature waiting behind it, aborted and zeroized", "every cause of BAD_DESCRIPTOR, a full ring and completion queue, abort and zeroize against every state of the job table", "12", "passes"
+   "test-top-cover-reset", "Reset with a register write and a register read waiting for their response, reset during the key sweep, and a zeroize of every slot during the next sweep", "reset during a register access and during the sweep, zeroize during the sweep", "1.5", "passes"
+   "test-top-cover-words", "OpenSSL-signed verifications on loaded c2pnb368w1 and sect409k1, side by side on two cores (134,381 and 166,850 cycles)", "six and seven binary field words, six and seven order words", "81", "passes, in make signoff"
+
+The CPU seconds are user and system time of one instrumented run each on the
+shared machine, which was heavily loaded. test-top-cover-words is over the
+one-minute guide for a test in ``make test``, so it runs under ``make
+signoff``, and ``make coverage``, which merges the data of ``make test`` only,
+does not count what it reaches.
+
 Results
 ~~~~~~~
 
