@@ -103,6 +103,13 @@ int test_cover_ring(int argc, char** argv, const Options& options) {
   engine.configure_ring(1, config);
   engine.enable_ring(1);
   uint16_t ring = IPK_RING(1);
+
+  // The base and size registers of an enabled ring ignore writes
+  for (uint16_t offset : {IPK_RING_BASE_LO, IPK_RING_BASE_HI, IPK_RING_CQ_BASE_LO, IPK_RING_CQ_BASE_HI, IPK_RING_CFG}) {
+    uint32_t before = h.read(ring + offset);
+    h.write(ring + offset, ~before);
+    checker.check(h.read(ring + offset) == before, "register " + std::to_string(offset) + " of an enabled ring ignores a write");
+  }
   auto put_nop = [&](uint32_t index, uint32_t tag) {
     Descriptor nop = bench.nop();
     nop.tag = tag;
