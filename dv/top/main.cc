@@ -56,6 +56,8 @@ int test_cover_key_zeroize(int argc, char** argv, const Options& options);
 int test_cover_ring(int argc, char** argv, const Options& options);
 int test_cover_reset(int argc, char** argv, const Options& options);
 int test_cover_words(int argc, char** argv, const Options& options);
+int test_cover_window_read(int argc, char** argv, const Options& options);
+int test_cover_window_write(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -115,6 +117,8 @@ int main(int argc, char** argv) {
       {"cover-ring", ipk::test_cover_ring},
       {"cover-reset", ipk::test_cover_reset},
       {"cover-words", ipk::test_cover_words},
+      {"cover-window-read", ipk::test_cover_window_read},
+      {"cover-window-write", ipk::test_cover_window_write},
   };
 
 #ifdef IPK_TRACE_BUILD

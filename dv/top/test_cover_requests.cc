@@ -1,5 +1,6 @@
 // Every descriptor field error on its own, a full ring and completion queue, abort and zeroize
-// against every state of the job table, and resets during a register access and the key sweep
+// against every state of the job table, a context window that shrinks under a read and a write,
+// and resets during a register access, a memory read and the key sweep
 #include "bench.h"
 
 namespace ipk {
@@ -239,8 +240,74 @@ int test_cover_ring(int argc, char** argv, const Options& options) {
                   what + ": writer and reader end " + status_name(expected));
     checker.check(h.read(IPK_KEY_META(8)) == engine.slots[8].meta(), what + ": slot 8 metadata against the model");
   }
+
   return bench.finish();
 }
+
+namespace {
+
+// Context 0's window shrinks under a read or a write of a job that the descriptor check accepted
+int run_window(int argc, char** argv, const Options& options, bool write) {
+  TopBench bench(argc, argv, options.seed);
+  auto& h = bench.h;
+  Checker& checker = h.checker;
+  Engine<Top>& engine = bench.engine;
+  h.reset();
+  bench.standard_setup(1, 1);
+
+  // Context 0's window shrinks while the first of two bursts waits for its address handshake:
+  // the DMA checks the second burst again, so a curve table read and a result write that the
+  // descriptor check accepted end BOUNDS. The ring and completion queue stay inside.
+  uint64_t limit = window_base(0) + kWindowBytes;
+  auto shrink = [&](uint64_t end) {
+    h.write(IPK_CTX(0) + IPK_CTX_LIMIT_LO, static_cast<uint32_t>(end & IPK_CTX_LO_MASK));
+    h.write(IPK_CTX(0) + IPK_CTX_LIMIT_HI, static_cast<uint32_t>(end >> 32) & IPK_ADDR_HI_MASK);
+  };
+  const Curve loaded = Curve::named("sect233k1");
+  uint64_t table = window_base(0) + (4u << 20);
+  h.memory.put(table, encode_curve_table(loaded, loaded.field_words(), loaded.order_words()));
+  int loaded_bits = ((loaded.order_bits() + 7) / 8) * 8;
+  Bn signer = bench.random.nonzero_below(loaded.order());
+  Bn digest = bench.random.bits(loaded_bits);
+  Signature signature = openssl_sign(loaded, signer, bench.random.nonzero_below(loaded.order()), digest, loaded_bits);
+  Descriptor verify = bench.verify_loaded(0, loaded, table, digest, loaded_bits, signature.r, signature.s,
+                                          loaded.mul_generator(signer));
+  Descriptor point = bench.point_mul(0, kCurveB233, bench.curve(kCurveB233).mul_generator(Bn(7)), Bn(0x2cc));
+  point.result_addr = window_base(0) + (8u << 20) - 32;
+  struct Case {
+    const char* what;
+    Descriptor descriptor;
+    uint64_t first;
+    uint64_t end;
+    bool write;
+  };
+  for (const Case& c : {write ? Case{"result write", point, point.result_addr, point.result_addr + 32, true}
+                              : Case{"table read", verify, table, table + 128, false}}) {
+    std::string what = std::string("window shrinking under a ") + c.what;
+    int job = engine.submit(0, c.descriptor);
+    engine.jobs[job].prediction.also.insert(Status::kBounds);
+    (c.write ? h.bus.timing.aw_ready : h.bus.timing.ar_ready) = 0.02;
+    engine.doorbell(0);
+    h.wait_until(
+        [&] {
+          const Top& top = h.top();
+          return c.write ? top.m_axi_awvalid && top.m_axi_awaddr == c.first : top.m_axi_arvalid && top.m_axi_araddr == c.first;
+        },
+        200000, what + ": first burst offered");
+    shrink(c.end);
+    engine.wait_all(200000, 64);
+    shrink(limit);
+    h.bus.timing = MemoryTiming();
+    checker.check(engine.jobs[job].record.status == IPK_STATUS_BOUNDS, what + ": BOUNDS");
+  }
+  return bench.finish();
+}
+
+}  // namespace
+
+int test_cover_window_read(int argc, char** argv, const Options& options) { return run_window(argc, argv, options, false); }
+
+int test_cover_window_write(int argc, char** argv, const Options& options) { return run_window(argc, argv, options, true); }
 
 int test_cover_reset(int argc, char** argv, const Options& options) {
   TopBench bench(argc, argv, options.seed);
@@ -296,7 +363,19 @@ int test_cover_reset(int argc, char** argv, const Options& options) {
   checker.check(key_ram && key_ram.zero(), "key RAM zero after the sweep");
   checker.check(slots_empty(), "no slot valid or pending after the sweep");
 
-  // The rings work again after the resets
+  // Reset while a descriptor read is under way, then the rings work again
+  bench.engine.forget_all();
+  bench.standard_setup(1, 1);
+  h.bus.timing.read_latency_min = 50;
+  h.bus.timing.read_latency_max = 50;
+  bench.engine.submit(0, bench.nop());
+  bench.engine.doorbell(0);
+  h.wait_until([&] { return h.top().m_axi_rvalid != 0; }, 20000, "descriptor read data on the bus");
+  h.assert_reset();
+  h.idle(3);
+  h.release_reset();
+  h.idle(2);
+  h.bus.timing = MemoryTiming();
   bench.engine.forget_all();
   bench.standard_setup(1, 1);
   int nop = bench.engine.submit(0, bench.nop());
