@@ -611,8 +611,10 @@ queued for the abort and zeroize of a queued job.
 
    "test-top-cover-phases", "B-233 key generations and signatures with slot keys, each killed or failed at a chosen cycle, then five key generations at once, aborted and then zeroized", "abort and zeroize against the queued job and every phase but the zeroize of the key read, an entropy failure against an idle core, a public job and every phase of a secret job", "57", "passes"
    "test-top-cover-key-zeroize", "As test-top-cover-phases, as far as a zeroize aimed at the key read of a signature", "zeroize against the key read", "18", "fails, known issue"
-   "test-top-cover-ring", "Each descriptor field rule broken on its own, a ring of four entries filled while its completion queue is full, signatures with an empty slot under read responses 200 cycles and write responses 1,200 cycles late, aborted and zeroized, and a key generation with a signature waiting behind it, aborted and zeroized", "every cause of BAD_DESCRIPTOR, a full ring and completion queue, abort and zeroize against every state of the job table", "12", "passes"
-   "test-top-cover-reset", "Reset with a register write and a register read waiting for their response, reset during the key sweep, and a zeroize of every slot during the next sweep", "reset during a register access and during the sweep, zeroize during the sweep", "1.5", "passes"
+   "test-top-cover-ring", "Each descriptor field rule broken on its own, a ring of four entries filled while its completion queue is full, signatures with an empty slot under read responses 200 cycles and write responses 1,200 cycles late, aborted and zeroized, and a key generation with a signature waiting behind it, aborted and zeroized, and writes to the base and size registers of an enabled ring", "every cause of BAD_DESCRIPTOR, a full ring and completion queue, abort and zeroize against every state of the job table", "13", "passes"
+   "test-top-cover-window-write", "A B-233 point multiplication whose result block crosses a 4 KiB page, with context 0's window cut at that page while the first burst waits for its address handshake", "a result write that fails the DMA's recheck (BOUNDS)", "17", "passes"
+   "test-top-cover-window-read", "A loaded sect233k1 verification with the window cut between the two bursts of its curve table read", "a read that fails the DMA's recheck", "0.3", "fails, known issue"
+   "test-top-cover-reset", "Reset with a register write and a register read waiting for their response, reset while descriptor read data is on the bus, reset during the key sweep, and a zeroize of every slot during the next sweep", "reset during a register access, a memory read and the sweep, zeroize during the sweep", "1.5", "passes"
    "test-top-cover-words", "OpenSSL-signed verifications on loaded c2pnb368w1 and sect409k1, side by side on two cores (134,381 and 166,850 cycles)", "six and seven binary field words, six and seven order words", "81", "passes, in make signoff"
 
 The CPU seconds are user and system time of one instrumented run each on the
@@ -625,6 +627,19 @@ Results
 ~~~~~~~
 
 No run of ``make COVERAGE=1 test coverage`` has covered the whole suite yet.
+A whole instrumented run of ``make test`` was started on a clean clone, but on
+the shared machine it had written only five data files (test-chk, test-fifo,
+test-host-regs, test-proto-scalar and test-sched-arb) after an hour and a half,
+most of which went into its Verilator builds. Beside it, 13 of the top-level
+tests of ``make test`` and the cover tests above ran instrumented on this tree.
+Over those data ``scripts/coverage`` gives 411 of 421 line points and 609 of
+644 branch points of the modules that they reach (the top-level units and, of
+the core, only the scalar register) and hits 115 of the 165 cover points.
+ipk_host reaches 38 of its 40 branch points there, so it has left the known
+issues. The cover points that dv/known_issues.txt does not list belong to
+tests that had not run, so ``make coverage`` still fails on them.
+
+The figures below come from an earlier, larger part of the suite.
 On the shared machine the instrumented tests were run in two parts, the unit
 and core-level tests with one job and the top-level tests with two, and the
 run was stopped when 55 of the 97 tests that write coverage data had ended.
