@@ -255,9 +255,9 @@ int run_window(int argc, char** argv, const Options& options, bool write) {
   h.reset();
   bench.standard_setup(1, 1);
 
-  // Context 0's window shrinks while the first of two bursts waits for its address handshake:
-  // the DMA checks the second burst again, so a curve table read and a result write that the
-  // descriptor check accepted end BOUNDS. The ring and completion queue stay inside.
+  // Context 0's window shrinks while the first of two bursts waits for its address handshake.
+  // The DMA checks the second burst again, so a curve table read or a result write that the
+  // descriptor check accepted ends BOUNDS. The ring and completion queue stay inside.
   uint64_t limit = window_base(0) + kWindowBytes;
   auto shrink = [&](uint64_t end) {
     h.write(IPK_CTX(0) + IPK_CTX_LIMIT_LO, static_cast<uint32_t>(end & IPK_CTX_LO_MASK));
@@ -274,32 +274,26 @@ int run_window(int argc, char** argv, const Options& options, bool write) {
                                           loaded.mul_generator(signer));
   Descriptor point = bench.point_mul(0, kCurveB233, bench.curve(kCurveB233).mul_generator(Bn(7)), Bn(0x2cc));
   point.result_addr = window_base(0) + (8u << 20) - 32;
-  struct Case {
-    const char* what;
-    Descriptor descriptor;
-    uint64_t first;
-    uint64_t end;
-    bool write;
-  };
-  for (const Case& c : {write ? Case{"result write", point, point.result_addr, point.result_addr + 32, true}
-                              : Case{"table read", verify, table, table + 128, false}}) {
-    std::string what = std::string("window shrinking under a ") + c.what;
-    int job = engine.submit(0, c.descriptor);
-    engine.jobs[job].prediction.also.insert(Status::kBounds);
-    (c.write ? h.bus.timing.aw_ready : h.bus.timing.ar_ready) = 0.02;
-    engine.doorbell(0);
-    h.wait_until(
-        [&] {
-          const Top& top = h.top();
-          return c.write ? top.m_axi_awvalid && top.m_axi_awaddr == c.first : top.m_axi_arvalid && top.m_axi_araddr == c.first;
-        },
-        200000, what + ": first burst offered");
-    shrink(c.end);
-    engine.wait_all(200000, 64);
-    shrink(limit);
-    h.bus.timing = MemoryTiming();
-    checker.check(engine.jobs[job].record.status == IPK_STATUS_BOUNDS, what + ": BOUNDS");
-  }
+  const char* access = write ? "result write" : "table read";
+  Descriptor descriptor = write ? point : verify;
+  uint64_t first = write ? point.result_addr : table;
+  uint64_t end = write ? point.result_addr + 32 : table + 128;
+  std::string what = std::string("window shrinking under a ") + access;
+  int job = engine.submit(0, descriptor);
+  engine.jobs[job].prediction.also.insert(Status::kBounds);
+  (write ? h.bus.timing.aw_ready : h.bus.timing.ar_ready) = 0.02;
+  engine.doorbell(0);
+  h.wait_until(
+      [&] {
+        const Top& top = h.top();
+        return write ? top.m_axi_awvalid && top.m_axi_awaddr == first : top.m_axi_arvalid && top.m_axi_araddr == first;
+      },
+      200000, what + ": first burst offered");
+  shrink(end);
+  engine.wait_all(200000, 64);
+  shrink(limit);
+  h.bus.timing = MemoryTiming();
+  checker.check(engine.jobs[job].record.status == IPK_STATUS_BOUNDS, what + ": BOUNDS");
   return bench.finish();
 }
 
