@@ -628,16 +628,17 @@ Results
 
 No run of ``make COVERAGE=1 test coverage`` has covered the whole suite yet.
 A whole instrumented run of ``make test`` was started on a clean clone, but on
-the shared machine it had written only five data files (test-chk, test-fifo,
-test-host-regs, test-proto-scalar and test-sched-arb) after an hour and a half,
-most of which went into its Verilator builds. Beside it, 13 of the top-level
-tests of ``make test`` and the cover tests above ran instrumented on this tree.
-Over those data ``scripts/coverage`` gives 411 of 421 line points and 609 of
-644 branch points of the modules that they reach (the top-level units and, of
-the core, only the scalar register) and hits 115 of the 165 cover points.
-ipk_host reaches 38 of its 40 branch points there, so it has left the known
-issues. The cover points that dv/known_issues.txt does not list belong to
-tests that had not run, so ``make coverage`` still fails on them.
+the shared machine it had written only eight data files (test-chk, test-fifo,
+test-host-regs, test-proto-scalar, test-sched-arb, test-sched, test-sched-units
+and test-seq) after an hour and three quarters, most of which went into its
+Verilator builds. Beside it, 18 of the top-level tests of ``make test`` and the
+cover tests above ran instrumented on this tree. Over those 29 data files
+``scripts/coverage`` gives 475 of 488 line points (97.3%) and 699 of 726
+branch points (96.3%) of the modules that they reach, every module at 90% or
+more, and hits 128 of the 165 cover points. ipk_host reaches 38 of its 40
+branch points there, so it has left the known issues. The 25 missed cover
+points that dv/known_issues.txt does not list belong to top-level tests that
+had not run, so ``make coverage`` still fails on them.
 
 The figures below come from an earlier, larger part of the suite.
 On the shared machine the instrumented tests were run in two parts, the unit
