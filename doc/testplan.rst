@@ -583,8 +583,9 @@ Tests for the cover points
 
 Some cover points are met by no ordinary test, because the case lasts only a
 few cycles or needs the bus to be slow. The tests below aim at them. They
-check their jobs against the reference model like every other top-level test,
-and each also checks that it met the case it aimed at.
+check their jobs against the reference model like every other top-level test.
+Where the testbench can see the case, as the controller state of a core, the
+test also checks that it met the case it aimed at.
 
 test-top-cover-phases aims a ring abort, a key zeroize and an entropy failure
 at each phase of a running job. It first runs one B-233 key generation and
