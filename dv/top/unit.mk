@@ -97,6 +97,15 @@ TOP_TESTS += test-top-sign-redraw:sign-redraw:155 test-top-dispatch-idle:dispatc
 # make test runs the first 16 jobs of the random mix, make signoff all 48
 TOP_TESTS += test-top-random-mix-full:random-mix:104
 TOP_ARGS_test-top-random-mix := +jobs=16
+# Cover points: abort, zeroize and entropy failure aimed at each phase of a job and at each
+# state of the job table, every descriptor field error, a full ring, and resets during a
+# register access and the key sweep
+TOP_TESTS += test-top-cover-phases:cover-phases:160 test-top-cover-ring:cover-ring:161
+TOP_TESTS += test-top-cover-reset:cover-reset:162 test-top-cover-key-zeroize:cover-key-zeroize:163
+# A context window that shrinks under a curve table read and under a result write
+TOP_TESTS += test-top-cover-window-read:cover-window-read:165 test-top-cover-window-write:cover-window-write:166
+# Verifications on loaded c2pnb368w1 and sect409k1 (six and seven binary field words)
+TOP_TESTS += test-top-cover-words:cover-words:164
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
@@ -122,6 +131,8 @@ TOP_LONG := test-top-loaded-wide-nine test-top-curve-switch test-top-keyload tes
 # These repeat checks that other tests make in CI (doc/testplan.rst, Where the tests run)
 TOP_LONG += test-top-loaded-curves test-top-kp test-top-sign test-top-ecdh test-top-sign-order-words
 TOP_LONG += test-top-verify-cofactor test-top-sign-redraw test-top-random-mix-full
+# Two binary verifications of 134,000 and 167,000 cycles, 81 CPU-seconds with coverage counters
+TOP_LONG += test-top-cover-words
 TOP_SIGNOFF := $(TOP_LONG) $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 # Cover points, bound into this model only, and no counters in the four cores (dv/cover/top.vlt)
