@@ -622,16 +622,20 @@ module ipk_sched_front
   assign unused_inputs = ^{rd_data_i.tag, cfg_q.ring_priority, cfg_q.weight, cfg_q.enable,
                            cfg_q.tail, cfg_q.cq_head};
 
-  // Beats still owed by the bus manager
+  // Beats still owed by the bus manager. A command stopped by its window ends early with one
+  // bounds beat, which settles whatever the command still owed.
   logic [DmaWordsBits+1:0] beats_owed_q;
+  logic [DmaWordsBits+1:0] beats_issued;
+
+  assign beats_issued = (rd_cmd_valid_o && rd_cmd_ready_i) ? (DmaWordsBits + 2)'(rd_cmd_o.words) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beats_owed_q <= '0;
+    end else if (data_last && rd_data_i.bounds) begin
+      beats_owed_q <= beats_issued;
     end else begin
-      beats_owed_q <= beats_owed_q +
-          ((rd_cmd_valid_o && rd_cmd_ready_i) ? (DmaWordsBits + 2)'(rd_cmd_o.words) : '0) -
-          (DmaWordsBits + 2)'(data_beat);
+      beats_owed_q <= beats_owed_q + beats_issued - (DmaWordsBits + 2)'(data_beat);
     end
   end
 
