@@ -27,6 +27,7 @@ module tb_proto_scalar;
   logic blind_busy;
   loop_count_t slots;
   logic parity_error;
+  logic range_invalid;
   scalar_req_t request;
   scalar_rsp_t response;
 
@@ -68,6 +69,7 @@ module tb_proto_scalar;
       .blind_busy_o   (blind_busy),
       .slots_o        (slots),
       .parity_error_o (parity_error),
+      .range_invalid_o(range_invalid),
       .scalar_req_i   (request),
       .scalar_rsp_o   (response)
   );
@@ -112,12 +114,20 @@ module tb_proto_scalar;
   /* verilator lint_on BLKSEQ */
 
   // Leak watch: while a blinded scalar is prepared, loaded and converted, no word of either
-  // bank or of the offset may equal a nonzero word of k, t h n or k + t h n
+  // bank, of the offset or, when k arrives masked, of its two shares may equal a nonzero word
+  // of k, t h n or k + t h n
   localparam int unsigned BankWords = ScalarBits / WordBits;
+  localparam int unsigned KeyShareWords = MaxChunks * ChunkWords;
 
   logic watch;
+  logic watch_key;
   word_t watched[3*BankWords];
   int unsigned leaks;
+
+  function automatic logic key_word_leaks(input int w, input word_t value);
+    return watch_key && w < KeyShareWords && (dut.key0_q[w*WordBits+:WordBits] == value ||
+                                         dut.key1_q[w*WordBits+:WordBits] == value);
+  endfunction
 
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
@@ -126,7 +136,8 @@ module tb_proto_scalar;
         for (int r = 0; r < 3 * BankWords; r++) begin
           if (watched[r] != '0 && (dut.share0_q[w*WordBits+:WordBits] == watched[r] ||
                                    dut.share1_q[w*WordBits+:WordBits] == watched[r] ||
-                                   dut.offset_q[w*WordBits+:WordBits] == watched[r])) begin
+                                   dut.offset_q[w*WordBits+:WordBits] == watched[r] ||
+                                   key_word_leaks(w, watched[r]))) begin
             leaks++;
           end
         end
@@ -223,33 +234,57 @@ module tb_proto_scalar;
     cfg_valid = 1'b0;
   endtask
 
+  // AND of two shared bits, as the scalar register forms it
+  function automatic logic [1:0] masked_and(input logic [1:0] x, input logic [1:0] y,
+                                            input logic fresh);
+    logic [1:0] product;
+    product[0] = (x[0] & y[0]) ^ fresh;
+    product[1] = (x[1] & y[1]) ^ (x[0] & y[1]) ^ fresh ^ (x[1] & y[0]);
+    return product;
+  endfunction
+
+  // Scalars of a blinded load: random below n, or one of the edges of the range check
+  typedef enum int {
+    ScalarRandom,
+    ScalarZero,
+    ScalarOne,
+    ScalarOrderLess,
+    ScalarOrder,
+    ScalarAbove
+  } scalar_case_e;
+
   // One blinded secret load on a curve with wn words, order n and cofactor h, checked
-  // against k + t h n formed here
+  // against k + t h n formed here. k arrives in two Boolean shares when use_load_mask is set,
+  // and as k and zero otherwise.
   task automatic blinded_load(input int words_n, input logic [ExponentBits-1:0] order,
                               input word_t cofactor, input logic use_load_mask,
-                              input string what, output int slot_count);
+                              input string what, output int slot_count,
+                              input scalar_case_e scalar_case = ScalarRandom);
     int blind_words;
     int total_words;
     int chunks;
     int expected_cycles;
-    int tail_cycles;
     wide_t t_value;
     word_t public_word;
     wide_t hn;
     wide_t blinded;
     wide_t k_value;
+    wide_t k_limit;
     logic [ScalarBits-1:0] mask_words;
     logic [ScalarBits-1:0] load_masks;
-    logic [ScalarBits-1:0] expected_share0;
+    logic [ScalarBits-1:0] load_values;
     int length;
     int width;
     wide_t offset_words;
     wide_t offset;
-    wide_t fresh_words;
-    logic [ScalarBits-1:0] sum;
+    logic [4*ScalarBits-1:0] fresh_words;
     logic [ScalarBits-1:0] converted0;
     logic [ScalarBits-1:0] converted1;
+    logic [1:0] sum_carry;
     logic [1:0] carry;
+    logic [1:0] borrow;
+    logic [1:0] nonzero;
+    logic invalid;
 
     blind_words = (words_n + 1) / 2 + 1;
     total_words = words_n + 1 + blind_words;
@@ -259,8 +294,17 @@ module tb_proto_scalar;
     send_modulus(CfgModN, order);
     load_cofactor_word(cofactor);
 
-    // Operands drawn here, k below n
-    k_value = wide_t'(random_bits()) % wide_t'(order);
+    // Operands drawn here
+    k_limit = wide_t'(1) << (64 * words_n);
+    unique case (scalar_case)
+      ScalarZero: k_value = '0;
+      ScalarOne: k_value = wide_t'(1);
+      ScalarOrderLess: k_value = wide_t'(order) - 1'b1;
+      ScalarOrder: k_value = wide_t'(order);
+      ScalarAbove: k_value = wide_t'(order) + wide_t'(random_bits()) % (k_limit - wide_t'(order));
+      default: k_value = wide_t'(random_bits()) % wide_t'(order);
+    endcase
+    invalid = (k_value == '0) || (k_value >= wide_t'(order));
     t_value = '0;
     mask_words = '0;
     for (int w = 0; w < blind_words; w++) begin
@@ -299,6 +343,7 @@ module tb_proto_scalar;
       end
     end
     watch = 1'b1;
+    watch_key = use_load_mask;
 
     // Preparation
     busy_cycles  = 0;
@@ -316,8 +361,10 @@ module tb_proto_scalar;
     expect_that(32'(slots) == length,
                 $sformatf("%s: slot count %0d, expected bitlen(h n) + 64 rw = %0d", what, slots,
                           length));
-    expect_that(blinded < (wide_t'(1) << length),
-                $sformatf("%s: k + t h n fits the slot count", what));
+    if (!invalid) begin
+      expect_that(blinded < (wide_t'(1) << length),
+                  $sformatf("%s: k + t h n fits the slot count", what));
+    end
     slot_count = int'(slots);
 
     // The sum left by the preparation is t h n + X, X being the offset rotated left by 64 rw
@@ -328,60 +375,78 @@ module tb_proto_scalar;
                     ScalarBits'((t_value * hn + offset) & ((wide_t'(1) << width) - 1'b1)),
                 $sformatf("%s: preparation leaves t h n + X in shares and X rotated", what));
 
-    // Secret load, chunks in ascending order, then the tail and the conversion, which takes
-    // one random word for every 64 bits
-    load_masks = use_load_mask ? random_bits() : '0;
-    for (int c = chunks; c < ScalarChunks; c++) load_masks[c*ChunkBits+:ChunkBits] = '0;
+    // Secret load, chunks in ascending order, then the pass over the width, which takes one
+    // random word for every 16 bits. The mask share carries stale words above wn in its last
+    // chunk, as a register-file entry can, and the load must drop them.
+    load_masks = '0;
+    if (use_load_mask) begin
+      load_masks = random_bits();
+      for (int c = chunks; c < ScalarChunks; c++) load_masks[c*ChunkBits+:ChunkBits] = '0;
+    end
+    load_values = k_value[ScalarBits-1:0] ^ load_masks;
+    if (use_load_mask) begin
+      for (int w = words_n; w < 4 * chunks; w++) load_values[w*WordBits+:WordBits] = '0;
+    end
     fresh_words = '0;
-    for (int w = 0; w < total_words; w++) begin
+    for (int w = 0; w < 4 * total_words; w++) begin
       fresh_words[w*WordBits+:WordBits] = {$urandom, $urandom};
       random_queue.push_back(fresh_words[w*WordBits+:WordBits]);
     end
     busy_cycles  = 0;
     stall_cycles = 0;
-    load(1'b0, 1'b0, k_value[ScalarBits-1:0], load_masks, chunks);
+    load(1'b0, 1'b0, load_values, load_masks, chunks);
     while (blind_busy) @(negedge clk);
     watch = 1'b0;
-    tail_cycles = ScalarChunks - chunks + width;
-    expect_that(busy_cycles - stall_cycles == tail_cycles,
-                $sformatf("%s: tail and conversion take %0d cycles besides waits, not %0d", what,
-                          busy_cycles - stall_cycles, tail_cycles));
-    expect_that(leaks == 0, $sformatf("%s: %0d bank words equal a word of k, t h n or k + t h n",
+    expect_that(busy_cycles - stall_cycles == width,
+                $sformatf("%s: the pass takes %0d cycles besides waits, not %0d", what,
+                          busy_cycles - stall_cycles, width));
+    expect_that(leaks == 0, $sformatf("%s: %0d words equal a word of k, t h n or k + t h n",
                                       what, leaks));
     leaks = 0;
 
-    // Shares of the masked subtraction, bit by bit: u0 in bank 1 and u1 in bank 0, add ~X_j
-    // with the carry in two shares from 1, and one fresh bit for the AND of u and the carry
-    sum = ScalarBits'((k_value + ((t_value * hn + offset) & ((wide_t'(1) << width) - 1'b1))) &
-                      ((wide_t'(1) << width) - 1'b1));
-    converted0 = mask_words[ScalarBits-1:0] ^ load_masks;
-    converted1 = sum ^ converted0;
+    // Shares of the pass, bit by bit: u0 in bank 1 and u1 in bank 0, a0 and a1 from the load,
+    // four fresh bits a step for the ANDs of k + B, of its sum and ~X, of k and ~n, and of the
+    // OR of k
+    converted0 = mask_words[ScalarBits-1:0];
+    converted1 = converted0 ^ ScalarBits'((t_value * hn + offset) &
+                                          ((wide_t'(1) << width) - 1'b1));
+    sum_carry = 2'b00;
     carry = 2'b01;
+    borrow = 2'b01;
+    nonzero = 2'b00;
     for (int j = 0; j < width; j++) begin
-      logic u0;
-      logic u1;
+      logic [1:0] u;
+      logic [1:0] a;
+      logic [1:0] sum_share;
       logic q;
-      logic r;
-      logic [1:0] next;
-      u0 = converted1[j];
-      u1 = converted0[j];
+      logic order_bit;
+      logic [3:0] r;
+      u = {converted0[j], converted1[j]};
+      a = (j < 64 * words_n) ? {load_masks[j], load_values[j]} : 2'b00;
       q = !offset[j];
-      r = fresh_words[j];
-      next[0] = (u0 & carry[0]) ^ r ^ (q & (u0 ^ carry[0]));
-      next[1] = (u1 & carry[1]) ^ (u0 & carry[1]) ^ r ^ (u1 & carry[0]) ^ (q & (u1 ^ carry[1]));
-      converted1[j] = u0 ^ q ^ carry[0];
-      converted0[j] = u1 ^ carry[1];
-      carry = next;
+      order_bit = (j < ExponentBits) ? order[j] : 1'b0;
+      r = fresh_words[4*j+:4];
+      sum_share = a ^ u ^ sum_carry;
+      sum_carry = sum_carry ^ masked_and(a ^ sum_carry, u ^ sum_carry, r[0]);
+      converted1[j] = sum_share[0] ^ q ^ carry[0];
+      converted0[j] = sum_share[1] ^ carry[1];
+      carry = masked_and(sum_share, carry, r[1]) ^ ({2{q}} & (sum_share ^ carry));
+      borrow = masked_and(a, borrow, r[2]) ^ ({2{!order_bit}} & (a ^ borrow));
+      nonzero = a ^ nonzero ^ masked_and(a, nonzero, r[3]);
     end
-    expected_share0 = converted0;
+    expect_that((borrow[0] ^ borrow[1]) == (k_value >= wide_t'(order)) &&
+                    (nonzero[0] ^ nonzero[1]) == (k_value != '0),
+                $sformatf("%s: model of the range chains", what));
+    expect_that(range_invalid == invalid,
+                $sformatf("%s: range verdict %0d, expected %0d", what, range_invalid, invalid));
 
     errors = 0;
     for (int i = 0; i < ScalarBits; i++) begin
       read(ScalarBit, loop_count_t'(i));
       if ((response.share0 ^ response.share1) != blinded[i]) errors++;
-      if (response.share0 != expected_share0[i] || response.share1 != converted1[i]) errors++;
+      if (response.share0 != converted0[i] || response.share1 != converted1[i]) errors++;
     end
-    expect_that(errors == 0, $sformatf("%s: shares of k + t h n as the masked subtraction gives",
+    expect_that(errors == 0, $sformatf("%s: shares of k + t h n as the masked pass gives",
                                        what));
 
     errors = 0;
@@ -395,9 +460,9 @@ module tb_proto_scalar;
                 $sformatf("%s: no bank holds k + t h n in the clear", what));
 
     // A later cofactor load leaves the shares alone
-    expected_share0 = dut.share0_q;
+    converted0 = dut.share0_q;
     load_cofactor_word(cofactor);
-    expect_that(dut.share0_q == expected_share0 &&
+    expect_that(dut.share0_q == converted0 &&
                     (dut.share0_q ^ dut.share1_q) == blinded[ScalarBits-1:0],
                 $sformatf("%s: cofactor load keeps the shares", what));
   endtask
@@ -413,6 +478,7 @@ module tb_proto_scalar;
     passed = 0;
     failed = 0;
     watch = 1'b0;
+    watch_key = 1'b0;
     leaks = 0;
     clear = 1'b0;
     cfg_valid = 1'b0;
@@ -463,7 +529,7 @@ module tb_proto_scalar;
     for (int round = 0; round < 3; round++) begin
       secret = random_bits();
       mask   = random_bits();
-      load(1'b0, 1'b0, secret, mask);
+      load(1'b0, 1'b0, secret ^ mask, mask);
       errors = 0;
       for (int i = 0; i < ScalarBits; i++) begin
         read(ScalarBit, loop_count_t'(i));
@@ -500,6 +566,22 @@ module tb_proto_scalar;
                    $sformatf("wn %0d, h %0h, round %0d", words_n, cofactor, round), slot_count);
     end
     random_stalls = 1'b0;
+
+    // Range verdicts at the edges of [1, n - 1], with k in shares and in the clear
+    for (int round = 0; round < 10; round++) begin
+      int words_n;
+      logic [ExponentBits-1:0] order;
+      scalar_case_e scalar_case;
+      words_n = 2 + (round * 3) % 8;
+      order = ExponentBits'(random_bits());
+      for (int w = words_n; w < Words; w++) order[w*WordBits+:WordBits] = '0;
+      order[0] = 1'b1;
+      order[words_n*WordBits-1] = 1'b1;
+      scalar_case = scalar_case_e'(1 + round % 5);
+      blinded_load(words_n, order, 64'd2, !round[2],
+                   $sformatf("wn %0d, %s, round %0d", words_n, scalar_case.name(), round),
+                   slot_count, scalar_case);
+    end
 
     // The slot count is public: a second scalar and t on the same curve give the same count
     modulus_n = ExponentBits'(random_bits());

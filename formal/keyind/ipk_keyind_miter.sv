@@ -161,12 +161,21 @@ module ipk_keyind_miter
   end
 
   // Verdicts on secret values that the job's status or its redraw makes public: the range
-  // checks of a staged operand, the acceptance of a random candidate, the zero test of a
-  // value, and the verdict of the check unit
+  // checks of a staged operand and of a secret load's scalar, the acceptance of a random
+  // candidate, the zero test of a value, and the verdict of the check unit. The scalar's
+  // verdict is taken in the cycle that the controller reads it, at the end of the load.
+  logic scalar_verdict_read;
+
+  assign scalar_verdict_read = `KEYIND_A.u_proto.ctrl_q.state == StBlind
+      && `KEYIND_A.u_proto.step.kind == StepKindSecret
+      && `KEYIND_A.u_proto.ctrl_q.count == count_t'(2) && !`KEYIND_A.u_proto.scalar_blind_busy;
+
   always_comb begin
     assume (!`KEYIND_A.u_proto.copy_done
         || (`KEYIND_A.u_proto.copy_less == `KEYIND_B.u_proto.copy_less
             && `KEYIND_A.u_proto.copy_nonzero == `KEYIND_B.u_proto.copy_nonzero));
+    assume (!scalar_verdict_read
+        || `KEYIND_A.u_proto.scalar_invalid == `KEYIND_B.u_proto.scalar_invalid);
     assume (!(`KEYIND_A.u_proto.u_random.take && `KEYIND_A.u_proto.u_random.last_word)
         || `KEYIND_A.u_proto.u_random.accept == `KEYIND_B.u_proto.u_random.accept);
     assume (!(`KEYIND_A.u_proto.ctrl_q.state == StStream && `KEYIND_A.u_proto.step.kind == StepKindZero)
@@ -227,6 +236,7 @@ module ipk_keyind_miter
   `KEYIND_TWIN(u_proto.u_stage.bank_parity_q)
   `KEYIND_TWIN(u_proto.u_stage.read_grant_q)
   `KEYIND_TWIN(u_proto.u_copy.cmd_q)
+  `KEYIND_TWIN(u_proto.u_copy.masked_q)
   `KEYIND_TWIN(u_proto.u_copy.busy_q)
   `KEYIND_TWIN(u_proto.u_copy.done_q)
   `KEYIND_TWIN(u_proto.u_copy.slot_q)
@@ -262,6 +272,7 @@ module ipk_keyind_miter
                    == (`KEYIND_B.u_proto.u_setup.u_derive.derive_parity_q
                    ^ `KEYIND_B.u_proto.u_setup.u_derive.derive_q.shift));
   `KEYIND_TWIN(u_proto.u_random.done_q)
+  `KEYIND_TWIN(u_proto.u_path.key_mask_arrives_q)
 
   // The random fill keeps the running compare of a candidate, which is secret, in the two low
   // bits of its control word (less, nonzero), so the word is compared without them and its

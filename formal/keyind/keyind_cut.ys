@@ -3,8 +3,8 @@ hierarchy -top ipk_keyind_miter
 proc
 
 # Cut points, listed with their reasons in doc/formal.rst
-select -set cuts w:*.u_rf.rd_data_o w:*.u_mul.u_row.result_sum_o w:*.u_mul.u_row.result_carry_o w:*.u_mul.u_row.result_lookahead_o w:*.u_mul.u_acc.sum_o w:*.u_mul.u_acc.carry_o w:*.u_mul.u_acc.carry_in_o w:*.u_mul.u_acc.quotient_o w:*.u_mul.u_acc.high_o w:*.u_mul.u_out.current_data w:*.u_alu.u_squarer.square_o w:*.u_alu.work0 w:*.u_alu.work1 w:*.u_alu.out_use_work1 w:*.u_seq.*wr0_zero w:*.u_seq.*wr1_zero w:*.u_scalar.share1_q w:*.u_scalar.share1_word w:*.u_scalar.blind_chunk w:*.u_scalar.mask_chunk w:*.u_stage.ram_rdata w:*.u_chk.error_o w:*.u_chk.status_o
-select -assert-count 46 @cuts
+select -set cuts w:*.u_rf.rd_data_o w:*.u_mul.u_row.result_sum_o w:*.u_mul.u_row.result_carry_o w:*.u_mul.u_row.result_lookahead_o w:*.u_mul.u_acc.sum_o w:*.u_mul.u_acc.carry_o w:*.u_mul.u_acc.carry_in_o w:*.u_mul.u_acc.quotient_o w:*.u_mul.u_acc.high_o w:*.u_mul.u_out.current_data w:*.u_alu.u_squarer.square_o w:*.u_alu.work0 w:*.u_alu.work1 w:*.u_alu.out_use_work1 w:*.u_seq.*wr0_zero w:*.u_seq.*wr1_zero w:*.u_scalar.share1_q w:*.u_scalar.share1_word w:*.u_scalar.range_invalid_o w:*.u_stage.ram_rdata w:*.u_chk.error_o w:*.u_chk.status_o
+select -assert-count 44 @cuts
 cutpoint @cuts
 
 # The microcode ROM becomes logic instead of a memory of flops

@@ -76,6 +76,7 @@ module ipk_proto_scalar_miter
     logic        blind_busy;
     loop_count_t slots;
     logic        parity_error;
+    logic        range_invalid;
     scalar_rsp_t scalar_rsp;
   } observed_t;
 
@@ -102,6 +103,7 @@ module ipk_proto_scalar_miter
       .blind_busy_o   (gold.blind_busy),
       .slots_o        (gold.slots),
       .parity_error_o (gold.parity_error),
+      .range_invalid_o(gold.range_invalid),
       .scalar_req_i   (scalar_req_i),
       .scalar_rsp_o   (gold.scalar_rsp)
   );
@@ -126,6 +128,7 @@ module ipk_proto_scalar_miter
       .blind_busy_o   (gate.blind_busy),
       .slots_o        (gate.slots),
       .parity_error_o (gate.parity_error),
+      .range_invalid_o(gate.range_invalid),
       .scalar_req_i   (scalar_req_i),
       .scalar_rsp_o   (gate.scalar_rsp)
   );
@@ -163,9 +166,11 @@ module ipk_proto_scalar_miter
       u_gold.shift_q == u_gate.shift_q && u_gold.carry_q == u_gate.carry_q &&
       u_gold.order_carry_q == u_gate.order_carry_q &&
       u_gold.product_bits_q == u_gate.product_bits_q &&
-      u_gold.load_carry_q == u_gate.load_carry_q && u_gold.offset_q == u_gate.offset_q &&
-      u_gold.offset_shift_q == u_gate.offset_shift_q &&
-      u_gold.carry_share_q == u_gate.carry_share_q && u_gold.fresh_q == u_gate.fresh_q;
+      u_gold.offset_q == u_gate.offset_q && u_gold.offset_shift_q == u_gate.offset_shift_q &&
+      u_gold.carry_share_q == u_gate.carry_share_q && u_gold.fresh_q == u_gate.fresh_q &&
+      u_gold.sum_carry_q == u_gate.sum_carry_q && u_gold.order_q == u_gate.order_q &&
+      u_gold.key0_q == u_gate.key0_q && u_gold.key1_q == u_gate.key1_q &&
+      u_gold.order_borrow_q == u_gate.order_borrow_q && u_gold.nonzero_q == u_gate.nonzero_q;
 
   // SetupConfig is state 1 and ConfigP is phase 1 of ipk_proto_setup
   assign setup_p_high = u_setup.setup_q.state == 3'd1 && u_setup.config_phase == 3'd1 &&

@@ -161,6 +161,8 @@ module ipk_proto
   stage_addr_t copy_ram_addr;
   logic copy_wr_valid;
   rf_wr_t copy_wr;
+  logic copy_mask_read;
+  chunk_index_t copy_mask_chunk;
 
   ipk_proto_copy #(
       .cmd_t  (copy_cmd_t),
@@ -171,6 +173,7 @@ module ipk_proto
       .clear_i       (ctrl_q.state == StFinish),
       .start_i       (copy_start),
       .cmd_i         (copy_cmd),
+      .masked_i      (step.bank),
       .busy_o        (copy_busy),
       .parity_error_o(copy_parity_error),
       .done_o        (copy_done),
@@ -179,6 +182,9 @@ module ipk_proto
       .ram_valid_o   (copy_ram_valid),
       .ram_addr_o    (copy_ram_addr),
       .ram_rdata_i   (ram_rdata),
+      .mask_read_o   (copy_mask_read),
+      .mask_chunk_o  (copy_mask_chunk),
+      .mask_data_i   (host_rd_data_i),
       .rf_wr_valid_o (copy_wr_valid),
       .rf_wr_o       (copy_wr)
   );
@@ -239,6 +245,7 @@ module ipk_proto
   logic scalar_blind_start;
   loop_count_t scalar_slots;
   logic scalar_parity_error;
+  logic scalar_invalid;
 
   assign scalar_blind_start = (ctrl_q.state == StBlind) && (ctrl_q.count == '0);
 
@@ -267,6 +274,7 @@ module ipk_proto
       .blind_busy_o   (scalar_blind_busy),
       .slots_o        (scalar_slots),
       .parity_error_o (scalar_parity_error),
+      .range_invalid_o(scalar_invalid),
       .scalar_req_i   (scalar_req_i),
       .scalar_rsp_o   (scalar_rsp_o)
   );
@@ -453,6 +461,8 @@ module ipk_proto
       .random_wr_i       (random_wr),
       .copy_ram_valid_i  (copy_ram_valid),
       .copy_ram_addr_i   (copy_ram_addr),
+      .copy_mask_read_i  (copy_mask_read),
+      .copy_mask_chunk_i (copy_mask_chunk),
       .copy_wr_valid_i   (copy_wr_valid),
       .copy_wr_i         (copy_wr),
       .core_ram_valid_o  (core_ram_valid),
@@ -522,6 +532,7 @@ module ipk_proto
       .secret_last_i        (secret_last),
       .store_last_i         (store_last),
       .blind_busy_i         (scalar_blind_busy),
+      .scalar_invalid_i     (scalar_invalid),
       .key_take_i           (key_take),
       .key_read_i           (key_read),
       .key_answer_i         (key_answer),

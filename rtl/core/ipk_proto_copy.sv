@@ -3,7 +3,9 @@
 // modulus, and write each word into the register file as it passes. A funnel shift on the
 // word stream takes the leftmost bits of a digest, and a serial compare from the least
 // significant word up gives the range flags. On a binary field the bound is 2^m, whose words
-// we form here, since the staged table has no p. The cycle count depends only on the word count.
+// we form here, since the staged table has no p. A masked copy XORs each word with the matching
+// word of a mask register as it arrives, so the operand never sits in a flop in the clear, and
+// gives no range flags. The cycle count depends only on the word count.
 module ipk_proto_copy
   import ipk_pkg::*;
 #(
@@ -16,6 +18,7 @@ module ipk_proto_copy
 
     input  logic start_i,
     input  cmd_t cmd_i,
+    input  logic masked_i,
     output logic busy_o,
     output logic parity_error_o,
     output logic done_o,
@@ -27,6 +30,11 @@ module ipk_proto_copy
     output stage_addr_t ram_addr_o,
     input  word_t       ram_rdata_i,
 
+    // Mask register reads, data one cycle after the request
+    output logic         mask_read_o,
+    output chunk_index_t mask_chunk_o,
+    input  chunk_t       mask_data_i,
+
     // Register file writes
     output logic   rf_wr_valid_o,
     output rf_wr_t rf_wr_o
@@ -37,6 +45,7 @@ module ipk_proto_copy
   typedef logic [SlotBits-1:0] slot_t;
 
   cmd_t cmd_q;
+  logic masked_q;
   logic busy_q;
   logic done_q;
   slot_t slot_q;
@@ -73,6 +82,13 @@ module ipk_proto_copy
                                 : cmd_q.src + stage_addr_t'(value_index);
 
   assign value_arrives = busy_q && slot_q[0];
+
+  // The mask word is read with its value word and arrives with it
+  word_t mask_word;
+
+  assign mask_read_o = read_slot && masked_q && !slot_q[0];
+  assign mask_chunk_o = chunk_index_t'(value_index >> 2);
+  assign mask_word = masked_q ? mask_data_i[arrived_index[1:0]*WordBits+:WordBits] : '0;
   assign modulus_arrives = busy_q && !slot_q[0] && (slot_q != '0);
   assign write_slot = value_arrives && (slot_q != slot_t'(1));
   assign arrived_index = SlotBits'(cmd_q.word_shift) + SlotBits'(pair);
@@ -119,17 +135,18 @@ module ipk_proto_copy
     end else if (clear_i) begin
       control_parity_q <= 1'b0;
     end else if (start_i) begin
-      control_parity_q <= ^{cmd_i, 1'b1, slot_t'(0)};
+      control_parity_q <= ^{cmd_i, masked_i, 1'b1, slot_t'(0)};
     end else if (busy_q) begin
-      control_parity_q <= ^{cmd_q, slot_q != last_slot, slot_q + 1'b1};
+      control_parity_q <= ^{cmd_q, masked_q, slot_q != last_slot, slot_q + 1'b1};
     end
   end
 
-  assign parity_error_o = ^{cmd_q, busy_q, slot_q, control_parity_q};
+  assign parity_error_o = ^{cmd_q, masked_q, busy_q, slot_q, control_parity_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_q <= '0;
+      masked_q <= 1'b0;
       busy_q <= 1'b0;
       done_q <= 1'b0;
       slot_q <= '0;
@@ -139,6 +156,7 @@ module ipk_proto_copy
       nonzero_q <= 1'b0;
     end else if (clear_i) begin
       cmd_q <= '0;
+      masked_q <= 1'b0;
       busy_q <= 1'b0;
       done_q <= 1'b0;
       slot_q <= '0;
@@ -150,6 +168,7 @@ module ipk_proto_copy
       done_q <= 1'b0;
       if (start_i) begin
         cmd_q <= cmd_i;
+        masked_q <= masked_i;
         busy_q <= 1'b1;
         slot_q <= '0;
         less_q <= 1'b0;
@@ -161,7 +180,7 @@ module ipk_proto_copy
           done_q <= 1'b1;
         end
         if (value_arrives) begin
-          previous_q <= arrived;
+          previous_q <= arrived ^ mask_word;
         end
         if (modulus_arrives) begin
           if (!cmd_q.compare) begin
@@ -172,7 +191,7 @@ module ipk_proto_copy
             modulus_q <= ram_rdata_i;
           end
         end
-        if (write_slot) begin
+        if (write_slot && !masked_q) begin
           less_q <= (out_word < modulus_q) || ((out_word == modulus_q) && less_q);
           nonzero_q <= nonzero_q || (out_word != '0);
         end
@@ -217,6 +236,9 @@ module ipk_proto_copy
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q && !clear_i)
   else $error("copy started while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i && masked_i |->
+                   cmd_i.bit_shift == '0 && !cmd_i.compare)
+  else $error("masked copy with a funnel shift or a compare");
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> cmd_i.words != '0 &&
                    32'(cmd_i.words) <= MaxWords)
   else $error("copy word count out of range");

@@ -65,6 +65,7 @@ module ipk_proto_ctrl
     input  logic secret_last_i,
     input  logic store_last_i,
     input  logic blind_busy_i,
+    input  logic scalar_invalid_i,
 
     // Key slots
     input logic     key_take_i,
@@ -399,11 +400,11 @@ module ipk_proto_ctrl
                 ctrl_o.state = StStream;
                 ctrl_o.all_zero = 1'b1;
               end
-              StepKindKeyWrite: begin
+              StepKindKeyWrite, StepKindKeyRead: begin
                 ctrl_o.state = StKey;
                 ctrl_o.key_phase = 2'd0;
               end
-              StepKindKeyCommit, StepKindKeyRead: begin
+              StepKindKeyCommit: begin
                 ctrl_o.state = StKey;
                 ctrl_o.key_phase = 2'd2;
               end
@@ -470,13 +471,17 @@ module ipk_proto_ctrl
         end
 
         // One start pulse, then a wait until the preparation is over. Busy rises in the cycle
-        // after the pulse, so it is looked at from the second cycle on.
+        // after the pulse, so it is looked at from the second cycle on. A secret load ends
+        // here too, with the range verdict of its scalar.
         StBlind: begin
           ctrl_o.count = count_t'(1);
           if (ctrl_i.count == count_t'(2) && !blind_busy_i) begin
             ctrl_o.state = StStep;
             ctrl_o.step  = ctrl_i.step + 1'b1;
             ctrl_o.count = '0;
+            if (step_i.kind == StepKindSecret) begin
+              ctrl_o.scalar_bad = scalar_invalid_i;
+            end
           end else if (ctrl_i.count != '0) begin
             ctrl_o.count = count_t'(2);
           end
@@ -495,11 +500,12 @@ module ipk_proto_ctrl
                 ctrl_o.count = key_last_word_i ? '0 : ctrl_i.count + 1'b1;
               end
             end
-            // A read waits for each answer before it asks for the next word
+            // A read waits for each answer before it reads the next mask word and asks for
+            // the next key word
             default: begin
               if (key_read_i) begin
                 if (key_answer_i) begin
-                  ctrl_o.key_phase = 2'd2;
+                  ctrl_o.key_phase = 2'd0;
                   ctrl_o.count = ctrl_i.count + 1'b1;
                   if (key_last_word_i) begin
                     ctrl_o.state = StStep;

@@ -2,7 +2,8 @@
 // From the control register and the current step we form the operand addresses in the staging
 // bank, the copy command, the secret scalar load and the result store, and we steer every
 // staging and register-file access of the core. Key slot words also pass through here, one at a
-// time, in both directions.
+// time, in both directions. A masked step keeps its secret in two registers, the value XOR a
+// mask and the mask, and a key word is masked or unmasked right at the key port.
 module ipk_proto_path
   import ipk_pkg::*;
   import ipk_proto_pkg::*;
@@ -66,6 +67,8 @@ module ipk_proto_path
     input rf_wr_t      random_wr_i,
     input logic        copy_ram_valid_i,
     input stage_addr_t copy_ram_addr_i,
+    input logic        copy_mask_read_i,
+    input chunk_index_t copy_mask_chunk_i,
     input logic        copy_wr_valid_i,
     input rf_wr_t      copy_wr_i,
 
@@ -181,6 +184,10 @@ module ipk_proto_path
         copy_cmd.degree = bits_p_i;
       end
     endcase
+    // A masked copy leaves the range check to the scalar register
+    if (step_i.bank) begin
+      copy_cmd.compare = 1'b0;
+    end
   end
 
   // Secret scalar load: mask chunk j, then scalar chunk j, loaded as two shares
@@ -191,7 +198,8 @@ module ipk_proto_path
   chunk_t mask_q;
   logic secret_mask_read;
 
-  assign secret_mask_read = !ctrl_i.count[0] && (ctrl_i.count < count_t'({chunks_work, 1'b0}));
+  assign secret_mask_read = step_i.bank && !ctrl_i.count[0] &&
+      (ctrl_i.count < count_t'({chunks_work, 1'b0}));
   assign secret_last = (ctrl_i.state == StSecret) &&
       (ctrl_i.count == count_t'({chunks_work, 1'b0}));
   assign scalar_chunk_load = (ctrl_i.state == StSecret) && !ctrl_i.count[0] && (ctrl_i.count != '0);
@@ -204,7 +212,7 @@ module ipk_proto_path
     if (!rst_ni) begin
       mask_q <= '0;
     end else if (ctrl_i.state == StSecret && ctrl_i.count[0]) begin
-      mask_q <= host_rd_data_i;
+      mask_q <= step_i.bank ? host_rd_data_i : '0;
     end else if (ctrl_i.state != StSecret) begin
       mask_q <= '0;
     end
@@ -220,7 +228,14 @@ module ipk_proto_path
   assign store_word  = word_count_t'(ctrl_i.count - 1'b1);
 
   // Key slot reads and writes, one word at a time, and the commit
+  // A write reads the word and then its mask, and a masked read reads the mask before it asks
+  // for the key word. The mask read by a write arrives in the first cycle of its request.
   word_t key_word_q;
+  word_t key_mask_q;
+  word_t key_mask_word;
+  word_t key_lane;
+  logic key_mask_read;
+  logic key_mask_arrives_q;
   logic  key_take;
   logic  key_last_word;
   logic  key_settled;
@@ -228,6 +243,10 @@ module ipk_proto_path
   logic  key_answer;
 
   assign key_read = (step_i.kind == StepKindKeyRead);
+  assign key_lane = host_rd_data_i[ctrl_i.count[1:0]*WordBits+:WordBits];
+  assign key_mask_read = (ctrl_i.state == StKey) && (ctrl_i.key_phase == 2'd1) &&
+      (step_i.kind == StepKindKeyWrite) && step_i.bank;
+  assign key_mask_word = key_mask_arrives_q ? key_lane : key_mask_q;
   assign key_answer = (ctrl_i.state == StKey) && key_read && (ctrl_i.key_phase == 2'd3) &&
       key_rsp_valid_i;
 
@@ -253,16 +272,25 @@ module ipk_proto_path
     '{ecdh: ctrl_i.op == OpEcdh, sign: ctrl_i.op == OpEcdsaSign}
     : ctrl_i.usage;
     key_req_o.generation = ctrl_i.key_generation;
-    key_req_o.data = (step_i.kind == StepKindKeyWrite) ? key_word_q : '0;
+    key_req_o.data = (step_i.kind == StepKindKeyWrite) ? key_word_q ^ key_mask_word : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       key_word_q <= '0;
-    end else if (ctrl_i.state == StKey && ctrl_i.key_phase == 2'd1) begin
-      key_word_q <= host_rd_data_i[ctrl_i.count[1:0]*WordBits+:WordBits];
-    end else if (ctrl_i.state != StKey) begin
-      key_word_q <= '0;
+      key_mask_q <= '0;
+      key_mask_arrives_q <= 1'b0;
+    end else begin
+      key_mask_arrives_q <= key_mask_read;
+      if (ctrl_i.state == StKey && ctrl_i.key_phase == 2'd1) begin
+        key_word_q <= (key_read && !step_i.bank) ? '0 : key_lane;
+        key_mask_q <= '0;
+      end else if (ctrl_i.state != StKey) begin
+        key_word_q <= '0;
+        key_mask_q <= '0;
+      end else if (key_mask_arrives_q) begin
+        key_mask_q <= key_lane;
+      end
     end
   end
 
@@ -316,18 +344,21 @@ module ipk_proto_path
         core_ram_wdata_o = host_rd_data_i[store_word[1:0]*WordBits+:WordBits];
       end
       StKey: begin
-        host_rd_valid_o = (ctrl_i.key_phase == 2'd0);
-        host_rd_o.addr = step_i.src;
+        host_rd_valid_o = (ctrl_i.key_phase == 2'd0) || key_mask_read;
+        host_rd_o.addr = key_mask_read ? step_i.dst : step_i.src;
         host_rd_o.chunk = chunk_index_t'(ctrl_i.count >> 2);
         host_wr_valid_o = key_answer;
         host_wr_o.addr = step_i.dst;
         host_wr_o.chunk = chunk_index_t'(ctrl_i.count >> 2);
         host_wr_o.word_enable = ChunkWords'(1) << ctrl_i.count[1:0];
-        host_wr_o.data = {ChunkWords{key_rsp_i.data}};
+        host_wr_o.data = {ChunkWords{key_rsp_i.data ^ key_word_q}};
       end
       StCopy: begin
         core_ram_valid_o = copy_ram_valid_i;
         core_ram_addr_o  = copy_ram_addr_i;
+        host_rd_valid_o  = copy_mask_read_i;
+        host_rd_o.addr   = step_i.src;
+        host_rd_o.chunk  = copy_mask_chunk_i;
         host_wr_valid_o  = copy_wr_valid_i;
         host_wr_o        = copy_wr_i;
       end

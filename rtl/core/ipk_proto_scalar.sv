@@ -2,8 +2,9 @@
 // A secret scalar is held as two Boolean shares and read share by share, so no flop holds a
 // scalar bit or a ladder select bit in the clear. A preparation draws t and a random offset X,
 // forms B = t h n + X word by word with X rotating alongside, and splits B into Boolean shares.
-// The secret load adds k to B, and a bit-serial masked subtraction of X with a shared carry
-// then leaves k + t h n in shares. A verification keeps u1 and u2 in the two banks instead.
+// The secret load brings k in two Boolean shares, and one bit-serial pass then adds them to B
+// and subtracts X with carries in shares, leaving k + t h n in shares, while two more shared
+// chains in the same pass test k against n and zero. Verification keeps u1 and u2 in the banks.
 module ipk_proto_scalar
   import ipk_pkg::*;
 #(
@@ -37,6 +38,7 @@ module ipk_proto_scalar
     output logic        blind_busy_o,
     output loop_count_t slots_o,
     output logic        parity_error_o,
+    output logic        range_invalid_o,
 
     // Sequencer access
     input  scalar_req_t scalar_req_i,
@@ -51,6 +53,8 @@ module ipk_proto_scalar
   localparam int unsigned WordIndexBits = $clog2(BankWords + 1);
   localparam int unsigned StepBits = $clog2(BlindBits);
   localparam int unsigned WordBitBits = $clog2(WordBits);
+  localparam int unsigned KeyBits = MaxChunks * ChunkBits;
+  localparam int unsigned FreshBits = 4;
 
   typedef logic [ScalarBits-1:0] bank_t;
   typedef logic [ExponentBits-1:0] exponent_t;
@@ -85,6 +89,9 @@ module ipk_proto_scalar
   bank_t share1_q;
   exponent_t exponent_p_q;
   exponent_t exponent_n_q;
+  exponent_t order_q;
+  logic [KeyBits-1:0] key0_q;
+  logic [KeyBits-1:0] key1_q;
   logic [MaxWords-1:0] exponent_p_parity_q;
   logic [MaxWords-1:0] exponent_n_parity_q;
   logic exponent_error;
@@ -96,14 +103,16 @@ module ipk_proto_scalar
   bank_t offset_q;
   logic offset_shift_q;
   logic [1:0] carry_share_q;
-  logic [WordBits-2:0] fresh_q;
+  logic [1:0] sum_carry_q;
+  logic [1:0] order_borrow_q;
+  logic [1:0] nonzero_q;
+  logic [WordBits-FreshBits-1:0] fresh_q;
   logic [BlindBits-1:0] blind_q;
   word_t cofactor_q;
   logic shift_q;
   logic carry_q;
   logic order_carry_q;
   logic [LoopBits-1:0] product_bits_q;
-  logic load_carry_q;
 
   // Word counts of the curve
   word_count_t blind_words;
@@ -178,85 +187,94 @@ module ipk_proto_scalar
   endfunction
 
   // Secret load and its tail, one chunk a cycle
-  // The carry between chunks is stored XORed with a bit of t, so that flop holds no bit of
-  // k + t h n either.
+  // A prepared load keeps the two shares of k beside the banks, without the words at and above
+  // wn. An unprepared load writes its shares straight into the banks, and the tail clears the
+  // chunks above them.
   logic secret_load;
   logic tail;
-  logic [ScalarChunkBits-1:0] sum_chunk;
-  chunk_t sum_data;
-  chunk_t sum_mask;
-  chunk_t blind_chunk;
-  chunk_t mask_chunk;
-  chunk_t share0_chunk;
-  logic sum_carry_in;
-  logic [ChunkBits:0] sum;
+  logic [ScalarChunkBits-1:0] load_chunk;
+  chunk_t load_share0;
+  chunk_t load_share1;
+  chunk_t key_keep;
 
   assign secret_load = load_valid_i && !load_public_i && !load_cofactor_i;
   assign tail = (ctrl_q.phase == PhaseTail);
-  assign sum_chunk = tail ? ctrl_q.chunk : load_chunk_i;
-  assign sum_data = tail ? '0 : load_data_i;
-  assign sum_mask = tail ? '0 : load_mask_i;
-  assign mask_chunk = ctrl_q.prepared ? share0_q[sum_chunk*ChunkBits+:ChunkBits] : '0;
-  assign blind_chunk = ctrl_q.prepared ? share1_q[sum_chunk*ChunkBits+:ChunkBits] ^ mask_chunk : '0;
-  assign share0_chunk = mask_chunk ^ sum_mask;
-  logic [ScalarChunks-1:0] carry_mask;
-
-  assign carry_mask = blind_q[ScalarChunks-1:0];
-  assign sum_carry_in = (sum_chunk != '0) && (load_carry_q ^ carry_mask[sum_chunk]);
-  assign sum = {1'b0, sum_data} + {1'b0, blind_chunk} + (ChunkBits + 1)'(sum_carry_in);
-
-  // k + B can reach 2^(64 total_words), and the subtraction of X works modulo that power, so a
-  // prepared sum keeps its words below total_words only
-  chunk_t sum_keep;
-  chunk_t sum_kept;
+  assign load_chunk = tail ? ctrl_q.chunk : load_chunk_i;
+  assign load_share0 = tail ? '0 : load_mask_i;
+  assign load_share1 = tail ? '0 : load_data_i;
 
   always_comb begin
     for (int lane = 0; lane < ChunkWords; lane++) begin
-      sum_keep[lane*WordBits+:WordBits] = {WordBits{!ctrl_q.prepared ||
-          ({1'b0, sum_chunk, 2'(lane)} < total_words)}};
+      key_keep[lane*WordBits+:WordBits] = {WordBits{
+        {1'b0, load_chunk, 2'(lane)} < word_index_t'(ctrl_q.words_n)
+      }};
     end
   end
 
-  assign sum_kept = sum[ChunkBits-1:0] & sum_keep;
-
-  // Masked subtraction of X, one bit a cycle
-  // Bit j of A = k + B is held as u0 in bank 1 and u1 in bank 0, and we add ~X_j with the carry
-  // held in two shares, starting from a carry of 1. The AND of the shared bit and the shared
-  // carry takes one fresh random bit, and each result share is written back into the bank that
-  // held its own input share, so no bank flips by an unmasked value.
+  // Masked addition of k and subtraction of X, one bit a cycle
+  // Bit j of B is u0 in bank 1 and u1 in bank 0, and bit j of k is a0 and a1 in the key shares.
+  // The sum k + B has its carry in two shares from 0, and we add ~X_j to it with a second
+  // shared carry from 1. Every AND of two shared values takes its own fresh random bit, and
+  // each result share is written back into the bank that held its own input share, so no bank
+  // flips by an unmasked value. In the same pass k + ~n + 1 and the OR of the bits of k run
+  // on shared carries, so only their one-bit verdict is ever formed in the clear.
   localparam int unsigned BitBits = 6;
 
   logic [BitBits-1:0] bit_index;
+  logic [LoopBits-1:0] global_bit;
   logic convert;
   logic convert_take;
   logic convert_step;
-  logic fresh_bit;
+  logic [FreshBits-1:0] fresh_bits;
   logic offset_bit;
   logic invert_bit;
+  logic order_invert;
   logic [1:0] share_in;
+  logic [1:0] key_in;
+  logic [1:0] sum_in;
   logic [1:0] share_out;
+  logic [1:0] sum_carry_out;
   logic [1:0] carry_out;
-  logic cross_term;
+  logic [1:0] borrow_out;
+  logic [1:0] nonzero_out;
   word_t share0_converted;
   word_t share1_converted;
 
+  // AND of two shared bits, share 0 formed from share 0 inputs only
+  function automatic logic [1:0] masked_and(input logic [1:0] x, input logic [1:0] y,
+                                            input logic fresh);
+    logic [1:0] product;
+    product[0] = (x[0] & y[0]) ^ fresh;
+    product[1] = (x[1] & y[1]) ^ ((x[0] & y[1]) ^ fresh) ^ (x[1] & y[0]);
+    return product;
+  endfunction
+
   assign bit_index = ctrl_q.step[BitBits-1:0];
+  assign global_bit = LoopBits'({ctrl_q.word, bit_index});
   assign convert = (ctrl_q.phase == PhaseConvert);
-  assign convert_take = convert && (bit_index == '0);
+  assign convert_take = convert && (bit_index[WordBitBits-3:0] == '0);
   assign convert_step = convert && (!convert_take || rand_valid_i);
-  assign fresh_bit = (bit_index == '0) ? rand_i.data[0] : fresh_q[0];
+  assign fresh_bits = convert_take ? rand_i.data[FreshBits-1:0] : fresh_q[FreshBits-1:0];
   assign offset_bit = offset_word[bit_index];
   assign invert_bit = !offset_bit;
+  assign order_invert = (32'(global_bit) >= ExponentBits) || !order_q[global_bit];
   assign share_in = {share0_word[bit_index], share1_word[bit_index]};
+  assign key_in = (32'(global_bit) < KeyBits) ? {key1_q[global_bit], key0_q[global_bit]} : '0;
 
-  assign share_out[0] = share_in[0] ^ invert_bit ^ carry_share_q[0];
-  assign share_out[1] = share_in[1] ^ carry_share_q[1];
-  assign cross_term = ((share_in[0] & carry_share_q[1]) ^ fresh_bit) ^
-      (share_in[1] & carry_share_q[0]);
-  assign carry_out[0] = (share_in[0] & carry_share_q[0]) ^ fresh_bit ^
-      (invert_bit & (share_in[0] ^ carry_share_q[0]));
-  assign carry_out[1] = (share_in[1] & carry_share_q[1]) ^ cross_term ^
-      (invert_bit & (share_in[1] ^ carry_share_q[1]));
+  // k + B
+  assign sum_in = key_in ^ share_in ^ sum_carry_q;
+  assign sum_carry_out = sum_carry_q ^ masked_and(key_in ^ sum_carry_q, share_in ^ sum_carry_q,
+                                                  fresh_bits[0]);
+
+  // (k + B) + ~X + 1
+  assign share_out = sum_in ^ {1'b0, invert_bit} ^ carry_share_q;
+  assign carry_out = masked_and(sum_in, carry_share_q, fresh_bits[1]) ^
+      ({2{invert_bit}} & (sum_in ^ carry_share_q));
+
+  // k + ~n + 1 and the OR of k
+  assign borrow_out = masked_and(key_in, order_borrow_q, fresh_bits[2]) ^
+      ({2{order_invert}} & (key_in ^ order_borrow_q));
+  assign nonzero_out = key_in ^ nonzero_q ^ masked_and(key_in, nonzero_q, fresh_bits[3]);
 
   always_comb begin
     share0_converted = share0_word;
@@ -264,6 +282,9 @@ module ipk_proto_scalar
     share0_converted[bit_index] = share_out[1];
     share1_converted[bit_index] = share_out[0];
   end
+
+  assign range_invalid_o = (order_borrow_q[0] ^ order_borrow_q[1]) ||
+      !(nonzero_q[0] ^ nonzero_q[1]);
 
   // Control
   logic take;
@@ -296,10 +317,10 @@ module ipk_proto_scalar
           ctrl_d.word = '0;
           ctrl_d.slots = '0;
         end else if (secret_load && load_chunk_i == last_chunk) begin
-          if (load_chunk_i == ScalarChunkBits'(ScalarChunks - 1)) begin
-            ctrl_d.phase = ctrl_q.prepared ? PhaseConvert : PhaseIdle;
-            ctrl_d.step  = '0;
-          end else begin
+          ctrl_d.step = '0;
+          if (ctrl_q.prepared) begin
+            ctrl_d.phase = PhaseConvert;
+          end else if (load_chunk_i != ScalarChunkBits'(ScalarChunks - 1)) begin
             ctrl_d.phase = PhaseTail;
             ctrl_d.chunk = load_chunk_i + 1'b1;
           end
@@ -345,9 +366,8 @@ module ipk_proto_scalar
       PhaseTail: begin
         ctrl_d.chunk = ctrl_q.chunk + 1'b1;
         if (ctrl_q.chunk == ScalarChunkBits'(ScalarChunks - 1)) begin
-          ctrl_d.phase = ctrl_q.prepared ? PhaseConvert : PhaseIdle;
+          ctrl_d.phase = PhaseIdle;
           ctrl_d.chunk = '0;
-          ctrl_d.step  = '0;
         end
       end
       PhaseConvert: begin
@@ -403,11 +423,13 @@ module ipk_proto_scalar
       offset_q       <= '0;
       offset_shift_q <= 1'b0;
       carry_share_q  <= 2'b01;
+      sum_carry_q    <= 2'b00;
       fresh_q        <= '0;
     end else if (clear_i) begin
       offset_q       <= '0;
       offset_shift_q <= 1'b0;
       carry_share_q  <= 2'b01;
+      sum_carry_q    <= 2'b00;
       fresh_q        <= '0;
     end else begin
       if (ctrl_q.phase == PhaseIdle && blind_start_i) begin
@@ -425,9 +447,11 @@ module ipk_proto_scalar
 
       if (!convert) begin
         carry_share_q <= 2'b01;
+        sum_carry_q   <= 2'b00;
       end else if (convert_step) begin
         carry_share_q <= carry_out;
-        fresh_q <= convert_take ? rand_i.data[WordBits-1:1] : fresh_q >> 1;
+        sum_carry_q <= sum_carry_out;
+        fresh_q <= convert_take ? rand_i.data[WordBits-1:FreshBits] : fresh_q >> FreshBits;
       end
     end
   end
@@ -440,7 +464,6 @@ module ipk_proto_scalar
       carry_q        <= 1'b0;
       order_carry_q  <= 1'b0;
       product_bits_q <= '0;
-      load_carry_q   <= 1'b0;
     end else if (clear_i) begin
       blind_q        <= '0;
       cofactor_q     <= '0;
@@ -448,7 +471,6 @@ module ipk_proto_scalar
       carry_q        <= 1'b0;
       order_carry_q  <= 1'b0;
       product_bits_q <= '0;
-      load_carry_q   <= 1'b0;
     end else begin
       if (load_valid_i && load_cofactor_i && load_chunk_i == '0) begin
         cofactor_q <= load_data_i[WordBits-1:0];
@@ -467,9 +489,6 @@ module ipk_proto_scalar
       end
       if (ctrl_q.phase == PhaseTimesT && share0_word != '0) begin
         product_bits_q <= LoopBits'({ctrl_q.word, 6'b0}) + LoopBits'(word_bit_length(share0_word));
-      end
-      if (secret_load || tail) begin
-        load_carry_q <= sum[ChunkBits] ^ carry_mask[sum_chunk+1'b1];
       end
     end
   end
@@ -494,9 +513,9 @@ module ipk_proto_scalar
     end else if (ctrl_q.phase == PhaseDrawMask && take) begin
       share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= rand_i.data;
       share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share1_word ^ rand_i.data;
-    end else if (secret_load || tail) begin
-      share0_q[sum_chunk*ChunkBits+:ChunkBits] <= share0_chunk;
-      share1_q[sum_chunk*ChunkBits+:ChunkBits] <= sum_kept ^ share0_chunk;
+    end else if ((secret_load && !ctrl_q.prepared) || tail) begin
+      share0_q[load_chunk*ChunkBits+:ChunkBits] <= load_share0;
+      share1_q[load_chunk*ChunkBits+:ChunkBits] <= load_share1;
     end else if (convert_step) begin
       share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share0_converted;
       share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share1_converted;
@@ -506,6 +525,27 @@ module ipk_proto_scalar
       end else begin
         share0_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_data_i;
       end
+    end
+  end
+
+  // Shares of k and the range chains
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key0_q <= '0;
+      key1_q <= '0;
+      order_borrow_q <= 2'b01;
+      nonzero_q <= 2'b00;
+    end else if (clear_i || (ctrl_q.phase == PhaseIdle && blind_start_i)) begin
+      key0_q <= '0;
+      key1_q <= '0;
+      order_borrow_q <= 2'b01;
+      nonzero_q <= 2'b00;
+    end else if (secret_load && ctrl_q.prepared) begin
+      key0_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_data_i & key_keep;
+      key1_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_mask_i & key_keep;
+    end else if (convert_step) begin
+      order_borrow_q <= borrow_out;
+      nonzero_q <= nonzero_out;
     end
   end
 
@@ -543,6 +583,7 @@ module ipk_proto_scalar
     if (!rst_ni) begin
       exponent_p_q <= '0;
       exponent_n_q <= '0;
+      order_q <= '0;
       exponent_p_parity_q <= '0;
       exponent_n_parity_q <= '0;
       borrow_p_q <= 1'b0;
@@ -554,6 +595,7 @@ module ipk_proto_scalar
     end else if (clear_i) begin
       exponent_p_q <= '0;
       exponent_n_q <= '0;
+      order_q <= '0;
       exponent_p_parity_q <= '0;
       exponent_n_parity_q <= '0;
       borrow_p_q <= 1'b0;
@@ -574,6 +616,7 @@ module ipk_proto_scalar
       end
       if (cfg_n) begin
         borrow_n_q <= difference[WordBits];
+        order_q[cfg_i.index*WordBits+:WordBits] <= cfg_word;
       end
 
       if (stage_p_q) begin
@@ -589,6 +632,7 @@ module ipk_proto_scalar
       if (cfg_valid_i && cfg_i.sel == CfgMode) begin
         exponent_p_q <= '0;
         exponent_n_q <= '0;
+        order_q <= '0;
         exponent_p_parity_q <= '0;
         exponent_n_parity_q <= '0;
       end
@@ -689,6 +733,9 @@ module ipk_proto_scalar
   assert property (@(posedge clk_i) disable iff (!rst_ni) secret_load && ctrl_q.prepared |->
                    {1'b0, load_chunk_i} == expected_chunk_q)
   else $error("secret load chunks out of order");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) secret_load && ctrl_q.prepared |->
+                   32'(load_chunk_i) < MaxChunks)
+  else $error("prepared secret load past the chunks of an element");
 `endif
 
 endmodule

@@ -106,8 +106,16 @@ module ipk_proto_steps_secret_binary
         end
       end
 
-      // Scalar, copied and range-checked, read from its slot, or drawn in [1, n - 1]
+      // Scalar in two registers, s0 = k XOR m and s1 = m, with m drawn first. A drawn key
+      // is the exception: the sampler leaves d in s0 and the later steps take zero as its mask.
       StepBits'(6): begin
+        if (op_i != OpKeyGen) begin
+          step.kind  = StepKindRandom;
+          step.dst   = RegS1;
+          step.order = 1'b1;
+        end
+      end
+      StepBits'(7): begin
         step.dst   = RegS0;
         step.order = 1'b1;
         if (op_i == OpKeyGen) begin
@@ -115,47 +123,50 @@ module ipk_proto_steps_secret_binary
           step.flag = StepFlagScalar;
         end else if (key_in_slot_i) begin
           step.kind = StepKindKeyRead;
+          step.src  = RegS1;
+          step.bank = 1'b1;
         end else begin
           step.kind = StepKindCopy;
-          step.flag = StepFlagScalar;
           step.operand = point_in ? StepOperandScalarAfterPoint : StepOperandScalarFirst;
-        end
-      end
-      StepBits'(7): begin
-        step.flag   = StepFlagScalar;
-        step.status = StatusScalarInvalid;
-      end
-      StepBits'(8): begin
-        if (key_out) begin
-          step.kind  = StepKindKeyWrite;
-          step.src   = RegS0;
-          step.order = 1'b1;
+          step.src = RegS1;
+          step.bank = 1'b1;
         end
       end
 
       // Blinded scalar in two shares, then lambda, the ladder and the y-recovery
-      StepBits'(9): begin
+      StepBits'(8): begin
         step.kind = StepKindCopy;
         step.operand = StepOperandCofactor;
         step.dst = RegS2;
       end
-      StepBits'(10): begin
+      StepBits'(9): begin
         step.kind = StepKindCofactor;
         step.src  = RegS2;
       end
-      StepBits'(11): begin
+      StepBits'(10): begin
         step.kind = StepKindBlind;
       end
-      StepBits'(12): begin
-        step.kind  = StepKindRandom;
-        step.dst   = RegS1;
-        step.order = 1'b1;
-      end
-      StepBits'(13): begin
+      StepBits'(11): begin
         step.kind  = StepKindSecret;
         step.src   = RegS0;
         step.dst   = RegS1;
+        step.bank  = (op_i != OpKeyGen);
         step.order = 1'b1;
+      end
+
+      // Range verdict of the secret load, then d into its slot
+      StepBits'(12): begin
+        step.flag   = StepFlagScalar;
+        step.status = StatusScalarInvalid;
+      end
+      StepBits'(13): begin
+        if (key_out) begin
+          step.kind  = StepKindKeyWrite;
+          step.src   = RegS0;
+          step.dst   = RegS1;
+          step.bank  = (op_i == OpKeyLoad);
+          step.order = 1'b1;
+        end
       end
       StepBits'(14): begin
         step.kind = StepKindRandom;

@@ -93,8 +93,8 @@ module ipk_proto_steps_sign
         step.order = 1'b1;
       end
 
-      // k + t h n in two shares, lambda, and the ladder. The load mask goes to s2, because
-      // the ladder keeps k in s0 and beta in s1.
+      // k + t h n in two shares, lambda, and the ladder. RtSignS needs k itself in s0, so the
+      // secret load takes zero as the mask of k.
       StepBits'(8): begin
         step.kind = StepKindCopy;
         step.operand = StepOperandCofactor;
@@ -108,40 +108,34 @@ module ipk_proto_steps_sign
         step.kind = StepKindBlind;
       end
       StepBits'(11): begin
-        step.kind  = StepKindRandom;
-        step.dst   = RegS2;
+        step.kind  = StepKindSecret;
+        step.src   = RegS0;
         step.order = 1'b1;
       end
       StepBits'(12): begin
-        step.kind  = StepKindSecret;
-        step.src   = RegS0;
-        step.dst   = RegS2;
-        step.order = 1'b1;
-      end
-      StepBits'(13): begin
         step.kind = StepKindRandom;
         step.flag = StepFlagLambda;
         step.dst  = RegZ1;
       end
-      StepBits'(14): begin
+      StepBits'(13): begin
         step.kind = StepKindCall;
         step.routine = binary_i ? RtLadderBinary : RtLadderPrime;
         step.bound = StepBoundSlots;
       end
 
       // Affine R, checked on the curve, and x(R) in plain form in x1
-      StepBits'(15): begin
+      StepBits'(14): begin
         step.kind = StepKindCall;
         step.routine = binary_i ? RtYRecovery : RtAffineP;
         step.bound = StepBoundWindowsP;
       end
-      StepBits'(16): begin
+      StepBits'(15): begin
         step.kind = StepKindCall;
         step.routine = binary_i ? RtOnCurveB : RtOnCurveP;
         step.checked = 1'b1;
         step.check = '{pred: CheckEqual, any: 1'b0, fail_status: StatusFault};
       end
-      StepBits'(17): begin
+      StepBits'(16): begin
         if (convert) begin
           step.kind = StepKindCall;
           step.routine = RtFromMontP;
@@ -149,16 +143,16 @@ module ipk_proto_steps_sign
       end
 
       // r, then e and d for s
-      StepBits'(18): begin
+      StepBits'(17): begin
         step.kind = StepKindCall;
         step.routine = RtSignR;
       end
-      StepBits'(19): begin
+      StepBits'(18): begin
         step.kind = StepKindCopy;
         step.operand = StepOperandDigest;
         step.dst = RegS2;
       end
-      StepBits'(20): begin
+      StepBits'(19): begin
         step.dst   = RegS3;
         step.order = 1'b1;
         if (key_in_slot_i) begin
@@ -168,21 +162,21 @@ module ipk_proto_steps_sign
           step.operand = StepOperandR;
         end
       end
-      StepBits'(21): begin
+      StepBits'(20): begin
         step.kind = StepKindCall;
         step.routine = RtSignS;
         step.bound = StepBoundWindowsN;
       end
 
       // A zero r or s draws a new nonce
-      StepBits'(22): begin
+      StepBits'(21): begin
         step.kind  = StepKindZero;
         step.flag  = StepFlagRedraw;
         step.src   = RegX2;
         step.dst   = RedrawStep;
         step.order = 1'b1;
       end
-      StepBits'(23): begin
+      StepBits'(22): begin
         step.kind  = StepKindZero;
         step.flag  = StepFlagRedraw;
         step.src   = RegS0;
@@ -191,13 +185,13 @@ module ipk_proto_steps_sign
       end
 
       // Signature
-      StepBits'(24): begin
+      StepBits'(23): begin
         step.kind = StepKindStore;
         step.operand = StepOperandResultX;
         step.src = RegX2;
         step.order = 1'b1;
       end
-      StepBits'(25): begin
+      StepBits'(24): begin
         step.kind = StepKindStore;
         step.operand = StepOperandResultS;
         step.src = RegS0;
