@@ -388,11 +388,12 @@ same steps in the same cycles.
    "0 to 2", "Copy Px into x1 and Py into y1, each checked to lie below p, and z1 = 1. Key load and key generation move G from z2 and s3 instead, with z1 = one_p", ""
    "3", "Report a P coordinate out of range", "POINT_INVALID"
    "4 to 5", "``RtToMontP`` and ``RtOnCurveP`` on P (point multiplication and ECDH only)", "POINT_INVALID"
-   "6", "Copy the scalar into s0, checked to lie in [1, n - 1]. ECDH with KEY_IN_SLOT reads d from the slot, and key generation draws d", ""
-   "7", "Report a scalar out of range", "SCALAR_INVALID"
-   "8", "Write d into the slot (key load and key generation)", "KEY_POLICY if refused"
-   "9 to 11", "Copy h into s2, load it into the scalar register and run the blinding preparation, which draws t, the offset X and the share mask and leaves t h n + X in two shares", ""
-   "12 to 13", "Draw a load mask into s1, then load s0 into the scalar register, which adds k and subtracts X under masks and leaves k + t h n in two shares", ""
+   "6", "Draw a mask m of wn words into s1 (not for key generation)", ""
+   "7", "Copy the scalar into s0 as k XOR m. ECDH with KEY_IN_SLOT reads d from the slot the same way, and key generation draws d into s0 in the clear", ""
+   "8 to 10", "Copy h into s2, load it into the scalar register and run the blinding preparation, which draws t, the offset X and the share mask and leaves t h n + X in two shares", ""
+   "11", "Load s0 and s1 into the scalar register, which adds k and subtracts X under masks, leaves k + t h n in two shares and tests k against [1, n - 1]. Key generation loads s0 with a zero mask", ""
+   "12", "Report a scalar out of range", "SCALAR_INVALID"
+   "13", "Write d into the slot (key load and key generation)", "KEY_POLICY if refused"
    "14", "Draw lambda in [1, p - 1] into z1", ""
    "15", "``RtLadderPrime`` over bitlen(h n) + 64 rw slots", ""
    "16", "Z of the result is zero", "POINT_INVALID"
@@ -439,8 +440,8 @@ whole candidate again when it is 0 or at least n. For example a P-224
 candidate is four words with the top 32 bits cleared, and about one candidate
 in 2^32 is drawn again. Key generation draws d this way, and lambda is drawn
 the same way against p. On a binary field lambda has its bits at and above m
-cleared and only a zero candidate is drawn again. The load mask of the scalar
-load is a plain fill of wn words.
+cleared and only a zero candidate is drawn again. The mask m of a secret
+scalar is a plain fill of wn words.
 
 The waits for random words, and the number of rejected candidates, depend
 only on the words the rng port delivers. With the port always valid, every
@@ -452,16 +453,18 @@ Masking of the blinded scalar
 
 The ladder runs on k' = k + t h n (see the microcode document for t, h and the
 slot count). The scalar register (``ipk_proto_scalar``) forms k' so that no
-flop and no wire of it holds t h n or k' in the clear. We keep t h n under an
-arithmetic mask X while it is formed, add k to it under the same mask, and then
-turn the sum into two Boolean shares with a bit-serial masked subtraction of X.
-The sum is W = 64 (wn + 1 + rw) bits wide (512 on P-256, P-224 and B-233, 640
-on B-283), wn being the units' word count of n, and the arithmetic below is
-modulo 2^W. The steps are:
+flop and no wire of it holds k, t h n or k' in the clear. k reaches it in two
+Boolean shares, k XOR m in s0 and m in s1 (see the step table above). We keep
+t h n under an arithmetic mask X while it is formed, and then one bit-serial
+pass adds the shares of k to it and subtracts X, with every carry held in two
+shares. The sum is W = 64 (wn + 1 + rw) bits wide (512 on P-256, P-224 and
+B-233, 640 on B-283), wn being the units' word count of n, and the arithmetic
+below is modulo 2^W. The steps are:
 
-#. Draw. A pulse on ``blind_start_i`` clears the banks, and the unit takes rw
-   random words for t and then W / 64 words of an offset X0, which go into
-   the offset register and into bank 1, where the sum starts.
+#. Draw. A pulse on ``blind_start_i`` clears the banks and the two key
+   shares, and the unit takes rw random words for t and then W / 64 words of
+   an offset X0, which go into the offset register and into bank 1, where the
+   sum starts.
 #. h n. Bank 0 gets h n, which is public, in 64 steps of shift and
    conditional add of n, one word a cycle.
 #. t h n + X. For each of the 64 rw bits of t, from the top, bank 1 is doubled
@@ -473,67 +476,94 @@ modulo 2^W. The steps are:
    whatever t is, because X is.
 #. Share mask. W / 64 more words M are drawn into bank 0 and XORed into bank
    1, so the banks hold B in two Boolean shares.
-#. Load. Chunk j of k arrives with chunk j of the load mask m (register s1).
-   The unit forms chunk j of B from the two banks, adds k_j and the carry, and
-   writes bank 0 = M_j XOR m_j and bank 1 = (k_j + B_j + c) XOR bank 0. The sum
-   A = k + B = k' + X is under the mask X, and its words at and above W are
-   dropped. The carry between chunks is kept XORed with a bit of t. The chunks
-   above the scalar's own chunk count follow with k_j = 0, one a cycle.
-#. Subtraction. The unit adds NOT X and 1 to A, one bit a cycle from bit 0 to
-   bit W - 1. Bit j of A is u0 in bank 1 and u1 in bank 0, the carry is held in
-   two shares c0 and c1 that start at 1 and 0, and each bit takes one fresh
-   random bit r. With q = NOT X_j the unit writes:
+#. Load. Chunk j of s0 (a0 = k XOR m) arrives with chunk j of s1 (a1 = m), and
+   the unit keeps both in its key shares. Words at and above wn are dropped,
+   because s1 can hold older words there.
+#. Pass. One bit a cycle from bit 0 to bit W - 1, the unit adds a to B with a
+   carry c that starts at 0, and adds NOT X and 1 to that sum with a carry d
+   that starts at 1. Bit j of B is u0 in bank 1 and u1 in bank 0, every
+   carry is held in two shares, and each AND of two shared values takes its
+   own fresh random bit. The AND of x and y with the fresh bit r is
+   (x0 AND y0) XOR r in share 0 and (x1 AND y1) XOR ((x0 AND y1) XOR r) XOR
+   (x1 AND y0) in share 1. With q = NOT X_j and r0, r1 the two fresh bits of
+   the step, the unit writes:
 
-.. csv-table:: One step of the masked subtraction
+.. csv-table:: One step of the masked pass, share i of each value
    :header: "Result", "Value"
    :widths: 14, 60
 
-   "bank 1, bit j", "u0 XOR q XOR c0"
-   "bank 0, bit j", "u1 XOR c1"
-   "c0", "(u0 AND c0) XOR r XOR (q AND (u0 XOR c0))"
-   "c1", "(u1 AND c1) XOR ((u0 AND c1) XOR r) XOR (u1 AND c0) XOR (q AND (u1 XOR c1))"
+   "s_i", "a_i XOR u_i XOR c_i"
+   "c_i", "c_i XOR share i of ((a XOR c) AND (u XOR c), r0)"
+   "bank 1 (i = 0), bank 0 (i = 1), bit j", "s_i XOR d_i, and XOR q in share 0"
+   "d_i", "share i of (s AND d, r1) XOR (q AND (s_i XOR d_i))"
 
-c0 XOR c1 is the majority of u, q and the carry, so after W steps the two
-banks hold k' in two Boolean shares, and the bits at and above W hold equal
-shares (zero). Each result share is written back into the bank that held its
-own input share, so a bank bit flips by q XOR c0 or by c1 and never by a bit
-of A or k'. The flops of the carry change by a value that contains r. For
-example, on P-256 the subtraction runs 512 steps after a load of one chunk and
-a tail of three.
+c XOR'd over its shares is the majority of a, u and the carry, and so is d for
+s, q and its carry, so after W steps the two banks hold k' in two Boolean
+shares. Each result share is written back into the bank that held its own
+input share, so a bank bit flips by a share of k, of a carry or by q, never by
+a bit of k, B or k'. For example, on P-256 the pass runs 512 steps after a load
+of one chunk.
 
-A secret load without a preparation since the previous one adds nothing and
-runs no subtraction, so bank 0 = m and bank 1 = k XOR m.
+The same pass checks the range of k. With two more fresh bits a step it runs
+k + NOT n + 1 on a shared carry e from 1, which ends at 1 when k is at least n,
+and the OR of the bits of k on a shared z from 0. Only the verdict (e0 XOR e1)
+OR NOT (z0 XOR z1) is formed in the clear, on ``range_invalid_o``, and the
+controller reads it at the end of the load into the step that reports
+SCALAR_INVALID. n comes from the set-up bus into its own register.
+
+A secret load without a preparation since the previous one writes its shares
+straight into the banks, bank 0 = a1 and bank 1 = a0, and runs no pass. The
+chunks above the scalar's own chunk count are then cleared, one a cycle.
 
 Every random value of the scalar register comes from the core's rng port, as
 t and lambda do. The preparation takes rw + W / 64 words before the
-arithmetic and W / 64 after it, and the subtraction takes one word at bit 0
-of every 64 and uses its bits in turn, so a job draws rw + 3 W / 64 words for
-the scalar register (27 on P-256, P-224 and B-233, 34 on B-283). We do not
+arithmetic and W / 64 after it, and the pass takes one word at every 16th
+bit and uses four of its bits a step, so a job draws rw + 6 W / 64 words for
+the scalar register (51 on P-256, P-224 and B-233, 64 on B-283). We do not
 take these bits from the dummy-row generator, because its operands show in
-the multiplier's activity. The subtraction waits for its word when the port
-is not valid, and the wait depends only on the entropy source. With the port
-always valid the draw of X0 adds W / 64 cycles to a secret job and the
-subtraction W cycles. Every control signal, address and write enable of these
-steps follows from the phase, the word and bit counters and the curve's word
-counts, and none from the data.
+the multiplier's activity. The pass waits for its word when the port is not
+valid, and the wait depends only on the entropy source. With the port always
+valid the draw of X0 adds W / 64 cycles to a secret job and the pass W
+cycles. Every control signal, address and write enable of these steps follows
+from the phase, the word and bit counters and the curve's word counts, and
+none from the data.
+
+Where k is masked
+~~~~~~~~~~~~~~~~~
+
+The copy engine XORs each word of a staged scalar with the matching word of
+s1 as it comes out of the staging RAM, in the same cycle, so its word register
+and the register file get k XOR m only. A masked copy forms no range flags. A
+key read by ECDH reads the mask word first and writes d XOR m into s0, and a
+key load writes d into its slot as (s0 XOR s1), formed on the key port's data
+wires. Point multiplication, ECDH with a key from memory or from a slot, and
+key load therefore hold k in two shares from the staging RAM or the key port to
+the ladder.
 
 Some values remain in the clear:
 
-* k itself, in the register file (s0) from its copy out of the staging bank
-  or its read from the key slot until the zeroize, and on the register
-  file's read port when the load reads it. The range check, the slot write
-  and signing use k there, so the scalar register masks it only as it
-  arrives. The chunk adder of the load sees k_j beside B_j.
+* k and d at their source. The staging RAM holds the scalar as ipk_sched
+  staged it, and its read data carries a word of k for one cycle. The key
+  slots hold d, and the key port carries it in the answer of a read and in
+  the data of a write.
+* The drawn values. Key generation draws d into s0 in the clear, because the
+  sampler compares it with n as it passes, and its secret load and slot
+  write take zero as the mask. Signing draws k into s0 the same way and keeps
+  it there for ``RtSignS``, and it copies or reads d into s3 in the clear,
+  where the copy engine checks its range, for the mod-n arithmetic. In these
+  jobs the scalar register's key share 0 holds k or d in the clear from the
+  load to the zeroize.
 * t, in its own register. t alone says nothing about k, and k' is never
   formed from it in the clear.
-* The masked AND of the subtraction forms its cross terms in the same cycle
-  as the rest of the step, so glitches in that logic cone can combine the two
-  shares of a bit. The activity trace of the top-level tests counts register
-  flips and does not see this.
+* The masked ANDs of the pass form their cross terms in the same cycle as the
+  rest of the step, so glitches in that logic cone can combine the two shares
+  of a bit. The activity trace of the top-level tests counts register flips
+  and does not see this.
 
-``test-proto-scalar`` watches every cycle of a preparation, load and
-subtraction and fails if a word of bank 0, bank 1 or the offset equals a
-nonzero word of k, t h n or k'.
+``test-proto-scalar`` watches every cycle of a preparation, load and pass and
+fails if a word of bank 0, bank 1, the offset or, for a load in two shares,
+either key share equals a nonzero word of k, t h n or k'. Its blinded loads
+with k and a zero mask stand for the key generation and signing loads.
 
 Key slots
 ~~~~~~~~~
@@ -542,15 +572,17 @@ The core talks to ipk_keys one request at a time, with the job's slot,
 context, curve and generation from the job and size words. A write or commit
 carries the usage bits of the descriptor. A read carries the usage of the
 operation (ECDH or sign). A key load or key generation writes the wn words of
-d from s0 right after the range check, and the step waits three cycles after
-the last request so that its answer is seen. A read asks for one word, waits
-for its answer and writes the word into s0. An answer with ``denied`` or
-``stale`` ends the job with KEY_POLICY.
+d right after the range verdict, and the step waits three cycles after the
+last request so that its answer is seen. Each word of a write is read from s0
+and then from its mask register, s1 for a key load, and the request carries
+their XOR. A read reads a word of its mask register (s1 for ECDH, none for
+signing), asks for the key word, waits for its answer and writes the XOR of
+the two. An answer with ``denied`` or ``stale`` ends the job with KEY_POLICY.
 
 ECDSA signing
 -------------
 
-Signing has one step table for both field types (``ipk_proto_steps_sign``, 26
+Signing has one step table for both field types (``ipk_proto_steps_sign``, 25
 steps). It computes s = (beta k)^-1 (beta e + r (beta d)) mod n with the
 routines ``RtSignR`` and ``RtSignS``, so the public r never multiplies an
 unmasked d.
@@ -562,19 +594,19 @@ unmasked d.
    "0 to 3", "Copy Gx and Gy from the staged table into x1 and y1, z1 = 1, and ``RtToMontP`` on a prime curve or in carry-less Montgomery mode", ""
    "4 to 5", "Copy d into s3, checked to lie in [1, n - 1], or read it from the slot", "SCALAR_INVALID, or KEY_POLICY if the slot refuses"
    "6 to 7", "Draw the nonce k into s0 and the mask beta into s1, each in [1, n - 1]", ""
-   "8 to 12", "Blind k into the scalar register as on the other secret tables, with the load mask in s2", ""
-   "13 to 14", "Draw lambda into z1, then the ladder (``RtLadderPrime`` or ``RtLadderBinary``)", ""
-   "15 to 17", "Affine R (``RtAffineP`` or ``RtYRecovery``), checked on the curve, and x(R) out of Montgomery form on a prime curve or in carry-less Montgomery mode", "FAULT"
-   "18", "``RtSignR``: r = x(R) mod n into x2", ""
-   "19 to 20", "Copy the digest into s2, keeping its leftmost bitlen(n) bits, and d into s3 again, from memory or from the slot", "KEY_POLICY if refused"
-   "21", "``RtSignS``: s into s0", ""
-   "22 to 23", "r or s is zero: start over at step 0", ""
-   "24 to 25", "Store r and s into the result area", ""
+   "8 to 11", "Blind k into the scalar register as on the other secret tables, with a zero mask", ""
+   "12 to 13", "Draw lambda into z1, then the ladder (``RtLadderPrime`` or ``RtLadderBinary``)", ""
+   "14 to 16", "Affine R (``RtAffineP`` or ``RtYRecovery``), checked on the curve, and x(R) out of Montgomery form on a prime curve or in carry-less Montgomery mode", "FAULT"
+   "17", "``RtSignR``: r = x(R) mod n into x2", ""
+   "18 to 19", "Copy the digest into s2, keeping its leftmost bitlen(n) bits, and d into s3 again, from memory or from the slot", "KEY_POLICY if refused"
+   "20", "``RtSignS``: s into s0", ""
+   "21 to 22", "r or s is zero: start over at step 0", ""
+   "23 to 24", "Store r and s into the result area", ""
 
 The ladder keeps k in s0 and beta in s1 but overwrites s2, s3 and G, so d and
 e are copied after it and G is taken from the staged table at step 0. A key in
 a slot is therefore read twice, at step 4, so that the job reads its key at the
-start as the interface specification requires, and again at step 20. Both
+start as the interface specification requires, and again at step 19. Both
 reads check the generation recorded at dispatch. A zero r
 or s sends the table back to step 0, which copies G again and draws a new
 nonce, a new beta, new blinding words and a new lambda. Both cases have a
@@ -717,13 +749,14 @@ point and key of one operation on one curve, with the rng port always valid.
    :header: "Curve", "Ladder slots", "Point multiplication", "ECDH", "Key load", "Signing"
    :widths: 10, 10, 16, 12, 12, 12
 
-   "P-256", "448", "148,307", "148,302", "148,168", "155,760"
-   "P-224", "416", "137,571", "137,566", "137,432", "144,144"
-   "B-233", "426", "26,091", "26,086", "26,014", "33,146"
-   "B-283", "539", "58,138", "58,132", "58,004", "68,652"
+   "P-256", "448", "148,304", "148,299", "148,165", "155,751"
+   "P-224", "416", "137,568", "137,563", "137,429", "144,135"
+   "B-233", "426", "25,234", "25,229", "25,157", "32,283"
+   "B-283", "539", "56,519", "56,513", "56,385", "67,026"
 
-The masked subtraction of the scalar register and the draw of its offset
-take W + W / 64 of these cycles (520 on P-256, P-224 and B-233, 650 on B-283,
+ECDH with its key in a slot takes 9 cycles more than with the key from memory
+(12 on B-283). The masked pass of the scalar register and
+the draw of its offset take W + W / 64 of these cycles (520 on P-256, P-224 and B-233, 650 on B-283,
 see `Masking of the blinded scalar`_). Key generation takes as long as key
 load plus the time of its rejected candidates. Signing draws k and beta by rejection, so its figure holds for the
 test's random words. On B-233 and B-283 about half of all candidates are
@@ -743,8 +776,10 @@ p - 2 and n - 2 against the same subtraction done in the testbench (with moduli
 whose low words borrow), secret loads in two shares read bit by bit and in
 ladder mode, public pairs, and the clear. Its blinded loads check t h n + X
 and the rotated offset after the preparation, both shares after the masked
-subtraction against the steps of `Masking of the blinded scalar`_ worked in
-the testbench, the cycle counts, and the leak watch described there.
+pass against the steps of `Masking of the blinded scalar`_ worked in the
+testbench, the range verdict for k = 0, 1, n - 1, n and a k above n, the cycle
+counts, and the leak watch described there. The mask share of a load carries
+stale words above wn, which the load must drop.
 
 ``test-core-p256``, ``test-core-p224`` and ``test-core-worst`` share one build of a C++ harness
 around ipk_core. The harness stages each job through the staging port with

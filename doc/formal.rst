@@ -109,7 +109,7 @@ signal of the control trace is cut.
    "ipk_alu choice of the reduced sum (out_use_work1)", "picks between the two work buffers, data only"
    "ipk_seq zero tests of both write ports (wr0_zero, wr1_zero)", "one bit a port, the only place where result data meets the sequencer's own state"
    "ipk_proto_scalar share 1 bank and its word read", "the second share of the blinded scalar"
-   "ipk_proto_scalar chunk reads of the blinding (blind_chunk, mask_chunk)", "the addend and the mask of a secret load"
+   "ipk_proto_scalar range verdict (range_invalid_o)", "the verdict of the shared range chains on k, computed from both key shares, the banks and n"
    "staging RAM read data (ram_rdata of ipk_proto_stage)", "every staged word, so the two RAM banks drop out"
    "ipk_chk error and status", "the check unit's verdict"
 
@@ -128,13 +128,17 @@ public words alone.
    "register read data", "in a cofactor load of the scalar register", "h comes from the curve table"
    "value and modulus word of ipk_proto_derive", "when the engine's step reads them", "the engine computes only from curve table words, and its registers have no reset"
    "range verdict of an operand copy (less, nonzero)", "when the copy ends", "a failed check ends the job with its status (SCALAR_INVALID, POINT_INVALID)"
+   "range verdict of the scalar register", "in the cycle that the controller takes it at the end of a secret load", "a failed check ends the job with SCALAR_INVALID"
    "acceptance of a random candidate", "after its last word", "a rejected candidate is dropped and a new one drawn from fresh entropy"
    "zero test of a register stream", "in a zero-test step", "a zero point ends the job with its status, and a zero r or s draws a new nonce"
    "error and status of ipk_chk", "always", "the check unit's verdict becomes the job's status"
 
 Only the operand copy reads staged secrets (the scalar of a point
 multiplication, ECDH or key load, and the private key of a signature), so
-there each copy keeps its own staging data and only the verdict is shared. At
+there each copy keeps its own staging data and only the verdict is shared. A
+masked copy of a scalar gives no verdict, and the scalar register's verdict is
+shared only in the one cycle that the controller reads it, so a verdict that
+reached control earlier would still be seen. At
 two-word fields a value is one chunk, so the zero test of a chunk is the zero
 test of the value. A redraw whose timing depended on the candidate, or a copy
 whose reads depended on the value, would still be seen, because only the
