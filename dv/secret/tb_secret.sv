@@ -117,6 +117,7 @@ module tb_secret;
   logic blind_busy;
   loop_count_t slots;
   logic scalar_parity_error;
+  logic scalar_range_invalid;
   logic row_issue;
   logic row_dummy;
 
@@ -226,6 +227,7 @@ module tb_secret;
       .blind_busy_o   (blind_busy),
       .slots_o        (slots),
       .parity_error_o (scalar_parity_error),
+      .range_invalid_o(scalar_range_invalid),
       .scalar_req_i   (scalar_req),
       .scalar_rsp_o   (scalar_rsp)
   );
@@ -244,7 +246,8 @@ module tb_secret;
   end
 
   logic unused;
-  assign unused = ^{alu_flags_valid, alu_flags, row_dummy, scalar_parity_error, busy, rand_ready};
+  assign unused = ^{alu_flags_valid, alu_flags, row_dummy, scalar_parity_error, scalar_range_invalid,
+                    busy, rand_ready};
 
   int passed;
   int failed;
@@ -385,7 +388,7 @@ module tb_secret;
     @(negedge clk);
   endtask
 
-  // Blinding preparation and the masked load of k
+  // Blinding preparation and the load of k in two shares, k XOR m and m
   task automatic load_scalar(input int words_n);
     bit [767:0] k_value;
     sc_operand(0, k_value);
@@ -404,8 +407,8 @@ module tb_secret;
     for (int c = 0; c < (words_n + 3) / 4; c++) begin
       load_valid = 1'b1;
       load_chunk = ScalarChunkBits'(c);
-      load_data  = k_value[c*ChunkBits+:ChunkBits];
       for (int w = 0; w < ChunkWords; w++) load_mask[w*WordBits+:WordBits] = word_t'(sc_random_word());
+      load_data = k_value[c*ChunkBits+:ChunkBits] ^ load_mask;
       @(negedge clk);
     end
     load_valid = 1'b0;

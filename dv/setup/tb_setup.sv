@@ -259,6 +259,7 @@ module tb_setup
   logic scalar_blind_busy;
   loop_count_t scalar_slots;
   logic scalar_parity_error;
+  logic scalar_range_invalid;
 
   ipk_proto_scalar u_scalar (
       .clk_i          (clk_i),
@@ -280,12 +281,14 @@ module tb_setup
       .blind_busy_o   (scalar_blind_busy),
       .slots_o        (scalar_slots),
       .parity_error_o (scalar_parity_error),
+      .range_invalid_o(scalar_range_invalid),
       .scalar_req_i   (scalar_req_i),
       .scalar_rsp_o   (scalar_rsp_o)
   );
 
   logic unused_scalar;
-  assign unused_scalar = ^{scalar_rand_ready, scalar_blind_busy, scalar_slots, scalar_parity_error};
+  assign unused_scalar = ^{scalar_rand_ready, scalar_blind_busy, scalar_slots, scalar_parity_error,
+                           scalar_range_invalid};
 
   logic unused_header;
   assign unused_header = ^{rom_header, rom_valid};
