@@ -359,9 +359,9 @@ Results
 
 These figures come from one run of each make target on the shared machine
 with a load average of about 20 to 30 on 8 cores, so the wall times are long
-against the CPU times. The proof rows were run on the RTL that keeps the
-secret scalar in two shares up to the scalar register, and the simulation and
-planted-leak rows on the RTL before it, which loaded k in the clear.
+against the CPU times. The proof and simulation rows were run on the RTL that
+keeps the secret scalar in two shares up to the scalar register, and the
+planted-leak row on the RTL before it, which loaded k in the clear.
 
 .. csv-table:: Runs of the proof, the simulation and the planted leak
    :header: "Target and step", "Result", "Wall time", "CPU time"
@@ -370,7 +370,7 @@ planted-leak rows on the RTL before it, which loaded k in the clear.
    "``make formal-keyind``", "PASS", "20 min 25 s", "9 min 31 s"
    "``prove``, elaboration and cut points", "", "8 min 51 s", ""
    "``prove``, base case and induction step in parallel (Bitwuzla)", "both pass", "11 min 33 s", ""
-   "``make formal-keyind-sim``", "10 passed, 0 failed", "10 min 12 s", "6 min 47 s"
+   "``make formal-keyind-sim``", "10 passed, 0 failed", "8 min 44 s", "8 min 14 s"
    "``make formal-keyind-planted``", "proof fails: induction step on the trace assertion, with a counterexample", "17 min 11 s", "8 min 56 s"
 
 In the planted run both copies issue the secret ``SEL``, and the key bit makes
