@@ -579,6 +579,12 @@ their XOR. A read reads a word of its mask register (s1 for ECDH, none for
 signing), asks for the key word, waits for its answer and writes the XOR of
 the two. An answer with ``denied`` or ``stale`` ends the job with KEY_POLICY.
 
+A request stays up until ipk_keys takes it, because a request must not change
+while it is held off. A kill, a fault or a zeroize of the job that arrives
+while ipk_keys holds a request off (during a sweep, for example) therefore
+takes effect in the cycle the request is taken, and the answer of a read taken
+then is ignored.
+
 ECDSA signing
 -------------
 

@@ -104,6 +104,7 @@ module ipk_proto_ctrl
 
   logic loaded;
   logic abort_job;
+  logic key_request_open;
 
   assign loaded = (ctrl_i.curve == CurveLoaded);
 
@@ -248,8 +249,11 @@ module ipk_proto_ctrl
   assign units_quiet = !mul_req_valid_i && !alu_req_valid_i;
   assign finish_edge = (ctrl_i.state == StFinish) && (ctrl_i.count == '0) &&
       (units_quiet || ctrl_i.quiet_wait == '1);
+  // A key request that ipk_keys holds off stays up until it is taken, because a request must
+  // not change while stalled. The abort follows in the cycle of the take.
+  assign key_request_open = (ctrl_i.state == StKey) && (ctrl_i.key_phase == 2'd2) && !key_take_i;
   assign abort_job = (chk_error_i || ctrl_i.killed) &&
-      !(ctrl_i.state inside {StIdle, StFinish, StDone});
+      !(ctrl_i.state inside {StIdle, StFinish, StDone}) && !key_request_open;
   assign copy_start_o = (ctrl_i.state == StStep) && (step_i.kind == StepKindCopy) && !seq_busy_i &&
       !abort_job;
 
