@@ -675,10 +675,10 @@ queued for the abort and zeroize of a queued job.
    :widths: 18, 40, 26, 8, 8
 
    "test-top-cover-phases", "B-233 key generations and signatures with slot keys, each killed or failed at a chosen cycle, then five key generations at once, aborted and then zeroized", "abort and zeroize against the queued job and every phase but the zeroize of the key read, an entropy failure against an idle core, a public job and every phase of a secret job", "57", "passes"
-   "test-top-cover-key-zeroize", "As test-top-cover-phases, as far as a zeroize aimed at the key read of a signature", "zeroize against the key read", "18", "fails, known issue"
+   "test-top-cover-key-zeroize", "As test-top-cover-phases, as far as a zeroize aimed at the key read of a signature", "zeroize against the key read", "18", "passes"
    "test-top-cover-ring", "Each descriptor field rule broken on its own, a ring of four entries filled while its completion queue is full, signatures with an empty slot under read responses 200 cycles and write responses 1,200 cycles late, aborted and zeroized, and a key generation with a signature waiting behind it, aborted and zeroized, and writes to the base and size registers of an enabled ring", "every cause of BAD_DESCRIPTOR, a full ring and completion queue, abort and zeroize against every state of the job table", "13", "passes"
    "test-top-cover-window-write", "A B-233 point multiplication whose result block crosses a 4 KiB page, with context 0's window cut at that page while the first burst waits for its address handshake", "a result write that fails the DMA's recheck (BOUNDS)", "17", "passes"
-   "test-top-cover-window-read", "A loaded sect233k1 verification with the window cut between the two bursts of its curve table read", "a read that fails the DMA's recheck", "0.3", "fails, known issue"
+   "test-top-cover-window-read", "A loaded sect233k1 verification with the window cut between the two bursts of its curve table read", "a read that fails the DMA's recheck", "0.3", "passes"
    "test-top-cover-reset", "Reset with a register write and a register read waiting for their response, reset while descriptor read data is on the bus, reset during the key sweep, and a zeroize of every slot during the next sweep", "reset during a register access, a memory read and the sweep, zeroize during the sweep", "1.5", "passes"
    "test-top-cover-words", "OpenSSL-signed verifications on loaded c2pnb368w1 and sect409k1, side by side on two cores (134,381 and 166,850 cycles)", "six and seven binary field words, six and seven order words", "81", "passes, in make signoff"
 
