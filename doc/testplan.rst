@@ -344,13 +344,14 @@ P-256 key load and ECDH in a row would double the length of the run. The test
 runs 199,524 cycles and took 74 to 80 CPU-seconds on the shared machine at a
 load of about 20 (``make test-top-key-watch``).
 
-On the present RTL the test fails as doc/core.rst leads us to expect. Every
-core holds k in s0 (register-file entry 28) from its copy out of the staging
-bank on, and the data register of register-file read port 0, the copy
-engine's ``previous_q`` and the key path's ``key_word_q`` hold words of k or of
-a slot key for a few cycles. Outside the cores, the read buffer of ``ipk_dma``
-keeps the words of the scalar it fetched until they are overwritten, and
-``u_keys.answer`` keeps the last key word read from a slot. The known issue
+With the scalar masked as it leaves the staging RAM or the key port, no
+register of the cores holds a watched word. The test still fails on four
+registers outside the cores, ahead of that point: the read buffer of
+``ipk_dma`` keeps the words of the scalar it fetched until they are
+overwritten, and ``u_keys.answer`` keeps the last key word read from a slot.
+Before the masking, every core also held k in s0 (register-file entry 28) and,
+for a few cycles, in the data register of register-file read port 0, the copy
+engine's ``previous_q`` and the key path's ``key_word_q``. The known issue
 gives the figures. A scratch copy of the test that watched the x coordinate of
 the B-233 points as a secret found it in 54 more registers, among them the ALU
 work registers, the squarer, the multiplier's operand, row and accumulator
