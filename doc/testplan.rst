@@ -692,34 +692,16 @@ does not count what it reaches.
 Results
 ~~~~~~~
 
-No run of ``make COVERAGE=1 test coverage`` has covered the whole suite yet.
-A whole instrumented run of ``make test`` was started on a clean clone, but on
-the shared machine it had written only eight data files (test-chk, test-fifo,
-test-host-regs, test-proto-scalar, test-sched-arb, test-sched, test-sched-units
-and test-seq) after an hour and three quarters, most of which went into its
-Verilator builds. Beside it, 18 of the top-level tests of ``make test`` and the
-cover tests above ran instrumented on this tree. Over those 29 data files
-``scripts/coverage`` gives 475 of 488 line points (97.3%) and 699 of 726
-branch points (96.3%) of the modules that they reach, every module at 90% or
-more, and hits 128 of the 165 cover points. ipk_host reaches 38 of its 40
-branch points there, so it has left the known issues. The 25 missed cover
-points that dv/known_issues.txt does not list belong to top-level tests that
-had not run, so ``make coverage`` still fails on them.
+The figures come from the clean-clone run of ``.ci/run`` on the tree with the
+masked scalar load, whose ``make COVERAGE=1 test`` wrote 80 data files.
+``make coverage`` gives 1,167 of 1,184 line points (98.6%) and 1,338 of 1,380
+branch points (97.0%), and 141 of the 165 cover points are hit. Three modules
+are below 90% (ipk_alu_fold, ipk_proto_random and ipk_proto_steps), and every
+missed cover point is listed with its reason in dv/known_issues.txt, most of
+them reached only by the tests that run under ``make signoff``, whose data
+``make coverage`` does not merge.
 
-The figures below come from an earlier, larger part of the suite.
-On the shared machine the instrumented tests were run in two parts, the unit
-and core-level tests with one job and the top-level tests with two, and the
-run was stopped when 55 of the 97 tests that write coverage data had ended.
-dv/known_issues.txt names the tests that did not run. Over those 55 data files
-``scripts/coverage`` gives 1,138 of 1,154 line points (98.6%) and 1,279 of
-1,332 branch points (96.0%), and 89 of the 165 cover points are hit. The
-seven module figures below 90% are listed in dv/known_issues.txt. Five of them
-are units of ``ipk_proto`` whose loaded-curve tests (``test-core-loaded-ops-*``)
-had not run. Most missed cover points belong to top-level tests that had not
-run either, so the missed points are not yet listed one by one and ``make
-coverage`` fails on them.
-
-.. csv-table:: Line and branch points of the partial run
+.. csv-table:: Line and branch points of make test
    :header: "Module", "Lines hit", "Line %", "Branches hit", "Branch %"
    :widths: 30, 14, 10, 14, 10
 
@@ -734,51 +716,51 @@ coverage`` fails on them.
    "ipk_dma_split", "5 of 5", "100.0", "14 of 14", "100.0"
    "ipk_dma_wr", "9 of 9", "100.0", "22 of 22", "100.0"
    "ipk_fifo", "7 of 7", "100.0", "9 of 10", "90.0"
-   "ipk_host", "68 of 68", "100.0", "35 of 40", "87.5"
+   "ipk_host", "68 of 68", "100.0", "38 of 40", "95.0"
    "ipk_host_axil", "9 of 9", "100.0", "26 of 28", "92.9"
-   "ipk_keys", "18 of 18", "100.0", "32 of 32", "100.0"
+   "ipk_keys", "18 of 18", "100.0", "34 of 34", "100.0"
    "ipk_keys_sweep", "8 of 8", "100.0", "6 of 6", "100.0"
-   "ipk_mul", "49 of 49", "100.0", "42 of 42", "100.0"
-   "ipk_mul_acc", "19 of 19", "100.0", "24 of 24", "100.0"
+   "ipk_mul", "52 of 52", "100.0", "42 of 42", "100.0"
+   "ipk_mul_acc", "25 of 25", "100.0", "28 of 28", "100.0"
    "ipk_mul_adder", "2 of 2", "100.0", "0 of 0", "100.0"
    "ipk_mul_compressor", "2 of 2", "100.0", "4 of 4", "100.0"
-   "ipk_mul_ctx", "42 of 42", "100.0", "52 of 52", "100.0"
+   "ipk_mul_ctx", "42 of 42", "100.0", "54 of 54", "100.0"
    "ipk_mul_lfsr", "7 of 7", "100.0", "4 of 4", "100.0"
-   "ipk_mul_out", "18 of 18", "100.0", "30 of 30", "100.0"
+   "ipk_mul_out", "24 of 24", "100.0", "30 of 30", "100.0"
    "ipk_mul_row", "24 of 25", "96.0", "10 of 10", "100.0"
    "ipk_mul_setup", "19 of 19", "100.0", "24 of 24", "100.0"
    "ipk_proto", "4 of 4", "100.0", "4 of 4", "100.0"
-   "ipk_proto_copy", "19 of 19", "100.0", "25 of 26", "96.2"
-   "ipk_proto_ctrl", "83 of 84", "98.8", "67 of 74", "90.5"
+   "ipk_proto_copy", "19 of 19", "100.0", "28 of 28", "100.0"
+   "ipk_proto_ctrl", "83 of 84", "98.8", "69 of 76", "90.8"
    "ipk_proto_derive", "69 of 69", "100.0", "62 of 64", "96.9"
-   "ipk_proto_path", "45 of 45", "100.0", "29 of 30", "96.7"
+   "ipk_proto_path", "45 of 45", "100.0", "41 of 42", "97.6"
    "ipk_proto_random", "8 of 9", "88.9", "12 of 12", "100.0"
-   "ipk_proto_scalar", "42 of 43", "97.7", "80 of 80", "100.0"
-   "ipk_proto_setup", "38 of 38", "100.0", "60 of 62", "96.8"
+   "ipk_proto_scalar", "57 of 60", "95.0", "92 of 98", "93.9"
+   "ipk_proto_setup", "35 of 35", "100.0", "62 of 62", "100.0"
    "ipk_proto_stage", "8 of 8", "100.0", "12 of 12", "100.0"
    "ipk_proto_steps", "7 of 7", "100.0", "3 of 6", "50.0"
-   "ipk_proto_steps_secret_binary", "28 of 29", "96.6", "21 of 26", "80.8"
-   "ipk_proto_steps_secret_prime", "28 of 28", "100.0", "20 of 20", "100.0"
-   "ipk_proto_steps_sign", "28 of 28", "100.0", "14 of 14", "100.0"
-   "ipk_proto_steps_verify", "27 of 27", "100.0", "2 of 4", "50.0"
-   "ipk_proto_steps_verify_binary", "27 of 27", "100.0", "2 of 4", "50.0"
+   "ipk_proto_steps_secret_binary", "29 of 29", "100.0", "28 of 28", "100.0"
+   "ipk_proto_steps_secret_prime", "28 of 28", "100.0", "22 of 22", "100.0"
+   "ipk_proto_steps_sign", "27 of 27", "100.0", "14 of 14", "100.0"
+   "ipk_proto_steps_verify", "27 of 27", "100.0", "4 of 4", "100.0"
+   "ipk_proto_steps_verify_binary", "27 of 27", "100.0", "4 of 4", "100.0"
    "ipk_ram_1p", "1 of 1", "100.0", "4 of 4", "100.0"
    "ipk_ram_2p", "2 of 2", "100.0", "4 of 4", "100.0"
    "ipk_reset_sync", "1 of 1", "100.0", "2 of 2", "100.0"
    "ipk_rf", "7 of 7", "100.0", "12 of 12", "100.0"
-   "ipk_rng", "16 of 16", "100.0", "14 of 14", "100.0"
+   "ipk_rng", "16 of 16", "100.0", "16 of 16", "100.0"
    "ipk_sched", "30 of 30", "100.0", "39 of 40", "97.5"
    "ipk_sched_arb", "11 of 11", "100.0", "17 of 18", "94.4"
-   "ipk_sched_comp", "21 of 22", "95.5", "52 of 56", "92.9"
+   "ipk_sched_comp", "21 of 22", "95.5", "53 of 56", "94.6"
    "ipk_sched_decode", "2 of 2", "100.0", "20 of 20", "100.0"
    "ipk_sched_dispatch", "38 of 40", "95.0", "45 of 48", "93.8"
-   "ipk_sched_front", "56 of 58", "96.6", "80 of 86", "93.0"
+   "ipk_sched_front", "59 of 61", "96.7", "81 of 86", "94.2"
    "ipk_sched_range", "12 of 12", "100.0", "10 of 10", "100.0"
    "ipk_sched_ring", "11 of 11", "100.0", "24 of 24", "100.0"
    "ipk_sched_rom", "6 of 6", "100.0", "8 of 8", "100.0"
-   "ipk_seq", "44 of 47", "93.6", "31 of 34", "91.2"
+   "ipk_seq", "43 of 46", "93.5", "31 of 34", "91.2"
    "ipk_seq_operand", "20 of 21", "95.2", "48 of 48", "100.0"
-   "total", "1138 of 1154", "98.6", "1279 of 1332", "96.0"
+   "total", "1167 of 1184", "98.6", "1338 of 1380", "97.0"
 
 The counters cost little to build and about a third at run time. The
 instrumented top-level model took 1,233 CPU-seconds to build (user and
