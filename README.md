@@ -196,29 +196,33 @@ run in `make signoff`:
 | `test-top-trace-hash-p256` | 8 scalars (`-short`) | 64 scalars |
 | `test-top-trace-hash-p224`, `-b283` | | 64 scalars |
 | `test-top-const-time-p256` | 8 scalars an operation (`-short`) | 72 an operation, one target each |
-| `test-top-const-time-b233` | 24 scalars an operation (`-short`) | 72 an operation, one target each |
+| `test-top-const-time-b233` | 8 scalars an operation (`-short`) | 72 an operation, one target each |
 | `test-top-const-time-p224`, `-b283` | | 72 an operation, one target each |
 | `test-top-dom` | all four ROM curves | |
 | `test-top-dom-planted` | | P-256 on the planted copy |
 | `test-top-curve-switch`, `-keyload`, `-ladder-length`, `-key-sweep`, `-curve-change`, `-fault-proto`, `-fault-secret`, `-loaded-wide`, `-loaded-wide-nine` | | in full |
-| `test-top-loaded-curves`, `-kp`, `-sign`, `-ecdh`, `-sign-order-words` | | in full |
+| `test-top-loaded-curves`, `-kp`, `-sign`, `-ecdh`, `-sign-order-words`, `-verify-cofactor`, `-sign-redraw`, `-cover-words` | | in full |
+| `test-top-random-mix` | 16 jobs | 48 jobs (`test-top-random-mix-full`) |
 | `test-core-loaded-ops-chunks9-kp` | in full | |
 | `test-core-loaded-ops-chunks9-ecdh`, `-sign`, `-verify`, `-binary`, `-compare`, `-mont` | | in full |
 | `test-core-loaded-ops-p521`, `-b571` | | in full |
 | `formal-keyind-reach`, `formal-keyind-planted` | | in full |
 
 The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
-cycles of each and the last result of the moved ones. The whole CI has not been timed
-since these changes. The known issues give the estimate of its CPU time and
-how it was made.
+cycles of each and the last result of the moved ones. A clean-clone run of
+`.ci/run` on this tree passed every stage but `make coverage`, whose missed
+cover points were then listed as known issues (against the same data `make
+coverage` then passes). It took 75 minutes on eight cores of a shared machine
+and 287 CPU-minutes, which is too much for two cores (about 145 minutes) and
+is listed in the known issues.
 
 `make mutants` runs the equivalence proofs of `make mutant-proofs` and then
 every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
 against the tests that the row names. It prints the counts of rows killed,
 survived, proved, waived and gone, and fails on a survivor that is not proved,
 waived or listed as a known issue. The last run of the whole table
-(`scripts/mutants run`, with each proof of `make mutant-proofs` run on its
-own) on the RTL of 25c84da gave 31 killed, 0 survived,
+(`make COVERAGE=1 mutant-rows` and `make mutant-proofs` in the clean-clone
+CI run of this tree) gave 31 killed, 0 survived,
 5 proved equivalent (rows 5, 10, 15, 22 and 32), 0 waived and 1 gone (row 11,
 whose fault row 37 carries to the line that now makes the decision). See
 `doc/testplan.rst` for the rows and `doc/formal.rst` for the proofs.
