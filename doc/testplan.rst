@@ -451,7 +451,8 @@ A reduced sweep keeps its edge cases and at least two batches to compare. The
 control-trace hash needs two batches of four jobs, so 8 scalars put 1 and
 n - 1 on core 0 in different batches. The timing test needs two batches for
 each operation, so 8 scalars hold the five edge scalars and three random ones.
-B-233 is the fastest curve, so its hash runs the full 64 scalars in CI.
+B-233 is the fastest curve, so its hash runs the full 64 scalars in CI, and
+its timing test runs 8 scalars an operation like P-256.
 
 A test that repeats what others check in CI also runs only in
 ``make signoff``. test-top-sign and -ecdh sign and run ECDH on every ROM
@@ -475,7 +476,7 @@ check in CI.
    "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", "298,622 (-short), passes"
    "test-top-trace-hash-p224, -b283", "", "64 scalars", ""
    "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,207,842 (-short), passes"
-   "test-top-const-time-b233", "24 scalars an operation (-short)", "72 an operation, one target each", "665,664 (-short), passes"
+   "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24)"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", ""
    "test-top-dom", "all four curves", "", "371,741, passes"
    "test-top-dom-planted", "", "P-256 on the planted copy", ""
@@ -483,6 +484,8 @@ check in CI.
    "test-top-loaded-wide-nine", "", "in full", "3,108,944, passes"
    "test-top-loaded-curves", "", "in full", "passed in the last plain CI run, more than 29 minutes of wall time in the instrumented one"
    "test-top-kp, -sign, -ecdh, -sign-order-words", "", "in full", "573,195, 690,953, 736,500 and 591,625, pass with coverage counters"
+   "test-top-verify-cofactor, -sign-redraw", "", "in full", "901,872 and 246,034, passed in the last CI run before the move"
+   "test-top-random-mix", "16 jobs", "48 jobs (test-top-random-mix-full)", "1,734,409 for 48 jobs, passes with 16"
    "test-core-loaded-ops-chunks9-ecdh, -sign, -verify, -binary, -compare, -mont", "", "in full", "pass with coverage counters, 69 to 114 CPU-seconds each without them"
    "test-core-loaded-ops-p521, -b571", "", "in full", ""
    "formal-keyind-reach, formal-keyind-planted", "", "the reach and leak tasks of the key-independence miter", ""
