@@ -3,11 +3,13 @@ TESTS += test-dma
 
 DMA_BUILD = $(BUILD)/dma
 DMA_SOURCES = $(shell cat rtl/ipk_dma.f) dv/dma/tb_ipk_dma.sv
+# Cover points of dv/cover that the top level cannot reach are counted here
+DMA_COVER = $(if $(COVERAGE_FLAGS),dv/cover/ipk_dma_rd_cover.sv)
 
-$(DMA_BUILD)/Vtb_ipk_dma: $(DMA_SOURCES) rtl/ipk_dma.f dv/dma/unit.mk
+$(DMA_BUILD)/Vtb_ipk_dma: $(DMA_SOURCES) $(DMA_COVER) rtl/ipk_dma.f dv/dma/unit.mk
 	@mkdir -p $(DMA_BUILD)
 	$(VERILATOR) --binary --assert --timing -O2 --x-initial unique --x-assign unique $(COVERAGE_FLAGS) \
-	  -Irtl --top-module tb_ipk_dma -Mdir $(DMA_BUILD) -o Vtb_ipk_dma $(DMA_SOURCES) \
+	  -Irtl --top-module tb_ipk_dma -Mdir $(DMA_BUILD) -o Vtb_ipk_dma $(DMA_SOURCES) $(DMA_COVER) \
 	  >$(DMA_BUILD)/build.log 2>&1 || (cat $(DMA_BUILD)/build.log; exit 1)
 
 test-dma: $(DMA_BUILD)/Vtb_ipk_dma

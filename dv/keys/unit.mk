@@ -3,11 +3,13 @@ TESTS += test-keys
 
 KEYS_BUILD = $(BUILD)/keys
 KEYS_SOURCES = $(shell cat rtl/ipk_keys.f) dv/keys/tb_ipk_keys.sv
+# Cover points of dv/cover that the top level cannot reach are counted here
+KEYS_COVER = $(if $(COVERAGE_FLAGS),dv/cover/ipk_keys_cover.sv)
 
-$(KEYS_BUILD)/Vtb_ipk_keys: $(KEYS_SOURCES) rtl/ipk_keys.f dv/keys/unit.mk
+$(KEYS_BUILD)/Vtb_ipk_keys: $(KEYS_SOURCES) $(KEYS_COVER) rtl/ipk_keys.f dv/keys/unit.mk
 	@mkdir -p $(KEYS_BUILD)
 	$(VERILATOR) --binary --assert --timing -O2 --x-initial unique --x-assign unique $(COVERAGE_FLAGS) \
-	  -Irtl --top-module tb_ipk_keys -Mdir $(KEYS_BUILD) -o Vtb_ipk_keys $(KEYS_SOURCES) \
+	  -Irtl --top-module tb_ipk_keys -Mdir $(KEYS_BUILD) -o Vtb_ipk_keys $(KEYS_SOURCES) $(KEYS_COVER) \
 	  >$(KEYS_BUILD)/build.log 2>&1 || (cat $(KEYS_BUILD)/build.log; exit 1)
 
 test-keys: $(KEYS_BUILD)/Vtb_ipk_keys
