@@ -626,13 +626,34 @@ of an ``if`` with an ``else`` and each case item. A branch point
 arm is a point of its own) or of a conditional operator. The figures cover
 the files of rtl/ only. A point is hit when any instance of its module hit it
 in any test. The exclusions are listed with their reasons in
-dv/coverage_exclusions.txt: the two generated ROMs and every ``ifndef
-SYNTHESIS`` block, which holds a module's assertions.
+dv/coverage_exclusions.txt: the two generated ROMs, every ``ifndef
+SYNTHESIS`` block, which holds a module's assertions, and single points that
+no input can reach. A single point is named by file, line and Verilator's
+label for it, for example ``rtl/core/ipk_alu_fold.sv:26:else``, so that the
+arm that is reached on the same line still counts. Such an exclusion is a
+claim, so ``make coverage`` fails when the point is hit, or when its file is
+in the data but the point is not, as happens after the line moves.
+
+Before the merge, every data file is read once. ``verilator_coverage``
+skips a line it cannot read without a word, so an empty file, a file without
+the data header or with a damaged line fails the run.
 
 The cover points are SVA ``cover property`` statements in dv/cover/, one bind
-module per unit, bound into the top-level model only. Each is reported as hit
-or missed under the name ``cover-<unit>.<label>``, for example
-``cover-ipk_dma_rd.reads_outstanding_8``.
+module per unit, bound into the top-level model. Two of them are also bound
+into a unit testbench, because the top-level tests do not reach some of their
+points. At the top level the scheduler's front end is the only read client of
+ipk_dma and waits for each command's data before the next, so it never has
+eight reads outstanding. ipk_sched's dispatcher refuses another context's key
+writer from the slot metadata before its reservation reaches ipk_keys, so a
+refusal by ipk_keys itself needs the owner to change between the two checks,
+which no top-level test arranges. test-dma and test-keys drive both cases
+directly. With ``COVERAGE=1``,
+dv/dma/unit.mk builds ipk_dma_rd_cover.sv into test-dma and dv/keys/unit.mk
+builds ipk_keys_cover.sv into test-keys. Each point is reported as hit or
+missed under the name ``cover-<unit>.<label>``, for example
+``cover-ipk_dma_rd.reads_outstanding_8``. The name leaves out the hierarchy,
+which differs between the two models, so a point counts as hit when any data
+file hit it.
 
 .. csv-table:: Cover points
    :header: "File", "Bound into", "Points"
@@ -642,8 +663,8 @@ or missed under the name ``cover-<unit>.<label>``, for example
    "ipk_sched_cover.sv", "ipk_sched", "A ring full, a ring empty, a full completion queue, ring abort of an idle ring, during a fetch and against each state of the job table (staging, staged, dispatched, done, writing), key zeroize against each state of the job table"
    "ipk_sched_comp_cover.sv", "ipk_sched_comp", "Every status code in a completion record, a completion record that meets a bus error"
    "ipk_sched_front_cover.sv", "ipk_sched_front", "Every cause of BAD_DESCRIPTOR, KEY_POLICY at the descriptor check, a descriptor read error, a curve header outside the window, with a read error or invalid, and each range check failing"
-   "ipk_dma_rd_cover.sv", "ipk_dma_rd", "Eight reads outstanding, and a ninth burst waiting"
-   "ipk_keys_cover.sv", "ipk_keys", "Every change of slot state (empty to pending, pending to valid, pending to empty, valid to pending, valid to empty), zeroize of one slot and of all, a zeroize during a sweep, a refused reservation"
+   "ipk_dma_rd_cover.sv", "ipk_dma_rd, also in test-dma", "Eight reads outstanding, and a ninth burst waiting"
+   "ipk_keys_cover.sv", "ipk_keys, also in test-keys", "Every change of slot state (empty to pending, pending to valid, pending to empty, valid to pending, valid to empty), zeroize of one slot and of all, a zeroize during a sweep, a refused reservation"
    "ipk_top_cover.sv", "ipk_top", "Reset while a register access, a memory read, a memory write or an entropy transfer is under way, while the key sweep runs and while a core is busy, and a register access in the first cycle after the block leaves reset"
 
 Tests for the cover points
@@ -703,6 +724,17 @@ are below 90% (ipk_alu_fold, ipk_proto_random and ipk_proto_steps), and every
 missed cover point is listed with its reason in dv/known_issues.txt, most of
 them reached only by the tests that run under ``make signoff``, whose data
 ``make coverage`` does not merge.
+
+That run came before the unit bindings and the single-point exclusions, and
+the whole run has not been repeated since. The missed points of the three
+modules below 90% are the five single points that dv/coverage_exclusions.txt
+now excludes (one line point and four branch points), so those modules count
+every point they keep. The three points of ipk_dma_rd_cover.sv and
+ipk_keys_cover.sv that the top level missed (``reads_outstanding_8``,
+``reads_outstanding_8_waiting`` and ``grant_refused``) are hit in the data of
+``make COVERAGE=1 test-dma test-keys``. The bindings cost those tests little
+time: the instrumented test-dma simulation takes 0.35 CPU-seconds with and
+without its binding, and test-keys 0.84 against 0.76.
 
 .. csv-table:: Line and branch points of make test
    :header: "Module", "Lines hit", "Line %", "Branches hit", "Branch %"
