@@ -597,7 +597,8 @@ void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<Zeroiz
       bool writer = op == Op::kKeyGen || op == Op::kKeyLoad;
       bool reader = (op == Op::kSign || op == Op::kEcdh) && (d.flags & Descriptor::kKeyInSlot);
       if (d.slot != index || !(writer || reader)) continue;
-      bool unsent = job.stage == ZeroizeStage::kUnfetched || job.stage == ZeroizeStage::kWaiting;
+      bool unsent = job.stage == ZeroizeStage::kUnfetched || job.stage == ZeroizeStage::kWaiting ||
+                    job.stage == ZeroizeStage::kReserving;
       if (writer && unsent && prediction.status == Status::kKeyPolicy &&
           !prediction.reaches_dispatch) {
         throw std::logic_error("a writer refused before the zeroize must be predicted again after it");
@@ -607,7 +608,8 @@ void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<Zeroiz
       if (writer) {
         switch (job.stage) {
           case ZeroizeStage::kUnfetched:
-          case ZeroizeStage::kWaiting: renewed = true; break;
+          case ZeroizeStage::kWaiting:
+          case ZeroizeStage::kReserving: renewed = true; break;
           case ZeroizeStage::kRunning:
             fail(prediction, Status::kKeyPolicy);
             prediction.also.clear();
@@ -619,6 +621,8 @@ void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<Zeroiz
         }
         continue;
       }
+
+      if (job.stage == ZeroizeStage::kReserving) throw std::logic_error("only a writer waits for a reservation");
 
       // A reader fetched after the zeroize, behind a writer that goes ahead, uses the new key
       if (job.stage == ZeroizeStage::kFinal) continue;

@@ -178,7 +178,8 @@ bool predict_entropy_failure(Prediction& prediction, const Descriptor& descripto
 enum class ZeroizeStage {
   kUnfetched,   // descriptor not read yet, so the engine does not know the job
   kWaiting,     // fetched, not dispatched
-  kRunning,     // dispatched, status not final
+  kReserving,   // writer taken for dispatch, its reservation not yet taken, so its slot is not PENDING for it
+  kRunning,     // dispatched, status not final (for a writer, its slot PENDING for it)
   kNotFinal,    // status not final, dispatch not known
   kMaybeFinal,  // the status may have become final
   kFinal,       // status final, for example its result write had begun
@@ -193,10 +194,11 @@ struct ZeroizeJob {
 // Zeroize of the slots in the mask with the given jobs in flight, in dispatch order. Every
 // job holding a cleared slot whose status is not final ends KEY_POLICY: readers dispatched
 // before the zeroize, readers fetched but not yet dispatched (they find the slot empty) and
-// the writer of a pending slot, whose later wipe is ignored. A writer not yet dispatched goes
-// ahead after the sweep. A reader fetched after the zeroize sees the slot as it is at its
-// dispatch, so behind such a writer it uses the new key. A writer's stage must be kUnfetched,
-// kWaiting, kRunning or kFinal, because the slot's state depends on it.
+// the writer of a pending slot, whose later wipe is ignored. A writer whose slot is not yet
+// PENDING for it goes ahead after the sweep, also when its reservation waits behind the sweep
+// (kReserving). A reader fetched after the zeroize sees the slot as it is at its dispatch, so
+// behind such a writer it uses the new key. A writer's stage must be kUnfetched, kWaiting,
+// kReserving, kRunning or kFinal, because the slot's state depends on it.
 void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<ZeroizeJob>& jobs);
 
 // Checks a written result block; for a key writer also records Q in the slot

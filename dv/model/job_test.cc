@@ -635,6 +635,59 @@ void test_zeroize_in_flight(Checker& checker) {
   checker.check(refusal.status == Status::kKeyPolicy && thrown, "zeroize: a refused waiting writer is not guessed");
 }
 
+// A writer whose reservation waits behind a sweep when its slot is zeroized holds no copy of the
+// slot, so it goes ahead after the sweep; the same writer with the slot PENDING for it ends
+// KEY_POLICY
+void test_zeroize_reserving(Checker& checker) {
+  Random random(kSeed + 4);
+  const Curve& b233 = *rom_curve(kCurveB233);
+  for (bool pending : {false, true}) {
+    Bench bench(1);
+    bench.slots.zeroize_all();
+    bench.memory.put(kOperands, random.nonzero_below(b233.order()), 4);
+    Descriptor load = key_job(IPK_OP_KEY_LOAD, kCurveB233, 9, IPK_DESC_FLAG_USAGE_SIGN);
+    Descriptor gen = key_job(IPK_OP_KEY_GEN, kCurveB233, 10, IPK_DESC_FLAG_USAGE_ECDH);
+    Prediction load_prediction = predict_job(load, bench.setting);
+    Prediction gen_prediction = predict_job(gen, bench.setting);
+    checker.check(load_prediction.status == Status::kOk && gen_prediction.status == Status::kOk,
+                  "zeroize: both writers predicted OK before the zeroize");
+    ZeroizeStage stage = pending ? ZeroizeStage::kRunning : ZeroizeStage::kReserving;
+    std::vector<ZeroizeJob> open = {{&load, &load_prediction, stage}, {&gen, &gen_prediction, stage}};
+    predict_zeroize(bench.slots, ~0u, open);
+    std::string label = pending ? "zeroize: writers with their slots PENDING" : "zeroize: writers waiting for their reservations";
+    Status expected = pending ? Status::kKeyPolicy : Status::kOk;
+    checker.check(load_prediction.status == expected && load_prediction.also.empty() &&
+                      gen_prediction.status == expected && gen_prediction.also.empty(),
+                  label + " end " + status_name(expected));
+    // GEN: 1 from the first zeroize, then the reservation and the zeroize, and a commit if it goes ahead
+    uint32_t gen_count = pending ? 3 : 4;
+    uint32_t state = pending ? 0 : uint32_t(IPK_KEY_META_VALID);
+    checker.check((bench.slots[9].meta() & (IPK_KEY_META_VALID | IPK_KEY_META_PENDING | IPK_KEY_META_GEN_MASK)) ==
+                      (state | gen_count << IPK_KEY_META_GEN_SHIFT),
+                  label + ": slot 9 state and GEN");
+    checker.check((bench.slots[10].meta() & (IPK_KEY_META_VALID | IPK_KEY_META_GEN_MASK)) ==
+                      (state | gen_count << IPK_KEY_META_GEN_SHIFT),
+                  label + ": slot 10 state and GEN");
+  }
+
+  // A reader has no reservation to wait for
+  Bench bench(1);
+  bench.memory.put(kOperands, random.nonzero_below(b233.order()), 4);
+  predict_job(key_job(IPK_OP_KEY_LOAD, kCurveB233, 9, IPK_DESC_FLAG_USAGE_SIGN), bench.setting);
+  Descriptor sign = key_job(IPK_OP_ECDSA_SIGN, kCurveB233, 9, IPK_DESC_FLAG_KEY_IN_SLOT);
+  sign.digest_bits = 240;
+  Prediction prediction = predict_job(sign, bench.setting);
+  checker.check(prediction.status == Status::kOk && prediction.reaches_dispatch, "zeroize: a reader of a loaded slot reaches dispatch");
+  std::vector<ZeroizeJob> open = {{&sign, &prediction, ZeroizeStage::kReserving}};
+  bool thrown = false;
+  try {
+    predict_zeroize(bench.slots, 1u << 9, open);
+  } catch (const std::logic_error&) {
+    thrown = true;
+  }
+  checker.check(thrown, "zeroize: a reader given a writer's stage is refused");
+}
+
 }  // namespace
 
 void test_jobs(Checker& checker) {
@@ -652,4 +705,5 @@ void test_jobs(Checker& checker) {
   test_loaded_curves(checker);
   test_key_slots(checker);
   test_zeroize_in_flight(checker);
+  test_zeroize_reserving(checker);
 }
