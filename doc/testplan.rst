@@ -143,6 +143,7 @@ Top-level tests
    "test-top-fault-proto", "The same with the flip in ipk_proto's controller, the set-up state (during set-up and idle), the copy engine command and busy, the bank state, the inversion exponent register and the check unit state and mode", "As test-top-fault", "each ipk_proto and ipk_chk register", "passes"
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
    "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "passes"
+   "test-top-fault-record", "A B-233 point multiplication on ring 2 with loop counter 0 of its core flipped 6,000 cycles after it starts and ring 2's interrupt enabled, then a bad descriptor on ring 1, and a NOP and a second point multiplication on ring 2", "A record with FAULT, RESULT_WORDS 0 and its TAG, INDEX and PHASE, no write burst to the result block, irq_o rising only after the record's write response, IRQ_STATUS holding ring 2's bit alone, ERR_INFO with FAULT, ring 2 and the index and ERR_ADDR 0, the ring active without an error, the capture kept through a later error while VALID, the interrupt bit and irq_o cleared by writing 1, ERR_INFO cleared by writing 1 to VALID, the core zeroized, and the next jobs of the ring ending OK (the point multiplication against OpenSSL) and raising the interrupt again", "the record, error capture and interrupt of a FAULT job", "passes"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
    "test-top-dispatch-idle", "A P-256 signature on ring 0 and a point multiplication on loaded sect571r1 (nine words) on ring 3, with seven P-256 verifications on each of rings 1 and 2 from two contexts, all rung at once", "Every record against the model; from the staging RAM and ipk_proto busy of each core, no core idle for more than 64 cycles while one of its banks holds a fully staged job it has not run; the verification interval over the run, four cores times the span from the first verification descriptor read to the last verification record response less the cores' time on the secret jobs, divided by the verifications, at most 80,000 cycles; the core, staging and start of every job printed, and the longest time a core was idle while a job waited staged behind another core's running job", "a short job staged behind a long one, both banks of every core in use", "passes"
    "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 12 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 7 random ones), three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN batch)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes"

@@ -104,6 +104,8 @@ TOP_TESTS += test-top-cover-phases:cover-phases:160 test-top-cover-ring:cover-ri
 TOP_TESTS += test-top-cover-reset:cover-reset:162 test-top-cover-key-zeroize:cover-key-zeroize:163
 # A context window that shrinks under a curve table read and under a result write
 TOP_TESTS += test-top-cover-window-read:cover-window-read:165 test-top-cover-window-write:cover-window-write:166
+# The record, error capture and interrupt of a job that ends with FAULT
+TOP_TESTS += test-top-fault-record:fault-record:168
 # Verifications on loaded c2pnb368w1 and sect409k1 (six and seven binary field words)
 TOP_TESTS += test-top-cover-words:cover-words:164
 
