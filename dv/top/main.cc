@@ -58,6 +58,7 @@ int test_cover_reset(int argc, char** argv, const Options& options);
 int test_cover_words(int argc, char** argv, const Options& options);
 int test_cover_window_read(int argc, char** argv, const Options& options);
 int test_cover_window_write(int argc, char** argv, const Options& options);
+int test_key_zeroize_writer(int argc, char** argv, const Options& options);
 int test_fault_record(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
@@ -121,6 +122,7 @@ int main(int argc, char** argv) {
       {"cover-words", ipk::test_cover_words},
       {"cover-window-read", ipk::test_cover_window_read},
       {"cover-window-write", ipk::test_cover_window_write},
+      {"key-zeroize-writer", ipk::test_key_zeroize_writer},
       {"fault-record", ipk::test_fault_record},
   };
 

@@ -106,6 +106,8 @@ TOP_TESTS += test-top-cover-reset:cover-reset:162 test-top-cover-key-zeroize:cov
 TOP_TESTS += test-top-cover-window-read:cover-window-read:165 test-top-cover-window-write:cover-window-write:166
 # The record, error capture and interrupt of a job that ends with FAULT
 TOP_TESTS += test-top-fault-record:fault-record:168
+# Key writers whose slots are zeroized in the cycles around their dispatch (about a CPU-minute)
+TOP_TESTS += test-top-key-zeroize-writer:key-zeroize-writer:167
 # Verifications on loaded c2pnb368w1 and sect409k1 (six and seven binary field words)
 TOP_TESTS += test-top-cover-words:cover-words:164
 
