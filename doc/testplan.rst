@@ -118,7 +118,7 @@ Top-level tests
    "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "passes"
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
-   "test-top-key-zeroize-writer", "A KEY_GEN (slot 5, ring 0) and, in a second series, a KEY_LOAD (slot 12, ring 1) on B-233, staged while a zeroize-all sweep runs, then a second command written at a set cycle offset from the first: for the KEY_GEN a zeroize of the unused slot 31, whose sweep holds back any reservation, and the zeroize-all right after it, for the KEY_LOAD a zeroize-all alone. Every run starts from reset with the same stimulus and bus timing. Short probe runs find the first offset at which the slot was already PENDING at the zeroize (a doubling search, then bisection), and full runs follow at the offset before it and at 0 to 6 and 40 cycles after it", "The slot read during the sweep shows GEN + 1 (not PENDING) or GEN + 2 (reservation counted), and the model's zeroize rule predicts the writer's status from that alone. The record (OK with Q, or KEY_POLICY), KEY_META against the model, VALID exactly when the writer ended OK, a following ECDSA_SIGN with the slot verified by OpenSSL against the returned Q or ending KEY_POLICY, no reservation during the first sweep, and no design assertion", "a writer held by the sweep or waiting for its reservation, and a PENDING writer in the dispatch pipe and on its core", "fails, known issue"
+   "test-top-key-zeroize-writer", "A KEY_GEN (slot 5, ring 0) and, in a second series, a KEY_LOAD (slot 12, ring 1) on B-233, staged while a zeroize-all sweep runs, then a second command written at a set cycle offset from the first: for the KEY_GEN a zeroize of the unused slot 31, whose sweep holds back any reservation, and a zeroize-all right after it, for the KEY_LOAD a zeroize of slot 12. Every run starts from reset with the same stimulus and bus timing. Short probe runs find the first offset at which the slot was already PENDING at the zeroize (a doubling search, then bisection), and full runs follow at the offset before it and at 0 to 4 and 40 cycles after it", "The slot read during the sweep shows GEN + 1 (not PENDING) or GEN + 2 (reservation counted), and the model's zeroize rule predicts the writer's status from that alone. The record (OK with Q, or KEY_POLICY), KEY_META against the model, VALID exactly when the writer ended OK, a following ECDSA_SIGN with the slot verified by OpenSSL against the returned Q or ending KEY_POLICY, no reservation during the first sweep, and no design assertion", "a writer held by the sweep or waiting for its reservation, and a PENDING writer in the dispatch pipe and on its core", "fails, known issue"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
    "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "passes"

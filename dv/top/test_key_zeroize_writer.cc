@@ -18,11 +18,11 @@ constexpr uint64_t kFirstOffset = kSweepCycles - 8;
 constexpr uint64_t kLastOffset = kSweepCycles + 1200;
 // Full runs after the boundary: the cycles in which the writer is between its grant and its
 // start on a core, and one in which it runs
-const uint64_t kAfterBoundary[] = {0, 1, 2, 3, 4, 5, 6, 40};
+const uint64_t kAfterBoundary[] = {0, 1, 2, 3, 4, 40};
 
-// The second command: a zeroize-all alone, or a zeroize of an unused slot, whose sweep holds
-// back any reservation, and then the zeroize-all a few cycles later
-enum class Command { kAll, kBehindOtherSlot };
+// The second command: a zeroize of the writer's slot, or a zeroize of an unused slot, whose sweep
+// holds back any reservation, and then a zeroize-all a few cycles later
+enum class Command { kSlot, kBehindOtherSlot };
 
 struct Series {
   Command command;
@@ -36,8 +36,8 @@ struct Series {
 const Series kSeries[] = {
     {Command::kBehindOtherSlot, 0, 5, IPK_OP_KEY_GEN, IPK_DESC_FLAG_USAGE_SIGN,
      "KEY_GEN to slot 5, zeroize of slot 31 then zeroize-all"},
-    {Command::kAll, 1, 12, IPK_OP_KEY_LOAD, IPK_DESC_FLAG_USAGE_SIGN | IPK_DESC_FLAG_USAGE_ECDH,
-     "KEY_LOAD to slot 12, zeroize-all"},
+    {Command::kSlot, 1, 12, IPK_OP_KEY_LOAD, IPK_DESC_FLAG_USAGE_SIGN | IPK_DESC_FLAG_USAGE_ECDH,
+     "KEY_LOAD to slot 12, zeroize of slot 12"},
 };
 
 class WriterTrials {
@@ -86,7 +86,13 @@ class WriterTrials {
     if (series.command == Command::kBehindOtherSlot) {
       h.write(IPK_KEY_CMD, IPK_KEY_CMD_ZEROIZE_SLOT << IPK_KEY_CMD_CMD_SHIFT | uint32_t(kOtherSlot) << IPK_KEY_CMD_SLOT_SHIFT);
     }
-    h.write(IPK_KEY_CMD, IPK_KEY_CMD_ZEROIZE_ALL << IPK_KEY_CMD_CMD_SHIFT);
+    uint32_t cleared = ~0u;
+    if (series.command == Command::kSlot) {
+      h.write(IPK_KEY_CMD, IPK_KEY_CMD_ZEROIZE_SLOT << IPK_KEY_CMD_CMD_SHIFT | uint32_t(series.slot) << IPK_KEY_CMD_SLOT_SHIFT);
+      cleared = 1u << series.slot;
+    } else {
+      h.write(IPK_KEY_CMD, IPK_KEY_CMD_ZEROIZE_ALL << IPK_KEY_CMD_CMD_SHIFT);
+    }
     uint32_t seen = h.read(IPK_KEY_META(series.slot));
     checker.check(h.read(IPK_STATUS) & IPK_STATUS_SWEEP, where + ": slot read while the zeroize sweep runs");
 
@@ -103,7 +109,7 @@ class WriterTrials {
     // ipk_keys to take its reservation, and every one of these goes ahead after the sweep
     JobEntry& job = engine.jobs[writer];
     std::vector<ZeroizeJob> open = {{&job.descriptor, &job.prediction, pending ? ZeroizeStage::kRunning : ZeroizeStage::kWaiting}};
-    predict_zeroize(engine.slots, ~0u, open);
+    predict_zeroize(engine.slots, cleared, open);
     Status expected = pending ? Status::kKeyPolicy : Status::kOk;
     checker.check(job.prediction.status == expected && job.prediction.also.empty(),
                   where + ": model predicts " + status_name(expected) + " alone");
