@@ -16,8 +16,8 @@ constexpr uint64_t kSweepCycles = 32 * 17;
 // Offsets of the second command count from the response of the first zeroize-all
 constexpr uint64_t kFirstOffset = kSweepCycles - 8;
 constexpr uint64_t kLastOffset = kSweepCycles + 1200;
-// Full runs after the boundary: the cycles in which the writer is between its grant and its
-// start on a core, and one in which it runs
+// Full runs after the boundary: the first cycles after the reservation, and one in which the
+// writer runs on its core
 const uint64_t kAfterBoundary[] = {0, 1, 2, 3, 4, 40};
 
 // The second command: a zeroize of the writer's slot, or a zeroize of an unused slot, whose sweep
@@ -113,7 +113,10 @@ class WriterTrials {
     Status expected = pending ? Status::kKeyPolicy : Status::kOk;
     checker.check(job.prediction.status == expected && job.prediction.also.empty(),
                   where + ": model predicts " + status_name(expected) + " alone");
-    if (!full) return pending;
+    if (!full) {
+      checker.check(h.context().errorCount() == errors, where + ": no design assertion fired up to the probe's end");
+      return pending;
+    }
     checker.note(where + ": slot " + (pending ? "PENDING" : "not PENDING") + " at the zeroize");
 
     // The writer completes, and the slot agrees with its status
