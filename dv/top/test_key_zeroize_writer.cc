@@ -188,6 +188,20 @@ int test_key_zeroize_writer(int argc, char** argv, const Options& options) {
   WriterTrials trials(argc, argv, options.seed);
   Checker& checker = trials.bench.h.checker;
   constexpr int kSeriesCount = sizeof(kSeries) / sizeof(kSeries[0]);
+
+  // +series=S +offset=N repeats one full run, to reproduce a failure
+  int only_series = 0;
+  uint64_t only_offset = 0;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strncmp(argv[i], "+series=", 8)) only_series = std::atoi(argv[i] + 8);
+    if (!std::strncmp(argv[i], "+offset=", 8)) only_offset = std::strtoull(argv[i] + 8, nullptr, 0);
+  }
+  if (only_offset) {
+    if (checker.check(only_series >= 0 && only_series < kSeriesCount, "+series names a series")) {
+      trials.run(kSeries[only_series], only_offset, true);
+    }
+    return trials.bench.finish();
+  }
   std::map<uint64_t, bool> probes[kSeriesCount];
   uint64_t boundary[kSeriesCount] = {};
   for (int s = 0; s < kSeriesCount; ++s) {
