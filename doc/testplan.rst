@@ -118,6 +118,7 @@ Top-level tests
    "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "passes"
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
+   "test-top-key-zeroize-writer", "A KEY_GEN (slot 5, ring 0) and, in a second series, a KEY_LOAD (slot 12, ring 1) on B-233, staged while a zeroize-all sweep runs, then a second command written at a set cycle offset from the first: for the KEY_GEN a zeroize of the unused slot 31, whose sweep holds back any reservation, and a zeroize-all right after it, for the KEY_LOAD a zeroize of slot 12. Every run starts from reset with the same stimulus and bus timing. Short probe runs find the first offset at which the slot was already PENDING at the zeroize (a doubling search, then bisection), and full runs follow at the offset before it and at 0 to 4 and 40 cycles after it", "The slot read during the sweep shows GEN + 1 (not PENDING) or GEN + 2 (reservation counted), and the model's zeroize rule predicts the writer's status from that alone. The record (OK with Q, or KEY_POLICY), KEY_META against the model, VALID exactly when the writer ended OK, a following ECDSA_SIGN with the slot verified by OpenSSL against the returned Q or ending KEY_POLICY, no reservation during the first sweep, and no design assertion", "a writer held by the sweep or waiting for its reservation, and a PENDING writer in the dispatch pipe and on its core", "fails, known issue"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
    "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "passes"
@@ -143,6 +144,7 @@ Top-level tests
    "test-top-fault-proto", "The same with the flip in ipk_proto's controller, the set-up state (during set-up and idle), the copy engine command and busy, the bank state, the inversion exponent register and the check unit state and mode", "As test-top-fault", "each ipk_proto and ipk_chk register", "passes"
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
    "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "passes"
+   "test-top-fault-record", "A B-233 point multiplication on ring 2 with loop counter 0 of its core flipped 6,000 cycles after it starts and ring 2's interrupt enabled, then a bad descriptor on ring 1, and a NOP and a second point multiplication on ring 2", "A record with FAULT, RESULT_WORDS 0 and its TAG, INDEX and PHASE, no write burst to the result block, irq_o rising only after the record's write response, IRQ_STATUS holding ring 2's bit alone, ERR_INFO with FAULT, ring 2 and the index and ERR_ADDR 0, the ring active without an error, the capture kept through a later error while VALID, the interrupt bit and irq_o cleared by writing 1, ERR_INFO cleared by writing 1 to VALID, the core zeroized, and the next jobs of the ring ending OK (the point multiplication against OpenSSL) and raising the interrupt again", "the record, error capture and interrupt of a FAULT job", "passes"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
    "test-top-dispatch-idle", "A P-256 signature on ring 0 and a point multiplication on loaded sect571r1 (nine words) on ring 3, with seven P-256 verifications on each of rings 1 and 2 from two contexts, all rung at once", "Every record against the model; from the staging RAM and ipk_proto busy of each core, no core idle for more than 64 cycles while one of its banks holds a fully staged job it has not run; the verification interval over the run, four cores times the span from the first verification descriptor read to the last verification record response less the cores' time on the secret jobs, divided by the verifications, at most 80,000 cycles; the core, staging and start of every job printed, and the longest time a core was idle while a job waited staged behind another core's running job", "a short job staged behind a long one, both banks of every core in use", "passes"
    "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 12 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 7 random ones), three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN batch)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes"
