@@ -119,6 +119,7 @@ Top-level tests
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
+   "test-top-binary-full-words", "Point multiplications by a random k and by 1, and ECDH, on three binary curves whose degree fills their words: a Koblitz curve and a curve over GF(2^4) over the first fast-path pentanomial of degree 128, x^128 + x^7 + x^2 + x + 1, and a Koblitz curve of degree 192. The counts come from the traces as in test-core-loaded-ops-chunks5-binary, n is odd but not prime, and OpenSSL checks n G = O", "Status and results against OpenSSL through the model", "two binary field words, m = 64 wp", "fails, known issue"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
    "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "passes"
    "test-top-loaded-wide", "On loaded prime curves whose field takes more 256-bit chunks than n, built in OpenSSL at run time: y^2 = x^3 + b over p = h n - 1 with p = 2 mod 3 (supersingular, p + 1 points, h a multiple of 6) with wp 5 and wn 4, point multiplication of a point outside the order-n subgroup, ECDH and signing, then verification of OpenSSL's signature as it is and with s + 1, all with memory scalars; and y^2 = x^3 + b over p = 1 mod 3 with wp 5, wn 4 and h of 4 or less (its order from p = x^2 + 3 y^2 and checked by n G = O), the two verifications only", "Statuses and results against the model, verdicts equal to OpenSSL's, signatures accepted by OpenSSL against d G, guard words after each result block unchanged, one line a job in the log", "five field words over one chunk of n, affine compare (p of 5 n or more) and projective compare (p below 5 n), a cofactor part in the multiplied point", "passes"
@@ -459,8 +460,8 @@ A test that repeats what others check in CI also runs only in
 curve, which test-top-scalar-edges, -no-key-leak and -keygen-sign also do.
 test-top-kp multiplies by the edge scalars on every ROM curve, which the
 timing tests do on P-256 and B-233, and test-top-kp-thesis and -kp-cofactor
-multiply on B-233 and B-283, so a P-224 point multiplication is left to
-test-top-random-mix's draw. test-top-sign-order-words signs with more order
+multiply on B-233 and B-283, and test-top-cover-points runs one P-224 point
+multiplication. test-top-sign-order-words signs with more order
 words than field words, as test-top-sign-top-word does on a smaller curve.
 test-top-loaded-curves runs every operation on seven loaded curves up to nine words, and CI keeps a
 nine-word point multiplication in test-core-loaded-ops-chunks9-kp and another
@@ -685,6 +686,42 @@ queued for the abort and zeroize of a queued job.
    "test-top-cover-window-read", "A loaded sect233k1 verification with the window cut between the two bursts of its curve table read", "a read that fails the DMA's recheck", "0.3", "passes"
    "test-top-cover-reset", "Reset with a register write and a register read waiting for their response, reset while descriptor read data is on the bus, reset during the key sweep, and a zeroize of every slot during the next sweep", "reset during a register access, a memory read and the sweep, zeroize during the sweep", "1.5", "passes"
    "test-top-cover-words", "OpenSSL-signed verifications on loaded c2pnb368w1 and sect409k1, side by side on two cores (134,381 and 166,850 cycles)", "six and seven binary field words, six and seven order words", "81", "passes, in make signoff"
+   "test-top-cover-points", "Sixteen jobs in one ring on the four cores: a P-224 point multiplication, OpenSSL signatures verified on B-233 and B-283, verifications on four loaded prime curves of 257, 385, 449 and 513 bits with a 65-bit n, signing, verification, ECDH and point multiplication on a loaded curve in carry-less Montgomery mode, verifications on a subfield curve of degree 485, sect409k1 and c2pnb368w1, and two sect163k1 tables with a reserved header bit and with b = 0", "P-224 point multiplication, B-233 and B-283 verification, ECDH on a loaded curve, the four operations in binary Montgomery mode, prime field words 5, 7, 8 and 9, binary field words 6, 7 and 8, order words 7 and 8, CURVE_INVALID in a completion record, an invalid curve header", "134", "passes"
+
+test-top-cover-points gathers the cover points that the long tests of ``make
+signoff`` reach, one job for each, on the cheapest curve that reaches it. The
+curves that OpenSSL lacks are built by the test and handed to OpenSSL as
+groups of their own, which then gives every expected result. A prime field of
+five, seven, eight or nine words gets y^2 = x^3 + b over p = h n - 1, with n a
+prime of 65 bits and h a multiple of 6, which is supersingular with p + 1 = h n
+points. The joint multiplication then runs over the 65 bits of n, however
+wide the field is. The cofactor of these curves is far wider than the one word that a
+curve table holds, so their tables carry h = 1. A verification never blinds a
+scalar with h, and G, Q and the sum all lie in the subgroup of order n, so the
+verdict of OpenSSL on the true group still holds. Their signatures, and those
+on the binary curves of six to eight words, are made for chosen public scalars
+u1 and u2 below 16: R = u1 G + u2 Q, r = x(R) mod n, s = r / u2 and e = u1 s.
+The joint multiplication is then mostly doublings, and OpenSSL must accept
+each signature before the job is sent. The eight-word binary curve is y^2 + xy
+= x^3 + x^2 + b over GF(2)[x]/(x^485 + x^17 + x^16 + x^6 + 1) with b in
+GF(2^5), counted from its traces as in test-core-loaded-ops-chunks9-binary,
+with h = 42 and a prime n of eight words. The curve in carry-less Montgomery
+mode is y^2 + xy = x^3 + x^2 + 1 over the reciprocal of sect163k1's
+polynomial, x^163 + x^160 + x^157 + x^156 + 1, whose group is sect163k1's.
+
+The jobs go into the ring in an order that pairs long jobs with short ones on
+each core, because the scheduler stages the first eight two to a core and each
+later one on the core that frees a bank first. The test then takes 262,515
+cycles, against 300,579 in the order in which it builds them. Its instrumented
+run (``make COVERAGE=1 test-top-cover-points``) hits each of the 19 cover
+points it aims at, status_curve_invalid twice and the others once. With
+them it took 133.6 CPU-seconds, and without them 76.8 (95.9 to 127.4 in three
+runs of the longer order, as the load of the machine changed).
+
+No job reaches two binary field words. The only degree of two words is 128,
+and test-top-binary-full-words finds that the engine ends every job on a
+binary field of degree 128 or 192 with POINT_INVALID, even a multiplication of
+G by 1, where OpenSSL and the model expect a point (see the known issues).
 
 The CPU seconds are user and system time of one instrumented run each on the
 shared machine, which was heavily loaded. test-top-cover-words is over the

@@ -58,6 +58,8 @@ int test_cover_reset(int argc, char** argv, const Options& options);
 int test_cover_words(int argc, char** argv, const Options& options);
 int test_cover_window_read(int argc, char** argv, const Options& options);
 int test_cover_window_write(int argc, char** argv, const Options& options);
+int test_cover_points(int argc, char** argv, const Options& options);
+int test_binary_full_words(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -120,6 +122,8 @@ int main(int argc, char** argv) {
       {"cover-words", ipk::test_cover_words},
       {"cover-window-read", ipk::test_cover_window_read},
       {"cover-window-write", ipk::test_cover_window_write},
+      {"cover-points", ipk::test_cover_points},
+      {"binary-full-words", ipk::test_binary_full_words},
   };
 
 #ifdef IPK_TRACE_BUILD

@@ -106,6 +106,10 @@ TOP_TESTS += test-top-cover-reset:cover-reset:162 test-top-cover-key-zeroize:cov
 TOP_TESTS += test-top-cover-window-read:cover-window-read:165 test-top-cover-window-write:cover-window-write:166
 # Verifications on loaded c2pnb368w1 and sect409k1 (six and seven binary field words)
 TOP_TESTS += test-top-cover-words:cover-words:164
+# One job for each cover point that the rest of make test leaves to make signoff
+TOP_TESTS += test-top-cover-points:cover-points:167
+# Point multiplications and ECDH on binary fields of degree 128 and 192, which fill their words
+TOP_TESTS += test-top-binary-full-words:binary-full-words:168
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
