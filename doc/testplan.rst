@@ -119,7 +119,7 @@ Top-level tests
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
-   "test-top-binary-full-words", "Point multiplications by a random k and by 1, and ECDH, on three binary curves whose degree fills their words: a Koblitz curve and a curve over GF(2^4) over the first fast-path pentanomial of degree 128, x^128 + x^7 + x^2 + x + 1, and a Koblitz curve of degree 192. The counts come from the traces as in test-core-loaded-ops-chunks5-binary, n is odd but not prime, and OpenSSL checks n G = O", "Status and results against OpenSSL through the model", "two binary field words, m = 64 wp", "fails, known issue"
+   "test-top-binary-full-words", "Point multiplications by a random k and by 1, and ECDH, on four binary curves whose degree fills their words: a Koblitz curve and a curve over GF(2^4) over the first fast-path pentanomial of degree 128, x^128 + x^7 + x^2 + x + 1, and Koblitz curves of degree 192 and 256. The counts come from the traces as in test-core-loaded-ops-chunks5-binary, n is odd but not prime, and OpenSSL checks n G = O", "Status and results against OpenSSL through the model", "two binary field words, m = 64 wp", "fails, known issue"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
    "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "passes"
    "test-top-loaded-wide", "On loaded prime curves whose field takes more 256-bit chunks than n, built in OpenSSL at run time: y^2 = x^3 + b over p = h n - 1 with p = 2 mod 3 (supersingular, p + 1 points, h a multiple of 6) with wp 5 and wn 4, point multiplication of a point outside the order-n subgroup, ECDH and signing, then verification of OpenSSL's signature as it is and with s + 1, all with memory scalars; and y^2 = x^3 + b over p = 1 mod 3 with wp 5, wn 4 and h of 4 or less (its order from p = x^2 + 3 y^2 and checked by n G = O), the two verifications only", "Statuses and results against the model, verdicts equal to OpenSSL's, signatures accepted by OpenSSL against d G, guard words after each result block unchanged, one line a job in the log", "five field words over one chunk of n, affine compare (p of 5 n or more) and projective compare (p below 5 n), a cofactor part in the multiplied point", "passes"
@@ -720,7 +720,7 @@ runs of the longer order, as the load of the machine changed).
 
 No job reaches two binary field words. The only degree of two words is 128,
 and test-top-binary-full-words finds that the engine ends every job on a
-binary field of degree 128 or 192 with POINT_INVALID, even a multiplication of
+binary field of degree 128, 192 or 256 with POINT_INVALID, even a multiplication of
 G by 1, where OpenSSL and the model expect a point (see the known issues).
 
 The CPU seconds are user and system time of one instrumented run each on the

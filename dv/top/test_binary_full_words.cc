@@ -1,4 +1,4 @@
-// Point multiplications and ECDH on binary fields whose degree fills their words (128 and 192)
+// Point multiplications and ECDH on binary fields whose degree fills their words (128, 192 and 256)
 #include <memory>
 #include <string>
 #include <vector>
@@ -32,9 +32,11 @@ int test_binary_full_words(int argc, char** argv, const Options& options) {
   curves.push_back({"Koblitz curve", builders::koblitz_curve(terms, random)});
   curves.push_back({"curve over GF(2^4)", builders::subfield_curve(terms, 4, 65, 128, random, false, 128)});
 
-  // A field of degree 192 fills its three words exactly as well
-  std::vector<int> terms192 = builders::fast_polynomial(192);
-  curves.push_back({"Koblitz curve of degree 192", builders::koblitz_curve(terms192, random)});
+  // Fields of degree 192 and 256 fill their three and four words exactly as well
+  for (int degree : {192, 256}) {
+    std::vector<int> more = builders::fast_polynomial(degree);
+    curves.push_back({"Koblitz curve of degree " + std::to_string(degree), builders::koblitz_curve(more, random)});
+  }
 
   std::vector<int> jobs;
   for (auto& [name, curve] : curves) {
