@@ -60,6 +60,8 @@ int test_cover_window_read(int argc, char** argv, const Options& options);
 int test_cover_window_write(int argc, char** argv, const Options& options);
 int test_key_zeroize_writer(int argc, char** argv, const Options& options);
 int test_fault_record(int argc, char** argv, const Options& options);
+int test_cover_points(int argc, char** argv, const Options& options);
+int test_binary_full_words(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -124,6 +126,8 @@ int main(int argc, char** argv) {
       {"cover-window-write", ipk::test_cover_window_write},
       {"key-zeroize-writer", ipk::test_key_zeroize_writer},
       {"fault-record", ipk::test_fault_record},
+      {"cover-points", ipk::test_cover_points},
+      {"binary-full-words", ipk::test_binary_full_words},
   };
 
 #ifdef IPK_TRACE_BUILD
