@@ -64,7 +64,7 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/$(1).f --top $(1); \
 # The longest tests start first, so that short ones fill the cores around them. Make starts the
 # goals in this order as their models are built, so a long test that waits behind several others
 # of the same model goes near the front.
-TESTS_FIRST := test-top-random-mix test-top-const-time-p256-short test-top-verify-cofactor \
+TESTS_FIRST := test-top-random-mix test-top-cover-points test-top-const-time-p256-short test-top-verify-cofactor \
   test-top-trace-hash-b233 test-top-dom test-top-const-time-b233-short test-top-no-key-leak \
   test-top-scalar-edges test-top-entropy-fail test-top-fault test-top-trace-hash-p256-short \
   test-core-secret-p256 test-core-secret-p224 test-core-loaded test-core-loaded-ops-chunks9-kp
