@@ -5,6 +5,8 @@ module tb_proto_scalar;
   localparam int unsigned Words = 9;
   localparam int unsigned ExponentBits = Words * WordBits;
   localparam int unsigned WideBits = 2 * ScalarBits;
+  localparam int unsigned FreshBits = 5;
+  localparam int unsigned FreshSteps = WordBits / FreshBits;
 
   typedef logic [WideBits-1:0] wide_t;
 
@@ -234,12 +236,13 @@ module tb_proto_scalar;
     cfg_valid = 1'b0;
   endtask
 
-  // AND of two shared bits, as the scalar register forms it
+  // Domain-oriented AND of two shared bits: each share takes its own domain's product and one
+  // cross-domain product, both cross products masked by the same fresh bit
   function automatic logic [1:0] masked_and(input logic [1:0] x, input logic [1:0] y,
                                             input logic fresh);
     logic [1:0] product;
-    product[0] = (x[0] & y[0]) ^ fresh;
-    product[1] = (x[1] & y[1]) ^ (x[0] & y[1]) ^ fresh ^ (x[1] & y[0]);
+    product[0] = (x[0] & y[0]) ^ (x[0] & y[1]) ^ fresh;
+    product[1] = (x[1] & y[1]) ^ (x[1] & y[0]) ^ fresh;
     return product;
   endfunction
 
@@ -277,7 +280,8 @@ module tb_proto_scalar;
     int width;
     wide_t offset_words;
     wide_t offset;
-    logic [4*ScalarBits-1:0] fresh_words;
+    int fresh_count;
+    logic [ScalarBits/FreshSteps*WordBits+WordBits-1:0] fresh_words;
     logic [ScalarBits-1:0] converted0;
     logic [ScalarBits-1:0] converted1;
     logic [1:0] sum_carry;
@@ -376,7 +380,7 @@ module tb_proto_scalar;
                 $sformatf("%s: preparation leaves t h n + X in shares and X rotated", what));
 
     // Secret load, chunks in ascending order, then the pass over the width, which takes one
-    // random word for every 16 bits. The mask share carries stale words above wn in its last
+    // random word at every 12th bit and uses its low 60 bits, five a bit. The mask share carries stale words above wn in its last
     // chunk, as a register-file entry can, and the load must drop them.
     load_masks = '0;
     if (use_load_mask) begin
@@ -388,7 +392,8 @@ module tb_proto_scalar;
       for (int w = words_n; w < 4 * chunks; w++) load_values[w*WordBits+:WordBits] = '0;
     end
     fresh_words = '0;
-    for (int w = 0; w < 4 * total_words; w++) begin
+    fresh_count = (width + FreshSteps - 1) / FreshSteps;
+    for (int w = 0; w < fresh_count; w++) begin
       fresh_words[w*WordBits+:WordBits] = {$urandom, $urandom};
       random_queue.push_back(fresh_words[w*WordBits+:WordBits]);
     end
@@ -397,16 +402,18 @@ module tb_proto_scalar;
     load(1'b0, 1'b0, load_values, load_masks, chunks);
     while (blind_busy) @(negedge clk);
     watch = 1'b0;
-    expect_that(busy_cycles - stall_cycles == width,
+    expect_that(busy_cycles - stall_cycles == 2 * width,
                 $sformatf("%s: the pass takes %0d cycles besides waits, not %0d", what,
-                          busy_cycles - stall_cycles, width));
+                          busy_cycles - stall_cycles, 2 * width));
+    expect_that(random_queue.size() == 0,
+                $sformatf("%s: the pass takes %0d random words", what, fresh_count));
     expect_that(leaks == 0, $sformatf("%s: %0d words equal a word of k, t h n or k + t h n",
                                       what, leaks));
     leaks = 0;
 
     // Shares of the pass, bit by bit: u0 in bank 1 and u1 in bank 0, a0 and a1 from the load,
-    // four fresh bits a step for the ANDs of k + B, of its sum and ~X, of k and ~n, and of the
-    // OR of k
+    // five fresh bits a step for the two ANDs of the carry of k + B, (a AND u) XOR (c AND
+    // (a XOR u)), the AND of its sum and ~X, of k and ~n, and of the OR of k
     converted0 = mask_words[ScalarBits-1:0];
     converted1 = converted0 ^ ScalarBits'((t_value * hn + offset) &
                                           ((wide_t'(1) << width) - 1'b1));
@@ -420,14 +427,14 @@ module tb_proto_scalar;
       logic [1:0] sum_share;
       logic q;
       logic order_bit;
-      logic [3:0] r;
+      logic [FreshBits-1:0] r;
       u = {converted0[j], converted1[j]};
       a = (j < 64 * words_n) ? {load_masks[j], load_values[j]} : 2'b00;
       q = !offset[j];
       order_bit = (j < ExponentBits) ? order[j] : 1'b0;
-      r = fresh_words[4*j+:4];
+      r = fresh_words[(j/FreshSteps)*WordBits+(j%FreshSteps)*FreshBits+:FreshBits];
       sum_share = a ^ u ^ sum_carry;
-      sum_carry = sum_carry ^ masked_and(a ^ sum_carry, u ^ sum_carry, r[0]);
+      sum_carry = masked_and(a, u, r[0]) ^ masked_and(sum_carry, a ^ u, r[4]);
       converted1[j] = sum_share[0] ^ q ^ carry[0];
       converted0[j] = sum_share[1] ^ carry[1];
       carry = masked_and(sum_share, carry, r[1]) ^ ({2{q}} & (sum_share ^ carry));

@@ -147,9 +147,10 @@ SignDraws predict_sign_draws(const Curve& curve, const Bn& key, const Bn& digest
     round.beta = draw_below(word, next, wn, curve.order_bits(), n, kCandidates, round.rejected);
 
     // t, the offset and the share mask of the preparation (one word for each of the
-    // units + 1 + rw low words each), then one word for every 16 bits of the masked pass after
+    // units + 1 + rw low words each), then one word at every 12th bit of the masked pass after
     // the load, which takes k with a zero mask
-    next += rw + 2 * (units + 1 + rw) + 4 * (units + 1 + rw);
+    int width = 64 * (units + 1 + rw);
+    next += rw + 2 * (units + 1 + rw) + (width + 11) / 12;
 
     // lambda against p, or any nonzero element of degree below m
     Bn field_bound = curve.binary() ? Bn(0) : curve.field();

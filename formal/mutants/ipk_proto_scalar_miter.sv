@@ -170,7 +170,14 @@ module ipk_proto_scalar_miter
       u_gold.carry_share_q == u_gate.carry_share_q && u_gold.fresh_q == u_gate.fresh_q &&
       u_gold.sum_carry_q == u_gate.sum_carry_q && u_gold.order_q == u_gate.order_q &&
       u_gold.key0_q == u_gate.key0_q && u_gold.key1_q == u_gate.key1_q &&
-      u_gold.order_borrow_q == u_gate.order_borrow_q && u_gold.nonzero_q == u_gate.nonzero_q;
+      u_gold.order_borrow_q == u_gate.order_borrow_q && u_gold.nonzero_q == u_gate.nonzero_q &&
+      u_gold.final_borrow_q == u_gate.final_borrow_q &&
+      u_gold.final_nonzero_q == u_gate.final_nonzero_q &&
+      u_gold.sum_cross_q == u_gate.sum_cross_q &&
+      u_gold.sum_carry_cross_q == u_gate.sum_carry_cross_q &&
+      u_gold.carry_cross_q == u_gate.carry_cross_q &&
+      u_gold.borrow_cross_q == u_gate.borrow_cross_q &&
+      u_gold.nonzero_cross_q == u_gate.nonzero_cross_q;
 
   // SetupConfig is state 1 and ConfigP is phase 1 of ipk_proto_setup
   assign setup_p_high = u_setup.setup_q.state == 3'd1 && u_setup.config_phase == 3'd1 &&

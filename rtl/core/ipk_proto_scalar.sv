@@ -4,7 +4,9 @@
 // forms B = t h n + X word by word with X rotating alongside, and splits B into Boolean shares.
 // The secret load brings k in two Boolean shares, and one bit-serial pass then adds them to B
 // and subtracts X with carries in shares, leaving k + t h n in shares, while two more shared
-// chains in the same pass test k against n and zero. Verification keeps u1 and u2 in the banks.
+// chains in the same pass test k against n and zero. Each bit of the pass takes two cycles so
+// that every masked AND registers its cross-domain terms. Verification keeps u1 and u2 in the
+// banks.
 module ipk_proto_scalar
   import ipk_pkg::*;
 #(
@@ -54,7 +56,9 @@ module ipk_proto_scalar
   localparam int unsigned StepBits = $clog2(BlindBits);
   localparam int unsigned WordBitBits = $clog2(WordBits);
   localparam int unsigned KeyBits = MaxChunks * ChunkBits;
-  localparam int unsigned FreshBits = 4;
+  localparam int unsigned FreshBits = 5;
+  localparam int unsigned FreshSteps = WordBits / FreshBits;
+  localparam int unsigned FreshCountBits = $clog2(FreshSteps);
 
   typedef logic [ScalarBits-1:0] bank_t;
   typedef logic [ExponentBits-1:0] exponent_t;
@@ -80,6 +84,8 @@ module ipk_proto_scalar
     step_t                      step;
     logic [ScalarChunkBits-1:0] chunk;
     loop_count_t                slots;
+    logic                       combine;
+    logic [FreshCountBits-1:0]  fresh_count;
   } control_t;
 
   control_t ctrl_q, ctrl_d;
@@ -106,7 +112,14 @@ module ipk_proto_scalar
   logic [1:0] sum_carry_q;
   logic [1:0] order_borrow_q;
   logic [1:0] nonzero_q;
-  logic [WordBits-FreshBits-1:0] fresh_q;
+  logic [1:0] final_borrow_q;
+  logic [1:0] final_nonzero_q;
+  logic [1:0] sum_cross_q;
+  logic [1:0] sum_carry_cross_q;
+  logic [1:0] carry_cross_q;
+  logic [1:0] borrow_cross_q;
+  logic [1:0] nonzero_cross_q;
+  logic [FreshBits*(FreshSteps-1)-1:0] fresh_q;
   logic [BlindBits-1:0] blind_q;
   word_t cofactor_q;
   logic shift_q;
@@ -211,20 +224,30 @@ module ipk_proto_scalar
     end
   end
 
-  // Masked addition of k and subtraction of X, one bit a cycle
+  // Masked addition of k and subtraction of X, one bit in two cycles
   // Bit j of B is u0 in bank 1 and u1 in bank 0, and bit j of k is a0 and a1 in the key shares.
   // The sum k + B has its carry in two shares from 0, and we add ~X_j to it with a second
-  // shared carry from 1. Every AND of two shared values takes its own fresh random bit, and
-  // each result share is written back into the bank that held its own input share, so no bank
-  // flips by an unmasked value. In the same pass k + ~n + 1 and the OR of the bits of k run
-  // on shared carries, so only their one-bit verdict is ever formed in the clear.
+  // shared carry from 1. In the same pass k + ~n + 1 and the OR of the bits of k run on shared
+  // carries, so only their one-bit verdict is ever formed in the clear. Each result share is
+  // written back into the bank that held its own input share, so no bank flips by an unmasked
+  // value.
+  //
+  // Every AND of two shared values is domain-oriented. In the cross cycle its two cross-domain
+  // terms are XORed with the AND's own fresh bit and registered. In the combine cycle each
+  // result share takes its own domain's term and its registered cross term, so no logic cone
+  // holds both shares of a value before a register has masked them. The inputs of an AND must
+  // not share a value, or its cross terms would see both shares of it, so the carry of k + B is
+  // (a AND u) XOR (c AND (a XOR u)) and not c XOR ((a XOR c) AND (u XOR c)).
   localparam int unsigned BitBits = 6;
 
   logic [BitBits-1:0] bit_index;
   logic [LoopBits-1:0] global_bit;
   logic convert;
+  logic convert_cross;
   logic convert_take;
+  logic cross_step;
   logic convert_step;
+  logic last_step;
   logic [FreshBits-1:0] fresh_bits;
   logic offset_bit;
   logic invert_bit;
@@ -240,41 +263,71 @@ module ipk_proto_scalar
   word_t share0_converted;
   word_t share1_converted;
 
-  // AND of two shared bits, share 0 formed from share 0 inputs only
-  function automatic logic [1:0] masked_and(input logic [1:0] x, input logic [1:0] y,
-                                            input logic fresh);
-    logic [1:0] product;
-    product[0] = (x[0] & y[0]) ^ fresh;
-    product[1] = (x[1] & y[1]) ^ ((x[0] & y[1]) ^ fresh) ^ (x[1] & y[0]);
-    return product;
+  // Cross-domain terms of x AND y, each masked by the fresh bit: bit 0 goes to share 0
+  function automatic logic [1:0] cross_terms(input logic [1:0] x, input logic [1:0] y,
+                                             input logic fresh);
+    return {(x[1] & y[0]) ^ fresh, (x[0] & y[1]) ^ fresh};
+  endfunction
+
+  // Result shares of x AND y from the registered cross terms
+  function automatic logic [1:0] domain_and(input logic [1:0] x, input logic [1:0] y,
+                                            input logic [1:0] terms);
+    return {(x[1] & y[1]) ^ terms[1], (x[0] & y[0]) ^ terms[0]};
   endfunction
 
   assign bit_index = ctrl_q.step[BitBits-1:0];
   assign global_bit = LoopBits'({ctrl_q.word, bit_index});
   assign convert = (ctrl_q.phase == PhaseConvert);
-  assign convert_take = convert && (bit_index[WordBitBits-3:0] == '0);
-  assign convert_step = convert && (!convert_take || rand_valid_i);
+  assign convert_cross = convert && !ctrl_q.combine;
+  assign convert_take = convert_cross && (ctrl_q.fresh_count == '0);
+  assign cross_step = convert_cross && (!convert_take || rand_valid_i);
+  assign convert_step = convert && ctrl_q.combine;
+  assign last_step = (bit_index == '1) && (ctrl_q.word == total_words - 1'b1);
   assign fresh_bits = convert_take ? rand_i.data[FreshBits-1:0] : fresh_q[FreshBits-1:0];
   assign offset_bit = offset_word[bit_index];
   assign invert_bit = !offset_bit;
   assign order_invert = (32'(global_bit) >= ExponentBits) || !order_q[global_bit];
   assign share_in = {share0_word[bit_index], share1_word[bit_index]};
   assign key_in = (32'(global_bit) < KeyBits) ? {key1_q[global_bit], key0_q[global_bit]} : '0;
-
-  // k + B
   assign sum_in = key_in ^ share_in ^ sum_carry_q;
-  assign sum_carry_out = sum_carry_q ^ masked_and(key_in ^ sum_carry_q, share_in ^ sum_carry_q,
-                                                  fresh_bits[0]);
+
+  // Cross cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_cross_q       <= '0;
+      sum_carry_cross_q <= '0;
+      carry_cross_q     <= '0;
+      borrow_cross_q    <= '0;
+      nonzero_cross_q   <= '0;
+    end else if (clear_i) begin
+      sum_cross_q       <= '0;
+      sum_carry_cross_q <= '0;
+      carry_cross_q     <= '0;
+      borrow_cross_q    <= '0;
+      nonzero_cross_q   <= '0;
+    end else if (cross_step) begin
+      sum_cross_q       <= cross_terms(key_in, share_in, fresh_bits[0]);
+      sum_carry_cross_q <= cross_terms(sum_carry_q, key_in ^ share_in, fresh_bits[4]);
+      carry_cross_q     <= cross_terms(sum_in, carry_share_q, fresh_bits[1]);
+      borrow_cross_q    <= cross_terms(key_in, order_borrow_q, fresh_bits[2]);
+      nonzero_cross_q   <= cross_terms(key_in, nonzero_q, fresh_bits[3]);
+    end
+  end
+
+  // Combine cycle
+  // k + B
+  assign sum_carry_out = domain_and(key_in, share_in, sum_cross_q) ^
+      domain_and(sum_carry_q, key_in ^ share_in, sum_carry_cross_q);
 
   // (k + B) + ~X + 1
   assign share_out = sum_in ^ {1'b0, invert_bit} ^ carry_share_q;
-  assign carry_out = masked_and(sum_in, carry_share_q, fresh_bits[1]) ^
+  assign carry_out = domain_and(sum_in, carry_share_q, carry_cross_q) ^
       ({2{invert_bit}} & (sum_in ^ carry_share_q));
 
   // k + ~n + 1 and the OR of k
-  assign borrow_out = masked_and(key_in, order_borrow_q, fresh_bits[2]) ^
+  assign borrow_out = domain_and(key_in, order_borrow_q, borrow_cross_q) ^
       ({2{order_invert}} & (key_in ^ order_borrow_q));
-  assign nonzero_out = key_in ^ nonzero_q ^ masked_and(key_in, nonzero_q, fresh_bits[3]);
+  assign nonzero_out = key_in ^ nonzero_q ^ domain_and(key_in, nonzero_q, nonzero_cross_q);
 
   always_comb begin
     share0_converted = share0_word;
@@ -283,8 +336,10 @@ module ipk_proto_scalar
     share1_converted[bit_index] = share_out[0];
   end
 
-  assign range_invalid_o = (order_borrow_q[0] ^ order_borrow_q[1]) ||
-      !(nonzero_q[0] ^ nonzero_q[1]);
+  // The verdict is formed from shares taken at the last step only, because the chain
+  // registers hold the verdict of a prefix of k in every cycle of the pass
+  assign range_invalid_o = (final_borrow_q[0] ^ final_borrow_q[1]) ||
+      !(final_nonzero_q[0] ^ final_nonzero_q[1]);
 
   // Control
   logic take;
@@ -320,6 +375,8 @@ module ipk_proto_scalar
           ctrl_d.step = '0;
           if (ctrl_q.prepared) begin
             ctrl_d.phase = PhaseConvert;
+            ctrl_d.combine = 1'b0;
+            ctrl_d.fresh_count = '0;
           end else if (load_chunk_i != ScalarChunkBits'(ScalarChunks - 1)) begin
             ctrl_d.phase = PhaseTail;
             ctrl_d.chunk = load_chunk_i + 1'b1;
@@ -371,7 +428,13 @@ module ipk_proto_scalar
         end
       end
       PhaseConvert: begin
+        if (cross_step) begin
+          ctrl_d.combine = 1'b1;
+        end
         if (convert_step) begin
+          ctrl_d.combine = 1'b0;
+          ctrl_d.fresh_count = (ctrl_q.fresh_count == FreshCountBits'(FreshSteps - 1)) ? '0 :
+              ctrl_q.fresh_count + 1'b1;
           ctrl_d.step = ctrl_q.step + 1'b1;
           if (bit_index == '1) begin
             ctrl_d.step = '0;
@@ -448,10 +511,15 @@ module ipk_proto_scalar
       if (!convert) begin
         carry_share_q <= 2'b01;
         sum_carry_q   <= 2'b00;
-      end else if (convert_step) begin
-        carry_share_q <= carry_out;
-        sum_carry_q <= sum_carry_out;
-        fresh_q <= convert_take ? rand_i.data[WordBits-1:FreshBits] : fresh_q >> FreshBits;
+      end else begin
+        if (cross_step) begin
+          fresh_q <= convert_take ? rand_i.data[FreshBits*FreshSteps-1:FreshBits] :
+              fresh_q >> FreshBits;
+        end
+        if (convert_step) begin
+          carry_share_q <= carry_out;
+          sum_carry_q   <= sum_carry_out;
+        end
       end
     end
   end
@@ -535,17 +603,25 @@ module ipk_proto_scalar
       key1_q <= '0;
       order_borrow_q <= 2'b01;
       nonzero_q <= 2'b00;
+      final_borrow_q <= 2'b01;
+      final_nonzero_q <= 2'b00;
     end else if (clear_i || (ctrl_q.phase == PhaseIdle && blind_start_i)) begin
       key0_q <= '0;
       key1_q <= '0;
       order_borrow_q <= 2'b01;
       nonzero_q <= 2'b00;
+      final_borrow_q <= 2'b01;
+      final_nonzero_q <= 2'b00;
     end else if (secret_load && ctrl_q.prepared) begin
       key0_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_data_i & key_keep;
       key1_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_mask_i & key_keep;
     end else if (convert_step) begin
       order_borrow_q <= borrow_out;
       nonzero_q <= nonzero_out;
+      if (last_step) begin
+        final_borrow_q  <= borrow_out;
+        final_nonzero_q <= nonzero_out;
+      end
     end
   end
 
