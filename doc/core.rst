@@ -241,9 +241,11 @@ that a prime curve runs as well.
    "x^130 + x^3 + 1, b in GF(2^10)", "binary, fast path", "3, 2", "137,288", "21,695", "24,632", "27,523"
 
 The rows of secp128r1, secp128r2 and sect163k1 were measured with the masked
-subtraction of the scalar register. The other rows were measured before it,
-and their point multiplication and signing now take W + W / 64 cycles more
-(see `Masking of the blinded scalar`_), which has not been measured.
+subtraction of the scalar register at one bit a cycle, and their point
+multiplication and signing now take W cycles more with the two-cycle steps of
+the pass. The other rows were measured before the masked subtraction, and
+their point multiplication and signing now take 2 W + W / 64 cycles more
+(see `Masking of the blinded scalar`_). Neither has been measured.
 
 ``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
 as OpenSSL gives it (the x^233 + x^159 + 1 curve is built in OpenSSL as in
@@ -479,37 +481,62 @@ below is modulo 2^W. The steps are:
 #. Load. Chunk j of s0 (a0 = k XOR m) arrives with chunk j of s1 (a1 = m), and
    the unit keeps both in its key shares. Words at and above wn are dropped,
    because s1 can hold older words there.
-#. Pass. One bit a cycle from bit 0 to bit W - 1, the unit adds a to B with a
+#. Pass. Bit by bit from bit 0 to bit W - 1, the unit adds a to B with a
    carry c that starts at 0, and adds NOT X and 1 to that sum with a carry d
-   that starts at 1. Bit j of B is u0 in bank 1 and u1 in bank 0, every
-   carry is held in two shares, and each AND of two shared values takes its
-   own fresh random bit. The AND of x and y with the fresh bit r is
-   (x0 AND y0) XOR r in share 0 and (x1 AND y1) XOR ((x0 AND y1) XOR r) XOR
-   (x1 AND y0) in share 1. With q = NOT X_j and r0, r1 the two fresh bits of
-   the step, the unit writes:
+   that starts at 1. Bit j of B is u0 in bank 1 and u1 in bank 0, and every
+   carry is held in two shares. Each bit takes two cycles, described below.
+
+Every AND of two shared values in the pass is domain-oriented and takes its
+own fresh random bit r. For x AND y, the first cycle of a bit (the cross
+cycle) registers the two cross-domain terms, (x0 AND y1) XOR r for share 0
+and (x1 AND y0) XOR r for share 1. The second cycle (the combine cycle) forms
+share i of the product as (xi AND yi) XOR the registered term of share i, and
+writes the bank bits and the carries. A cross term therefore meets the other
+domain's values only after a register has masked it with r, and no cone of
+logic holds both shares of a value in the clear, even while it glitches. The
+inputs of each AND must not share a value, because its cross terms would
+otherwise see both shares of that value. We therefore form the carry of k + B
+as (a AND u) XOR (c AND (a XOR u)), which takes two ANDs, instead of the
+single AND of c XOR ((a XOR c) AND (u XOR c)). The registers keep their value
+in the combine cycle, so both cycles of a bit see the same inputs. Note that
+the activity trace of the top-level tests counts register flips and does not
+model glitches, so this property rests on the structure alone and no test
+checks it.
+
+With q = NOT X_j and the fresh bits r0 to r4 of the step, the unit registers
+and writes:
 
 .. csv-table:: One step of the masked pass, share i of each value
-   :header: "Result", "Value"
-   :widths: 14, 60
+   :header: "Cycle", "Result", "Value"
+   :widths: 10, 22, 56
 
-   "s_i", "a_i XOR u_i XOR c_i"
-   "c_i", "c_i XOR share i of ((a XOR c) AND (u XOR c), r0)"
-   "bank 1 (i = 0), bank 0 (i = 1), bit j", "s_i XOR d_i, and XOR q in share 0"
-   "d_i", "share i of (s AND d, r1) XOR (q AND (s_i XOR d_i))"
+   "cross", "terms of a AND u", "(a_i AND u_(1-i)) XOR r0"
+   "cross", "terms of c AND (a XOR u)", "(c_i AND (a XOR u)_(1-i)) XOR r4"
+   "cross", "terms of s AND d", "(s_i AND d_(1-i)) XOR r1, with s_i = a_i XOR u_i XOR c_i"
+   "cross", "terms of a AND e", "(a_i AND e_(1-i)) XOR r2"
+   "cross", "terms of a AND z", "(a_i AND z_(1-i)) XOR r3"
+   "combine", "c_i", "share i of (a AND u) XOR share i of (c AND (a XOR u))"
+   "combine", "bank 1 (i = 0), bank 0 (i = 1), bit j", "s_i XOR d_i, and XOR q in share 0"
+   "combine", "d_i", "share i of (s AND d) XOR (q AND (s_i XOR d_i))"
+   "combine", "e_i", "share i of (a AND e) XOR (NOT n_j AND (a_i XOR e_i))"
+   "combine", "z_i", "a_i XOR z_i XOR share i of (a AND z)"
 
 c XOR'd over its shares is the majority of a, u and the carry, and so is d for
 s, q and its carry, so after W steps the two banks hold k' in two Boolean
 shares. Each result share is written back into the bank that held its own
 input share, so a bank bit flips by a share of k, of a carry or by q, never by
-a bit of k, B or k'. For example, on P-256 the pass runs 512 steps after a load
-of one chunk.
+a bit of k, B or k'. For example, on P-256 the pass runs 512 steps, 1,024
+cycles, after a load of one chunk.
 
-The same pass checks the range of k. With two more fresh bits a step it runs
-k + NOT n + 1 on a shared carry e from 1, which ends at 1 when k is at least n,
-and the OR of the bits of k on a shared z from 0. Only the verdict (e0 XOR e1)
-OR NOT (z0 XOR z1) is formed in the clear, on ``range_invalid_o``, and the
-controller reads it at the end of the load into the step that reports
-SCALAR_INVALID. n comes from the set-up bus into its own register.
+The same pass checks the range of k. It runs k + NOT n + 1 on a shared carry
+e from 1, which ends at 1 when k is at least n, and the OR of the bits of k on
+a shared z from 0. The combine cycle of the last step also copies the shares
+of e and z into two verdict registers, and only the verdict (e0 XOR e1) OR
+NOT (z0 XOR z1) of these registers is formed in the clear, on
+``range_invalid_o``. The chain registers themselves are never combined,
+because in every cycle of the pass they hold the verdict of a prefix of k.
+The controller reads the verdict at the end of the load into the step that
+reports SCALAR_INVALID. n comes from the set-up bus into its own register.
 
 A secret load without a preparation since the previous one writes its shares
 straight into the banks, bank 0 = a1 and bank 1 = a0, and runs no pass. The
@@ -517,15 +544,17 @@ chunks above the scalar's own chunk count are then cleared, one a cycle.
 
 Every random value of the scalar register comes from the core's rng port, as
 t and lambda do. The preparation takes rw + W / 64 words before the
-arithmetic and W / 64 after it, and the pass takes one word at every 16th
-bit and uses four of its bits a step, so a job draws rw + 6 W / 64 words for
-the scalar register (51 on P-256, P-224 and B-233, 64 on B-283). We do not
-take these bits from the dummy-row generator, because its operands show in
-the multiplier's activity. The pass waits for its word when the port is not
-valid, and the wait depends only on the entropy source. With the port always
-valid the draw of X0 adds W / 64 cycles to a secret job and the pass W
-cycles. Every control signal, address and write enable of these steps follows
-from the phase, the word and bit counters and the curve's word counts, and
+arithmetic and W / 64 after it. The pass uses five fresh bits a step, and it
+takes one word in the cross cycle of every 12th step from bit 0 and uses its
+low 60 bits, so it draws ceil(W / 12) words. A job therefore draws
+rw + 2 W / 64 + ceil(W / 12) words for the scalar register (62 on P-256, P-224
+and B-233, 78 on B-283). We do not take these bits from the dummy-row
+generator, because its operands show in the multiplier's activity. The pass
+waits for its word when the port is not valid, and the wait depends only on
+the entropy source. With the port always valid the draw of X0 adds W / 64
+cycles to a secret job and the pass 2 W cycles. Every control signal, address
+and write enable of these steps follows from the phase, the word, bit and
+fresh-word counters, the cycle of the step and the curve's word counts, and
 none from the data.
 
 Where k is masked
@@ -555,10 +584,6 @@ Some values remain in the clear:
   load to the zeroize.
 * t, in its own register. t alone says nothing about k, and k' is never
   formed from it in the clear.
-* The masked ANDs of the pass form their cross terms in the same cycle as the
-  rest of the step, so glitches in that logic cone can combine the two shares
-  of a bit. The activity trace of the top-level tests counts register flips
-  and does not see this.
 
 ``test-proto-scalar`` watches every cycle of a preparation, load and pass and
 fails if a word of bank 0, bank 1, the offset or, for a load in two shares,
@@ -755,14 +780,14 @@ point and key of one operation on one curve, with the rng port always valid.
    :header: "Curve", "Ladder slots", "Point multiplication", "ECDH", "Key load", "Signing"
    :widths: 10, 10, 16, 12, 12, 12
 
-   "P-256", "448", "148,304", "148,299", "148,165", "155,751"
-   "P-224", "416", "137,568", "137,563", "137,429", "144,135"
-   "B-233", "426", "25,234", "25,229", "25,157", "32,283"
-   "B-283", "539", "56,519", "56,513", "56,385", "67,026"
+   "P-256", "448", "148,816", "148,811", "148,677", "156,263"
+   "P-224", "416", "138,080", "138,075", "137,941", "144,647"
+   "B-233", "426", "25,746", "25,741", "25,669", "32,795"
+   "B-283", "539", "57,159", "57,153", "57,025", "67,666"
 
 ECDH with its key in a slot takes 9 cycles more than with the key from memory
 (12 on B-283). The masked pass of the scalar register and
-the draw of its offset take W + W / 64 of these cycles (520 on P-256, P-224 and B-233, 650 on B-283,
+the draw of its offset take 2 W + W / 64 of these cycles (1,032 on P-256, P-224 and B-233, 1,290 on B-283,
 see `Masking of the blinded scalar`_). Key generation takes as long as key
 load plus the time of its rejected candidates. Signing draws k and beta by rejection, so its figure holds for the
 test's random words. On B-233 and B-283 about half of all candidates are
@@ -784,7 +809,8 @@ ladder mode, public pairs, and the clear. Its blinded loads check t h n + X
 and the rotated offset after the preparation, both shares after the masked
 pass against the steps of `Masking of the blinded scalar`_ worked in the
 testbench, the range verdict for k = 0, 1, n - 1, n and a k above n, the cycle
-counts, and the leak watch described there. The mask share of a load carries
+counts, the number of random words that the pass takes, and the leak watch
+described there. The mask share of a load carries
 stale words above wn, which the load must drop.
 
 ``test-core-p256``, ``test-core-p224`` and ``test-core-worst`` share one build of a C++ harness

@@ -824,9 +824,10 @@ starts:
   (lambda x : lambda) on binary curves.
 * A seed for the pseudo-random operands that keep the multiplier busy where
   the schedule has no real product.
-* Masks for the blinded scalar: 3 (wn + 1 + rw) words, an offset and a share
-  mask for the blinding and one random bit for each bit of the masked
-  subtraction that leaves k + t h n in two shares.
+* Masks for the blinded scalar: 2 (wn + 1 + rw) + ceil(W / 12) words with
+  W = 64 (wn + 1 + rw), an offset and a share mask for the blinding and five
+  fresh bits for each of the W bits of the masked subtraction that leaves
+  k + t h n in two shares (60 bits of each word are used).
 
 The core holds k + t h n only in two Boolean shares and t h n only under a
 random offset, from the blinding until the zeroize, so neither appears in the

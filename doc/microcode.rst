@@ -256,9 +256,9 @@ The scalar register (``ipk_proto_scalar``) forms k' itself, because the register
 
 #. ipk_proto loads h with ``load_cofactor_i`` (word 0 of chunk 0 of the load data).
 #. A pulse on ``blind_start_i`` clears both banks and draws rw random words into t and W / 64 words of an offset, W being 64 (wn + 1 + rw). The unit then forms h n in bank 0 (64 steps of shift and conditional add of n, one word a cycle), and t h n + X in bank 1 (64 rw steps of shift and conditional add of h n, with the offset X rotating alongside), so that t h n is never held in the clear. It then draws W / 64 mask words into bank 0, XORs each of them into the same word of bank 1, and sets ``slots_o`` to L.
-#. ``blind_busy_o`` falls. ipk_proto then loads k with a secret load (``load_public_i`` low), chunks in ascending order, as two Boolean shares, k XOR m on ``load_data_i`` and m on ``load_mask_i``. The unit keeps both shares, and then in one pass, one bit a cycle with ``blind_busy_o`` high, adds them to the masked sum and subtracts X on shared carries, and tests k against [1, n - 1] on two more shared chains. The two banks end with k + t h n in two Boolean shares, and ``range_invalid_o`` gives the verdict. The core document describes each step (Masking of the blinded scalar).
+#. ``blind_busy_o`` falls. ipk_proto then loads k with a secret load (``load_public_i`` low), chunks in ascending order, as two Boolean shares, k XOR m on ``load_data_i`` and m on ``load_mask_i``. The unit keeps both shares, and then in one pass, one bit in two cycles with ``blind_busy_o`` high, adds them to the masked sum and subtracts X on shared carries, and tests k against [1, n - 1] on two more shared chains. The two banks end with k + t h n in two Boolean shares, and ``range_invalid_o`` gives the verdict. The core document describes each step (Masking of the blinded scalar).
 
-The waits for random words depend only on the entropy source. The preparation takes 64 (wn + 1) + 64 rw (wn + 1 + rw) cycles of arithmetic (1,856 for wn = 4) plus the draws, and the pass W cycles (512 for wn = 4). A secret load without a preparation since the previous one writes its two shares straight into the banks, bank 0 = ``load_mask_i`` and bank 1 = ``load_data_i``.
+The waits for random words depend only on the entropy source. The preparation takes 64 (wn + 1) + 64 rw (wn + 1 + rw) cycles of arithmetic (1,856 for wn = 4) plus the draws, and the pass 2 W cycles (1,024 for wn = 4). A secret load without a preparation since the previous one writes its two shares straight into the banks, bank 0 = ``load_mask_i`` and bank 1 = ``load_data_i``.
 
 .. csv-table:: Blinding ports of ipk_proto_scalar
    :header: "Port", "Dir", "Type", "Use"

@@ -113,7 +113,7 @@ the entropy intake has been laid out.
 | P-256 verification in one core, typical signature, dispatch to done | | 69,074 cycles | `make test-core-p256` |
 | P-256 verification in one core, 255 additions | 80,000 cycles including DMA | 74,060 cycles | `make test-core-worst` |
 | P-224 verification in one core | | 61,586 cycles | `make test-core-p224` |
-| Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 148,307, P-224 137,571, B-233 26,091, B-283 58,138 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
+| Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 148,816, P-224 138,080, B-233 25,746, B-283 57,159 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle; the whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
