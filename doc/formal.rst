@@ -358,19 +358,19 @@ Results
 -------
 
 These figures come from one run of each make target on the shared machine
-with a load average of about 20 to 30 on 8 cores, so the wall times are long
-against the CPU times. The proof and simulation rows were run on the RTL that
-keeps the secret scalar in two shares up to the scalar register, and the
-planted-leak row on the RTL before it, which loaded k in the clear.
+with a load average of about 20 to 33 on 8 cores, so the wall times are long
+against the CPU times. The proof and simulation rows were run on the RTL whose
+scalar register takes two cycles for each bit of its masked pass, and the
+planted-leak row on an older RTL, which loaded k in the clear.
 
 .. csv-table:: Runs of the proof, the simulation and the planted leak
    :header: "Target and step", "Result", "Wall time", "CPU time"
    :widths: 34, 36, 15, 15
 
-   "``make formal-keyind``", "PASS", "20 min 25 s", "9 min 31 s"
-   "``prove``, elaboration and cut points", "", "8 min 51 s", ""
-   "``prove``, base case and induction step in parallel (Bitwuzla)", "both pass", "11 min 33 s", ""
-   "``make formal-keyind-sim``", "10 passed, 0 failed", "8 min 44 s", "8 min 14 s"
+   "``make formal-keyind``", "PASS", "55 min 11 s", "9 min 49 s"
+   "``prove``, elaboration and cut points", "", "16 min 51 s", ""
+   "``prove``, base case and induction step in parallel (Bitwuzla)", "both pass", "38 min 19 s", ""
+   "``make formal-keyind-sim``", "10 passed, 0 failed", "20 min 22 s", "4 min 40 s"
    "``make formal-keyind-planted``", "proof fails: induction step on the trace assertion, with a counterexample", "17 min 11 s", "8 min 56 s"
 
 In the planted run both copies issue the secret ``SEL``, and the key bit makes
@@ -929,4 +929,7 @@ proved every partition by SAT although the two designs differ in one line
 (879 s and 1,340 s of wall time). The miters replace them. Row 22's miter
 grew with the masked preparation of the scalar register, whose four new flops
 it holds equal in both copies, and took 6 min 6 s of process time on the
-loaded machine.
+loaded machine. With the two-cycle masked pass it also holds the cross-term
+and verdict registers equal, and ``make JOBS=1 mutant-proof-scalar-borrow``
+passed both tasks in 333 s (miter) and 343 s (reach, word 1 of p in step 6)
+of process time, 33 min 49 s of wall time at a load average near 33.
