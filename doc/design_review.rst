@@ -28,7 +28,7 @@ reason in dv/known_issues.txt.
    "8", "The B-233 slot could not meet 48 cycles. Six products fill all 48 row cycles, each feeds the next slot through the swap, and the planned chain took 53 to 55 cycles.", "high (target)", "Software-pipelined slot. The ladder addition is symmetric, so the cross products need no swap, and only the doubling input is a masked select. The next slot's b Z^4 product issues in the current slot, and each product's digit holes are filled by rows of the other. The microcode marks the two products on the loop chain as lead products, and the row arbiter serves a lead product's rows first.", "test-seq-b233-slot measures 47.98 cycles a slot in the loop (slots of 43 to 48) with a multiplier row in every cycle. Its check of the whole routine (11,217 cycles against 11,184) fails, known issue."
    "9", "The 576-bit squarer with three folds in series needs at least 47 logic levels with the register-file read, which may not close at 12.5 ns at the slow corner.", "medium", "Shift controls are decoded into registers at curve set-up. The squarer is synthesized early and split into two stages at one squaring a cycle if it misses timing.", "Partly measured. The squarer is built as two pipeline stages, and the quotient by f(x) is formed from the operand's upper half with no fold waiting for another. A mapping of the squarer alone onto the slow-corner cells (Yosys and ABC at 12.5 ns, not make synth) gives 6.75 ns. make synth-ipk_core, which would time it with the register-file read, has not completed."
    "10", "Area was undercounted. The register file's multiplexers add about 85,000 cells, the squarer is about 80,000 cells, and a core is about 270,000 cells, 1.1 million for four.", "medium", "Budget restated. Register writes use clock-gate wrappers, and layout runs unit by unit or at reduced sizes.", "Partly measured. make synth-ipk_top gives 112,031 cells for the top level without its cores. make synth-ipk_core has not completed. Mappings of single modules (Yosys and ABC, not make synth) give the squarer 49,544 cells, the register file 82,374, the multiplier accumulator 77,831 and its row 123,410, so the multiplier stays well over its share (dv/known_issues.txt)."
-   "11", "A 64-bit blinding factor left 48 to 76 top bits of a fixed key unblinded on B-233, P-224 and B-283, because h n is close to a power of two and t h n has long runs of equal bits.", "high", "The blinding factor has rw = ceil(wn / 2) + 1 words, and the ladder runs bitlen(h n) + 64 rw slots.", "The blinding length is in the specification and in ipk_proto_scalar (test-proto-scalar). test-top-ladder-length (make signoff) (passes) sees one job time for scalars with long runs of leading zeros and full-length ones, and test-core-ladder-slots (passes) counts the slots. test-top-dom (passes, best key candidate 62.9% on B-233) runs the difference-of-means test."
+   "11", "A 64-bit blinding factor left 48 to 76 top bits of a fixed key unblinded on B-233, P-224 and B-283, because h n is close to a power of two and t h n has long runs of equal bits.", "high", "The blinding factor has rw = ceil(wn / 2) + 1 words, and the ladder runs bitlen(h n) + 64 rw slots.", "The blinding length is in the specification and in ipk_proto_scalar (test-proto-scalar). test-top-ladder-length (make signoff) (passes) sees one job time for scalars with long runs of leading zeros and full-length ones, and test-core-ladder-slots (passes) counts the slots. test-top-dom (passes, best key candidate 64.8% on B-233) runs the difference-of-means test."
    "12", "A key slot written on a loaded curve could be used with another run-time table (different b, a point of small order) to learn d mod q for small q.", "high", "Slots bind to ROM curves only. KEY_GEN and KEY_LOAD on a loaded curve, and any use of a slot with a loaded curve, end with KEY_POLICY. Secret jobs on loaded curves take their scalar from memory.", "ipk_sched ends every job that names a key slot on a loaded curve with KEY_POLICY at the descriptor check (test-sched and test-sched-units). At the top level: test-top-key-policy (passes)."
    "13", "Signing multiplied the unmasked long-term key d by the public r, which gives a first-order target for every signature.", "high", "Signing draws a nonzero mask beta and computes s = (beta k)^-1 (beta e + r (beta d)) mod n.", "test-secret (passes) checks the signing routines against OpenSSL, and test-core-sign-mask (passes) watches the multiplier operands of every core during signing."
    "14", "A key load from context 2 naming a slot owned by context 1 made the slot pending and then wiped it or took it over.", "high", "The owner is checked before the slot becomes pending. Another context's valid or pending slot gives KEY_POLICY and the slot is left unchanged.", "ipk_keys refuses another context's reservation and leaves the slot unchanged (test-keys). In test-sched and test-sched-units a KEY_LOAD from another context on an owned slot ends with KEY_POLICY. At the top level: test-top-key-policy (passes)."

@@ -62,7 +62,7 @@ Unit tests
    "test-alu-masked", "ipk_alu, one request stream with select and swap run four times with the share pairs (s0, s1), (s0, not s1), (not s0, s1) and (not s0, not s1)", "Results, and ready, result valid, address, chunk, last and flags valid equal in every cycle of the four runs", "all four share pairs", "passes"
    "test-alu-zeroize", "ipk_alu on P-224, B-233, B-283 and sect571r1, zeroize and reset in the middle of traffic", "Every data register clear after zeroize, no result beat of a dropped request, correct results right after", "zeroize and reset with a request cut between beats", "passes"
    "test-chk", "ipk_chk alone", "Every predicate, the signature compare sequence with zero to three pairs, a check that sees no compare, compare flags with no check armed, failures from ipk_proto and faults, the first status sticking", "reset in the middle of a check, a check in the first cycles after it", "passes"
-   "test-proto-scalar", "The scalar register of ipk_proto alone", "Exponent windows of p - 2 and n - 2 against the same subtraction in the testbench, secret scalars loaded from two key shares and read bit by bit and in ladder mode, the range verdict, public pairs, the clear, and a watch of every bank, offset and key-share word against k, t h n and k + t h n", "moduli whose low word borrows, scalars 0, 1, n - 1, n and above n", "passes"
+   "test-proto-scalar", "The scalar register of ipk_proto alone", "Exponent windows of p - 2 and n - 2 against the same subtraction in the testbench, secret scalars loaded from two key shares and read bit by bit and in ladder mode, both shares after the masked pass against its steps worked in the testbench, the pass's cycle count and random words, the range verdict, public pairs, the clear, and a watch of every bank, offset and key-share word against k, t h n and k + t h n", "moduli whose low word borrows, scalars 0, 1, n - 1, n and above n", "passes"
    "test-curve-rom", "The curve ROM generator on libcrypto", "The committed ROM equals a fresh generation, every entry against openssl ecparam, derived constants recomputed independently", "each ROM curve, each item, no stray entries", "passes"
    "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
    "test-sched-units", "The test-sched phases with the real ipk_dma in front of an AXI memory model and the real ipk_keys", "As test-sched", "as test-sched", "passes"
@@ -294,8 +294,8 @@ compares it with the bit of the same slot, of the slot before and of the slot
 after (the section's models v1 to v3), for the scalar bits k_i and for the
 select bits k_i XOR k_i+1, and counts an inverted candidate as well. The first
 and last slots are left out. A candidate of 85% correctness or more fails the
-test. ``make test-top-dom`` gives best candidates of 60.0% on P-256, 59.3% on
-P-224, 62.9% on B-233 and 58.2% on B-283.
+test. ``make test-top-dom`` gives best candidates of 59.3% on P-256, 61.0% on
+P-224, 64.8% on B-233 and 57.6% on B-283.
 
 The first runs of both tests on B-233 failed. In test-top-trace-hash the point
 multiplications with k = 1 and k = n - 1 took the same 26,782 cycles, and
@@ -472,13 +472,13 @@ check in CI.
    :header: "Test", "make test", "make signoff", "Cycles, last result"
    :widths: 30, 22, 24, 24
 
-   "test-top-trace-hash-b233", "64 scalars", "", "429,568, passes"
+   "test-top-trace-hash-b233", "64 scalars", "", "429,552, passes"
    "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", "298,622 (-short), passes"
    "test-top-trace-hash-p224, -b283", "", "64 scalars", ""
-   "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,207,842 (-short), passes"
+   "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,211,980 (-short), passes"
    "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24)"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", ""
-   "test-top-dom", "all four curves", "", "371,741, passes"
+   "test-top-dom", "all four curves", "", "372,770, passes"
    "test-top-dom-planted", "", "P-256 on the planted copy", ""
    "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "8.0, 6.0, 4.8, 4.6, 4.5, 4.1, 3.4 and 3.4 CPU-minutes when they ran in make test"
    "test-top-loaded-wide-nine", "", "in full", "3,108,944, passes"
