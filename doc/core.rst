@@ -388,12 +388,12 @@ same steps in the same cycles.
    "0 to 2", "Copy Px into x1 and Py into y1, each checked to lie below p, and z1 = 1. Key load and key generation move G from z2 and s3 instead, with z1 = one_p", ""
    "3", "Report a P coordinate out of range", "POINT_INVALID"
    "4 to 5", "``RtToMontP`` and ``RtOnCurveP`` on P (point multiplication and ECDH only)", "POINT_INVALID"
-   "6", "Draw a mask m of wn words into s1 (not for key generation)", ""
+   "6", "Draw a mask m of wn words into s1", ""
    "7", "Copy the scalar into s0 as k XOR m. ECDH with KEY_IN_SLOT reads d from the slot the same way, and key generation draws d into s0 in the clear", ""
    "8 to 10", "Copy h into s2, load it into the scalar register and run the blinding preparation, which draws t, the offset X and the share mask and leaves t h n + X in two shares", ""
-   "11", "Load s0 and s1 into the scalar register, which adds k and subtracts X under masks, leaves k + t h n in two shares and tests k against [1, n - 1]. Key generation loads s0 with a zero mask", ""
+   "11", "Load s0 and s1 into the scalar register, which adds k and subtracts X under masks, leaves k + t h n in two shares and tests k against [1, n - 1]. Key generation loads s0 XOR s1, formed on the read data wires, and s1", ""
    "12", "Report a scalar out of range", "SCALAR_INVALID"
-   "13", "Write d into the slot (key load and key generation)", "KEY_POLICY if refused"
+   "13", "Write d into the slot from s0 and s1 (key load and key generation)", "KEY_POLICY if refused"
    "14", "Draw lambda in [1, p - 1] into z1", ""
    "15", "``RtLadderPrime`` over bitlen(h n) + 64 rw slots", ""
    "16", "Z of the result is zero", "POINT_INVALID"
@@ -540,19 +540,34 @@ wires. Point multiplication, ECDH with a key from memory or from a slot, and
 key load therefore hold k in two shares from the staging RAM or the key port to
 the ladder.
 
+Key generation and signing draw their secret through the sampler, which has
+to see it whole, so the register file holds it in the clear. Their secret
+load (step flag ``StepFlagUnmasked``) masks it on the way out instead. The
+load reads chunk j of the mask register into the load's mask register as for
+any secret load, then chunk j of s0, and ipk_proto XORs the two on the read
+data wires into the scalar register. The scalar register therefore gets k XOR
+m and m, as it does after a masked copy. Key generation draws m of wn words into
+s1 (step 6) ahead of d. Signing cannot use s1, which holds beta, so it draws m
+of wn words into s2 (step 10) once the cofactor has been loaded from there. Key
+generation's slot write reads the word of s1 first and then the word of s0,
+and it masks the word of s0 as it arrives, so the key port's word register
+holds d XOR m and its mask register m, and d is formed only on the port's data
+wires, as for a key load.
+
 Some values remain in the clear:
 
 * k and d at their source. The staging RAM holds the scalar as ipk_sched
   staged it, and its read data carries a word of k for one cycle. The key
   slots hold d, and the key port carries it in the answer of a read and in
   the data of a write.
-* The drawn values. Key generation draws d into s0 in the clear, because the
-  sampler compares it with n as it passes, and its secret load and slot
-  write take zero as the mask. Signing draws k into s0 the same way and keeps
-  it there for ``RtSignS``, and it copies or reads d into s3 in the clear,
-  where the copy engine checks its range, for the mod-n arithmetic. In these
-  jobs the scalar register's key share 0 holds k or d in the clear from the
-  load to the zeroize.
+* The drawn values in the register file. Key generation draws d into s0 in
+  the clear, because the sampler compares it with n as it passes, and d stays
+  there until the zeroize. Signing draws k into s0 the same way and keeps it
+  there for ``RtSignS``, and it copies or reads d into s3 in the clear, where
+  the copy engine checks its range, for the mod-n arithmetic. ``RtSignR`` and
+  ``RtSignS`` then take k and d from the register file in the clear. The read
+  data of the register file carries a word of k or d whenever the secret load
+  or the slot write reads s0.
 * t, in its own register. t alone says nothing about k, and k' is never
   formed from it in the clear.
 * The masked ANDs of the pass form their cross terms in the same cycle as the
@@ -562,8 +577,16 @@ Some values remain in the clear:
 
 ``test-proto-scalar`` watches every cycle of a preparation, load and pass and
 fails if a word of bank 0, bank 1, the offset or, for a load in two shares,
-either key share equals a nonzero word of k, t h n or k'. Its blinded loads
-with k and a zero mask stand for the key generation and signing loads.
+either key share equals a nonzero word of k, t h n or k'. The scalar register
+cannot tell a key generation or signing load from another, so the secret core
+tests watch those two jobs whole. In every cycle of each key generation and
+each signature of ``test-core-secret-<curve>`` they record the words of both
+banks and both key shares of the scalar register, of the load's mask register
+and of the key port's word and mask registers. The test fails if any of them
+held a word of d (read back from the slot model) or of k (solved from r, s,
+e and d). Only words with 16 to 48 ones are watched, and each of them must
+have been seen in the register file, so the watch is known to sample live
+words.
 
 Key slots
 ~~~~~~~~~
@@ -574,8 +597,9 @@ carries the usage bits of the descriptor. A read carries the usage of the
 operation (ECDH or sign). A key load or key generation writes the wn words of
 d right after the range verdict, and the step waits three cycles after the
 last request so that its answer is seen. Each word of a write is read from s0
-and then from its mask register, s1 for a key load, and the request carries
-their XOR. A read reads a word of its mask register (s1 for ECDH, none for
+and then from its mask register s1, and the request carries their XOR. Key
+generation reads the word of s1 first, because s0 holds d in the clear (see
+`Where k is masked`_). A read reads a word of its mask register (s1 for ECDH, none for
 signing), asks for the key word, waits for its answer and writes the XOR of
 the two. An answer with ``denied`` or ``stale`` ends the job with KEY_POLICY.
 
@@ -588,7 +612,7 @@ then is ignored.
 ECDSA signing
 -------------
 
-Signing has one step table for both field types (``ipk_proto_steps_sign``, 25
+Signing has one step table for both field types (``ipk_proto_steps_sign``, 26
 steps). It computes s = (beta k)^-1 (beta e + r (beta d)) mod n with the
 routines ``RtSignR`` and ``RtSignS``, so the public r never multiplies an
 unmasked d.
@@ -600,22 +624,24 @@ unmasked d.
    "0 to 3", "Copy Gx and Gy from the staged table into x1 and y1, z1 = 1, and ``RtToMontP`` on a prime curve or in carry-less Montgomery mode", ""
    "4 to 5", "Copy d into s3, checked to lie in [1, n - 1], or read it from the slot", "SCALAR_INVALID, or KEY_POLICY if the slot refuses"
    "6 to 7", "Draw the nonce k into s0 and the mask beta into s1, each in [1, n - 1]", ""
-   "8 to 11", "Blind k into the scalar register as on the other secret tables, with a zero mask", ""
-   "12 to 13", "Draw lambda into z1, then the ladder (``RtLadderPrime`` or ``RtLadderBinary``)", ""
-   "14 to 16", "Affine R (``RtAffineP`` or ``RtYRecovery``), checked on the curve, and x(R) out of Montgomery form on a prime curve or in carry-less Montgomery mode", "FAULT"
-   "17", "``RtSignR``: r = x(R) mod n into x2", ""
-   "18 to 19", "Copy the digest into s2, keeping its leftmost bitlen(n) bits, and d into s3 again, from memory or from the slot", "KEY_POLICY if refused"
-   "20", "``RtSignS``: s into s0", ""
-   "21 to 22", "r or s is zero: start over at step 0", ""
-   "23 to 24", "Store r and s into the result area", ""
+   "8 to 9", "Copy h into s2 and load it into the scalar register", ""
+   "10", "Draw a mask m of wn words into s2", ""
+   "11 to 12", "Run the blinding preparation and load k XOR m and m into the scalar register, with the XOR formed on the read data wires from s0 and s2", ""
+   "13 to 14", "Draw lambda into z1, then the ladder (``RtLadderPrime`` or ``RtLadderBinary``)", ""
+   "15 to 17", "Affine R (``RtAffineP`` or ``RtYRecovery``), checked on the curve, and x(R) out of Montgomery form on a prime curve or in carry-less Montgomery mode", "FAULT"
+   "18", "``RtSignR``: r = x(R) mod n into x2", ""
+   "19 to 20", "Copy the digest into s2, keeping its leftmost bitlen(n) bits, and d into s3 again, from memory or from the slot", "KEY_POLICY if refused"
+   "21", "``RtSignS``: s into s0", ""
+   "22 to 23", "r or s is zero: start over at step 0", ""
+   "24 to 25", "Store r and s into the result area", ""
 
 The ladder keeps k in s0 and beta in s1 but overwrites s2, s3 and G, so d and
 e are copied after it and G is taken from the staged table at step 0. A key in
 a slot is therefore read twice, at step 4, so that the job reads its key at the
-start as the interface specification requires, and again at step 19. Both
+start as the interface specification requires, and again at step 20. Both
 reads check the generation recorded at dispatch. A zero r
 or s sends the table back to step 0, which copies G again and draws a new
-nonce, a new beta, new blinding words and a new lambda. Both cases have a
+nonce, a new beta, a new mask, new blinding words and a new lambda. Both cases have a
 probability of about 1/n with a random digest. A zero s can be forced,
 because the testbench knows the nonce: ``test-top-sign-redraw`` signs a digest
 of -r d mod n and checks the second attempt against the model and OpenSSL. A
@@ -828,7 +854,9 @@ bits, with d = n - 1, with the key in a slot and in an empty slot (KEY_POLICY),
 and with d = 0 and d = n (SCALAR_INVALID). Each signature must have r and s in
 [1, n - 1] and pass OpenSSL's ``ECDSA_do_verify`` with Q = d G. The signing
 jobs start from the same random words, so they reject the same candidates, and
-those with a key from memory must all take the same number of cycles. Last come an entropy failure of three cycles in the middle of a key
+those with a key from memory must all take the same number of cycles. Key
+generations and signatures that end OK also run the share watch of `Where k is
+masked`_. Last come an entropy failure of three cycles in the middle of a key
 load (ENTROPY_FAIL, no result, no commit, core zeroized) and a point
 multiplication whose random words are held back for 3,000 cycles, which must
 still give the right point and then run its usual length.

@@ -824,6 +824,9 @@ starts:
   (lambda x : lambda) on binary curves.
 * A seed for the pseudo-random operands that keep the multiplier busy where
   the schedule has no real product.
+* A mask of wn words that k carries in two shares from where the core gets it
+  (the operand area, a key slot, or the draw of a signing nonce or a generated
+  key) to the blinding.
 * Masks for the blinded scalar: 3 (wn + 1 + rw) words, an offset and a share
   mask for the blinding and one random bit for each bit of the masked
   subtraction that leaves k + t h n in two shares.

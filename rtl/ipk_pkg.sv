@@ -607,7 +607,8 @@ package ipk_pkg;
     StepFlagOrder,
     StepFlagScalar,
     StepFlagLambda,
-    StepFlagRedraw
+    StepFlagRedraw,
+    StepFlagUnmasked
   } step_flag_e;
 
   typedef enum logic [2:0] {

@@ -146,9 +146,12 @@ SignDraws predict_sign_draws(const Curve& curve, const Bn& key, const Bn& digest
     round.k = draw_below(word, next, wn, curve.order_bits(), n, kCandidates, round.rejected);
     round.beta = draw_below(word, next, wn, curve.order_bits(), n, kCandidates, round.rejected);
 
+    // The mask of k for its load into the scalar register, wn words
+    next += wn;
+
     // t, the offset and the share mask of the preparation (one word for each of the
     // units + 1 + rw low words each), then one word for every 16 bits of the masked pass after
-    // the load, which takes k with a zero mask
+    // the load
     next += rw + 2 * (units + 1 + rw) + 4 * (units + 1 + rw);
 
     // lambda against p, or any nonzero element of degree below m

@@ -45,7 +45,7 @@ struct Signature {
 
 // Random words of one signing job in the order the core takes them from its rng port. Word 0
 // is the dummy-row seed. Each attempt then draws k and beta by rejection in [1, n - 1], the
-// blinding factor t, the offset and the mask of the blinding preparation, the random bits of
+// mask of k for its load into the scalar register, the blinding factor t, the offset and the mask of the blinding preparation, the random bits of
 // the masked pass and lambda, and a zero r or s starts another attempt at step 0 with no new
 // seed.
 using WordSource = std::function<uint64_t(size_t)>;

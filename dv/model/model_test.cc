@@ -520,12 +520,12 @@ Bn digest_for(const Curve& curve, const Bn& e, int bits) {
 }
 
 // The signing draws of the randomization rules: k from the first wn words after the seed, a
-// candidate of 0 or n drawn again, one attempt of 2 wn + rw + 6 (wn + 1 + rw) + wp words,
+// candidate of 0 or n drawn again, one attempt of 3 wn + rw + 6 (wn + 1 + rw) + wp words,
 // and a digest of -r d mod n that makes s zero and the job draw again
 void test_sign_draws(Checker& checker) {
   Random random(kSeed + 6);
   const std::pair<const char*, int> words_per_attempt[] = {
-      {"prime256v1", 63}, {"secp224r1", 63}, {"sect233r1", 63}, {"sect283r1", 79}};
+      {"prime256v1", 67}, {"secp224r1", 67}, {"sect233r1", 67}, {"sect283r1", 84}};
   for (const auto& row : words_per_attempt) {
     Curve curve = Curve::named(row.first);
     std::string tag = std::string(row.first) + ": ";
@@ -582,7 +582,7 @@ void test_sign_draws(Checker& checker) {
 
   // A binary lambda is any nonzero element of degree below m
   Curve b233 = Curve::named("sect233r1");
-  std::vector<uint64_t> ones(1 + 63, ~uint64_t(0));
+  std::vector<uint64_t> ones(1 + 67, ~uint64_t(0));
   for (int i = 1; i <= 8; ++i) ones[i] = 1;
   SignDraws all_ones = predict_sign_draws(b233, Bn(1), Bn(1), 240, listed_words(ones, 1));
   Bn top;

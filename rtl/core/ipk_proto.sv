@@ -236,7 +236,13 @@ module ipk_proto
   logic scalar_load;
   logic scalar_clear;
   chunk_t scalar_mask;
+  chunk_t scalar_data;
   logic [ScalarChunkBits-1:0] scalar_chunk;
+
+  // A drawn k or d sits in the register file in the clear, so it is masked on the read data
+  // wires, and the scalar register takes k XOR m and m as from any other secret load
+  assign scalar_data = (step.flag == StepFlagUnmasked) ? (host_rd_data_i ^ scalar_mask) :
+      host_rd_data_i;
 
   // Blinding of the scalar register: h is loaded, the preparation draws t and the mask, and
   // the secret load that follows leaves k + t h n in shares
@@ -265,7 +271,7 @@ module ipk_proto
       .load_bank_i    (step.bank),
       .load_cofactor_i(step.kind == StepKindCofactor),
       .load_chunk_i   (scalar_chunk),
-      .load_data_i    (host_rd_data_i),
+      .load_data_i    (scalar_data),
       .load_mask_i    (scalar_mask),
       .blind_start_i  (scalar_blind_start),
       .rand_valid_i   (rng_valid_i),

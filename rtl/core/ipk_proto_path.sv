@@ -230,11 +230,15 @@ module ipk_proto_path
   // Key slot reads and writes, one word at a time, and the commit
   // A write reads the word and then its mask, and a masked read reads the mask before it asks
   // for the key word. The mask read by a write arrives in the first cycle of its request.
+  // A write whose word is held in the clear (a drawn d) reads the mask first instead, and its
+  // word is masked as it arrives, so both registers hold shares.
   word_t key_word_q;
   word_t key_mask_q;
+  word_t key_value_word;
   word_t key_mask_word;
   word_t key_lane;
   logic key_mask_read;
+  logic key_unmasked;
   logic key_mask_arrives_q;
   logic  key_take;
   logic  key_last_word;
@@ -246,7 +250,10 @@ module ipk_proto_path
   assign key_lane = host_rd_data_i[ctrl_i.count[1:0]*WordBits+:WordBits];
   assign key_mask_read = (ctrl_i.state == StKey) && (ctrl_i.key_phase == 2'd1) &&
       (step_i.kind == StepKindKeyWrite) && step_i.bank;
-  assign key_mask_word = key_mask_arrives_q ? key_lane : key_mask_q;
+  assign key_unmasked = (step_i.kind == StepKindKeyWrite) && (step_i.flag == StepFlagUnmasked);
+  assign key_value_word = (key_mask_arrives_q && key_unmasked) ? (key_lane ^ key_mask_q) :
+      key_word_q;
+  assign key_mask_word = (key_mask_arrives_q && !key_unmasked) ? key_lane : key_mask_q;
   assign key_answer = (ctrl_i.state == StKey) && key_read && (ctrl_i.key_phase == 2'd3) &&
       key_rsp_valid_i;
 
@@ -272,7 +279,7 @@ module ipk_proto_path
     '{ecdh: ctrl_i.op == OpEcdh, sign: ctrl_i.op == OpEcdsaSign}
     : ctrl_i.usage;
     key_req_o.generation = ctrl_i.key_generation;
-    key_req_o.data = (step_i.kind == StepKindKeyWrite) ? key_word_q ^ key_mask_word : '0;
+    key_req_o.data = (step_i.kind == StepKindKeyWrite) ? key_value_word ^ key_mask_word : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -283,11 +290,13 @@ module ipk_proto_path
     end else begin
       key_mask_arrives_q <= key_mask_read;
       if (ctrl_i.state == StKey && ctrl_i.key_phase == 2'd1) begin
-        key_word_q <= (key_read && !step_i.bank) ? '0 : key_lane;
-        key_mask_q <= '0;
+        key_word_q <= ((key_read && !step_i.bank) || key_unmasked) ? '0 : key_lane;
+        key_mask_q <= key_unmasked ? key_lane : '0;
       end else if (ctrl_i.state != StKey) begin
         key_word_q <= '0;
         key_mask_q <= '0;
+      end else if (key_mask_arrives_q && key_unmasked) begin
+        key_word_q <= key_value_word;
       end else if (key_mask_arrives_q) begin
         key_mask_q <= key_lane;
       end
@@ -345,7 +354,7 @@ module ipk_proto_path
       end
       StKey: begin
         host_rd_valid_o = (ctrl_i.key_phase == 2'd0) || key_mask_read;
-        host_rd_o.addr = key_mask_read ? step_i.dst : step_i.src;
+        host_rd_o.addr = (key_mask_read != key_unmasked) ? step_i.dst : step_i.src;
         host_rd_o.chunk = chunk_index_t'(ctrl_i.count >> 2);
         host_wr_valid_o = key_answer;
         host_wr_o.addr = step_i.dst;

@@ -94,13 +94,12 @@ module ipk_proto_steps_secret_prime
       end
 
       // Scalar in two registers, s0 = k XOR m and s1 = m, with m drawn first. A drawn key
-      // is the exception: the sampler leaves d in s0 and the later steps take zero as its mask.
+      // is the exception: the sampler must see d itself, so s0 holds d in the clear, and the
+      // secret load and the slot write mask it with s1 on their way out.
       StepBits'(6): begin
-        if (op_i != OpKeyGen) begin
-          step.kind  = StepKindRandom;
-          step.dst   = RegS1;
-          step.order = 1'b1;
-        end
+        step.kind  = StepKindRandom;
+        step.dst   = RegS1;
+        step.order = 1'b1;
       end
       StepBits'(7): begin
         step.dst   = RegS0;
@@ -135,9 +134,10 @@ module ipk_proto_steps_secret_prime
       end
       StepBits'(11): begin
         step.kind  = StepKindSecret;
+        step.flag  = (op_i == OpKeyGen) ? StepFlagUnmasked : StepFlagNone;
         step.src   = RegS0;
         step.dst   = RegS1;
-        step.bank  = (op_i != OpKeyGen);
+        step.bank  = 1'b1;
         step.order = 1'b1;
       end
 
@@ -149,9 +149,10 @@ module ipk_proto_steps_secret_prime
       StepBits'(13): begin
         if (key_out) begin
           step.kind  = StepKindKeyWrite;
+          step.flag  = (op_i == OpKeyGen) ? StepFlagUnmasked : StepFlagNone;
           step.src   = RegS0;
           step.dst   = RegS1;
-          step.bank  = (op_i == OpKeyLoad);
+          step.bank  = 1'b1;
           step.order = 1'b1;
         end
       end

@@ -94,7 +94,8 @@ module ipk_proto_steps_sign
       end
 
       // k + t h n in two shares, lambda, and the ladder. RtSignS needs k itself in s0, so the
-      // secret load takes zero as the mask of k.
+      // mask m of the secret load goes into s2 once h has left it, and the load takes k XOR m
+      // and m with the XOR formed on its way into the scalar register.
       StepBits'(8): begin
         step.kind = StepKindCopy;
         step.operand = StepOperandCofactor;
@@ -105,37 +106,45 @@ module ipk_proto_steps_sign
         step.src  = RegS2;
       end
       StepBits'(10): begin
-        step.kind = StepKindBlind;
-      end
-      StepBits'(11): begin
-        step.kind  = StepKindSecret;
-        step.src   = RegS0;
+        step.kind  = StepKindRandom;
+        step.dst   = RegS2;
         step.order = 1'b1;
       end
+      StepBits'(11): begin
+        step.kind = StepKindBlind;
+      end
       StepBits'(12): begin
+        step.kind  = StepKindSecret;
+        step.flag  = StepFlagUnmasked;
+        step.src   = RegS0;
+        step.dst   = RegS2;
+        step.bank  = 1'b1;
+        step.order = 1'b1;
+      end
+      StepBits'(13): begin
         step.kind = StepKindRandom;
         step.flag = StepFlagLambda;
         step.dst  = RegZ1;
       end
-      StepBits'(13): begin
+      StepBits'(14): begin
         step.kind = StepKindCall;
         step.routine = binary_i ? RtLadderBinary : RtLadderPrime;
         step.bound = StepBoundSlots;
       end
 
       // Affine R, checked on the curve, and x(R) in plain form in x1
-      StepBits'(14): begin
+      StepBits'(15): begin
         step.kind = StepKindCall;
         step.routine = binary_i ? RtYRecovery : RtAffineP;
         step.bound = StepBoundWindowsP;
       end
-      StepBits'(15): begin
+      StepBits'(16): begin
         step.kind = StepKindCall;
         step.routine = binary_i ? RtOnCurveB : RtOnCurveP;
         step.checked = 1'b1;
         step.check = '{pred: CheckEqual, any: 1'b0, fail_status: StatusFault};
       end
-      StepBits'(16): begin
+      StepBits'(17): begin
         if (convert) begin
           step.kind = StepKindCall;
           step.routine = RtFromMontP;
@@ -143,16 +152,16 @@ module ipk_proto_steps_sign
       end
 
       // r, then e and d for s
-      StepBits'(17): begin
+      StepBits'(18): begin
         step.kind = StepKindCall;
         step.routine = RtSignR;
       end
-      StepBits'(18): begin
+      StepBits'(19): begin
         step.kind = StepKindCopy;
         step.operand = StepOperandDigest;
         step.dst = RegS2;
       end
-      StepBits'(19): begin
+      StepBits'(20): begin
         step.dst   = RegS3;
         step.order = 1'b1;
         if (key_in_slot_i) begin
@@ -162,21 +171,21 @@ module ipk_proto_steps_sign
           step.operand = StepOperandR;
         end
       end
-      StepBits'(20): begin
+      StepBits'(21): begin
         step.kind = StepKindCall;
         step.routine = RtSignS;
         step.bound = StepBoundWindowsN;
       end
 
       // A zero r or s draws a new nonce
-      StepBits'(21): begin
+      StepBits'(22): begin
         step.kind  = StepKindZero;
         step.flag  = StepFlagRedraw;
         step.src   = RegX2;
         step.dst   = RedrawStep;
         step.order = 1'b1;
       end
-      StepBits'(22): begin
+      StepBits'(23): begin
         step.kind  = StepKindZero;
         step.flag  = StepFlagRedraw;
         step.src   = RegS0;
@@ -185,13 +194,13 @@ module ipk_proto_steps_sign
       end
 
       // Signature
-      StepBits'(23): begin
+      StepBits'(24): begin
         step.kind = StepKindStore;
         step.operand = StepOperandResultX;
         step.src = RegX2;
         step.order = 1'b1;
       end
-      StepBits'(24): begin
+      StepBits'(25): begin
         step.kind = StepKindStore;
         step.operand = StepOperandResultS;
         step.src = RegS0;

@@ -56,8 +56,9 @@ What runs today, checked against OpenSSL:
   slots on k + t h n with a fresh t of rw = ceil(wn / 2) + 1 words, starts
   from randomized projective coordinates, forms t h n under a random offset
   and k + t h n directly in two Boolean shares from two shares of k, which
-  are masked as k leaves the staging RAM or the key port (key generation's d
-  and signing's nonce are still held in the clear, see the known issues),
+  are masked as k leaves the staging RAM, the key port or, for key
+  generation's d and signing's nonce, the register file (where the sampler
+  leaves those two in the clear, see the known issues),
   swaps by a masked select on data, and keeps the multiplier busy with
   dummy rows. Signing computes s = (beta k)^-1 (beta e + r (beta d)).
 - Curve set-up of loaded tables, with every constant derived in hardware and
