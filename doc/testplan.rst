@@ -85,7 +85,7 @@ Unit tests
    "test-core-loaded-ops-switch", "One core, verifications on loaded sect131r1, secp128r1, sect233k1 and secp128r2 in that order", "Status against ECDSA_do_verify after each curve change", "binary to prime and back with fewer words", "passes"
    "test-core-loaded-ops-p521", "One core, one point multiplication on loaded secp521r1", "The point against EC_POINT_mul", "nine-word prime field", "passes"
    "test-core-loaded-ops-b571", "One core, one point multiplication and a valid and a tampered verification on loaded sect571r1", "Results against OpenSSL", "nine-word binary field", "passes"
-   "test-core-secret-p256", "One core with a random-word source and a key-port model, point multiplication, ECDH, key load, key generation and signing on P-256", "Results against OpenSSL, SCALAR_INVALID and POINT_INVALID inputs, equal cycle counts across scalars, slot writes and commit, ENTROPY_FAIL, parity flips in the copy engine and the random fill", "k = 1, n - 1, 0 and n, an entropy failure, waits for entropy, rejected random candidates", "passes"
+   "test-core-secret-p256", "One core with a random-word source and a key-port model, point multiplication, ECDH, key load, key generation and signing on P-256", "Results against OpenSSL, SCALAR_INVALID and POINT_INVALID inputs, equal cycle counts across scalars, slot writes and commit, ENTROPY_FAIL, parity flips in the copy engine and the random fill, and no word of a generated d or a signing k in the scalar register, the load's mask register or the key port's word and mask registers in any cycle of its job", "k = 1, n - 1, 0 and n, an entropy failure, waits for entropy, rejected random candidates", "passes"
    "test-core-secret-p224", "As test-core-secret-p256 on P-224", "As test-core-secret-p256", "as test-core-secret-p256", "passes"
    "test-core-secret-b233", "As test-core-secret-p256 on B-233", "As test-core-secret-p256, and x = 0 rejected", "as test-core-secret-p256", "passes"
    "test-core-secret-b283", "As test-core-secret-p256 on B-283", "As test-core-secret-b233", "as test-core-secret-p256", "passes"

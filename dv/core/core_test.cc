@@ -11,6 +11,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <unordered_set>
 #include <vector>
 
 #include "Vtb_core.h"
@@ -178,6 +179,7 @@ class Harness {
     top_->clk_i = 1;
     top_->eval();
     cycle_++;
+    if (watching_) CollectHeld();
     if (rng_take) {
       rng_words_++;
       rng_word_ = rng_gen_();
@@ -416,6 +418,19 @@ class Harness {
     }
   }
 
+  // Share watch: every word that the scalar register (banks and key shares), the mask register
+  // of the secret load and the key port's word and mask registers hold while it is on, and, to
+  // show that the watch samples live words, every word of the register file
+  void Watch(bool on) {
+    watching_ = on;
+    if (on) {
+      held_.clear();
+      held_file_.clear();
+    }
+  }
+  bool Held(uint64_t word) const { return held_.count(word) != 0; }
+  bool HeldInFile(uint64_t word) const { return held_file_.count(word) != 0; }
+
   uint64_t cycle() const { return cycle_; }
   Vtb_core* top() { return top_.get(); }
 
@@ -437,6 +452,32 @@ class Harness {
   int key_read_usage_ = 0;
   KeySlot keys_[32];
   int key_other_ = 0;
+  bool watching_ = false;
+  std::unordered_set<uint64_t> held_;
+  std::unordered_set<uint64_t> held_file_;
+
+  template <std::size_t N>
+  void Collect(const VlWide<N>& value) {
+    for (std::size_t i = 0; i + 1 < N; i += 2) {
+      held_.insert(uint64_t(value[i]) | uint64_t(value[i + 1]) << 32);
+    }
+  }
+  void Collect(uint64_t value) { held_.insert(value); }
+
+  void CollectHeld() {
+    auto* root = top_->rootp;
+    Collect(root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_scalar__DOT__share0_q);
+    Collect(root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_scalar__DOT__share1_q);
+    Collect(root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_scalar__DOT__key0_q);
+    Collect(root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_scalar__DOT__key1_q);
+    Collect(root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_path__DOT__mask_q);
+    Collect(root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_path__DOT__key_word_q);
+    Collect(root->tb_core__DOT__u_core__DOT__u_proto__DOT__u_path__DOT__key_mask_q);
+    auto& storage = root->tb_core__DOT__u_core__DOT__u_rf__DOT__storage;
+    for (int entry = 0; entry < 32; entry++) {
+      for (int word = 0; word < 9; word++) held_file_.insert(storage[entry][word]);
+    }
+  }
 };
 
 int g_passed = 0;
@@ -1031,6 +1072,28 @@ void SecretCase(Harness& h, const Curve& c, const std::string& name, int op, con
   }
 }
 
+// The watched words of a secret are those with 16 to 48 ones, which no counter or small
+// constant gives by chance. None may have been held by the scalar register or the load and key
+// port registers, and each must have been seen in the register file, which keeps a drawn k or d
+// in the clear, so that the watch is known to sample live words.
+void CheckSecretNotHeld(const Harness& h, const BIGNUM* secret, int words, const std::string& what) {
+  int watched = 0;
+  int held = 0;
+  int in_file = 0;
+  for (uint64_t word : ToWords(secret, words)) {
+    int ones = __builtin_popcountll(word);
+    if (ones < 16 || ones > 48) continue;
+    watched++;
+    held += h.Held(word);
+    in_file += h.HeldInFile(word);
+  }
+  Check(watched > 0 && in_file == watched,
+        what + ": " + std::to_string(in_file) + " of " + std::to_string(watched) +
+            " watched words seen in the register file");
+  Check(held == 0, what + ": " + std::to_string(held) +
+                       " words held in the clear by the scalar register or the load and key registers");
+}
+
 // ECDSA signing: the signature must pass OpenSSL's verification with Q = d G. Every signature
 // of one curve starts from the same random words, so the same candidates are rejected and every
 // one must take the same number of cycles, whatever its key and digest.
@@ -1061,7 +1124,9 @@ void SignCase(Harness& h, const Curve& c, const std::string& name, const BIGNUM*
   if (!in_slot && (BN_is_zero(d) || BN_cmp(d, c.n.get()) >= 0)) expected = kScalarInvalid;
   if (in_slot && !slot_filled) expected = kKeyPolicy;
   h.SeedRng(0x5157);
+  h.Watch(true);
   SecretOutcome res = RunSecret(h, job);
+  h.Watch(false);
   char line[256];
   snprintf(line, sizeof line, "%s: status 0x%02x, expected 0x%02x, %llu cycles", name.c_str(),
            res.out.status, expected, (unsigned long long)res.out.cycles);
@@ -1097,6 +1162,21 @@ void SignCase(Harness& h, const Curve& c, const std::string& name, const BIGNUM*
   ECDSA_SIG_set0(sig, BN_dup(r.get()), BN_dup(sv.get()));
   int verdict = ECDSA_do_verify(digest.data(), digest.size(), sig, key);
   Check(verdict == 1, name + ": OpenSSL accepts the signature");
+
+  // The nonce, k = s^-1 (e + r d) mod n with e the leftmost bitlen(n) bits of the digest
+  {
+    BN_CTX* ctx = BN_CTX_new();
+    BnPtr e = NewBn(), k = NewBn(), sum = NewBn(), inverse = NewBn();
+    BN_bin2bn(digest.data(), digest.size(), e.get());
+    int excess = int(8 * digest.size()) - BN_num_bits(c.n.get());
+    if (excess > 0) BN_rshift(e.get(), e.get(), excess);
+    BN_mod_mul(sum.get(), r.get(), d, c.n.get(), ctx);
+    BN_mod_add(sum.get(), sum.get(), e.get(), c.n.get(), ctx);
+    BN_mod_inverse(inverse.get(), sv.get(), c.n.get(), ctx);
+    BN_mod_mul(k.get(), inverse.get(), sum.get(), c.n.get(), ctx);
+    BN_CTX_free(ctx);
+    CheckSecretNotHeld(h, k.get(), c.wn, name + ", nonce k");
+  }
   ECDSA_SIG_free(sig);
   EC_POINT_free(q);
   EC_KEY_free(key);
@@ -1226,7 +1306,9 @@ void RunSecretCurve(Harness& h, const Curve& c, const char* name) {
     job.key_generation = 7;
     h.ClearKeys();
     h.SeedRng(0xc0ffee + run);
+    h.Watch(true);
     SecretOutcome res = RunSecret(h, job);
+    h.Watch(false);
     KeySlot& key = h.key(9);
     BnPtr kd = NewBn();
     {
@@ -1248,6 +1330,7 @@ void RunSecretCurve(Harness& h, const Curve& c, const char* name) {
     Check(key.usage == 1 && key.context == 1 && key.generation == 7, tag + ": slot request fields");
     Check(res.result == ex, tag + ": result is d G by OpenSSL");
     Check(res.zeroized, tag + ": core zeroized");
+    CheckSecretNotHeld(h, kd.get(), c.wn, tag + ", d");
   }
 
   // Entropy failure in the middle of a job, and a wait for entropy before it starts
