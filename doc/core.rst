@@ -243,7 +243,10 @@ that a prime curve runs as well.
 The rows of secp128r1, secp128r2 and sect163k1 were measured with the masked
 subtraction of the scalar register. The other rows were measured before it,
 and their point multiplication and signing now take W + W / 64 cycles more
-(see `Masking of the blinded scalar`_), which has not been measured.
+(see `Masking of the blinded scalar`_), which has not been measured. Every
+signing figure of this table was measured before signing drew the mask of its
+secret load, which added 6 cycles to a signature on P-256, P-224 and B-233
+and 7 on B-283 and has not been measured on these curves.
 
 ``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
 as OpenSSL gives it (the x^233 + x^159 + 1 curve is built in OpenSSL as in
@@ -781,16 +784,17 @@ point and key of one operation on one curve, with the rng port always valid.
    :header: "Curve", "Ladder slots", "Point multiplication", "ECDH", "Key load", "Signing"
    :widths: 10, 10, 16, 12, 12, 12
 
-   "P-256", "448", "148,304", "148,299", "148,165", "155,751"
-   "P-224", "416", "137,568", "137,563", "137,429", "144,135"
-   "B-233", "426", "25,234", "25,229", "25,157", "32,283"
-   "B-283", "539", "56,519", "56,513", "56,385", "67,026"
+   "P-256", "448", "148,304", "148,299", "148,165", "155,757"
+   "P-224", "416", "137,568", "137,563", "137,429", "144,141"
+   "B-233", "426", "25,234", "25,229", "25,157", "32,289"
+   "B-283", "539", "56,519", "56,513", "56,385", "67,033"
 
 ECDH with its key in a slot takes 9 cycles more than with the key from memory
 (12 on B-283). The masked pass of the scalar register and
 the draw of its offset take W + W / 64 of these cycles (520 on P-256, P-224 and B-233, 650 on B-283,
-see `Masking of the blinded scalar`_). Key generation takes as long as key
-load plus the time of its rejected candidates. Signing draws k and beta by rejection, so its figure holds for the
+see `Masking of the blinded scalar`_). Key generation takes 2 cycles more than key
+load on P-256, P-224 and B-233 and 3 more on B-283, plus the time of its
+rejected candidates. Signing draws k and beta by rejection, so its figure holds for the
 test's random words. On B-233 and B-283 about half of all candidates are
 rejected, because n lies just above a power of two. ``make test-core-verify-b233`` measures a B-233 verification at
 50,396 cycles.
