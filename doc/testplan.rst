@@ -340,7 +340,10 @@ the first read of its descriptor to the write response of its record, and the
 log names the register, the bits, the cycle, the job and the word. To show
 that the watch reads live registers, the x coordinate of each job's point must
 be seen in a core register during the job. ECDH runs on B-233 only, because a
-P-256 key load and ECDH in a row would double the length of the run. The test
+P-256 key load and ECDH in a row would double the length of the run. Key
+generation and signing are not among its jobs. The register file holds their
+drawn k and d in the clear by design, so the secret core tests watch the
+scalar register and the key port registers in those two jobs instead. The test
 runs 199,524 cycles and took 74 to 80 CPU-seconds on the shared machine at a
 load of about 20 (``make test-top-key-watch``).
 
