@@ -55,7 +55,10 @@ polynomial's inverse mod x^64) bit-serially in 64 cycles, and builds its fold
 table. The ALU decodes its chunk counts and the squarer's shift controls, and
 the scalar register forms the inversion exponents p - 2 and n - 2 as the words
 pass. A binary table has no p, so 2^m goes out in its place and the scalar
-register forms 2^m - 2. The bit lengths of p (m on a binary curve) and n are
+register forms 2^m - 2. When m is a multiple of 64 (m = 64 wp, degree 128 to
+576), 2^m lies one word above the wp words that go out, so every word sent is
+zero. The borrow chain then gives 2^(64 wp) - 2, which is 2^m - 2 again, and
+the inversion needs no special case. The bit lengths of p (m on a binary curve) and n are
 kept for the routine bounds: ceil(bitlen(n) / 4) windows of n - 2 for an
 inversion mod n, and bitlen(n) bits for the joint multiplication.
 
@@ -408,7 +411,10 @@ conversions. It refuses a P with x = 0 (POINT_INVALID) before ``RtOnCurveB``,
 draws lambda as a nonzero element of degree below m, runs ``RtLadderBinary``
 and tests Z1 of kP for zero, and then makes the result affine with
 ``RtYRecovery``, which leaves z1 = 1 for the result check by ``RtOnCurveB``. A binary coordinate is range-checked against 2^m, whose words
-the copy engine forms itself because the staged table has no p. On a binary
+the copy engine forms itself because the staged table has no p. When m = 64 wp
+the 1 of 2^m falls past the copied words, so the serial compare would see a
+bound of zero. The copy engine instead marks every such coordinate as in range,
+which is exact because no value of wp words reaches 2^(64 wp). On a binary
 table n follows four elements instead of five.
 
 Every call of a secret job is made with the secret flag, so the multiplier

@@ -221,7 +221,12 @@ rows that reach its window have been added, and until the folds named by the
 fold table have been added.
 
 The fast path needs m - k3 >= 64, so that a fold always lands below its own
-digit, and m <= 64 w. It does not need the squarer's rule
+digit, and m <= 64 w. A degree of exactly 64 w (128, 192 up to 576) takes the
+same path with no special case. Its (m - 2) / 64 + 1 = w digits start at word
+w of the product and end at bit 128 w - 1, inside the 18-word accumulator.
+``make test-top-binary-full-words`` runs degrees 128 to 256 this way.
+
+The fast path does not need the squarer's rule
 3 (m - k3) >= m - 1, because the table orders any number of folds, and
 x^233 + x^159 + 1 runs on it in ``test-mul-binary``. An assertion checks both
 conditions at CfgStart, and another checks m <= 64 w - 1 for

@@ -69,6 +69,7 @@ module ipk_proto_copy
   word_count_t out_index;
   word_count_t bound_index;
   word_t power_word;
+  logic power_above;
 
   assign last_slot = slot_t'({cmd_q.words, 1'b1});
   assign pair = slot_q[SlotBits-1:1];
@@ -116,10 +117,13 @@ module ipk_proto_copy
     end
   end
 
-  // Word of 2^m that arrives with the modulus slot
+  // Word of 2^m that arrives with the modulus slot. When m fills the words exactly, 2^m lies
+  // one word above the operand and its words here are all zero, so every operand is below it.
   assign bound_index = word_count_t'(pair - 1'b1);
   assign power_word = (bound_index == word_count_t'(cmd_q.degree >> 6)) ?
       (word_t'(1) << cmd_q.degree[5:0]) : '0;
+  assign power_above = cmd_q.compare && cmd_q.power &&
+      (word_count_t'(cmd_q.degree >> 6) == cmd_q.words);
 
   assign out_word  = shifted;
   assign out_index = word_count_t'(pair - 1'b1);
@@ -192,7 +196,7 @@ module ipk_proto_copy
           end
         end
         if (write_slot && !masked_q) begin
-          less_q <= (out_word < modulus_q) || ((out_word == modulus_q) && less_q);
+          less_q <= (out_word < modulus_q) || ((out_word == modulus_q) && less_q) || power_above;
           nonzero_q <= nonzero_q || (out_word != '0);
         end
       end
