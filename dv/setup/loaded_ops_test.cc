@@ -480,9 +480,10 @@ std::vector<int> fast_polynomial(int degree) {
 // t_(i+1) = t_1 t_i - 2^d t_(i-1), and take the first b whose count over GF(2^m), with the points
 // over GF(2^d) and the factors below 1,000 divided out, leaves a prime n of the given bit lengths
 // and a cofactor of one word. m / d should be prime, because the points over every field between
-// GF(2^d) and GF(2^m) divide the count too.
+// GF(2^d) and GF(2^m) divide the count too. Without prime_order, n need only be odd, for a field
+// such as GF(2^128) where no subfield curve has a prime n of two words.
 Curve subfield_curve(const std::string &name, const std::vector<int> &terms, int sub,
-                     int min_bits, int max_bits) {
+                     int min_bits, int max_bits, bool prime_order = true) {
   const int kDegree = terms[0];
   const int kSub = sub;
   const int kSubOrder = (1 << kSub) - 1;
@@ -574,9 +575,9 @@ Curve subfield_curve(const std::string &name, const std::vector<int> &terms, int
     }
     BN_div(h.get(), nullptr, total.get(), n.get(), ctx);
     found = BN_num_bits(n.get()) >= min_bits && BN_num_bits(n.get()) <= max_bits &&
-            BN_num_bits(h.get()) <= 64 && BN_check_prime(n.get(), ctx, nullptr) == 1;
+            BN_num_bits(h.get()) <= 64 && (!prime_order || BN_check_prime(n.get(), ctx, nullptr) == 1);
   }
-  check(found, name + " has a prime order of the wanted length");
+  check(found, name + " has an order of the wanted length");
   EC_GROUP *group = EC_GROUP_new_curve_GF2m(f.get(), one.get(), b.get(), ctx);
   return with_generator(name, group, n.get(), h.get());
 }
@@ -971,6 +972,32 @@ int main(int argc, char **argv) {
     }
     sign(c);
     verify(c);
+    EC_GROUP_free(c.group);
+  }
+
+  // GF(2^128) fills its two words, so 2^m lies past them. Its subfield curves have no prime n of
+  // two words, and the jobs are the ones that need no inverse mod n.
+  if (part == "full-words") {
+    std::vector<int> terms = fast_polynomial(128);
+    check(terms.size() == 6, "an irreducible pentanomial of degree 128 on the fast path");
+    if (terms.size() != 6) {
+      std::printf("%d passed, %d failed\n", passed, failed);
+      return 1;
+    }
+    std::string name = "x^128";
+    for (size_t i = 1; terms[i] > 0; i++) name += "+x^" + std::to_string(terms[i]);
+    name += "+1 subfield";
+    Curve c = subfield_curve(name, terms, 4, 65, 128, false);
+    check(c.wp == 2 && c.wn == 2 && c.m == 128, c.name + " with two field and two order words");
+    std::printf("%s: %d field words, %d order words, cofactor %lu\n", c.name.c_str(), c.wp, c.wn,
+                BN_get_word(c.h.get()));
+    Bn k = random_below(c.n.get()), last = bn();
+    BN_copy(last.get(), c.n.get());
+    BN_sub_word(last.get(), 1);
+    uint64_t first = multiply(c, kOpPointMul, k.get());
+    uint64_t second = multiply(c, kOpPointMul, last.get());
+    check(first == second, c.name + " point multiplications of k and n - 1 take one length");
+    multiply(c, kOpEcdh, k.get());
     EC_GROUP_free(c.group);
   }
 

@@ -58,7 +58,7 @@ TESTS += test-core-loaded-ops-small test-core-loaded-ops-b233 \
   test-core-loaded-ops-cofactor test-core-loaded-ops-wide \
   test-core-loaded-ops-switch test-core-loaded-ops-chunks5-kp test-core-loaded-ops-chunks5-sign \
   test-core-loaded-ops-chunks5-compare test-core-loaded-ops-chunks5-binary \
-  test-core-loaded-ops-chunks5-mont test-core-loaded-ops-chunks9-kp
+  test-core-loaded-ops-chunks5-mont test-core-loaded-ops-chunks9-kp test-core-loaded-ops-full-words
 
 LOADED_OPS_SIM := $(BUILD)/setup/ops/Vtb_core
 
@@ -78,7 +78,8 @@ test-core-loaded-ops-small test-core-loaded-ops-b233 test-core-loaded-ops-p521 \
   test-core-loaded-ops-chunks9-ecdh test-core-loaded-ops-chunks9-sign \
   test-core-loaded-ops-chunks9-verify test-core-loaded-ops-chunks5-binary \
   test-core-loaded-ops-chunks9-binary test-core-loaded-ops-chunks5-mont \
-  test-core-loaded-ops-chunks9-compare test-core-loaded-ops-chunks9-mont: \
+  test-core-loaded-ops-chunks9-compare test-core-loaded-ops-chunks9-mont \
+  test-core-loaded-ops-full-words: \
   test-core-loaded-ops-%: $(LOADED_OPS_SIM)
 	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
