@@ -224,7 +224,8 @@ The fast path needs m - k3 >= 64, so that a fold always lands below its own
 digit, and m <= 64 w. A degree of exactly 64 w (128, 192 up to 576) takes the
 same path with no special case. Its (m - 2) / 64 + 1 = w digits start at word
 w of the product and end at bit 128 w - 1, inside the 18-word accumulator.
-``make test-top-binary-full-words`` runs degrees 128 to 256 this way.
+``make test-top-binary-full-words`` runs degrees 128 to 256 this way, and
+``make test-top-binary-full-words-wide`` (in ``make signoff``) 320 to 576.
 
 The fast path does not need the squarer's rule
 3 (m - k3) >= m - 1, because the table orders any number of folds, and

@@ -82,6 +82,7 @@ Unit tests
    "test-core-loaded-ops-chunks5-kp, -chunks5-sign, -chunks9-kp, -chunks9-ecdh, -chunks9-sign, -chunks9-verify", "One core on y^2 = x^3 + 1 over p = 6 n - 1 built in OpenSSL, p of 258 bits with n of 256 and p of 514 bits with n of 512, so the field needs one more 256-bit chunk than the order", "Point multiplications and ECDH against EC_POINT_mul, signatures through ECDSA_do_verify, OpenSSL signatures as they are and tampered", "k = n - 1, the affine compare", "passes"
    "test-core-loaded-ops-chunks5-compare, -chunks9-compare", "One core, verification on y^2 = x^3 + b over p = 1 mod 3 just above 2^256 and 2^512 (point count from Cornacchia, cofactor 3) with orders of four and eight words", "Status against ECDSA_do_verify for an OpenSSL signature with x(R) of r + n or more, as it is and with s + 1", "the projective compare with more field chunks than order chunks", "passes"
    "test-core-loaded-ops-chunks5-binary, -chunks9-binary, -chunks5-mont, -chunks9-mont", "One core on subfield curves y^2 + x y = x^3 + x^2 + b of degree 261 and 515 with orders of four and eight words, over a fast-path pentanomial and over its reciprocal, which runs in carry-less Montgomery mode", "Point multiplications by k and n - 1, ECDH, signatures through ECDSA_do_verify, OpenSSL signatures as they are and with s + 1", "both reduction paths with more field chunks than order chunks", "passes"
+   "test-core-loaded-ops-full-words", "One core on a curve y^2 + x y = x^3 + x^2 + b over GF(2^128), b in GF(2^4), over x^128 + x^7 + x^2 + x + 1, with n odd but not prime", "Point multiplications by k and n - 1 and ECDH against EC_POINT_mul, equal lengths of the two multiplications", "two binary field words, m = 64 wp, so 2^m lies past the field words", "passes"
    "test-core-loaded-ops-switch", "One core, verifications on loaded sect131r1, secp128r1, sect233k1 and secp128r2 in that order", "Status against ECDSA_do_verify after each curve change", "binary to prime and back with fewer words", "passes"
    "test-core-loaded-ops-p521", "One core, one point multiplication on loaded secp521r1", "The point against EC_POINT_mul", "nine-word prime field", "passes"
    "test-core-loaded-ops-b571", "One core, one point multiplication and a valid and a tampered verification on loaded sect571r1", "Results against OpenSSL", "nine-word binary field", "passes"
@@ -120,7 +121,8 @@ Top-level tests
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
    "test-top-key-zeroize-writer", "A KEY_GEN (slot 5, ring 0) and, in a second series, a KEY_LOAD (slot 12, ring 1) on B-233, staged while a zeroize-all sweep runs, then a second command written at a set cycle offset from the first: for the KEY_GEN a zeroize of the unused slot 31, whose sweep holds back any reservation, and a zeroize-all right after it, for the KEY_LOAD a zeroize of slot 12. Every run starts from reset with the same stimulus and bus timing. Short probe runs find the first offset at which the slot was already PENDING at the zeroize (a doubling search, then bisection), and full runs follow at the offset before it and at 0 to 4 and 40 cycles after it", "The slot read during the sweep shows GEN + 1 (not PENDING) or GEN + 2 (reservation counted), and the model's zeroize rule predicts the writer's status from that alone. The record (OK with Q, or KEY_POLICY), KEY_META against the model, VALID exactly when the writer ended OK, a following ECDSA_SIGN with the slot verified by OpenSSL against the returned Q or ending KEY_POLICY, no reservation during the first sweep, and no design assertion", "a writer held by the sweep or waiting for its reservation, and a PENDING writer in the dispatch pipe and on its core", "fails, known issue"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
-   "test-top-binary-full-words", "Point multiplications by a random k and by 1, and ECDH, on four binary curves whose degree fills their words: a Koblitz curve and a curve over GF(2^4) over the first fast-path pentanomial of degree 128, x^128 + x^7 + x^2 + x + 1, and Koblitz curves of degree 192 and 256. The counts come from the traces as in test-core-loaded-ops-chunks5-binary, n is odd but not prime, and OpenSSL checks n G = O", "Status and results against OpenSSL through the model", "two binary field words, m = 64 wp", "fails, known issue"
+   "test-top-binary-full-words", "Point multiplications by a random k and by 1, and ECDH, on four binary curves whose degree fills their words: a Koblitz curve and a curve over GF(2^4) over the first fast-path pentanomial of degree 128, x^128 + x^7 + x^2 + x + 1, and Koblitz curves of degree 192 and 256. The counts come from the traces as in test-core-loaded-ops-chunks5-binary, n is odd but not prime, and OpenSSL checks n G = O", "Status and results against OpenSSL through the model", "two binary field words, m = 64 wp", "passes"
+   "test-top-binary-full-words-wide", "The same test with +degrees, a point multiplication by a random k and ECDH on a curve of each degree 320, 384, 448, 512 and 576: Koblitz curves, and curves over GF(2^7) and GF(2^9) for 448 and 576, whose Koblitz counts leave a cofactor wider than one word", "As test-top-binary-full-words", "m = 64 wp from five to nine words", "passes, in make signoff"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
    "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "passes"
    "test-top-loaded-wide", "On loaded prime curves whose field takes more 256-bit chunks than n, built in OpenSSL at run time: y^2 = x^3 + b over p = h n - 1 with p = 2 mod 3 (supersingular, p + 1 points, h a multiple of 6) with wp 5 and wn 4, point multiplication of a point outside the order-n subgroup, ECDH and signing, then verification of OpenSSL's signature as it is and with s + 1, all with memory scalars; and y^2 = x^3 + b over p = 1 mod 3 with wp 5, wn 4 and h of 4 or less (its order from p = x^2 + 3 y^2 and checked by n G = O), the two verifications only", "Statuses and results against the model, verdicts equal to OpenSSL's, signatures accepted by OpenSSL against d G, guard words after each result block unchanged, one line a job in the log", "five field words over one chunk of n, affine compare (p of 5 n or more) and projective compare (p below 5 n), a cofactor part in the multiplied point", "passes"
@@ -469,7 +471,10 @@ test-top-loaded-curves runs every operation on seven loaded curves up to nine wo
 nine-word point multiplication in test-core-loaded-ops-chunks9-kp and another
 in test-top-dispatch-idle. The other nine-word parts of test-core-loaded-ops
 check the case of more field chunks than order chunks that the five-word parts
-check in CI.
+check in CI. test-top-binary-full-words-wide runs the ten ladders of five to
+nine words of binary fields of degree 320 to 576 (under 140 CPU-seconds), while CI
+keeps degrees 128 to 256 in test-top-binary-full-words and
+test-core-loaded-ops-full-words.
 
 .. csv-table:: Tests in make signoff, and the sweeps that make test runs reduced
    :header: "Test", "make test", "make signoff", "Cycles, last result"
@@ -491,6 +496,7 @@ check in CI.
    "test-top-random-mix", "16 jobs", "48 jobs (test-top-random-mix-full)", "1,734,409 for 48 jobs, passes with 16"
    "test-core-loaded-ops-chunks9-ecdh, -sign, -verify, -binary, -compare, -mont", "", "in full", "pass with coverage counters, 69 to 114 CPU-seconds each without them"
    "test-core-loaded-ops-p521, -b571", "", "in full", ""
+   "test-top-binary-full-words-wide", "", "in full", "418,866, passes"
    "formal-keyind-reach, formal-keyind-planted", "", "the reach and leak tasks of the key-independence miter", ""
 
 The cycle counts come from the last line of each test's log. The top-level
@@ -741,10 +747,8 @@ points it aims at, status_curve_invalid twice and the others once. With
 them it took 133.6 CPU-seconds, and without them 76.8 (95.9 to 127.4 in three
 runs of the longer order, as the load of the machine changed).
 
-No job reaches two binary field words. The only degree of two words is 128,
-and test-top-binary-full-words finds that the engine ends every job on a
-binary field of degree 128, 192 or 256 with POINT_INVALID, even a multiplication of
-G by 1, where OpenSSL and the model expect a point (see the known issues).
+No job here reaches two binary field words. The only degree of two words is
+128, which test-top-binary-full-words runs in ``make test``.
 
 The CPU seconds are user and system time of one instrumented run each on the
 shared machine, which was heavily loaded. test-top-cover-words is over the

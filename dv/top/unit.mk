@@ -112,8 +112,11 @@ TOP_TESTS += test-top-key-zeroize-writer:key-zeroize-writer:167
 TOP_TESTS += test-top-cover-words:cover-words:164
 # One job for each cover point that the rest of make test leaves to make signoff
 TOP_TESTS += test-top-cover-points:cover-points:167
-# Point multiplications and ECDH on binary fields of degree 128 and 192, which fill their words
+# Point multiplications and ECDH on binary fields of degree 128, 192 and 256, which fill their words
 TOP_TESTS += test-top-binary-full-words:binary-full-words:168
+# The same on curves of degree 320 to 576, each a ladder of up to about 640 slots
+TOP_TESTS += test-top-binary-full-words-wide:binary-full-words:169
+TOP_ARGS_test-top-binary-full-words-wide := +degrees=320:384:448:512:576
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
@@ -141,6 +144,8 @@ TOP_LONG += test-top-loaded-curves test-top-kp test-top-sign test-top-ecdh test-
 TOP_LONG += test-top-verify-cofactor test-top-sign-redraw test-top-random-mix-full
 # Two binary verifications of 134,000 and 167,000 cycles, 81 CPU-seconds with coverage counters
 TOP_LONG += test-top-cover-words
+# Ten binary ladders of five to nine words (degree 320 to 576)
+TOP_LONG += test-top-binary-full-words-wide
 TOP_SIGNOFF := $(TOP_LONG) $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 # Cover points, bound into this model only, and no counters in the four cores (dv/cover/top.vlt)
