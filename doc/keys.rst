@@ -77,6 +77,10 @@ when the write of Q fails or the job is discarded. The wipe names the writer's
 core, and it is ignored once the slot has been zeroized or taken by another
 writer.
 
+A reservation is never refused for a slot that is empty when it is taken, so
+a writer whose reservation waited through a zeroize and its sweep gets the
+empty slot once the sweep ends. An assertion checks this.
+
 The reservation rule here is the one the slot itself enforces. A writer for a
 slot that is pending for its own context is never sent by the scheduler, which
 holds it until the slot is no longer pending. Keys are matched on the curve ID
@@ -120,10 +124,16 @@ Key material
 ------------
 
 The metadata outputs are built field by field from the state registers, and
-no state register holds key bits. The assertions at the end of the module
-check that a core port carries nonzero data only with its own answer, that a
-refused or stale answer has zero data, and that the RAM is written with
-nonzero data only by a permitted core write.
+no state register holds key bits. A key word read for a core passes through
+two registers: the RAM's own read register, which keeps it until the next
+read of the RAM, and the answer register, which holds it only in the cycle of
+its answer and is zero in every other cycle. The answer register is reloaded
+every cycle, with zero when no read answer is due, so a key word never waits
+there for the next request. The assertions at the end of the module check that
+a core port carries nonzero data only with its own answer, that the answer
+register is zero whenever no answer is valid, that a refused or stale answer
+has zero data, and that the RAM is written with nonzero data only by a
+permitted core write.
 
 Verification
 ------------

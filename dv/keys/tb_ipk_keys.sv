@@ -244,6 +244,7 @@ module tb_ipk_keys;
         end
         if (!rsp_valid[core]) check(rsp[core].data == '0, "no key data without an answer");
       end
+      if (!u_dut.answer_valid) check(u_dut.answer.data == '0, "answer register cleared between answers");
       check(grant_valid == grant_pipe.valid, "grant timing");
       if (grant_valid && grant_pipe.valid) begin
         check(
@@ -549,6 +550,37 @@ module tb_ipk_keys;
     check(answer.stale && answer.denied && answer.data == '0, "read after zeroize is stale");
     check(cycle - start >= 16, "request waits for the slot sweep");
     check(!sweep, "slot sweep over");
+
+    // A reservation raised while its own slot is swept after a zeroize waits, stays on the port
+    // unchanged, and is granted the empty slot when the sweep ends
+    reserve_slot(make_reserve(10, 6, CurveP256, 2'b01, 1), granted, generation);
+    write_key(1, 10, 6, 1'b1, 50);
+    @(negedge clk);
+    check(meta[10].valid, "slot 10 committed before its zeroize");
+    generation = meta[10].generation;
+    zeroize_directed = 1'b1;
+    zeroize_directed_cmd.all = 1'b0;
+    zeroize_directed_cmd.slot = 10;
+    @(negedge clk);
+    zeroize_directed = 1'b0;
+    reserve <= make_reserve(10, 7, CurveB233, 2'b10, 2);
+    reserve_valid <= 1'b1;
+    #1;
+    check(!reserve_ready && sweep && !meta[10].valid && !meta[10].pending,
+          "reservation waits while its slot is swept");
+    start = cycle;
+    do @(posedge clk); while (!reserve_ready);
+    reserve_valid <= 1'b0;
+    check(cycle - start >= 15 && !sweep, $sformatf(
+          "reservation taken after the sweep of its slot (%0d cycles)", cycle - start));
+    @(posedge clk);
+    check(grant_valid && !grant_denied && grant_generation == generation + 8'd2,
+          "reservation after the sweep granted the empty slot");
+    @(negedge clk);
+    check(meta[10].pending && meta[10].owner == 4'd7 && meta[10].curve == CurveB233,
+          "slot 10 pending for the writer that waited");
+    write_key(2, 10, 7, 1'b1, 51);
+    read_key(0, 10, 7, CurveB233, 2'b10, meta[10].generation, 0);
 
     // Zeroize before each word of a read: that word and the rest are stale
     for (int cut = 0; cut < 9; cut++) begin

@@ -285,10 +285,11 @@ module ipk_keys
         pipe_stale  <= request.op == KeyRead && read_stale;
       end
 
+      // Key data stays only for the cycle of its answer
       answer_valid <= pipe_valid;
+      answer.data  <= pipe_valid && pipe_read ? ram_rdata : '0;
       if (pipe_valid) begin
         answer_core   <= pipe_core;
-        answer.data   <= pipe_read ? ram_rdata : '0;
         answer.denied <= pipe_denied;
         answer.stale  <= pipe_stale;
       end
@@ -331,12 +332,20 @@ module ipk_keys
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    answer_valid && (answer.denied || answer.stale) |-> answer.data == '0)
   else $error("denied key answer carries data");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !answer_valid |-> answer.data == '0)
+  else $error("key data kept after its answer");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ram_enable && ram_write && ram_wdata != '0 |-> take_core && write_ok && !sweep_write)
   else $error("key RAM written outside a permitted write");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sweep_busy |-> !reserve_ready_o && req_ready_o == '0)
   else $error("key request taken during a sweep");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_reserve && !reserve_i.wipe &&
+                   !reserve_slot.valid && !reserve_slot.pending && !zeroize_hit[reserve_i.slot] |=>
+                   grant_valid_o && !grant_denied_o && state[$past(
+      reserve_i.slot
+  )].pending)
+  else $error("reservation of an empty slot not granted");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(req_ready_o))
   else $error("more than one key request taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
