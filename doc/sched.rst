@@ -166,7 +166,10 @@ that writer's core waits for it. A writer whose request is taken in the
 zeroize cycle or earlier has made the slot pending and gets a kill with
 KEY_POLICY, and its slot is wiped after its done as for any other failed
 writer. The scan does not hand over a job whose slot is cleared in that cycle,
-and from the next cycle the sweep holds it.
+and from the next cycle the sweep holds it. An assertion in ``ipk_sched.sv``
+checks that a zeroize leaves a staged writer whose request ipk_keys has not
+taken staged, unkilled and with its status unchanged, and one in
+``ipk_keys.sv`` checks that a reservation of an empty slot is always granted.
 
 An abort or discard of a job that a pipe holds also gives it a kill rather
 than finishing its entry, because the pipe is by then committed to dispatching
@@ -240,7 +243,9 @@ generation whose reservation the key store holds back (a sweep of another slot
 in the cycle the dispatcher takes it in the unit test with the real key store)
 when a zeroize of its slot, and in a second round of all slots, arrives (it
 must be dispatched after the sweep, complete with OK and leave its slot
-valid), a zeroize while a reader of the slot is in the front end behind a key
+valid), the same with the writer's request held behind the completion
+writer's wipe of a failed key load's slot (testbench key store only), a
+zeroize while a reader of the slot is in the front end behind a key
 generation of that slot staged in its ring (the reader ends with KEY_POLICY,
 and the key generation runs after the sweep and leaves its slot valid), the
 start gap of saturated cores,

@@ -1957,6 +1957,52 @@ module tb_sched;
     end
     stream_slot = -1;
 
+`ifndef IPK_SCHED_REAL_UNITS
+    $display("phase: zeroize of a key writer whose reservation waits behind a slot wipe");
+    for (int round = 0; round < 2; round++) begin
+      stream_slot = 20;
+      slot_log.delete();
+      sweep_seen = 1'b0;
+      sweep_end = 0;
+      // A key load of slot 9 that fails on its core leaves a wipe on the key port, and the key
+      // store model holds it there
+      submit(13, OpKeyLoad, CurveP256, 1'b0, 9, StatusScalarInvalid);
+      for (int wait_cycles = 0; wait_cycles < 2000 && !key_meta[9].pending; wait_cycles++)
+        @(negedge clk);
+      reserve_stall = 1'b1;
+      for (int wait_cycles = 0; wait_cycles < 4000 && !(key_reserve_valid && key_reserve.wipe);
+           wait_cycles++)
+        @(negedge clk);
+      check(key_reserve_valid && key_reserve.wipe && key_reserve.slot == 5'd9,
+            $sformatf("round %0d: wipe of slot 9 waiting on the key port", round));
+      submit(12, OpKeyGen, CurveP256, 1'b0, 20);
+      for (int wait_cycles = 0; wait_cycles < 2000 && dut.u_dispatch.rs_state_q != 2'd1;
+           wait_cycles++)
+        @(negedge clk);
+      repeat (3) @(negedge clk);
+      check(dut.u_dispatch.rs_state_q == 2'd1 && key_reserve_valid && key_reserve.wipe, $sformatf(
+            "round %0d: writer's reservation waiting behind the wipe when its slot is zeroized",
+            round));
+      key_zeroize = '{all: 1'(round), slot: 5'd20};
+      key_zeroize_valid = 1'b1;
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (round == 1 || slot == 20) clear_slot(slot);
+      end
+      @(negedge clk);
+      key_zeroize_valid = 1'b0;
+      key_sweep = 1'b1;
+      repeat (300) @(negedge clk);
+      check(dut.entry_state_q[dut.u_dispatch.rs_entry_q] == 3'd2 && dut.u_dispatch.rs_state_q == 2'd1,
+            $sformatf("round %0d: writer still staged with its reservation open", round));
+      key_sweep = 1'b0;
+      reserve_stall = 1'b0;
+      check_writer_after_sweep("writer reservation behind a wipe", 20, round);
+      check(!key_meta[9].valid && !key_meta[9].pending, $sformatf(
+            "round %0d: slot 9 of the failed key load left empty", round));
+    end
+    stream_slot = -1;
+`endif
+
     $display("phase: zeroize with a key reader still in the front end behind a writer of its slot");
     begin
       min_run = 3000;

@@ -690,6 +690,17 @@ module ipk_sched
                      staged_entry == entry_t'(entry) && discard_event[front_job.ring] |=>
                      entry_discard_q[entry] && entry_state_q[entry] == EnDone)
     else $error("job handed over in the cycle of its ring's discard not discarded");
+
+    // A writer whose reservation ipk_keys has not taken outlives a zeroize of its slot
+    assert property (@(posedge clk_i) disable iff (!rst_ni) zeroize_hit[entry] &&
+                     !abort_hit[entry] && !discard_hit[entry] && !entry_kill_q[entry] &&
+                     entry_state_q[entry] == EnStaged && entry_job_q[entry].writer &&
+                     !entry_job_q[entry].reserved && !ds_reserve_taken[entry] |=>
+                     entry_state_q[entry] == EnStaged && !entry_kill_q[entry] &&
+                     entry_job_q[entry].status == $past(
+        entry_job_q[entry].status
+    ))
+    else $error("zeroize ended a writer whose slot was not yet pending for it");
   end
 `endif
 
