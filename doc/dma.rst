@@ -10,9 +10,10 @@ never cross a 4 KiB boundary, and issues one burst a cycle.
 
 The read engine has eight slots, and a burst takes a slot when its address is
 issued. The slot number is the burst's ARID, so the interconnect may return
-bursts in any order AXI4 allows. Every slot owns a 16-word row of a 128 x 64
-two-port buffer (``ipk_ram_2p``), and beats are written into the row of their
-RID as they arrive. The buffer is drained in slot order, so each command's data
+bursts in any order AXI4 allows. Every slot owns a 16-word row of a 129 x 64
+two-port buffer (``ipk_ram_2p``, the same 256-row macro as 128 x 64), and beats
+are written into the row of their RID as they arrive. The extra row stays zero
+(see `Clearing read data`_). The buffer is drained in slot order, so each command's data
 reaches the client in order and commands finish in the order they were given.
 Because the row is reserved before the address goes out, ``m_axi_rready`` is
 always high and a slow client never stalls the interconnect.
@@ -109,6 +110,41 @@ sticky from the first failing beat to the last beat of the command, so the
 client only needs to look at the last beat. ``error_addr`` names the burst that
 failed first, which is what the error capture registers report.
 
+Clearing read data
+------------------
+
+Operands can be secret scalars, so a word is not left in the read path after
+the client has taken it. Three places hold read words, and each is cleared
+as follows.
+
+.. csv-table:: Read words after they have been taken
+   :header: "Place", "Cleared", "Delay"
+   :widths: 22, 50, 28
+
+   "Output queue (4 entries, flip-flops)", "The entry's data is zeroed when the client takes it", "None"
+   "Buffer read register (``u_buffer.read_data_o``)", "The first cycle with no drain reads the zero row", "One cycle after the last drain"
+   "Buffer rows", "A drained row is zeroed one word a cycle in cycles without an R beat, in slot order", "Up to 16 quiet cycles a row"
+
+The buffer RAM has one write port and one read port, and at one beat a cycle
+both are in use, the write port by R beats and the read port by the drain.
+A drained word therefore cannot be cleared as it leaves without a third port.
+We zero drained rows through the write port whenever no R beat arrives, and
+the eight rows take at most 128 quiet cycles. If every row is in use or
+waiting to be zeroed, the next burst takes the oldest waiting row as it is,
+because its beats overwrite the row and the row is zeroed after its next
+drain. Allocation therefore never waits for the scrub, and the read path keeps
+its rate and latency. Under a long unbroken stream of R beats a drained word
+can stay in its row until a later burst overwrites it or the stream pauses.
+Reset marks all eight rows, because the RAM keeps its contents through reset,
+and writes the zero row in the first cycle after reset, before any AR can be
+issued.
+
+test-dma checks after each phase that, once the bus has been quiet for 136
+cycles, every buffer row, the read register and every output entry is zero.
+The assertions of ``ipk_dma_rd`` check that rows waiting for the scrub never
+overlap rows in use, that an output entry holds zero data once taken, and that
+a read of the zero row returns zero.
+
 Throughput
 ----------
 
@@ -116,7 +152,8 @@ The splitter produces one burst a cycle, and an address issues while fewer than
 eight read slots are in use, whatever the state of earlier commands. A
 128-word aligned read therefore issues its eight ARs on eight consecutive
 cycles when ARREADY stays high, and a series of short reads keeps eight bursts
-outstanding. test-dma checks both. A read beat passes through the buffer, a
+outstanding. test-dma checks both, and checks that a 128-word read reaches
+the client in 128 consecutive cycles when R and the client never stall. A read beat passes through the buffer, a
 read register and the output queue, so it reaches the client three cycles
 after it is taken from the bus, and the path runs at one beat a cycle.
 

@@ -273,6 +273,7 @@ module tb_ipk_dma;
   int unsigned rvalid_percent = 70;
   int unsigned bvalid_percent = 70;
   int unsigned latency_min = 2;
+  bit r_in_order = 1'b0;
   int unsigned latency_span = 30;
 
   // Words of the next command issued before its window shrinks
@@ -334,12 +335,30 @@ module tb_ipk_dma;
 
   // Read data checker
   int unsigned reads_done = 0;
+  longint unsigned rd_beat_cycles[$];
+  longint unsigned r_beat_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && rvalid && rready) r_beat_cycles.push_back(cycle);
+  end
+
+  // Longest wait of the n-th word delivered behind the n-th beat taken from R. With R in order
+  // and the client always ready, the documented three-cycle path gives 3 for every word.
+  function automatic longint unsigned delivery_lag();
+    longint unsigned lag = 0;
+    if (r_beat_cycles.size() != rd_beat_cycles.size()) return 64'hffff;
+    foreach (rd_beat_cycles[i]) begin
+      if (rd_beat_cycles[i] - r_beat_cycles[i] > lag) lag = rd_beat_cycles[i] - r_beat_cycles[i];
+    end
+    return lag;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_data_ready <= 1'b0;
     end else begin
       if (rd_data_valid && rd_data_ready) begin
+        rd_beat_cycles.push_back(cycle);
         if (expected_reads.size() == 0) begin
           check(1'b0, "read beat with no command outstanding");
         end else begin
@@ -584,7 +603,7 @@ module tb_ipk_dma;
           if (read_bursts[i].due <= cycle) eligible.push_back(i);
         end
         if (eligible.size() > 0 && chance(rvalid_percent)) begin
-          automatic int choice = eligible[pick(eligible.size())];
+          automatic int choice = r_in_order ? eligible[0] : eligible[pick(eligible.size())];
           automatic read_burst_t burst = read_bursts[choice];
           automatic longint unsigned addr = burst.addr + 8 * longint'(burst.sent);
           r_pick = choice;
@@ -753,6 +772,24 @@ module tb_ipk_dma;
     $display("%s: done at cycle %0d, %0d failed so far", phase, cycle, failed);
   endtask
 
+  // Once the bus has been quiet long enough to scrub all eight rows, no word that was read
+  // remains in the read buffer, its read register or the output queue
+  task automatic check_scrubbed(string phase);
+    int unsigned dirty_words;
+    repeat (8 * 16 + 8) @(posedge clk);
+    dirty_words = 0;
+    for (int row = 0; row < 8 * 16 + 1; row++) begin
+      dirty_words += int'(u_dut.u_rd.u_buffer.storage[row] != '0);
+    end
+    check(dirty_words == 0, $sformatf("%s: %0d read buffer words left after the scrub", phase,
+                                      dirty_words));
+    check(u_dut.u_rd.u_buffer.read_data_o == '0, {phase, ": read buffer register cleared"});
+    for (int entry = 0; entry < 4; entry++) begin
+      check(u_dut.u_rd.out_entry[entry].data == '0, $sformatf(
+            "%s: output entry %0d cleared after it was taken", phase, entry));
+    end
+  endtask
+
   task automatic wait_for_valid(bit write);
     longint unsigned start = cycle;
     while (!(write ? awvalid : arvalid) && cycle - start < 1000) @(posedge clk);
@@ -823,6 +860,7 @@ module tb_ipk_dma;
     write_queue.push_back(make_command(15, 0, 3, 4));
     write_queue.push_back(make_command(1, window_size[1] / 2, 0, 5));
     wait_idle("window edges");
+    check_scrubbed("window edges");
 
     // Bus errors on the first beat and on the last beat only
     read_queue.push_back(make_command(2, 64'h540, 8, 1));
@@ -850,11 +888,37 @@ module tb_ipk_dma;
           "eighth address issued before the first beat returns");
     max_outstanding_reads = 0;
     ar_cycles.delete();
+    rd_ready_percent = 100;
+    r_in_order = 1'b1;
+    repeat (2) @(posedge clk);
+    rd_beat_cycles.delete();
+    r_beat_cycles.delete();
     read_queue.push_back(make_command(5, 64'h2000, 128, 3));
     wait_idle("one long read");
     check(max_outstanding_reads == MaxOutstanding, "long read reaches eight outstanding");
     check(ar_cycles.size() == 8 && ar_cycles[7] - ar_cycles[0] == 7,
           "long read issues eight bursts back to back");
+    check(rd_beat_cycles.size() == 128 && delivery_lag() <= 3, $sformatf(
+          "long read delivers each word 3 cycles after its beat (%0d words, lag %0d)",
+          rd_beat_cycles.size(), delivery_lag()));
+    check_scrubbed("one long read");
+
+    // Back-to-back long reads keep the R channel busy, so rows are given up to new bursts
+    // unscrubbed, and the data rate must not drop
+    latency_min = 2;
+    latency_span = 1;
+    rd_beat_cycles.delete();
+    r_beat_cycles.delete();
+    for (int i = 0; i < 4; i++) read_queue.push_back(make_command(5, 64'h4000 + 64'h400 * i, 128, i));
+    wait_idle("long reads back to back");
+    check(rd_beat_cycles.size() == 512 && delivery_lag() <= 3, $sformatf(
+          "back-to-back long reads deliver each word 3 cycles after its beat (%0d words, lag %0d)",
+          rd_beat_cycles.size(), delivery_lag()));
+    $display("long reads back to back: %0d words delivered in %0d cycles, R busy in %0d of them",
+             rd_beat_cycles.size(), rd_beat_cycles[$] - rd_beat_cycles[0] + 1, r_beat_cycles.size());
+    check_scrubbed("long reads back to back");
+    rd_ready_percent = 70;
+    r_in_order = 1'b0;
 
     // A window that shrinks under a running command stops it at the next burst
     arready_percent = 0;
@@ -891,6 +955,7 @@ module tb_ipk_dma;
       write_queue.push_back(random_command(1'b1));
     end
     wait_idle("random traffic");
+    check_scrubbed("random traffic");
     $display("random traffic: %0d reads, %0d writes, max %0d reads outstanding", reads_done,
              writes_done, max_outstanding_reads);
 
@@ -923,6 +988,7 @@ module tb_ipk_dma;
       write_queue.push_back(random_command(1'b1));
     end
     wait_idle("after reset");
+    check_scrubbed("after reset");
 
     $display("%0d reads, %0d writes checked", reads_done, writes_done);
     $finish;

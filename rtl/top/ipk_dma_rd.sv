@@ -2,7 +2,9 @@
 // Each burst takes one of eight slots, and the slot index is its AXI ID, so the
 // interconnect may return bursts out of order. Beats land in the slot's 16-word row of a
 // two-port buffer, and the buffer is drained in slot order, so every command's data leaves
-// in order. Buffer space is held from address issue, so R is always accepted.
+// in order. Buffer space is held from address issue, so R is always accepted. Words that
+// have left are scrubbed: drained rows are zeroed in cycles without an R beat, the RAM's
+// read register is reloaded from a zero row, and an output entry is zeroed when taken.
 module ipk_dma_rd
   import ipk_pkg::*;
 #(
@@ -40,6 +42,10 @@ module ipk_dma_rd
   localparam int unsigned CountBits = BeatBits + 1;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
+  localparam int unsigned OutPtrBits = $clog2(OutDepth);
+  localparam int unsigned BufferRows = Slots * DmaBurstBeats;
+  localparam int unsigned BufferAddrBits = $clog2(BufferRows + 1);
+  localparam int unsigned ZeroRow = BufferRows;
 
   typedef struct packed {
     axi_addr_t             addr;
@@ -50,7 +56,6 @@ module ipk_dma_rd
   } slot_t;
 
   logic active;
-  logic unused_out_ready;
   logic unused_rresp_low;
 
   assign unused_rresp_low = m_axi_rresp[0];
@@ -176,23 +181,94 @@ module ipk_dma_rd
     end
   end
 
-  // Beat buffer, one 16-word row per slot
+  // Scrub of drained rows. Rows from clear_ptr up to head_ptr have been drained and are zeroed
+  // one word a cycle while the write port has no R beat. When allocation reaches the oldest of
+  // them first, that row is given up, because its new burst overwrites it and the row is
+  // scrubbed again after its next drain. Reset marks every row, as the RAM keeps its contents.
+  logic [SlotBits-1:0] clear_ptr;
+  logic [BeatBits-1:0] clear_word;
+  logic [SlotBits:0] dirty;
+  logic zero_row_written;
+  logic give_up;
+  logic clear_write;
+  logic clear_row_done;
+
+  assign give_up = allocate && dirty != '0 && used + dirty == (SlotBits + 1)'(Slots);
+  assign clear_write = active && dirty != '0 && !beat && !give_up;
+  assign clear_row_done = clear_write && clear_word == BeatBits'(DmaBurstBeats - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_ptr <= '0;
+      clear_word <= '0;
+      dirty <= (SlotBits + 1)'(Slots);
+      zero_row_written <= 1'b0;
+    end else begin
+      zero_row_written <= 1'b1;
+      if (give_up || clear_row_done) begin
+        clear_ptr  <= clear_ptr + 1'b1;
+        clear_word <= '0;
+      end else if (clear_write) begin
+        clear_word <= clear_word + 1'b1;
+      end
+      dirty <= dirty + (SlotBits + 1)'(drain && drain_final) -
+          (SlotBits + 1)'(give_up || clear_row_done);
+    end
+  end
+
+  // Beat buffer, one 16-word row per slot and one row that stays zero
+  logic buffer_write;
+  logic [BufferAddrBits-1:0] buffer_write_addr;
+  word_t buffer_write_data;
+  logic [BufferAddrBits-1:0] buffer_read_addr;
+  logic buffer_read;
+  logic zero_read;
+  logic read_live;
   word_t buffer_rdata;
 
+  always_comb begin
+    buffer_write = 1'b1;
+    buffer_write_addr = BufferAddrBits'({beat_slot, received[beat_slot][BeatBits-1:0]});
+    buffer_write_data = m_axi_rdata;
+    if (!zero_row_written) begin
+      buffer_write_addr = BufferAddrBits'(ZeroRow);
+      buffer_write_data = '0;
+    end else if (!beat) begin
+      buffer_write = clear_write;
+      buffer_write_addr = BufferAddrBits'({clear_ptr, clear_word});
+      buffer_write_data = '0;
+    end
+  end
+
+  // The read register keeps the last word read, so the first cycle without a drain reads the
+  // zero row into it
+  assign buffer_read = drain && !head.bounds;
+  assign zero_read = read_live && !buffer_read;
+  assign buffer_read_addr = zero_read ? BufferAddrBits'(ZeroRow) :
+      BufferAddrBits'({head_ptr, drain_beat});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_live <= 1'b0;
+    end else begin
+      read_live <= buffer_read;
+    end
+  end
+
   ipk_ram_2p #(
-      .Depth(Slots * DmaBurstBeats),
+      .Depth(BufferRows + 1),
       .Width(WordBits)
   ) u_buffer (
       .clk_i         (clk_i),
-      .write_enable_i(beat),
-      .write_addr_i  ({beat_slot, received[beat_slot][BeatBits-1:0]}),
-      .write_data_i  (m_axi_rdata),
-      .read_enable_i (drain && !head.bounds),
-      .read_addr_i   ({head_ptr, drain_beat}),
+      .write_enable_i(buffer_write),
+      .write_addr_i  (buffer_write_addr),
+      .write_data_i  (buffer_write_data),
+      .read_enable_i (buffer_read || zero_read),
+      .read_addr_i   (buffer_read_addr),
       .read_data_o   (buffer_rdata)
   );
 
-  // Read pipeline and output queue
+  // Read pipeline
   rd_data_t pipe_data;
   rd_data_t out_data;
 
@@ -217,21 +293,37 @@ module ipk_dma_rd
     out_data.data = pipe_data.bounds ? '0 : buffer_rdata;
   end
 
-  ipk_fifo #(
-      .entry_t(rd_data_t),
-      .Depth  (OutDepth)
-  ) u_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(pipe_valid),
-      .push_ready_o(unused_out_ready),
-      .push_data_i (out_data),
-      .pop_valid_o (data_valid_o),
-      .pop_ready_i (data_ready_i),
-      .pop_data_o  (data_o),
-      .count_o     (out_count)
-  );
+  // Output queue. The credit check above keeps a push off a full queue, and an entry's data
+  // is zeroed as it is taken.
+  rd_data_t out_entry[OutDepth];
+  logic [OutPtrBits-1:0] out_read_ptr;
+  logic [OutPtrBits-1:0] out_write_ptr;
+  logic out_pop;
+
+  assign data_valid_o = out_count != '0;
+  assign data_o = out_entry[out_read_ptr];
+  assign out_pop = data_valid_o && data_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < OutDepth; entry++) begin
+        out_entry[entry] <= '0;
+      end
+      out_read_ptr <= '0;
+      out_write_ptr <= '0;
+      out_count <= '0;
+    end else begin
+      if (out_pop) begin
+        out_entry[out_read_ptr].data <= '0;
+        out_read_ptr <= out_read_ptr + 1'b1;
+      end
+      if (pipe_valid) begin
+        out_entry[out_write_ptr] <= out_data;
+        out_write_ptr <= out_write_ptr + 1'b1;
+      end
+      out_count <= out_count + OutCountBits'(pipe_valid) - OutCountBits'(out_pop);
+    end
+  end
 
 `ifndef SYNTHESIS
   logic [SlotBits-1:0] beat_offset;
@@ -249,6 +341,34 @@ module ipk_dma_rd
   else $error("dma read slots overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid |-> out_count < OutCountBits'(OutDepth))
   else $error("dma read output queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_o && !data_ready_i |=>
+                   data_valid_o && $stable(
+      data_o
+  ))
+  else $error("dma read data changed while stalled");
+
+  // Scrub bookkeeping: drained rows lie behind the head and never overlap rows in use
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   {1'b0, used} + {1'b0, dirty} <= (SlotBits + 2)'(Slots) &&
+                   SlotBits'(clear_ptr + dirty[SlotBits-1:0]) == head_ptr)
+  else $error("dma read scrub rows overlap rows in use");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_write && !beat |-> !buffer_read ||
+                   buffer_write_addr[BufferAddrBits-1:BeatBits] != {1'b0, head_ptr})
+  else $error("dma read scrub writes the row being drained");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat |->
+                   {1'b0, SlotBits'(beat_slot - clear_ptr)} >= dirty)
+  else $error("dma read beat lands in a row waiting for its scrub");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(zero_read) |-> buffer_rdata == '0)
+  else $error("dma read zero row is not zero");
+
+  // Output entries that hold no word hold zeros
+  for (genvar entry = 0; entry < OutDepth; entry++) begin : g_out_checks
+    logic [OutPtrBits-1:0] offset;
+    assign offset = OutPtrBits'(entry) - out_read_ptr;
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     OutCountBits'(offset) >= out_count |-> out_entry[entry].data == '0)
+    else $error("dma read output entry %0d keeps a word that was taken", entry);
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid && !m_axi_arready
                    |=> m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache, m_axi_arprot}
