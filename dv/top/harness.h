@@ -234,6 +234,20 @@ class Harness {
 
   Top& top() { return *top_; }
   VerilatedContext& context() { return context_; }
+
+  // A fault test turns off the assertions that an injected upset trips, but leaves the cover
+  // directives counting, so that the records of its faulted jobs reach the cover points.
+  void checks_on(bool on) {
+    const auto types = static_cast<VerilatedAssertType_t>(0xff);
+    const auto directives = static_cast<VerilatedAssertDirectiveType_t>(
+        static_cast<VerilatedAssertDirectiveType_t>(VerilatedAssertDirectiveType::DIRECTIVE_TYPE_ASSERT) |
+        static_cast<VerilatedAssertDirectiveType_t>(VerilatedAssertDirectiveType::DIRECTIVE_TYPE_ASSUME));
+    if (on) {
+      context_.assertOnSet(types, directives);
+    } else {
+      context_.assertOnClear(types, directives);
+    }
+  }
   uint64_t cycle() const { return cycle_; }
   uint64_t seed() const { return seed_; }
 

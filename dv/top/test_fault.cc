@@ -56,7 +56,7 @@ class FaultBench {
   }
   void disarm() {
     armed_ = false;
-    bench.h.context().assertOn(true);
+    bench.h.checks_on(true);
   }
   bool flipped() const { return flipped_; }
 
@@ -96,7 +96,7 @@ class FaultBench {
     if (!armed_ || !target_ || flipped_ || bench.h.cycle() + 1 < flip_at_) return;
     armed_ = false;
     if (!cores.busy(core_)) return;
-    bench.h.context().assertOn(false);
+    bench.h.checks_on(false);
     target_.flip(element_, bit_);
     flipped_ = true;
   }

@@ -73,14 +73,14 @@ int test_fault_record(int argc, char** argv, const Options& options) {
   // The flip breaks the counter's parity on purpose, so the design's assertions are off until
   // the core has stopped
   irq.clear();
-  h.context().assertOn(false);
+  h.checks_on(false);
   counter.flip(0, 0);
   JobEntry& entry = engine.jobs[job];
   entry.prediction.status = Status::kFault;
   entry.prediction.also.clear();
   h.wait_until([&] { return h.read(IPK_RING(kRing) + IPK_RING_CQ_TAIL) != before; }, 200000,
                "record of the faulted job");
-  h.context().assertOn(true);
+  h.checks_on(true);
   engine.collect(kRing);
   checker.check(entry.done && entry.record.status == IPK_STATUS_FAULT && entry.record.result_words == 0,
                 "record written with FAULT and RESULT_WORDS 0");
