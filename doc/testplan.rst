@@ -355,8 +355,12 @@ load of about 20 (``make test-top-key-watch``).
 With the scalar masked as it leaves the staging RAM or the key port, no
 register of the cores holds a watched word. The test still fails on four
 registers outside the cores, ahead of that point: the read buffer of
-``ipk_dma`` keeps the words of the scalar it fetched until they are
-overwritten, and ``u_keys.answer`` keeps the last key word read from a slot.
+``ipk_dma`` and its output queue, and ``u_keys.answer``. Each now holds a word
+only while it passes (24, 24, 258 and 8 word-cycles in the run of seed 157,
+against 2,976,986 in the buffer when drained rows were not scrubbed), but the
+test fails on any cycle in which a register holds a watched word, so it can
+pass only when the bus manager carries secret words masked, which is not
+built.
 Before the masking, every core also held k in s0 (register-file entry 28) and,
 for a few cycles, in the data register of register-file read port 0, the copy
 engine's ``previous_q`` and the key path's ``key_word_q``. The known issue
