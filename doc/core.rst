@@ -815,10 +815,10 @@ point and key of one operation on one curve, with the rng port always valid.
    :header: "Curve", "Ladder slots", "Point multiplication", "ECDH", "Key load", "Signing"
    :widths: 10, 10, 16, 12, 12, 12
 
-   "P-256", "448", "148,816", "148,811", "148,677", "156,263"
-   "P-224", "416", "138,080", "138,075", "137,941", "144,647"
-   "B-233", "426", "25,746", "25,741", "25,669", "32,795"
-   "B-283", "539", "57,159", "57,153", "57,025", "67,666"
+   "P-256", "448", "148,816", "148,811", "148,677", "156,269"
+   "P-224", "416", "138,080", "138,075", "137,941", "144,653"
+   "B-233", "426", "25,746", "25,741", "25,669", "32,801"
+   "B-283", "539", "57,159", "57,153", "57,025", "67,673"
 
 ECDH with its key in a slot takes 9 cycles more than with the key from memory
 (12 on B-283). The masked pass of the scalar register and
