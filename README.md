@@ -30,9 +30,9 @@ identical scalar-multiplication cores run the jobs. The block has one clock
 The specification of everything seen at the ports and registers is
 `doc/interface.rst`, and software uses `include/ipk_regs.h`. The unit
 documents are in `doc/`: multiplier, ALU and register file, microcode,
-core, staging, scheduler, host, DMA, key slots and entropy. The design review
-of the architecture is `doc/design_review.rst` and the test plan is
-`doc/testplan.rst`.
+core, staging, scheduler, host, DMA, key slots, entropy and the formal proofs.
+The design review of the architecture is `doc/design_review.rst` and the test
+plan is `doc/testplan.rst`.
 
 ## Status
 
@@ -79,32 +79,47 @@ What runs today, checked against OpenSSL:
 
 Every secret-scalar job of one operation and curve takes the same core time
 (`make test-top-const-time-p256-short` and `-b233-short` in `make test`, four
-jobs at a time on the four cores, with 8 scalars an operation on P-256 and 24
-on B-233; `make signoff` runs 72 an operation on every ROM curve, which has
-run on B-233 only, see the known issues). The control-trace hash of each core
-is equal across 64 scalars on B-233 (`make test-top-trace-hash-b233`), and
+jobs at a time on the four cores, with 8 scalars an operation on P-256 and on
+B-233). `make signoff` runs 72 an operation on every ROM curve, but this has
+not been run on P-256, P-224 and B-283 (see the known issues). The
+control-trace hash of each core is equal across 64 scalars on B-233 (`make test-top-trace-hash-b233`), and
 `make signoff` runs 64 on every ROM curve. The difference-of-means test
-finds no key candidate at 85% or more (best 63.8%, on B-233,
+finds no key candidate at 85% or more (best 64.8%, on B-233,
 `make test-top-dom`) and finds the planted leak of a copy of the design
 (`make test-top-dom-planted`). A SymbiYosys proof by induction on a two-copy
 miter of the whole core, job controller included, shows that no secret
 reaches a control, address, write-enable or select signal of a kP, ECDH, key
 generation, key load or signing job on a two-word curve, and the planted leak
-fails it (`make formal-keyind`, `make formal-keyind-planted`, see
-`doc/formal.rst`). `make formal` also proves the sweep and generation rules
+fails it as an induction-step counterexample (`make formal-keyind`,
+`make formal-keyind-planted`). The proof holds some staged and derived values
+equal in the two copies by assumption, and `doc/formal.rst` lists each with
+its reason. `make formal` also proves the sweep and generation rules
 of the key slots, the interrupt and pointer rules of the register block, the
 AXI4-Lite port rules, the read side of the bus manager (its write side and
 read order to a bounded depth) and the dispatcher's ownership, bound, ring
 order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
-Not finished, each listed with its reason in `dv/known_issues.txt`: every
-B-233 ladder slot meets 48 cycles, but the whole ladder routine, with its entry
-and exit, takes 33 cycles more than 48 a slot, and a core has about 2.8 times
-the planned cells. Coverage is collected in CI (`make COVERAGE=1 test coverage`).
-Over the whole suite it gives 98.6% of lines and 97.0% of branches, and the
-cover points that the CI tests miss are listed. Of the units only
-the entropy intake (`ipk_rng`) and the check unit (`ipk_chk`) have been laid out.
+Not finished, each listed with its reason in `dv/known_issues.txt`:
+
+- Every B-233 ladder slot meets 48 cycles, but the whole ladder routine, with
+  its entry and exit, takes 33 cycles more than 48 a slot
+  (`make test-seq-b233-slot` fails).
+- A core has about 2.8 times the planned cells.
+- Registers outside the cores (the DMA read path and the key store's answer
+  register) hold a word of a secret scalar or slot key for the cycles it passes
+  through them (`make test-top-key-watch` fails), and the register file holds
+  a signing nonce or a generated key in the clear until the zeroize.
+- A zeroize in the cycle in which a key writer's reservation is taken, or up
+  to three cycles after it, fires an assertion of the scheduler, although every
+  status and slot state agrees with the specification
+  (`make test-top-key-zeroize-writer` fails).
+- Layout (`make pnr`) has finished for `ipk_rng` and `ipk_chk` only (see
+  Measured results).
+
+Coverage is collected in CI. The last clean-clone run of
+`make COVERAGE=1 test coverage` gave lines 1180 of 1195 and branches 1376 of
+1414, and met all 165 cover points.
 
 ## Measured results
 
@@ -116,27 +131,51 @@ the entropy intake (`ipk_rng`) and the check unit (`ipk_chk`) have been laid out
 | P-256 verification in one core, 255 additions | 80,000 cycles including DMA | 74,060 cycles | `make test-core-worst` |
 | P-224 verification in one core | | 61,586 cycles | `make test-core-p224` |
 | Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 148,816, P-224 138,080, B-233 25,746, B-283 57,159 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
+| Difference-of-means test, best key candidate | below 85% correctness | P-256 59.3%, P-224 61.0%, B-233 64.8%, B-283 57.6% | `make test-top-dom` |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle; the whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
 | One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.392 ns, no failing endpoint (sequencer operand stage); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
 | One core, cells | about 270,000 | 1,178,909, of them 422,474 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
+| Coverage over the suite | 90% of lines and of branches, every cover point | lines 1180 of 1195, branches 1376 of 1414, 165 of 165 cover points | `make COVERAGE=1 test coverage` |
 | Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 731 checks passed, 0 failed, 95,375 cycles | `make netlist-test` |
 | Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,804 cells, 90,167 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +5.112 / +5.808 ns, hold +0.116 / +0.034 ns (slow / fast) | `make pnr-ipk_rng` |
+| Check unit (`ipk_chk`) laid out at 12.5 ns | as above | 960 cells, 13,047 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +6.324 / +8.084 ns, hold +0.098 / +0.032 ns (slow / fast) | `make pnr-ipk_chk` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
-`syn/README.rst`, which also lists the cells of every unit). The figures come
-from `make synth-ipk_core` on the RTL of f076798, the core of the present tree,
-which meets 12.5 ns before placement. `make synth-ipk_top` (the top level with the
-cores as boxes) gives 113,821 cells and a worst setup slack of +2.818 ns.
-`make pnr` lays out the top-level units one after another, each as its own top
-with its own ports, through the stock flow to detailed routing and the final
-report at the slow and fast corners (see `syn/README.rst`). The entropy intake
-(`ipk_rng`) routes with no DRC violation and meets setup and hold at both
-corners. The key slots, host, DMA and scheduler have not been laid out yet,
-nor have the core's units (`dv/known_issues.txt`).
+`syn/README.rst`, which also lists the cells of every unit). Its figures come
+from the RTL of f076798, which meets 12.5 ns before placement.
+`make synth-ipk_top` (the top level with the cores as boxes) gives 113,821
+cells and a worst setup slack of +2.818 ns. The synthesis, layout and netlist
+figures were taken on the RTL that `syn/README.rst` names for each. The RTL of
+the core and of the top-level units has changed since (that of `ipk_chk` has
+not), and none of these runs has been repeated on this tree.
+
+`make pnr` lays out the design unit by unit, each unit as its own top with its
+own ports, through the stock flow to detailed routing and the final report at
+the slow and fast corners (see `syn/README.rst`). The blocks are the top-level
+units and the two core units that fit, `ipk_seq` and `ipk_chk`. All are laid
+out whole except `ipk_sched`, which is laid out at a reduced size of two cores
+and four rings. The other core units (`ipk_mul`, `ipk_rf`, `ipk_alu` and
+`ipk_proto`) are each past 40,000 cells and are only synthesized and timed by
+`make synth-ipk_core`. `ipk_rng` and `ipk_chk` route with no DRC violation and
+meet setup and hold at both corners. Every other block had two attempts that
+reached detailed routing without finishing, so layout is listed as incomplete
+in `dv/known_issues.txt`. Their best figures are:
+
+| Block | Die | Best figure | Measured by |
+| --- | --- | --- | --- |
+| `ipk_host`, 17,546 cells | 1200 x 1200 um | setup slack +0.10 ns at the slow corner after global routing | `make pnr-ipk_host` |
+| `ipk_keys`, 11,950 cells | 1200 x 1000 um | overflow of 95 in global routing, handed on to detailed routing | `make pnr-ipk_keys` |
+| `ipk_seq` | 900 x 900 um, 14% utilization | setup slack +1.97 ns after global routing, 21,248 violations after the first detailed-routing iteration (17,547 at 70% of the second, when it was stopped) | `make pnr-ipk_seq` |
+| `ipk_dma` | 1300 x 1300 um, 44% | setup slack -0.44 ns after global routing on the address of its 2P buffer macro (`u_rd.u_buffer`, A_ADDR), 9,335 violations at 30% of the first iteration | `make pnr-ipk_dma` |
+| `ipk_sched`, two cores and four rings | 1100 x 1100 um, 39% | setup slack +0.03 ns after global routing, 11,112 violations at 30% of the first iteration | `make pnr-ipk_sched` |
+| `ipk_sched`, two cores and four rings | 1400 x 1400 um, 24% | setup slack -0.03 ns (TNS -0.19 ns) | `make pnr-ipk_sched` |
+
+The second attempts ran on the RTL before the read path of `ipk_dma` was
+scrubbed.
 
 The synthesized netlist is simulated at a reduced size. `make netlist-test`
 runs the top level at one core and four rings (`ipk_top_reduced`), as gates
@@ -160,7 +199,7 @@ make formal    # SymbiYosys proofs (FORMAL_TARGETS)
 make mutants   # the RTL mutants of dv/mutants.tsv against their tests
 make signoff   # the long tests and sweeps at full size (outside CI)
 make synth     # OpenROAD flow synthesis and OpenSTA timing (outside CI)
-make pnr       # OpenROAD flow layout of the top-level units (outside CI)
+make pnr       # OpenROAD flow layout, unit by unit (outside CI)
 make netlist-test  # the synthesized top level at one core under the top-level harness (outside CI)
 ```
 
@@ -211,30 +250,41 @@ run in `make signoff`:
 | `formal-keyind-reach`, `formal-keyind-planted` | | in full |
 
 The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
-cycles of each and the last result of the moved ones. A clean-clone run of
-`.ci/run` on this tree passed every stage but `make coverage`, whose missed
-cover points were then listed as known issues (against the same data `make
-coverage` then passes). It took 75 minutes on eight cores of a shared machine
-and 287 CPU-minutes, which is too much for two cores (about 145 minutes) and
-is listed in the known issues.
+cycles of each and the last result of the moved ones.
+
+The last clean-clone run of `.ci/run` on this tree passed `make lint`,
+`make elab`, `make COVERAGE=1 test` (94 passed, 0 failed, 3 listed KNOWN:
+`test-seq-b233-slot`, `test-top-key-zeroize-writer` and `test-top-key-watch`),
+`make coverage` and `make formal` with the mutant proofs. It shared the machine
+with four layouts and side-channel sweeps and took 142 minutes to the end of
+`make coverage`, and its mutant rows had not ended when its figures were
+recorded, so its time is not a CI figure. A clean-clone run of an earlier tree on
+an otherwise idle eight-core machine passed in 19.5 minutes of wall time and
+137 CPU-minutes, which puts a two-core machine near 70 minutes. This tree adds
+five tests to that run, and its CI time on an idle machine is listed in the
+known issues as not measured. CI_TIME_FIGURE (to be filled in from the run of
+`.ci/run` on a clean clone of this tree on an idle eight-core machine): ___
+minutes of wall time and ___ CPU-minutes.
 
 `make mutants` runs the equivalence proofs of `make mutant-proofs` and then
 every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
 against the tests that the row names. It prints the counts of rows killed,
 survived, proved, waived and gone, and fails on a survivor that is not proved,
-waived or listed as a known issue. The last run of the whole table
-(`make COVERAGE=1 mutant-rows` and `make mutant-proofs` in the clean-clone
-CI run of this tree) gave 31 killed, 0 survived,
+waived or listed as a known issue. The last run of the whole table was
+`make mutants` in its two steps, `make mutant-proofs` and
+`scripts/mutants run`, on the RTL of 25c84da. It gave 31 killed, 0 survived,
 5 proved equivalent (rows 5, 10, 15, 22 and 32), 0 waived and 1 gone (row 11,
-whose fault row 37 carries to the line that now makes the decision). See
-`doc/testplan.rst` for the rows and `doc/formal.rst` for the proofs.
+whose fault row 37 carries to the line that now makes the decision). The
+clean-clone CI run of this tree passed `make mutant-proofs`, and its mutant
+rows had not ended when the known issues were last updated. See `doc/testplan.rst` for the rows and `doc/formal.rst`
+for the proofs.
 
 ## Known issues
 
 `dv/known_issues.txt` is the one list of failing tests, missed targets and
 features not built yet, a line and a reason each.
 
-## Layout
+## Folders
 
 | Folder | Contents |
 | --- | --- |
