@@ -911,12 +911,14 @@ This section collects every case where requests meet on one resource.
    "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits for the writer and then uses the new key, or ends KEY_POLICY if the writer failed. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
    "Zeroize against slot use", "Metadata is cleared the cycle after the command. Jobs of a cleared slot end or wait as `Zeroize`_ gives, and no job is dispatched on the slot until the sweep ends."
    "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
+   "CTRL.ENABLE cleared against jobs in flight", "Fetching stops on every ring. Fetched jobs continue and produce their records, as after a ring's ENABLE is cleared."
    "Doorbell write against a fetch", "Each descriptor between RING_HEAD and the final RING_TAIL is fetched exactly once. Which fetch sees the new RING_TAIL first is free."
    "Ring reset against jobs in flight", "Jobs are discarded without a record, a result write already begun completes its bursts, then the pointers clear."
    "Two AXI-Lite writes to one register", "Performed in the order the port accepts them, so the later one wins."
    "AXI-Lite read and write to one register", "A read accepted after the write's response returns the new value. If the two are in progress together, either value may be returned."
    "IRQ_STATUS clear against a new completion", "Setting wins, so the bit stays 1. Software should clear the bit, then read RING_CQ_TAIL."
    "ERR_INFO clear against a new error", "The new capture is kept."
+   "Secret jobs on several cores drawing entropy", "Each entropy word goes to one core only. The cores are served in turn, and which core gets a given word is free."
    "Entropy failure against a finishing job", "A job whose status is final before the failure state is set keeps it."
    "Context window change against jobs of that context", "Addresses are rechecked before every burst. A failed recheck on a read ends the job BOUNDS, on a result write ends it BOUNDS with the result area undefined, on a completion write puts the ring into its error state."
    "Overlapping result blocks of different jobs", "The order of writes is free and the overlap is undefined."
