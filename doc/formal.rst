@@ -578,7 +578,11 @@ seed, and none fired: ``make test-top-irq`` (488 passed, 0 failed),
 ``test-top-key-sweep`` (12854), ``test-top-abort`` (5048), ``test-top-reset``
 (8720), ``test-top-bounds-bus`` (715), ``test-top-bounds-context`` (1059),
 ``test-top-result-order`` (2159) and ``test-top-arbitration`` (34287). The
-other top-level tests were not run with them.
+bind has since become part of the top-level model, so every test on that
+model runs with it. The tests on the side-channel trace model
+(``test-top-trace-hash``, ``test-top-dom``, ``test-top-key-watch``,
+``test-core-sign-mask`` and ``test-core-ladder-slots``) do not.
+
 Bus manager proofs
 ------------------
 
@@ -784,6 +788,7 @@ exactly AWLEN + 1 beats.
    "failed command ends in one bounds burst, a bounds burst is last, bursts inside the window", "ipk_dma_split"
    "one response a command in command order, exactly ``words`` beats, bounds beat last", "ipk_dma"
    "AXI4-Lite manager rules, B and R held and stable, one access and one response a request", "ipk_host_axil"
+
 Scheduler dispatcher
 --------------------
 
@@ -845,6 +850,7 @@ all fail as they should:
    "Bound", "the scan stops while any core pipe is busy, as the old dispatcher did", "PDR counterexample, and smtbmc BMC at depth 20, on the bound assertion"
    "Ring order", "a newly staged job counts no staged job as older", "PDR counterexample on the ring-order assertion"
    "No job without a record", "the dispatch pipe goes idle without a dispatch transfer", "PDR counterexample on the held-entry assertion"
+
 Mutant equivalence proofs
 -------------------------
 
