@@ -176,3 +176,15 @@ read, a scheduler write. The core reads its whole job at the start and writes
 its result at the end, so during the long middle part of a job the scheduler
 has the port every cycle. A staging of 105 words therefore costs about 105
 cycles while the other bank's job runs.
+
+Verification
+~~~~~~~~~~~~
+
+``make test-regs`` compares the bank layout and the job and size word tables
+above with the localparams and structs of ``ipk_pkg``. ``make test-sched``
+checks the staged bank at every dispatch: the job word against the
+descriptor, the size word, and the curve table word by word against memory or
+against its own copy of the curve ROM. ``make test-core-p256`` checks that the
+bank is released and cleared after every job, and ``make test-top-abort`` and
+``make test-top-fault`` read the staging banks after an abort or a fault and
+find them cleared. All of them passed in the last clean-clone CI run.
