@@ -34,9 +34,11 @@ core, staging, scheduler, host, DMA, key slots, entropy and the formal proofs.
 The design review of the architecture is `doc/design_review.rst` and the test
 plan is `doc/testplan.rst`.
 
-## Status
+## Features
 
-What runs today, checked against OpenSSL:
+Each feature is checked against OpenSSL by the make targets named with it.
+Some of these run only in `make signoff`, as the table under Building and
+testing gives.
 
 - ECDSA verification on the four ROM curves (P-256, P-224, B-233, B-283) and
   on loaded prime and binary curves, end to end through the register port,
@@ -64,8 +66,8 @@ What runs today, checked against OpenSSL:
 - Curve set-up of loaded tables, with every constant derived in hardware and
   CURVE_INVALID for a table outside the acceptance rules (`make test-setup`).
 - Ring arbitration, descriptor checks, context windows, staging, completion
-  records, aborts, ring errors, interrupts and parity faults (`ipk_sched`,
-  `ipk_host` unit tests, `make test-top-abort`, `make test-top-fault`).
+  records, aborts, ring errors, interrupts and parity faults (`make test-sched`,
+  `make test-host-regs`, `make test-top-abort`, `make test-top-fault`).
 - Key slots with ownership rules, generation counts and the RAM sweep, and
   the entropy intake with health-failure handling (`make test-top-key-policy`,
   `make test-top-key-sweep`, `make test-top-entropy-fail`). The reference
@@ -134,8 +136,8 @@ Coverage is collected in CI. The last clean-clone run of
 | Difference-of-means test, best key candidate | below 85% correctness | P-256 59.3%, P-224 61.0%, B-233 64.8%, B-283 57.6% | `make test-top-dom` |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
-| B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle; the whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
-| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.392 ns, no failing endpoint (sequencer operand stage); multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
+| B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle. The whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
+| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.392 ns, no failing endpoint (sequencer operand stage), multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
 | One core, cells | about 270,000 | 1,178,909, of them 422,474 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
 | Coverage over the suite | 90% of lines and of branches, every cover point | lines 1180 of 1195, branches 1376 of 1414, 165 of 165 cover points | `make COVERAGE=1 test coverage` |
@@ -244,6 +246,7 @@ run in `make signoff`:
 | `test-top-curve-switch`, `-keyload`, `-ladder-length`, `-key-sweep`, `-curve-change`, `-fault-proto`, `-fault-secret`, `-loaded-wide`, `-loaded-wide-nine` | | in full |
 | `test-top-loaded-curves`, `-kp`, `-sign`, `-ecdh`, `-sign-order-words`, `-verify-cofactor`, `-sign-redraw`, `-cover-words` | | in full |
 | `test-top-random-mix` | 16 jobs | 48 jobs (`test-top-random-mix-full`) |
+| `test-top-binary-full-words` | degrees 128 to 256 | degrees 320 to 576 (`test-top-binary-full-words-wide`) |
 | `test-core-loaded-ops-chunks9-kp` | in full | |
 | `test-core-loaded-ops-chunks9-ecdh`, `-sign`, `-verify`, `-binary`, `-compare`, `-mont` | | in full |
 | `test-core-loaded-ops-p521`, `-b571` | | in full |
