@@ -84,8 +84,9 @@ Every secret-scalar job of one operation and curve takes the same core time
 jobs at a time on the four cores, with 8 scalars an operation on P-256 and on
 B-233). `make signoff` runs 72 an operation on every ROM curve, but this has
 not been run on P-256, P-224 and B-283 (see the known issues). The
-control-trace hash of each core is equal across 64 scalars on B-233 (`make test-top-trace-hash-b233`), and
-`make signoff` runs 64 on every ROM curve. The difference-of-means test
+control-trace hash of each core is equal across 64 scalars on B-233
+(`make test-top-trace-hash-b233`), and `make signoff` runs 64 on every ROM
+curve. The difference-of-means test
 finds no key candidate at 85% or more (best 64.8%, on B-233,
 `make test-top-dom`) and finds the planted leak of a copy of the design
 (`make test-top-dom-planted`). A SymbiYosys proof by induction on a two-copy
@@ -102,7 +103,8 @@ read order to a bounded depth) and the dispatcher's ownership, bound, ring
 order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
-Not finished, each listed with its reason in `dv/known_issues.txt`:
+The main items that are not finished are below. `dv/known_issues.txt` lists
+every one of them, with its reason.
 
 - Every B-233 ladder slot meets 48 cycles, but the whole ladder routine, with
   its entry and exit, takes 33 cycles more than 48 a slot
@@ -118,6 +120,12 @@ Not finished, each listed with its reason in `dv/known_issues.txt`:
   (`make test-top-key-zeroize-writer` fails).
 - Layout (`make pnr`) has finished for `ipk_rng` and `ipk_chk` only (see
   Measured results).
+- No core netlist is simulated, and jobs run on a top-level netlist only at
+  one core and four rings (`make netlist-test`).
+- The redraw of a signature whose r is zero is built, but no test reaches it.
+- The reach check of the key-independence proof (`make formal-keyind-reach`)
+  covers a secret job only up to the start of its curve set-up, and its last
+  run was stopped before it ended.
 
 Coverage is collected in CI. The last clean-clone run of
 `make COVERAGE=1 test coverage` gave lines 1180 of 1195 and branches 1376 of
