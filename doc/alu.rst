@@ -233,8 +233,8 @@ stages close at 12.5 ns at the slow corner before placement. In
 included, comes within 4 ns of failing, and the second stage ends in the
 register file, whose worst endpoint has +2.156 ns. The squarer therefore keeps
 its two stages at one squaring a cycle. It has 111,156 cells there (81,803
-without the buffers that ABC inserts and placement removes), against about
-80,000 in the plan.
+without the buffers that ABC inserts and placement removes), against its budget
+of about 80,000.
 
 The squarer uses the set-up registers m, m - k1 to m - k3 and k1 to k3
 as they are. Halving a shift amount takes its upper bits, and the odd cases

@@ -459,7 +459,7 @@ On B-233 RtLadderBinary takes 11,217 cycles for 233 slots (see `Binary ladder sl
 
 RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cycles, which leaves about 8,500 cycles of the 80,000-cycle P-256 verification for staging, conversions, the result checks and DMA. The general-a formulas keep the published order and take 265 (addition) and 274 (doubling) cycles on secp256k1.
 
-Not yet written
----------------
+Not built
+---------
 
-An Itoh-Tsujii chain in place of the windowed binary inversion is still to come. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction yet.
+Binary inversion uses the windowed exponentiation, and an Itoh-Tsujii chain has not been written. The multiplier's plain mode (an unreduced digit times an element, with its carry word) has no instruction.
