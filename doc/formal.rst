@@ -266,25 +266,28 @@ multiplier's set-up takes 64 cycles), and a cover search that deep on two
 whole cores is out of reach. Whole jobs are run in simulation instead (see
 below).
 
-The reach task runs one fixed job (``KEYIND_FIXED_JOB``). A two-word binary
-curve is set up in the first two cycles after reset, the ladder is called in
-the third, and every other valid stays low. These assumptions only remove
-behaviour, so a select reached there is reachable in the full miter as well.
-Every select of a ladder follows a product, and the multiplier takes no
-product until its 64-cycle set-up after the start of the curve has finished,
-so the first select comes late, in cycle 70 after reset. On the full miter,
-with the shifts still mapped to multiplexers, the cover search had reached
-only step 34 after 20 minutes.
+Each task elaborates the miter, places the cut points with ``keyind_cut.ys``
+and runs its engine. A time-out, an unknown result or an unreached cover fails
+the target.
 
-A time-out, an unknown result or an unreached cover fails the target.
+Results of the earlier miter
+----------------------------
 
-Results
--------
+Before the miter held the whole core, a copy was ``ipk_core`` without
+``ipk_proto`` and the curve ROM, and the signals of ``ipk_proto`` were inputs
+of the miter. Its reach task ran one fixed job (``KEYIND_FIXED_JOB``). A
+two-word binary curve was set up in the first two cycles after reset, the
+ladder was called in the third, and every other valid stayed low. Every select
+of a ladder follows a product, and the multiplier takes no product until its
+64-cycle set-up after the start of the curve has finished, so the first
+select came in cycle 70 after reset. Without the fixed job, and with the
+shifts still mapped to multiplexers, the cover search had reached only step
+34 after 20 minutes.
 
-These figures come from one run of each make target on the RTL of 8213d6e,
-on the shared machine with a load average between 8 and 22 on 8 cores. The
-``prove`` and ``reach`` tasks ran in parallel, each with its own elaboration,
-in the one target that held both at the time.
+These figures come from one run of each make target of that miter on the RTL
+of 8213d6e, on the shared machine with a load average between 8 and 22 on 8
+cores. The ``prove`` and ``reach`` tasks ran in parallel, each with its own
+elaboration, in the one target that held both at the time.
 
 .. csv-table:: Runs of the proof, the reach check, the simulation and the planted leak
    :header: "Target and step", "Result", "Wall time"
@@ -321,9 +324,6 @@ with Yices and 3 min 32 s with Bitwuzla. Leaving the shifts at word level
 halved the time per step of the cover search. In an earlier run, on the trace
 assertion alone before the invariant was written, ABC's PDR timed out at
 1,200 seconds in frame 2.
-Each task elaborates the miter, places the cut points with ``keyind_cut.ys``
-and runs its engine. A time-out, an unknown result or an unreached cover fails
-the target.
 
 Simulation
 ----------
@@ -357,8 +357,8 @@ several hundred cycles of set-up.
 Results
 -------
 
-These figures come from one run of each make target on the shared machine
-with a load average of about 20 to 33 on 8 cores, so the wall times are long
+These figures come from one run of each make target of the whole-core miter
+on the shared machine with a load average of about 20 to 33 on 8 cores, so the wall times are long
 against the CPU times. The proof and simulation rows were run on the RTL whose
 scalar register takes two cycles for each bit of its masked pass, and the
 planted-leak row on an older RTL, which loaded k in the clear.
