@@ -9,6 +9,8 @@
 #define CTX(name) printf("ctx CTX_%s - 0x%x\n", #name, (unsigned)IPK_CTX_##name)
 #define FIELD(reg, field, mask) printf("field %s %s 0x%llx\n", #reg, #field, (unsigned long long)(mask))
 #define CODE(kind, name, value) printf("%s %s - 0x%x\n", kind, name, (unsigned)(value))
+#define SHIFT(reg, field, shift) printf("shift %s %s 0x%x\n", #reg, #field, (unsigned)(shift))
+#define CONST(name) printf("const %s - 0x%llx\n", #name, (unsigned long long)(IPK_##name))
 
 int main(void) {
   /* Global registers */
@@ -174,5 +176,90 @@ int main(void) {
   FIELD(CURVE_HEADER, K1, IPK_CURVE_K1_MASK);
   FIELD(CURVE_HEADER, K2, IPK_CURVE_K2_MASK);
   FIELD(CURVE_HEADER, K3, IPK_CURVE_K3_MASK);
+
+  /* Shifts, checked against the lowest bit of their field */
+  SHIFT(VERSION, MINOR, IPK_VERSION_MINOR_SHIFT);
+  SHIFT(VERSION, MAJOR, IPK_VERSION_MAJOR_SHIFT);
+  SHIFT(HWCFG, CORES, IPK_HWCFG_CORES_SHIFT);
+  SHIFT(HWCFG, RINGS, IPK_HWCFG_RINGS_SHIFT);
+  SHIFT(HWCFG, CONTEXTS, IPK_HWCFG_CONTEXTS_SHIFT);
+  SHIFT(HWCFG, SLOTS, IPK_HWCFG_SLOTS_SHIFT);
+  SHIFT(STATUS, CORE_BUSY, IPK_STATUS_CORE_BUSY_SHIFT);
+  SHIFT(ERR_INFO, STATUS, IPK_ERR_INFO_STATUS_SHIFT);
+  SHIFT(ERR_INFO, RING, IPK_ERR_INFO_RING_SHIFT);
+  SHIFT(ERR_INFO, INDEX, IPK_ERR_INFO_INDEX_SHIFT);
+  SHIFT(KEY_CMD, CMD, IPK_KEY_CMD_CMD_SHIFT);
+  SHIFT(KEY_CMD, SLOT, IPK_KEY_CMD_SLOT_SHIFT);
+  SHIFT(KEY_META, OWNER, IPK_KEY_META_OWNER_SHIFT);
+  SHIFT(KEY_META, CURVE, IPK_KEY_META_CURVE_SHIFT);
+  SHIFT(KEY_META, GEN, IPK_KEY_META_GEN_SHIFT);
+  SHIFT(RING_CFG, SIZE, IPK_RING_CFG_SIZE_SHIFT);
+  SHIFT(RING_CFG, CONTEXT, IPK_RING_CFG_CONTEXT_SHIFT);
+  SHIFT(RING_CFG, PRIORITY, IPK_RING_CFG_PRIORITY_SHIFT);
+  SHIFT(RING_CFG, WEIGHT, IPK_RING_CFG_WEIGHT_SHIFT);
+  SHIFT(RING_STATE, ERR_CAUSE, IPK_RING_STATE_CAUSE_SHIFT);
+  SHIFT(CURVE_HEADER, FIELD, IPK_CURVE_FIELD_SHIFT);
+  SHIFT(CURVE_HEADER, WP, IPK_CURVE_WP_SHIFT);
+  SHIFT(CURVE_HEADER, WN, IPK_CURVE_WN_SHIFT);
+  SHIFT(CURVE_HEADER, M, IPK_CURVE_M_SHIFT);
+  SHIFT(CURVE_HEADER, K1, IPK_CURVE_K1_SHIFT);
+  SHIFT(CURVE_HEADER, K2, IPK_CURVE_K2_SHIFT);
+  SHIFT(CURVE_HEADER, K3, IPK_CURVE_K3_SHIFT);
+
+  /* Values that the documents give in their text */
+  CONST(NUM_CORES);
+  CONST(NUM_RINGS);
+  CONST(NUM_CONTEXTS);
+  CONST(NUM_KEY_SLOTS);
+  CONST(MAX_WORDS);
+  CONST(KEY_CMD_ZEROIZE_SLOT);
+  CONST(KEY_CMD_ZEROIZE_ALL);
+  CONST(RING_SIZE_MIN);
+  CONST(RING_SIZE_MAX);
+  CONST(RING_CAUSE_NONE);
+  CONST(RING_CAUSE_WINDOW);
+  CONST(RING_CAUSE_CQ_WRITE);
+  CONST(FIELD_PRIME);
+  CONST(FIELD_BINARY);
+  CONST(DESC_BYTES);
+  CONST(CPL_BYTES);
+  CONST(DESC_SLOT_MASK);
+  CONST(DESC_DIGEST_BITS_MAX);
+  CONST(DESC_ADDR_MASK);
+  CONST(KEY_META_BASE);
+  CONST(RING_BASE);
+  CONST(CTX_BASE);
+  for (unsigned ring = 0; ring < IPK_NUM_RINGS; ring++) {
+    printf("irq ring %u 0x%x\n", ring, IPK_IRQ_RING(ring));
+  }
+  for (unsigned wp = 2; wp <= IPK_MAX_WORDS; wp++) {
+    for (unsigned wn = 2; wn <= IPK_MAX_WORDS; wn++) {
+      printf("table prime %u,%u 0x%x\n", wp, wn, IPK_CURVE_TABLE_WORDS_PRIME(wp, wn));
+      printf("table binary %u,%u 0x%x\n", wp, wn, IPK_CURVE_TABLE_WORDS_BINARY(wp, wn));
+    }
+  }
+
+  /* Operand and result block lengths for every word count */
+  for (unsigned wp = 2; wp <= IPK_MAX_WORDS; wp++) {
+    for (unsigned wn = 2; wn <= IPK_MAX_WORDS; wn++) {
+      for (unsigned wd = 1; wd <= IPK_MAX_WORDS; wd++) {
+        for (unsigned slot = 0; slot <= 1; slot++) {
+          printf("block ECDSA_SIGN.operand %u,%u,%u,%u 0x%x\n", wd, wp, wn, slot, IPK_SIGN_OPERAND_WORDS(wd, wn, slot));
+          printf("block ECDH.operand %u,%u,%u,%u 0x%x\n", wd, wp, wn, slot, IPK_ECDH_OPERAND_WORDS(wp, wn, slot));
+        }
+        printf("block ECDSA_VERIFY.operand %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_VERIFY_OPERAND_WORDS(wd, wp, wn));
+        printf("block ECDSA_SIGN.result %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_SIGN_RESULT_WORDS(wn));
+        printf("block ECDH.result %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_ECDH_RESULT_WORDS(wp));
+        printf("block KEY_LOAD.operand %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_KEY_LOAD_OPERAND_WORDS(wn));
+        printf("block KEY_LOAD.result %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_POINT_RESULT_WORDS(wp));
+        printf("block KEY_GEN.result %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_POINT_RESULT_WORDS(wp));
+        printf("block POINT_MUL.operand %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_POINT_MUL_OPERAND_WORDS(wp, wn));
+        printf("block POINT_MUL.result %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_POINT_RESULT_WORDS(wp));
+      }
+    }
+  }
+  for (unsigned bits = 1; bits <= IPK_DESC_DIGEST_BITS_MAX; bits++) {
+    printf("digest words %u 0x%x\n", bits, IPK_DIGEST_WORDS(bits));
+  }
   return 0;
 }
