@@ -2048,6 +2048,178 @@ module tb_sched;
     check_all_seen("throughput");
     max_run = 150;
 
+    $display("phase: completion write failing during a ring abort");
+    begin
+      int fetched;
+      max_run = 1000;
+      min_run = 3000;
+      setup_ring(6, 0, 0, 1);
+      write_log.delete();
+      err_log.delete();
+      irq_count[6] = 0;
+      // The first record of the ring, which will be an ABORTED one, gets a bus error
+      write_error[(queue_base(6)+axi_addr_t'(16*ring_state[6].cq_tail))>>3] = 1'b1;
+      for (int job = 0; job < 6; job++) begin
+        submit(6, OpPointMul, CurveP256, 1'b0, 0, StatusOk, StatusAborted);
+      end
+      repeat (600) @(negedge clk);
+      check(ring_state[6].busy && ring_state[6].cq_tail == 0 && queue_writes(6) == 0,
+            "jobs of ring 6 in flight with no record yet");
+      ring_abort[6] = 1'b1;
+      ring_cfg[6].enable = 1'b0;
+      @(negedge clk);
+      ring_abort[6] = 1'b0;
+      check(ring_state[6].aborting, "ABORTING after the abort");
+      fetched = int'(ring_state[6].head);
+      wait_idle(100000, "record failing during an abort");
+      check(ring_state[6].error && ring_state[6].err_cause == 4'd2,
+            "failed ABORTED record puts the ring in error with cause 2");
+      check(!ring_state[6].aborting && !ring_state[6].busy,
+            "ABORTING and BUSY clear once the other aborted jobs are discarded");
+      check(ring_state[6].cq_tail == 0 && queue_writes(6) == 1,
+            "no record written after the failed one, and the queue tail stays");
+      check(int'(ring_state[6].head) == fetched && fetched > 1,
+            $sformatf("RING_HEAD stays at %0d after the abort and the error", fetched));
+      check(irq_count[6] == 1, "one interrupt, for the ring error");
+      check(err_log.size() == 1 && err_log[0].ring_error && err_log[0].ring == 4'd6 &&
+              err_log[0].status == StatusBusError, "only the ring error captured");
+      expected.delete();
+      write_error.delete();
+      ring_reset[6] = 1'b1;
+      @(negedge clk);
+      ring_reset[6] = 1'b0;
+      wait_idle(1000, "ring reset after the abort");
+      check(!ring_state[6].error && !ring_state[6].aborting && ring_state[6].head == 0 &&
+              ring_state[6].cq_tail == 0, "ring reset clears the error and the pointers");
+      max_run = 150;
+      min_run = 10;
+    end
+
+    $display("phase: two key writers of one empty slot waiting at dispatch together");
+    for (int round = 0; round < 2; round++) begin
+      int slot;
+      int other_ring;
+      key_generation_t generation;
+      int first;
+      int second;
+      slot = 22 + round;
+      // Round 0: contexts 2 and 3. Round 1: two rings of context 2.
+      other_ring = (round == 0) ? 9 : 13;
+      stream_slot = slot;
+      slot_log.delete();
+      // A sweep holds both writers at dispatch while they are staged
+`ifdef IPK_SCHED_REAL_UNITS
+      key_zeroize = '{all: 1'b1, slot: 5'd0};
+      key_zeroize_valid = 1'b1;
+      @(negedge clk);
+      key_zeroize_valid = 1'b0;
+`else
+      key_sweep = 1'b1;
+`endif
+      repeat (2) @(negedge clk);
+      check(!key_meta[slot].valid && !key_meta[slot].pending,
+            $sformatf("round %0d: slot %0d empty", round, slot));
+      generation = key_meta[slot].generation;
+      submit(8, OpKeyGen, CurveP256, 1'b0, slot, StatusOk, StatusOk, 0, 1'b0, 1'b0, round == 0);
+      first = expected.size() - 1;
+      submit(other_ring, OpKeyGen, CurveP256, 1'b0, slot, StatusOk, StatusOk, 0, 1'b0, 1'b0,
+             round == 0);
+      second = expected.size() - 1;
+      for (int wait_cycles = 0; wait_cycles < 400 && entries_in(2) != 2; wait_cycles++)
+        @(negedge clk);
+      check(entries_in(2) == 2 && key_sweep, $sformatf(
+            "round %0d: both writers staged while the sweep holds them", round));
+`ifndef IPK_SCHED_REAL_UNITS
+      key_sweep = 1'b0;
+`endif
+      wait_idle(40000, "two writers");
+      check_records("two writers");
+      if (round == 0) begin
+        logic [7:0] status[2];
+        int rings[2];
+        rings[0] = 8;
+        rings[1] = other_ring;
+        for (int job = 0; job < 2; job++) begin
+          expect_t item;
+          item = expected[job == 0 ? first : second];
+          status[job] = 8'hff;
+          for (int index = 0; index < 32; index++) begin
+            word_t record0;
+            record0 = mem_read(queue_base(item.ring) + axi_addr_t'(16 * index));
+            if (record0[47:32] == 16'(item.index) && record0[31:0] == item.tag) begin
+              status[job] = record0[55:48];
+            end
+          end
+        end
+        check((status[0] == StatusOk && status[1] == StatusKeyPolicy) ||
+                (status[0] == StatusKeyPolicy && status[1] == StatusOk), $sformatf(
+              "writers of contexts 2 and 3 end %02x and %02x, one OK and one KEY_POLICY",
+              status[0], status[1]));
+        check(key_meta[slot].valid && !key_meta[slot].pending &&
+                key_meta[slot].owner == ring_cfg[status[0] == StatusOk ? rings[0] : rings[1]].context_id,
+              "slot holds the key of the writer that ended OK");
+        check(key_meta[slot].generation == key_generation_t'(generation + 2),
+              "one reservation and one commit, the refused writer changes nothing");
+      end else begin
+        slot_job_t earlier;
+        slot_job_t later;
+        check(slot_log.size() == 2, "round 1: both writers ran");
+        if (slot_log.size() == 2) begin
+          earlier = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[0] : slot_log[1];
+          later = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[1] : slot_log[0];
+          check(later.dispatched > earlier.done, $sformatf(
+                "second writer of context 2 dispatched at %0d, after the first was done at %0d",
+                later.dispatched, earlier.done));
+        end
+        check(key_meta[slot].valid && !key_meta[slot].pending && key_meta[slot].owner == 4'd2,
+              "slot holds a key of context 2");
+        check(key_meta[slot].generation == key_generation_t'(generation + 4),
+              "two reservations and two commits");
+      end
+      check_all_seen("two writers");
+    end
+    stream_slot = -1;
+
+    $display("phase: RING_TAIL written behind RING_HEAD");
+    begin
+      int start;
+      int count;
+      int order[$];
+      count = 29;
+      ring_cfg[10].enable = 1'b0;
+      start = int'(ring_state[10].head);
+      check(start == int'(ring_cfg[10].tail) && start != 0, $sformatf(
+            "ring 10 at head %0d with nothing to fetch", start));
+      // Descriptors from the head on, across the wrap; submit moves the tail as it goes
+      for (int job = 0; job < count; job++) begin
+        if (job % 2 != 0) submit(10, OpEcdsaVerify, CurveP256);
+        else submit(10, OpNop, CurveLoaded);
+      end
+      ring_cfg[10].tail = 12'(start);
+      ring_cfg[10].enable = 1'b1;
+      read_log.delete();
+      repeat (200) @(negedge clk);
+      check(int'(ring_state[10].head) == start && read_log.size() == 0,
+            "RING_TAIL equal to RING_HEAD fetches nothing");
+      // From head 20 a tail of 17 is 29 descriptors ahead, modulo 32
+      ring_cfg[10].tail = 12'((start + count) % 32);
+      check(int'(ring_cfg[10].tail) < start, "RING_TAIL written behind RING_HEAD");
+      wait_idle(100000, "tail behind the head");
+      check_records("tail behind the head");
+      check_all_seen("tail behind the head");
+      check(ring_state[10].head == ring_cfg[10].tail, "ring 10 fetched up to its tail");
+      foreach (read_log[i]) begin
+        if (fetched_ring(read_log[i]) == 10) begin
+          order.push_back(int'((read_log[i].addr - ring_base(10)) >> 6));
+        end
+      end
+      check(order.size() == count, $sformatf("%0d descriptors fetched", order.size()));
+      foreach (order[i]) begin
+        check(order[i] == (start + i) % 32, $sformatf(
+              "fetch %0d reads index %0d, expected %0d", i, order[i], (start + i) % 32));
+      end
+    end
+
     $display("phase: reset in mid-traffic, then work in the first cycle after it");
     for (int job = 0; job < 8; job++) submit(0, OpEcdsaVerify, CurveP256);
     repeat (300) @(negedge clk);
