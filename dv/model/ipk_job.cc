@@ -616,6 +616,12 @@ void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<Zeroiz
             --gen_step;
             renewed = false;
             break;
+          // The commit the prediction counted did happen, and the zeroize clears the new key
+          case ZeroizeStage::kCommitted:
+            fail(prediction, Status::kKeyPolicy);
+            prediction.also.clear();
+            renewed = false;
+            break;
           case ZeroizeStage::kFinal: renewed = false; break;
           default: throw std::logic_error("a writer in flight at a zeroize needs a known stage");
         }

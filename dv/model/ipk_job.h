@@ -180,6 +180,7 @@ enum class ZeroizeStage {
   kWaiting,     // fetched, not dispatched
   kReserving,   // writer taken for dispatch, its reservation not yet taken, so its slot is not PENDING for it
   kRunning,     // dispatched, status not final (for a writer, its slot PENDING for it)
+  kCommitted,   // writer whose key became VALID in the zeroize cycle or before it, status not final
   kNotFinal,    // status not final, dispatch not known
   kMaybeFinal,  // the status may have become final
   kFinal,       // status final, for example its result write had begun
@@ -198,7 +199,8 @@ struct ZeroizeJob {
 // PENDING for it goes ahead after the sweep, also when its reservation waits behind the sweep
 // (kReserving). A reader fetched after the zeroize sees the slot as it is at its dispatch, so
 // behind such a writer it uses the new key. A writer's stage must be kUnfetched, kWaiting,
-// kReserving, kRunning or kFinal, because the slot's state depends on it.
+// kReserving, kRunning, kCommitted or kFinal, because the slot's state depends on it. A
+// writer whose commit meets the zeroize in one cycle counts as kCommitted.
 void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<ZeroizeJob>& jobs);
 
 // Checks a written result block; for a key writer also records Q in the slot

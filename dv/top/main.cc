@@ -59,6 +59,7 @@ int test_cover_words(int argc, char** argv, const Options& options);
 int test_cover_window_read(int argc, char** argv, const Options& options);
 int test_cover_window_write(int argc, char** argv, const Options& options);
 int test_key_zeroize_writer(int argc, char** argv, const Options& options);
+int test_key_commit_zeroize(int argc, char** argv, const Options& options);
 int test_fault_record(int argc, char** argv, const Options& options);
 int test_cover_points(int argc, char** argv, const Options& options);
 int test_binary_full_words(int argc, char** argv, const Options& options);
@@ -125,6 +126,7 @@ int main(int argc, char** argv) {
       {"cover-window-read", ipk::test_cover_window_read},
       {"cover-window-write", ipk::test_cover_window_write},
       {"key-zeroize-writer", ipk::test_key_zeroize_writer},
+      {"key-commit-zeroize", ipk::test_key_commit_zeroize},
       {"fault-record", ipk::test_fault_record},
       {"cover-points", ipk::test_cover_points},
       {"binary-full-words", ipk::test_binary_full_words},

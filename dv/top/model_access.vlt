@@ -19,6 +19,7 @@ public_flat_rw -module "ipk_chk" -var "state_q"
 public_flat_rw -module "ipk_chk" -var "mode_q"
 public_flat_rw -module "ipk_rf" -var "storage"
 public_flat_rd -module "ipk_ram_1p" -var "storage"
+public_flat_rd -module "ipk_keys" -var "state"
 public_flat_rd -module "ipk_alu" -var "work0_q"
 public_flat_rd -module "ipk_alu" -var "work1_q"
 public_flat_rd -module "ipk_mul_acc" -var "sum"

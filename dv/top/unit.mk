@@ -108,6 +108,8 @@ TOP_TESTS += test-top-cover-window-read:cover-window-read:165 test-top-cover-win
 TOP_TESTS += test-top-fault-record:fault-record:168
 # Key writers whose slots are zeroized in the cycles around their dispatch (about a CPU-minute)
 TOP_TESTS += test-top-key-zeroize-writer:key-zeroize-writer:167
+# A zeroize of a key writer's slot one cycle before, in and one cycle after the cycle of its commit
+TOP_TESTS += test-top-key-commit-zeroize:key-commit-zeroize:170
 # Verifications on loaded c2pnb368w1 and sect409k1 (six and seven binary field words)
 TOP_TESTS += test-top-cover-words:cover-words:164
 # One job for each cover point that the rest of make test leaves to make signoff
