@@ -1383,6 +1383,17 @@ module tb_sched;
     end
   end
 
+  // Cycles in which the slot of stream_slot stops being PENDING
+  int unsigned pending_end[$];
+  logic pending_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && stream_slot >= 0) begin
+      if (pending_seen && !key_meta[stream_slot].pending) pending_end.push_back(cycle_count);
+      pending_seen = key_meta[stream_slot].pending;
+    end
+  end
+
   // Last cycle of a key sweep
   int unsigned sweep_end;
   logic sweep_seen;
@@ -2107,6 +2118,8 @@ module tb_sched;
       other_ring = (round == 0) ? 9 : 13;
       stream_slot = slot;
       slot_log.delete();
+      pending_end.delete();
+      pending_seen = 1'b0;
       // A sweep holds both writers at dispatch while they are staged
 `ifdef IPK_SCHED_REAL_UNITS
       key_zeroize = '{all: 1'b1, slot: 5'd0};
@@ -2163,13 +2176,14 @@ module tb_sched;
       end else begin
         slot_job_t earlier;
         slot_job_t later;
-        check(slot_log.size() == 2, "round 1: both writers ran");
-        if (slot_log.size() == 2) begin
+        check(slot_log.size() == 2 && pending_end.size() == 2,
+              "round 1: both writers ran, each leaving the slot PENDING until its commit");
+        if (slot_log.size() == 2 && pending_end.size() == 2) begin
           earlier = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[0] : slot_log[1];
           later = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[1] : slot_log[0];
-          check(later.dispatched > earlier.done, $sformatf(
-                "second writer of context 2 dispatched at %0d, after the first was done at %0d",
-                later.dispatched, earlier.done));
+          check(later.staged < earlier.dispatched && later.dispatched > pending_end[0], $sformatf(
+                "second writer of context 2 staged at %0d and dispatched at %0d, after the first (dispatched at %0d) left the slot PENDING at %0d",
+                later.staged, later.dispatched, earlier.dispatched, pending_end[0]));
         end
         check(key_meta[slot].valid && !key_meta[slot].pending && key_meta[slot].owner == 4'd2,
               "slot holds a key of context 2");
