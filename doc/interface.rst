@@ -591,6 +591,16 @@ writes the ring. RING_HEAD advances by one, modulo E, in the cycle the engine
 issues the read of a descriptor, and from then on that descriptor counts as
 fetched.
 
+The engine keeps no count of its own beside the two pointers, so it cannot tell
+a RING_TAIL written backwards from one written far ahead. It takes
+(RING_TAIL - RING_HEAD) mod E descriptors as ready and fetches them in index
+order from RING_HEAD, across the wrap, under the rules below. A write that sets
+RING_TAIL equal to RING_HEAD makes none ready. A written value is first taken
+modulo E (`Ring registers`_), so a tail written E or more ahead counts only its
+remainder. For example, with E = 32 and RING_HEAD at 20, a write of 17 makes 29
+descriptors ready, at indices 20 to 31 and 0 to 16, and the engine runs them
+whatever they hold. A write of 54 (20 + 32 + 2) makes two ready.
+
 A ring may fetch when all of these hold:
 
 * CTRL.ENABLE is 1 and RING_STATE.ACTIVE is 1.
@@ -684,6 +694,16 @@ record. Every other fetched job of the ring is discarded as in a ring reset,
 with no result and no record. ENABLE keeps its value but the ring stays
 inactive until software writes RESET. ABORT has no effect in the error state.
 
+A ring error can also come while the ring is aborting, when the record of an
+aborted job (or of a job whose status was final before the abort) fails. The
+ring then enters its error state in the same way. Every other job of the ring
+without a record, aborted or not, is discarded and gets no record, and
+RING_HEAD still gives the first descriptor that was not fetched. ABORTING
+clears once the last of these jobs is gone, without waiting for RESET, and the
+ring is left with ERROR 1, ERR_CAUSE 2 and ABORTING 0. Because RING_CTRL writes
+are ignored while ABORTING is 1, software waits for ABORTING to clear before it
+writes RESET.
+
 Key slots
 ---------
 
@@ -722,11 +742,25 @@ slot 3 staged from ring 0, the KEY_GEN is dispatched as soon as the signatures
 already on the cores are done, and the signatures staged after it wait for the
 new key.
 
+Writers of one slot reserve it one at a time. When two writers of a slot, in
+two rings, wait at dispatch together, which of them reserves the slot first is
+free, whether the rings belong to one context or two. The other is then checked
+at its own dispatch against the slot as the first writer leaves it, by the
+rules above. From another context it ends with KEY_POLICY while the first
+writer holds the slot, that is until the first has ended and, if it failed,
+wiped the slot. From the same context it waits while the slot is PENDING for
+the first writer, that is until the first has committed its key or failed and
+wiped the slot, and then reserves the slot and replaces the key (or fills the
+empty slot). Two writers of one ring never wait together, because the later one
+waits for the earlier one's dispatch.
+
 The core writes the key into the slot during the job. The key becomes VALID
-(and PENDING 0) when the core reports the writer done with OK, that is once
-every check of the job has passed, and the writer then writes Q. A dispatched
-writer wipes its slot, even if the slot held a key before, in each of these
-cases:
+(and PENDING 0) when the core commits it, once every check of the job has
+passed. The commit comes shortly before the core reports the job done, since
+the core clears its state in between, and the writer's status becomes final
+only with that report. When the status is OK, the writer then writes Q. A
+dispatched writer wipes its slot, even if the slot held a key before, in each
+of these cases:
 
 * it ends with any status other than OK before its result is written,
 * the write of Q fails (BUS_ERROR, or BOUNDS from the address recheck), which
@@ -777,16 +811,21 @@ of its descriptor has been issued.
    "Reader", "Fetched and failing steps 1 to 4 of the check order", "That status"
    "Reader", "Fetched after the zeroize", "Waits until the sweep has ended and is then checked at dispatch as usual, so it ends with KEY_POLICY unless a writer has filled the slot by then"
    "Writer", "Slot not PENDING for it: being staged, staged, waiting for the slot or the sweep, or waiting for ipk_keys to take its reservation", "Waits until the sweep has ended, then reserves the empty slot and runs as usual"
-   "Writer", "Slot PENDING for it, still in the scheduler, queued on a core or running", "KEY_POLICY. The slot stays empty"
+   "Writer", "Slot PENDING for it, or made VALID by its own commit with its status not yet final: still in the scheduler, queued on a core or running", "KEY_POLICY. The slot stays empty"
    "Writer", "Key already VALID, status final", "Writes Q and ends with OK. The slot stays empty"
 
 A writer's slot becomes PENDING when ipk_keys takes its reservation. A zeroize
 in the same cycle counts as coming after it, so that writer ends with
-KEY_POLICY. The reservation of a writer whose dispatch has begun but which
-ipk_keys has not yet taken (ipk_keys takes none while a wipe or a sweep runs)
-stays open through the sweep and is taken after it. For a reader whose
-descriptor read is issued within a few cycles of the zeroize, either of the
-first and third rows may apply.
+KEY_POLICY. In the same way a zeroize in the cycle of a writer's commit counts
+as coming after the commit. The writer ends with KEY_POLICY and writes no Q,
+and its slot is left empty with GEN two above its PENDING value, one for the
+commit and one for the zeroize. The wipe that follows the failed writer is
+ignored and leaves GEN as it is. A zeroize one cycle before the commit leaves
+GEN one above, because the commit is then refused. The reservation of a writer
+whose dispatch has begun but which ipk_keys has not yet taken (ipk_keys takes
+none while a wipe or a sweep runs) stays open through the sweep and is taken
+after it. For a reader whose descriptor read is issued within a few cycles of
+the zeroize, either of the first and third rows may apply.
 
 For example, with a running signature on slot 14 and, staged behind it in one
 ring, a KEY_GEN and a second signature on slot 14, a zeroize of slot 14 ends
@@ -908,12 +947,16 @@ This section collects every case where requests meet on one resource.
    "Abort against a running job", "ABORTED with nothing written if the abort comes before the job's status is final, otherwise the job's own status and result. Which one a job near the boundary gets is free."
    "Abort against a result write", "The write and its completion finish with OK."
    "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation finishes. It then signs with the new key, or ends KEY_POLICY if the key generation failed. A zeroize of the slot in between ends the sign job as `Zeroize`_ gives."
+   "Two writers of one slot waiting at dispatch", "Which reserves the slot first is free. The other is checked against the slot as the first leaves it: from another context it ends KEY_POLICY while the first holds the slot, from the same context it waits until the first has committed or failed and then replaces the key (`Writers`_)."
+   "Zeroize in the cycle of a writer's commit", "The commit comes first, then the zeroize. The writer ends KEY_POLICY with no Q, and the slot is empty with GEN two above its PENDING value (`Zeroize`_)."
    "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits for the writer and then uses the new key, or ends KEY_POLICY if the writer failed. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
    "Zeroize against slot use", "Metadata is cleared the cycle after the command. Jobs of a cleared slot end or wait as `Zeroize`_ gives, and no job is dispatched on the slot until the sweep ends."
    "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
    "CTRL.ENABLE cleared against jobs in flight", "Fetching stops on every ring. Fetched jobs continue and produce their records, as after a ring's ENABLE is cleared."
    "Doorbell write against a fetch", "Each descriptor between RING_HEAD and the final RING_TAIL is fetched exactly once. Which fetch sees the new RING_TAIL first is free."
    "Ring reset against jobs in flight", "Jobs are discarded without a record, a result write already begun completes its bursts, then the pointers clear."
+   "Ring error during an abort", "The ring enters its error state. Jobs without a record are discarded, ABORTING clears when the last is gone, and ERROR stays until RESET (`Ring error`_)."
+   "RING_TAIL written behind RING_HEAD, or E or more ahead", "The value is taken modulo E, and (RING_TAIL - RING_HEAD) mod E descriptors are fetched from RING_HEAD on, across the wrap (`Rings`_)."
    "Two AXI-Lite writes to one register", "Performed in the order the port accepts them, so the later one wins."
    "AXI-Lite read and write to one register", "A read accepted after the write's response returns the new value. If the two are in progress together, either value may be returned."
    "IRQ_STATUS clear against a new completion", "Setting wins, so the bit stays 1. Software should clear the bit, then read RING_CQ_TAIL."

@@ -67,6 +67,7 @@ Unit tests
    "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
    "test-sched-units", "The test-sched phases with the real ipk_dma in front of an AXI memory model and the real ipk_keys", "As test-sched", "as test-sched", "passes"
    "test-sched-arb", "The ring arbiter with random requests, priorities and weights", "Every grant against a model of the arbitration rules, each ring's share of the grants within one round of its weight over the sum of the weights", "each priority level, every ring of a level always requesting", "passes"
+   "test-sched, test-sched-units", "Three more phases of the same bench: a completion write that fails on the first ABORTED record of a ring whose six point multiplications were aborted in flight, two KEY_GEN jobs for one empty slot staged while a sweep holds them at dispatch (contexts 2 and 3, then two rings of context 2), and RING_TAIL set back to RING_HEAD and then written behind it, 29 descriptors around the wrap of a 32-entry ring", "Ring error with ERR_CAUSE 2, ABORTING and BUSY clear with no other record written, RING_HEAD kept, one interrupt and one error capture, then the ring reset; one writer OK and the other KEY_POLICY with the slot holding the OK writer's key and GEN raised by two, or both OK with the second staged before the first was dispatched and dispatched only after the first's commit ended PENDING, and GEN raised by four; nothing fetched with the tail at the head, then the 29 descriptors fetched in index order from RING_HEAD with one record each", "ring error during an abort, two writers waiting together from one and two contexts, a tail behind the head", "passes"
    "test-core-p256", "One ipk_core through its staging port, P-256 verifications with digests of 160, 256 and 528 bits", "Status against OpenSSL ECDSA_do_verify, or against the range and curve rules for a Q that OpenSSL cannot hold, register file and scalar register zero after every job, bank released and cleared, one P-256 verification within 80,000 cycles from dispatch to done", "valid and tampered signatures, r and s at 0, n and 2^(64 wn) - 1, a coordinate of p or more, Q off the curve and (0, 0), both sums at infinity", "passes"
    "test-core-p224", "One ipk_core, P-224 verifications with digests of 256 and 384 bits, then fault, kill, back-to-back and reset cases", "Verification status as in test-core-p256, FAULT with no result and a zeroized core for parity flips in ipk_proto, ipk_seq and ipk_chk, kill of the running and of a queued job, the next job started right after a done, stage write held off in the first cycle after reset, FAULT for a staged p or n that differs from the ROM, BAD_DESCRIPTOR for an operation not built", "flips during set-up, the inversion and the joint multiplication, a bank-state parity flip while idle, reset during the joint multiplication", "passes"
    "test-core-worst", "One ipk_core, a P-256 verification with e = r = 2^255 - 1 and s = 1, so the joint multiplication adds in 255 of 256 slots", "Status against OpenSSL, cycles from dispatch to done within 80,000", "worst-case joint multiplication", "passes"
@@ -120,6 +121,7 @@ Top-level tests
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
    "test-top-key-zeroize-writer", "A KEY_GEN (slot 5, ring 0) and, in a second series, a KEY_LOAD (slot 12, ring 1) on B-233, staged while a zeroize-all sweep runs, then a second command written at a set cycle offset from the first: for the KEY_GEN a zeroize of the unused slot 31, whose sweep holds back any reservation, and a zeroize-all right after it, for the KEY_LOAD a zeroize of slot 12. Every run starts from reset with the same stimulus and bus timing. Short probe runs find the first offset at which the slot was already PENDING at the zeroize (a doubling search, then bisection), and full runs follow at the offset before it and at 0 to 4 and 40 cycles after it", "The slot read during the sweep shows GEN + 1 (not PENDING) or GEN + 2 (reservation counted), and the model's zeroize rule predicts the writer's status from that alone. The record (OK with Q, or KEY_POLICY), KEY_META against the model, VALID exactly when the writer ended OK, a following ECDSA_SIGN with the slot verified by OpenSSL against the returned Q or ending KEY_POLICY, no reservation during the first sweep, and no design assertion", "a writer held by the sweep or waiting for its reservation, and a PENDING writer in the dispatch pipe and on its core", "fails, known issue"
+   "test-top-key-commit-zeroize", "A B-233 KEY_GEN into slot 1 that finds the cycle of its commit after the slot became PENDING, then three more KEY_GEN jobs into the slot with a zeroize of it aimed one cycle before the commit, at the commit and one cycle after it, each followed by a signature with the slot. The entropy port offers a word in every cycle with bit 8 clear, so every B-233 candidate is accepted at once and the runs repeat their timing", "The slot's state after every edge (read through the model and checked against KEY_META): GEN + 1 and never VALID before the commit, PENDING to empty with GEN + 2 in one edge at the commit, VALID then empty with GEN + 2 one cycle after. In all three the writer's record is KEY_POLICY with no result and nothing written, KEY_META agrees with the model, and the signature ends KEY_POLICY", "a zeroize in the cycle of a writer's commit and in the cycles on either side", "passes"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
    "test-top-binary-full-words", "Point multiplications by a random k and by 1, and ECDH, on four binary curves whose degree fills their words: a Koblitz curve and a curve over GF(2^4) over the first fast-path pentanomial of degree 128, x^128 + x^7 + x^2 + x + 1, and Koblitz curves of degree 192 and 256. The counts come from the traces as in test-core-loaded-ops-chunks5-binary, n is odd but not prime, and OpenSSL checks n G = O", "Status and results against OpenSSL through the model", "two binary field words, m = 64 wp", "passes"
    "test-top-binary-full-words-wide", "The same test with +degrees, a point multiplication by a random k and ECDH on a curve of each degree 320, 384, 448, 512 and 576: Koblitz curves, and curves over GF(2^7) and GF(2^9) for 448 and 576, whose Koblitz counts leave a cofactor wider than one word", "As test-top-binary-full-words", "m = 64 wp from five to nine words", "passes, in make signoff"
