@@ -2171,7 +2171,7 @@ module tb_sched;
         check(key_meta[slot].valid && !key_meta[slot].pending &&
                 key_meta[slot].owner == ring_cfg[status[0] == StatusOk ? rings[0] : rings[1]].context_id,
               "slot holds the key of the writer that ended OK");
-        check(key_meta[slot].generation == key_generation_t'(generation + 2),
+        check(key_meta[slot].generation == generation + key_generation_t'(2),
               "one reservation and one commit, the refused writer changes nothing");
       end else begin
         slot_job_t earlier;
@@ -2187,7 +2187,7 @@ module tb_sched;
         end
         check(key_meta[slot].valid && !key_meta[slot].pending && key_meta[slot].owner == 4'd2,
               "slot holds a key of context 2");
-        check(key_meta[slot].generation == key_generation_t'(generation + 4),
+        check(key_meta[slot].generation == generation + key_generation_t'(4),
               "two reservations and two commits");
       end
       check_all_seen("two writers");
