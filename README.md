@@ -145,23 +145,22 @@ Coverage is collected in CI. The last clean-clone run of
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle. The whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
-| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.392 ns, no failing endpoint (sequencer operand stage), multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
-| One core, cells | about 270,000 | 1,178,909, of them 422,474 ABC buffers (miss) | `make synth-ipk_core` |
-| Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 113,821 cells, worst setup slack +2.818 ns | `make synth-ipk_top` |
+| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.673 ns, no failing endpoint (sequencer operand stage), multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
+| One core, cells | about 270,000 | 1,152,854, of them 426,097 ABC buffers (miss) | `make synth-ipk_core` |
+| Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 125,505 cells, worst setup slack +2.625 ns | `make synth-ipk_top` |
 | Coverage over the suite | 90% of lines and of branches, every cover point | lines 1180 of 1195, branches 1376 of 1414, 165 of 165 cover points | `make COVERAGE=1 test coverage` |
 | Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 731 checks passed, 0 failed, 95,375 cycles | `make netlist-test` |
 | Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
-| Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,804 cells, 90,167 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +5.112 / +5.808 ns, hold +0.116 / +0.034 ns (slow / fast) | `make pnr-ipk_rng` |
+| Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,864 cells, 90,720 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +4.806 / +5.688 ns, hold +0.104 / +0.040 ns (slow / fast) | `make pnr-ipk_rng` |
 | Check unit (`ipk_chk`) laid out at 12.5 ns | as above | 960 cells, 13,047 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +6.324 / +8.084 ns, hold +0.098 / +0.032 ns (slow / fast) | `make pnr-ipk_chk` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
-`syn/README.rst`, which also lists the cells of every unit). Its figures come
-from the RTL of f076798, which meets 12.5 ns before placement.
-`make synth-ipk_top` (the top level with the cores as boxes) gives 113,821
-cells and a worst setup slack of +2.818 ns. The synthesis, layout and netlist
-figures were taken on the RTL that `syn/README.rst` names for each. The RTL of
-the core and of the top-level units has changed since (that of `ipk_chk` has
-not), and none of these runs has been repeated on this tree.
+`syn/README.rst`, which also lists the cells of every unit).
+`make synth-ipk_top` times the top level with the cores as boxes. The figures
+of both, and of `make pnr-ipk_rng` and `make pnr-ipk_chk`, come from runs on
+0bd0468, whose RTL differs from this tree's only in the kill bookkeeping of
+`ipk_proto_ctrl`. The attempts at the other blocks and the netlist checks ran
+on older RTL, which `syn/README.rst` names for each.
 
 `make pnr` lays out the design unit by unit, each unit as its own top with its
 own ports, through the stock flow to detailed routing and the final report at
