@@ -750,6 +750,13 @@ and reports the kill's status. A kill for a queued bank reports done for that
 bank right after the running job's done, without running it. A kill after the
 job's done has been presented is ignored.
 
+A kill lands on the job that holds its bank at the end of the cycle in which it
+is taken. A queued job that starts in that cycle therefore takes the kill as
+the running job. It goes from its first header cycle to the finish phase and
+reports the kill's status with its one done, as a job killed later does. A
+kill taken in the last cycle of the finish phase also sets the status, because
+the done has not yet been presented.
+
 Zeroize
 -------
 

@@ -257,6 +257,27 @@ module ipk_proto_ctrl
   assign copy_start_o = (ctrl_i.state == StStep) && (step_i.kind == StepKindCopy) && !seq_busy_i &&
       !abort_job;
 
+  // Kill routing. A kill lands on the job that holds its bank after this cycle, and is ignored
+  // once that job's done is presented. A queued job that starts in the cycle of its kill takes
+  // the kill as the running job, so it still ends through the finish phase with one done.
+  logic queued_start;
+  logic queued_report;
+  logic running_held;
+  logic queue_held;
+  logic queue_bank;
+  logic kill_running;
+  logic kill_queued;
+
+  assign queued_start = (ctrl_i.state == StIdle) && ctrl_i.reset_cleared && ctrl_i.queued &&
+      !ctrl_i.queued_killed;
+  assign queued_report = (ctrl_i.state == StIdle) && ctrl_i.reset_cleared && ctrl_i.queued_killed;
+  assign running_held = !(ctrl_i.state inside {StIdle, StDone});
+  assign queue_held = dispatch_take_i || (ctrl_i.queued && !queued_start && !queued_report);
+  assign queue_bank = dispatch_take_i ? dispatch_bank_i : ctrl_i.queued_bank;
+  assign kill_running = kill_take_i && ((running_held && kill_i.bank == ctrl_i.bank) ||
+      (queued_start && kill_i.bank == ctrl_i.queued_bank));
+  assign kill_queued = kill_take_i && !kill_running && queue_held && kill_i.bank == queue_bank;
+
   // Status of a finished job, and its result length
   status_e final_status;
   result_words_t result_words;
@@ -270,8 +291,12 @@ module ipk_proto_ctrl
     endcase
   end
 
+  // A kill taken in the last finish cycle still sets the status, because the done is not yet
+  // presented
   always_comb begin
-    if (ctrl_i.killed) begin
+    if (kill_running) begin
+      final_status = kill_i.status;
+    end else if (ctrl_i.killed) begin
       final_status = ctrl_i.kill_status;
     end else if (chk_error_i) begin
       final_status = chk_status_i;
@@ -296,14 +321,13 @@ module ipk_proto_ctrl
       ctrl_o.queued_bank = dispatch_bank_i;
       ctrl_o.queued_killed = 1'b0;
     end
-    if (kill_take_i) begin
-      if (!(ctrl_i.state inside {StIdle, StDone}) && kill_i.bank == ctrl_i.bank) begin
-        ctrl_o.killed = 1'b1;
-        ctrl_o.kill_status = kill_i.status;
-      end else if (ctrl_i.queued && kill_i.bank == ctrl_i.queued_bank) begin
-        ctrl_o.queued_killed = 1'b1;
-        ctrl_o.queued_kill_status = kill_i.status;
-      end
+    if (kill_running) begin
+      ctrl_o.killed = 1'b1;
+      ctrl_o.kill_status = kill_i.status;
+    end
+    if (kill_queued) begin
+      ctrl_o.queued_killed = 1'b1;
+      ctrl_o.queued_kill_status = kill_i.status;
     end
 
     if (abort_job) begin
@@ -320,10 +344,10 @@ module ipk_proto_ctrl
               ctrl_o.reset_cleared = 1'b1;
               ctrl_o.count = '0;
             end
-          end else if (ctrl_i.queued && !ctrl_i.queued_killed) begin
+          end else if (queued_start) begin
             ctrl_o.queued = dispatch_take_i;
             ctrl_o.bank = ctrl_i.queued_bank;
-            ctrl_o.killed = 1'b0;
+            ctrl_o.killed = kill_running;
             ctrl_o.secret = 1'b0;
             ctrl_o.state = StHeader;
             ctrl_o.count = '0;
@@ -589,8 +613,7 @@ module ipk_proto_ctrl
       ((ctrl_i.state == StFinish) && (ctrl_i.count != '0)) ||
       (ctrl_i.state == StHeader && ctrl_i.count == '0);
 
-  assign chk_clear_o = (ctrl_i.state == StIdle) && ctrl_i.reset_cleared && ctrl_i.queued &&
-      !ctrl_i.queued_killed;
+  assign chk_clear_o = queued_start;
 
   always_comb begin
     done_valid_o = 1'b0;
@@ -600,7 +623,7 @@ module ipk_proto_ctrl
       done_o.bank = ctrl_i.bank;
       done_o.status = ctrl_i.done_status;
       done_o.result_words = ctrl_i.result_words;
-    end else if (ctrl_i.state == StIdle && ctrl_i.reset_cleared && ctrl_i.queued_killed) begin
+    end else if (queued_report) begin
       done_valid_o  = 1'b1;
       done_o.bank   = ctrl_i.queued_bank;
       done_o.status = ctrl_i.queued_kill_status;
@@ -621,6 +644,41 @@ module ipk_proto_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o && done_o.status != StatusOk
                    |-> done_o.result_words == '0)
   else $error("result words reported for a failed job");
+
+  // Jobs held from dispatch to the take of their done, in all and by bank
+  logic [1:0] jobs_held_q;
+  logic [1:0] banks_held_q;
+  logic done_take;
+
+  assign done_take = done_valid_o && done_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_held_q  <= '0;
+      banks_held_q <= '0;
+    end else begin
+      jobs_held_q <= jobs_held_q + 2'(dispatch_take_i) - 2'(done_take);
+      if (done_take) begin
+        banks_held_q[done_o.bank] <= 1'b0;
+      end
+      if (dispatch_take_i) begin
+        banks_held_q[dispatch_bank_i] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> jobs_held_q != '0)
+  else $error("done with no dispatched job held");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |->
+                   banks_held_q[done_o.bank])
+  else $error("done for a bank without a dispatched job");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_held_q <= 2'd2)
+  else $error("more jobs held than a running and a queued one");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.queued_killed |-> ctrl_i.queued)
+  else $error("queued kill with no queued job");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.state == StDone &&
+                   ctrl_i.killed |-> ctrl_i.done_status == ctrl_i.kill_status)
+  else $error("killed job done without the kill's status");
 `endif
 
 endmodule
