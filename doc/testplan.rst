@@ -120,7 +120,7 @@ Top-level tests
    "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "passes"
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
-   "test-top-key-zeroize-writer", "A KEY_GEN (slot 5, ring 0) and, in a second series, a KEY_LOAD (slot 12, ring 1) on B-233, staged while a zeroize-all sweep runs, then a second command written at a set cycle offset from the first: for the KEY_GEN a zeroize of the unused slot 31, whose sweep holds back any reservation, and a zeroize-all right after it, for the KEY_LOAD a zeroize of slot 12. Every run starts from reset with the same stimulus and bus timing. Short probe runs find the first offset at which the slot was already PENDING at the zeroize (a doubling search, then bisection), and full runs follow at the offset before it and at 0 to 4 and 40 cycles after it", "The slot read during the sweep shows GEN + 1 (not PENDING) or GEN + 2 (reservation counted), and the model's zeroize rule predicts the writer's status from that alone. The record (OK with Q, or KEY_POLICY), KEY_META against the model, VALID exactly when the writer ended OK, a following ECDSA_SIGN with the slot verified by OpenSSL against the returned Q or ending KEY_POLICY, no reservation during the first sweep, and no design assertion", "a writer held by the sweep or waiting for its reservation, and a PENDING writer in the dispatch pipe and on its core", "fails, known issue"
+   "test-top-key-zeroize-writer", "A KEY_GEN (slot 5, ring 0) and, in a second series, a KEY_LOAD (slot 12, ring 1) on B-233, staged while a zeroize-all sweep runs, then a second command written at a set cycle offset from the first: for the KEY_GEN a zeroize of the unused slot 31, whose sweep holds back any reservation, and a zeroize-all right after it, for the KEY_LOAD a zeroize of slot 12. Every run starts from reset with the same stimulus and bus timing. Short probe runs find the first offset at which the slot was already PENDING at the zeroize (a doubling search, then bisection), and full runs follow at the offset before it and at 0 to 4 and 40 cycles after it", "The slot read during the sweep shows GEN + 1 (not PENDING) or GEN + 2 (reservation counted), and the model's zeroize rule predicts the writer's status from that alone. The record (OK with Q, or KEY_POLICY), KEY_META against the model, VALID exactly when the writer ended OK, a following ECDSA_SIGN with the slot verified by OpenSSL against the returned Q or ending KEY_POLICY, no reservation during the first sweep, and no design assertion", "a writer held by the sweep or waiting for its reservation, and a PENDING writer in the dispatch pipe and on its core", "passes (11,913 passed, 0 failed), since a kill in the cycle its queued job starts lands on that job"
    "test-top-key-commit-zeroize", "A B-233 KEY_GEN into slot 1 that finds the cycle of its commit after the slot became PENDING, then three more KEY_GEN jobs into the slot with a zeroize of it aimed one cycle before the commit, at the commit and one cycle after it, each followed by a signature with the slot. The entropy port offers a word in every cycle with bit 8 clear, so every B-233 candidate is accepted at once and the runs repeat their timing", "The slot's state after every edge (read through the model and checked against KEY_META): GEN + 1 and never VALID before the commit, PENDING to empty with GEN + 2 in one edge at the commit, VALID then empty with GEN + 2 one cycle after. In all three the writer's record is KEY_POLICY with no result and nothing written, KEY_META agrees with the model, and the signature ends KEY_POLICY", "a zeroize in the cycle of a writer's commit and in the cycles on either side", "passes"
    "test-top-loaded-curves", "Verification (valid and tampered), point multiplication (random k and n - 1), ECDH and signing with memory keys on loaded secp128r1, sect131r1, sect163k1, sect233k1, secp384r1, secp521r1 and sect571r1, and on y^2 + xy = x^3 + 1 over GF(2)[x]/(x^233 + x^159 + 1) built in OpenSSL with the order of sect233k1, plus point multiplications with tables that break one acceptance rule each", "Results against OpenSSL through the model, CURVE_INVALID with nothing written for each broken rule", "2 and 9 words, cofactors 1, 2 and 4, trinomial and pentanomial, fast path and FieldBinaryMont, each rule", "passes"
    "test-top-binary-full-words", "Point multiplications by a random k and by 1, and ECDH, on four binary curves whose degree fills their words: a Koblitz curve and a curve over GF(2^4) over the first fast-path pentanomial of degree 128, x^128 + x^7 + x^2 + x + 1, and Koblitz curves of degree 192 and 256. The counts come from the traces as in test-core-loaded-ops-chunks5-binary, n is odd but not prime, and OpenSSL checks n G = O", "Status and results against OpenSSL through the model", "two binary field words, m = 64 wp", "passes"
@@ -677,7 +677,7 @@ file hit it.
    :header: "File", "Bound into", "Points"
    :widths: 22, 14, 52
 
-   "ipk_proto_cover.sv", "ipk_proto", "Every operation on every ROM curve and on a loaded curve, every operation on each field type (prime, binary fast path, binary Montgomery), field word counts 2 to 9 of prime and binary curves and order word counts 2 to 9, each completed with OK. Ring abort and key zeroize against the queued job and each phase of the running job (header and set-up, operand copies, random draw, routine call, key slot access, scalar load and blinding, result store, finish). An entropy failure against an idle core, a public job and each phase of a secret job"
+   "ipk_proto_cover.sv", "ipk_proto", "Every operation on every ROM curve and on a loaded curve, every operation on each field type (prime, binary fast path, binary Montgomery), field word counts 2 to 9 of prime and binary curves and order word counts 2 to 9, each completed with OK. Ring abort and key zeroize against the queued job and each phase of the running job (header and set-up, operand copies, random draw, routine call, key slot access, scalar load and blinding, result store, finish). A kill in the cycle in which the queued job starts (kill_at_start), which lands on the starting job. An entropy failure against an idle core, a public job and each phase of a secret job"
    "ipk_sched_cover.sv", "ipk_sched", "A ring full, a ring empty, a full completion queue, ring abort of an idle ring, during a fetch and against each state of the job table (staging, staged, dispatched, done, writing), key zeroize against each state of the job table"
    "ipk_sched_comp_cover.sv", "ipk_sched_comp", "Every status code in a completion record, a completion record that meets a bus error"
    "ipk_sched_front_cover.sv", "ipk_sched_front", "Every cause of BAD_DESCRIPTOR, KEY_POLICY at the descriptor check, a descriptor read error, a curve header outside the window, with a read error or invalid, and each range check failing"

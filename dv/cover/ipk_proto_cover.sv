@@ -48,6 +48,8 @@ module ipk_proto_cover
   logic done_ok;
   logic kill_running;
   logic kill_queued;
+  logic queued_start;
+  logic kill_start;
   logic abort_running;
   logic zeroize_running;
   logic entropy_rise;
@@ -55,7 +57,10 @@ module ipk_proto_cover
 
   assign done_ok = done_valid_o && done_ready_i && done_o.status == StatusOk;
   assign kill_running = kill_valid_i && kill_ready_o && phase != PhaseIdle && kill_i.bank == ctrl_q.bank;
-  assign kill_queued = kill_valid_i && kill_ready_o && ctrl_q.queued && kill_i.bank == ctrl_q.queued_bank;
+  // A kill in the cycle the queued job starts lands on that job, not on the queue
+  assign queued_start = ctrl_q.state == StIdle && ctrl_q.reset_cleared && ctrl_q.queued && !ctrl_q.queued_killed;
+  assign kill_start = kill_valid_i && kill_ready_o && queued_start && kill_i.bank == ctrl_q.queued_bank;
+  assign kill_queued = kill_valid_i && kill_ready_o && ctrl_q.queued && !queued_start && kill_i.bank == ctrl_q.queued_bank;
   assign abort_running = kill_running && kill_i.status == StatusAborted;
   assign zeroize_running = kill_running && kill_i.status == StatusKeyPolicy;
   assign entropy_rise = entropy_fail_i && !entropy_q;
@@ -152,6 +157,9 @@ module ipk_proto_cover
   abort_scalar: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseScalar);
   abort_store: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseStore);
   abort_finish: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseFinish);
+
+  // Kill in the cycle the queued job starts
+  kill_at_start: cover property (@(posedge clk_i) disable iff (!rst_ni) kill_start);
 
   // Key zeroize against the job phase
   zeroize_queued: cover property (@(posedge clk_i) disable iff (!rst_ni) kill_queued && kill_i.status == StatusKeyPolicy);

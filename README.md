@@ -114,10 +114,6 @@ every one of them, with its reason.
   register) hold a word of a secret scalar or slot key for the cycles it passes
   through them (`make test-top-key-watch` fails), and the register file holds
   a signing nonce or a generated key in the clear until the zeroize.
-- A zeroize in the cycle in which a key writer's reservation is taken, or up
-  to three cycles after it, fires an assertion of the scheduler, although every
-  status and slot state agrees with the specification
-  (`make test-top-key-zeroize-writer` fails).
 - Layout (`make pnr`) has finished for `ipk_rng` and `ipk_chk` only (see
   Measured results).
 - No core netlist is simulated, and jobs run on a top-level netlist only at
