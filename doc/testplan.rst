@@ -154,14 +154,14 @@ Top-level tests
    "test-top-const-time-p224", "As test-top-const-time-p256 on P-224", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
    "test-top-const-time-b283", "As test-top-const-time-p256 on B-283 with 24 scalars or keys each", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
    "test-top-const-time-b233", "As test-top-const-time-p256 on B-233 with 72 scalars or keys each (the edge ones and 67 random ones)", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
-   "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 72 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 67 random ones) in one target per operation (-kp, -ecdh, -keygen, -sign), or 8 each in test-top-const-time-p256-short, three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN batch)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes with 12 (24 on B-283) in the old single target; not run yet at 72 or in the -short target, known issue"
-   "test-top-const-time-p224", "As test-top-const-time-p256 on P-224", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes with 12 (24 on B-283) in the old single target; not run yet at 72 or in the -short target, known issue"
-   "test-top-const-time-b283", "As test-top-const-time-p256 on B-283", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes with 12 (24 on B-283) in the old single target; not run yet at 72 or in the -short target, known issue"
-   "test-top-const-time-b233", "As test-top-const-time-p256 on B-233, with 24 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
+   "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 72 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 67 random ones) in one target per operation (-kp, -ecdh, -keygen, -sign), or 8 each in test-top-const-time-p256-short, three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN batch)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes at 72 an operation on 0bd0468"
+   "test-top-const-time-p224", "As test-top-const-time-p256 on P-224", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
+   "test-top-const-time-b283", "As test-top-const-time-p256 on B-283", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
+   "test-top-const-time-b233", "As test-top-const-time-p256 on B-233, with 24 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "passes"
-   "test-top-trace-hash-p256", "POINT_MUL of 0x2cc G on P-256 repeated from reset with 64 scalars (1, n - 1 and 62 random ones, or 8 in test-top-trace-hash-p256-short) in 16 batches of four jobs at once, one on each core, the same bus timing and the same entropy words in every batch, on the trace model", "In every batch the same run length and block port hash, and on each core the same busy time and the same hash of its own control trace (see `Key-independent control`_)", "point multiplication, k = 1 and n - 1 on one core", "passes"
-   "test-top-trace-hash-p224", "As test-top-trace-hash-p256 on P-224", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
-   "test-top-trace-hash-b283", "As test-top-trace-hash-p256 on B-283", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
+   "test-top-trace-hash-p256", "POINT_MUL of 0x2cc G on P-256 repeated from reset with 64 scalars (1, n - 1 and 62 random ones, or 8 in test-top-trace-hash-p256-short) in 16 batches of four jobs at once, one on each core, the same bus timing and the same entropy words in every batch, on the trace model", "In every batch the same run length and block port hash, and on each core the same busy time and the same hash of its own control trace (see `Key-independent control`_)", "point multiplication, k = 1 and n - 1 on one core", "passes with 64 on 0bd0468"
+   "test-top-trace-hash-p224", "As test-top-trace-hash-p256 on P-224", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
+   "test-top-trace-hash-b283", "As test-top-trace-hash-p256 on B-283", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
    "test-top-trace-hash-b233", "As test-top-trace-hash-p256 on B-233", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
    "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "passes"
    "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "passes"
@@ -488,11 +488,11 @@ test-core-loaded-ops-full-words.
    :widths: 30, 22, 24, 24
 
    "test-top-trace-hash-b233", "64 scalars", "", "429,552, passes"
-   "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", "298,622 (-short), passes"
-   "test-top-trace-hash-p224, -b283", "", "64 scalars", ""
-   "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,211,980 (-short), passes"
-   "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24)"
-   "test-top-const-time-p224, -b283", "", "72 an operation, one target each", ""
+   "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", "298,622 (-short), passes; 2,405,536 with 64 on 0bd0468, passes"
+   "test-top-trace-hash-p224, -b283", "", "64 scalars", "2,224,352 and 940,144 on 0bd0468, both pass"
+   "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,211,980 (-short), passes; 2,694,042 for each of -kp, -ecdh and -keygen and 2,825,694 for -sign on 0bd0468, all pass"
+   "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass"
+   "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass"
    "test-top-dom", "all four curves", "", "372,770, passes"
    "test-top-dom-planted", "", "P-256 on the planted copy", ""
    "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "8.0, 6.0, 4.8, 4.6, 4.5, 4.1, 3.4 and 3.4 CPU-minutes when they ran in make test"
