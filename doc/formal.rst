@@ -381,8 +381,9 @@ is not, about 108,000.
 
 ``make formal-keyind-reach`` reached its cover in step 34, after 5 min 28 s of
 elaboration and 5 min 1 s of cover search, but smtbmc was still writing the
-trace of the cover 17 minutes later, when the run was stopped, so the target
-has not ended with its result file.
+trace of the cover 17 minutes later, when the run was stopped. On 0bd0468 it
+ended with PASS (cover reached in step 34) after about 26 minutes of wall time,
+three tests sharing the machine with it (``make signoff``).
 
 Limits
 ------

@@ -497,15 +497,15 @@ test-core-loaded-ops-full-words.
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass"
    "test-top-dom", "all four curves", "", "372,770, passes"
    "test-top-dom-planted", "", "P-256 on the planted copy", ""
-   "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "8.0, 6.0, 4.8, 4.6, 4.5, 4.1, 3.4 and 3.4 CPU-minutes when they ran in make test"
-   "test-top-loaded-wide-nine", "", "in full", "3,108,944, passes"
-   "test-top-loaded-curves", "", "in full", "passed in the last plain CI run, more than 29 minutes of wall time in the instrumented one"
-   "test-top-kp, -sign, -ecdh, -sign-order-words", "", "in full", "573,195, 690,953, 736,500 and 591,625, pass with coverage counters"
-   "test-top-verify-cofactor, -sign-redraw", "", "in full", "901,872 and 246,034, passed in the last CI run before the move"
-   "test-top-random-mix", "16 jobs", "48 jobs (test-top-random-mix-full)", "1,734,409 for 48 jobs, passes with 16"
-   "test-core-loaded-ops-chunks9-ecdh, -sign, -verify, -binary, -compare, -mont", "", "in full", "pass with coverage counters, 69 to 114 CPU-seconds each without them"
-   "test-core-loaded-ops-p521, -b571", "", "in full", ""
-   "test-top-binary-full-words-wide", "", "in full", "418,866, passes"
+   "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass"
+   "test-top-loaded-wide-nine", "", "in full", "3,111,027 on 0bd0468, passes"
+   "test-top-loaded-curves", "", "in full", "3,396,435 on 0bd0468, passes"
+   "test-top-kp, -sign, -ecdh, -sign-order-words", "", "in full", "598,131, 690,981, 740,670 and 592,659 on 0bd0468, all pass"
+   "test-top-verify-cofactor, -sign-redraw", "", "in full", "901,872 and 250,284 on 0bd0468, both pass"
+   "test-top-random-mix", "16 jobs", "48 jobs (test-top-random-mix-full)", "1,800,897 for 48 jobs on 0bd0468, passes"
+   "test-core-loaded-ops-chunks9-ecdh, -sign, -verify, -binary, -compare, -mont", "", "in full", "all pass on 0bd0468"
+   "test-core-loaded-ops-p521, -b571", "", "in full", "both pass on 0bd0468"
+   "test-top-binary-full-words-wide", "", "in full", "420,930 on 0bd0468, passes"
    "formal-keyind-reach, formal-keyind-planted", "", "the reach and leak tasks of the key-independence miter", ""
 
 The cycle counts come from the last line of each test's log. The top-level

@@ -120,8 +120,7 @@ every one of them, with its reason.
   one core and four rings (`make netlist-test`).
 - The redraw of a signature whose r is zero is built, but no test reaches it.
 - The reach check of the key-independence proof (`make formal-keyind-reach`)
-  covers a secret job only up to the start of its curve set-up, and its last
-  run was stopped before it ended.
+  covers a secret job only up to the start of its curve set-up.
 
 Coverage is collected in CI. The last clean-clone run of
 `make COVERAGE=1 test coverage` gave lines 1180 of 1195 and branches 1376 of
