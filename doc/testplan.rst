@@ -152,16 +152,12 @@ Top-level tests
    "test-top-fault-record", "A B-233 point multiplication on ring 2 with loop counter 0 of its core flipped 6,000 cycles after it starts and ring 2's interrupt enabled, then a bad descriptor on ring 1, and a NOP and a second point multiplication on ring 2", "A record with FAULT, RESULT_WORDS 0 and its TAG, INDEX and PHASE, no write burst to the result block, irq_o rising only after the record's write response, IRQ_STATUS holding ring 2's bit alone, ERR_INFO with FAULT, ring 2 and the index and ERR_ADDR 0, the ring active without an error, the capture kept through a later error while VALID, the interrupt bit and irq_o cleared by writing 1, ERR_INFO cleared by writing 1 to VALID, the core zeroized, and the next jobs of the ring ending OK (the point multiplication against OpenSSL) and raising the interrupt again", "the record, error capture and interrupt of a FAULT job", "passes"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
    "test-top-dispatch-idle", "A P-256 signature on ring 0 and a point multiplication on loaded sect571r1 (nine words) on ring 3, with seven P-256 verifications on each of rings 1 and 2 from two contexts, all rung at once", "Every record against the model; from the staging RAM and ipk_proto busy of each core, no core idle for more than 64 cycles while one of its banks holds a fully staged job it has not run; the verification interval over the run, four cores times the span from the first verification descriptor read to the last verification record response less the cores' time on the secret jobs, divided by the verifications, at most 80,000 cycles; the core, staging and start of every job printed, and the longest time a core was idle while a job waited staged behind another core's running job", "a short job staged behind a long one, both banks of every core in use", "passes"
-   "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 12 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 7 random ones), three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN batch)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes"
-   "test-top-const-time-p224", "As test-top-const-time-p256 on P-224", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
-   "test-top-const-time-b283", "As test-top-const-time-p256 on B-283 with 24 scalars or keys each", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
-   "test-top-const-time-b233", "As test-top-const-time-p256 on B-233 with 72 scalars or keys each (the edge ones and 67 random ones)", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes"
-   "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 72 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 67 random ones) in one target per operation (-kp, -ecdh, -keygen, -sign), or 8 each in test-top-const-time-p256-short, three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN batch)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes at 72 an operation on 0bd0468"
+   "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 72 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 67 random ones) in one target per operation (-kp, -ecdh, -keygen, -sign), or 8 each in test-top-const-time-p256-short, three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN and ECDSA_SIGN batch, so that keys and nonces differ)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes at 72 an operation on 0bd0468"
    "test-top-const-time-p224", "As test-top-const-time-p256 on P-224", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
    "test-top-const-time-b283", "As test-top-const-time-p256 on B-283", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
-   "test-top-const-time-b233", "As test-top-const-time-p256 on B-233, with 24 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
+   "test-top-const-time-b233", "As test-top-const-time-p256 on B-233, with 8 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "passes"
-   "test-top-trace-hash-p256", "POINT_MUL of 0x2cc G on P-256 repeated from reset with 64 scalars (1, n - 1 and 62 random ones, or 8 in test-top-trace-hash-p256-short) in 16 batches of four jobs at once, one on each core, the same bus timing and the same entropy words in every batch, on the trace model", "In every batch the same run length and block port hash, and on each core the same busy time and the same hash of its own control trace (see `Key-independent control`_)", "point multiplication, k = 1 and n - 1 on one core", "passes with 64 on 0bd0468"
+   "test-top-trace-hash-p256", "POINT_MUL on P-256 of 0x2cc G and two random points in turn, repeated from reset with 64 scalars (1, n - 1 and 62 random ones, or 8 in test-top-trace-hash-p256-short) in 16 batches of four jobs at once, one on each core, the same bus timing and the same entropy words in every batch, on the trace model", "In every batch the same run length and block port hash, and on each core the same busy time and the same hash of its own control trace (see `Key-independent control`_)", "point multiplication, k = 1 and n - 1 on one core", "passes with 64 on 0bd0468"
    "test-top-trace-hash-p224", "As test-top-trace-hash-p256 on P-224", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
    "test-top-trace-hash-b283", "As test-top-trace-hash-p256 on B-283", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
    "test-top-trace-hash-b233", "As test-top-trace-hash-p256 on B-233", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
@@ -220,8 +216,9 @@ still inline and split everything else. The model is several times faster for
 it, and it holds exactly the signals that the trace, the hash and the operand
 monitor of test-core-sign-mask and test-core-ladder-slots read.
 
-test-top-trace-hash-p256 repeats POINT_MUL of 0x2cc G from reset with 64
-scalars (1, n - 1 and 62 random ones) on P-256, with the same bus timing and
+test-top-trace-hash-p256 repeats POINT_MUL from reset with 64 scalars (1,
+n - 1 and 62 random ones) on P-256, run by run on 0x2cc G and two random
+points, since the control trace may depend on neither, with the same bus timing and
 the same entropy words, and hashes the control trace of each core and the
 block ports from the doorbell to the last completion. Its siblings
 test-top-trace-hash-p224, -b283 and -b233 do the same on the other ROM curves
@@ -246,13 +243,12 @@ three random points. Each batch of four jobs starts from reset, and scalar i
 goes to batch i mod b of b batches, as above. A point multiplication takes
 about 26,000 cycles on B-233, 58,000 on B-283 and over 100,000 on the prime
 curves, and the simulator manages a few thousand cycles a second, so
-``make test`` runs 8 scalars per operation on P-256, P-224 and B-283 and 24 on
-B-233, and ``make signoff`` runs 72 on each (multiples of four, to fill every
-batch). Signing also gets a new
-digest each time. Every batch of one
-operation uses the same entropy words, except KEY_GEN, whose key is drawn
-from entropy, so each of its batches gets other words, and its four jobs
-write slots 0 to 3. To keep rejected candidates out of these runs, the entropy
+``make test`` runs 8 scalars per operation on P-256 and B-233 (the -short
+targets), and ``make signoff`` runs 72 on each ROM curve (multiples of four,
+to fill every batch). Signing also gets a new digest each time. Every batch of
+POINT_MUL and ECDH uses the same entropy words. KEY_GEN and ECDSA_SIGN draw
+their key or nonce from entropy, so each of their batches gets other words,
+and the four KEY_GEN jobs write slots 0 to 3. To keep rejected candidates out of these runs, the entropy
 model clears bit (bitlen(n) - 1) mod 32 of every word, so the first candidate
 of every rejection sampling is accepted. The j-th job of every batch of one
 operation and curve must take the same core time and the same block time. The
@@ -260,24 +256,23 @@ block time depends on the place in the batch, because the four jobs share the
 bus and the completion writer, and a batch with fewer jobs has less traffic,
 so both times are compared only between batches of one size.
 
-The make targets give one core time for every job of POINT_MUL and ECDH of
-one curve, on every core. KEY_GEN and ECDSA_SIGN draw from the entropy source
-while the other three jobs of the batch draw too, so their core time can
-depend on the place in the batch (B-233 signing takes 32,510 cycles at one
-place and 32,509 at the others), and the table gives the range over the four
-places. This is why the core time is compared among the jobs at one place in
+Every secret job draws its random words from the one entropy port while the
+other three jobs of the batch draw too, so its core time can depend on its
+place in the batch (B-233 POINT_MUL takes 25,769 cycles at one place and
+25,770 at the others), and the table gives the range over the four places. This is why the core time is compared among the jobs at one place in
 batches of one size.
 
 .. csv-table:: Core cycles of secret jobs, dispatch to done taken (make test-top-const-time)
    :header: "Curve", "POINT_MUL", "ECDH", "KEY_GEN", "ECDSA_SIGN"
    :widths: 10, 12, 12, 16, 12
 
-   "B-233", "25,586", "25,581", "25,544 to 25,567", "32,509 to 32,510"
-   "B-283", "57,508", "57,502", "57,432 to 57,456", "68,022"
-   "P-224", "137,063", "137,058", "136,954 to 136,982", "143,636"
-   "P-256", "147,799", "147,794", "147,690 to 147,718", "155,252"
+   "B-233", "25,769 to 25,770", "25,764 to 25,765", "25,743 to 25,755", "32,692"
+   "B-283", "57,190 to 57,191", "57,184 to 57,185", "57,136 to 57,160", "67,703 to 67,704"
+   "P-224", "138,100 to 138,101", "138,095 to 138,096", "138,012 to 138,024", "144,673 to 144,675"
+   "P-256", "148,836 to 148,837", "148,831 to 148,832", "148,748 to 148,760", "156,289 to 156,291"
 
-The cycles of each of these targets are given in `Where the tests run`_.
+The table comes from the make signoff targets at 72 scalars or keys on
+0bd0468, and the cycles of each target are given in `Where the tests run`_.
 
 The activity trace is the Hamming distance of every register of
 ``registers.tsv`` in every cycle, together with the set of registers whose
@@ -388,7 +383,7 @@ Formal proofs
    "formal-host", "ipk_host at two rings with its AXI4-Lite front end: an interrupt bit is never lost against a clear, the software pointers stay inside the ring, and the ring configuration is frozen while the ring is enabled or busy. The fetch-once and one-record-per-descriptor rules are checked in simulation only, by formal/host/ipk_ring_bind.sv in every top-level test", "Unbounded (abc pdr); covers within depth 16", "passes"
    "formal-dma", "ipk_dma: AR held and stable, at most eight reads outstanding, every R taken (unbounded); one response per read command in order, AW and W held and stable, no W beat before its AW, AWLEN + 1 beats per burst, and a failed bounds check writes nothing (bounded)", "Read ports unbounded (3-step k-induction); read order and write tasks to depth 12, bounds to depth 10 (a known issue); reach tasks for each", "passes"
    "formal-axi", "The AXI4-Lite subordinate of ipk_host_axil: valid held until ready, payload stable, one response per request", "Unbounded (abc pdr) with a reach task", "passes"
-   "formal-keyind (``make formal``)", "Two copies of the core without ipk_proto at two-word fields under the same public inputs, each with its own register data, scalar data, masks and random words: every control, address, write-enable and select signal is equal in every cycle (see doc/formal.rst). formal-keyind-sim runs the same assertion in Verilator on random secrets, and formal-keyind-planted must fail the proof with the planted leak of the side-channel test", "Unbounded (2-step k-induction on the equality of every control flop of the two copies); the reach check (formal-keyind-reach, under make signoff) covers the first binary ladder select at step 70 of a fixed job", "passes; formal-keyind-planted is a known issue"
+   "formal-keyind (``make formal``)", "Two copies of the whole core, job controller (ipk_proto) included, at two-word fields under the same public inputs, each with its own staging secrets, key-slot and entropy words, register data, scalar data and masks: every control, address, write-enable and select signal is equal in every cycle (see doc/formal.rst). formal-keyind-sim runs the same assertion in Verilator on random secrets, and formal-keyind-planted must fail the proof with the planted leak of the side-channel test", "Unbounded (2-step k-induction on the equality of every control flop of the two copies); the reach check (formal-keyind-reach, under make signoff) reaches a secret job at the start of its curve set-up (step 34)", "passes; formal-keyind-planted fails the proof as it must (make signoff)"
 
 Cycle targets
 -------------
@@ -496,7 +491,7 @@ test-core-loaded-ops-full-words.
    "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass"
    "test-top-dom", "all four curves", "", "372,770, passes"
-   "test-top-dom-planted", "", "P-256 on the planted copy", ""
+   "test-top-dom-planted", "", "P-256 on the planted copy", "149,265 on 4cec876, best key candidate 100.0%, passes"
    "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass"
    "test-top-loaded-wide-nine", "", "in full", "3,111,027 on 0bd0468, passes"
    "test-top-loaded-curves", "", "in full", "3,396,435 on 0bd0468, passes"
@@ -506,7 +501,7 @@ test-core-loaded-ops-full-words.
    "test-core-loaded-ops-chunks9-ecdh, -sign, -verify, -binary, -compare, -mont", "", "in full", "all pass on 0bd0468"
    "test-core-loaded-ops-p521, -b571", "", "in full", "both pass on 0bd0468"
    "test-top-binary-full-words-wide", "", "in full", "420,930 on 0bd0468, passes"
-   "formal-keyind-reach, formal-keyind-planted", "", "the reach and leak tasks of the key-independence miter", ""
+   "formal-keyind-reach, formal-keyind-planted", "", "the reach and leak tasks of the key-independence miter", "reach passes on 0bd0468 (cover in step 34), the planted leak fails the proof with an induction-step counterexample on 4cec876, as it must"
 
 The cycle counts come from the last line of each test's log. The top-level
 model simulates about 2,300 to 3,300 cycles a CPU-second on the shared
