@@ -157,9 +157,11 @@ int test_const_time(int argc, char** argv, const Options& options) {
       // 1 and n - 1 land on the same core.
       int batches = (runs + kTimedCores - 1) / kTimedCores;
       for (int batch = 0; batch < batches; ++batch) {
-        // Every batch starts from reset with the same bus timing and, but for key generation, the same entropy
+        // Every batch starts from reset with the same bus timing. Key generation and signing get new
+        // entropy in each batch, so that every batch draws new keys or nonces.
         h.reseed(options.seed);
         if (!std::strcmp(operation, "keygen")) h.entropy.reseed(options.seed ^ (0x6b6579ull << 16) ^ batch);
+        if (!std::strcmp(operation, "sign")) h.entropy.reseed(options.seed ^ (0x6e6f6eull << 16) ^ batch);
         h.reset();
         bench.engine.forget_all();
         bench.next_tag = 0x100;

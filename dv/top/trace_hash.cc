@@ -1,4 +1,4 @@
-// Control-trace hash of a point multiplication repeated with 64 scalars and the same entropy words
+// Control-trace hash of a point multiplication repeated with 64 scalars, three points and the same entropy words
 #include <cstdio>
 #include <cstring>
 #include <set>
@@ -78,7 +78,9 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
     std::string count = path_option(argc, argv, (std::string("+runs_") + name + "=").c_str());
     int scalars = count.empty() ? default_scalars : std::atoi(count.c_str());
     const Curve& curve = bench.curve(id);
-    Affine point = curve.mul_generator(Bn(0x2cc));
+    // The point changes with the run too, because the control trace may depend on neither
+    std::vector<Affine> points = {curve.mul_generator(Bn(0x2cc))};
+    for (int i = 0; i < 2; ++i) points.push_back(curve.mul_generator(bench.random.nonzero_below(curve.order())));
     std::vector<Bn> scalar_list;
     for (int run = 0; run < scalars; ++run) {
       scalar_list.push_back(run == 0   ? Bn(1)
@@ -107,7 +109,7 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
       std::vector<int> indices;
       for (int run = batch; run < scalars; run += batches) {
         runs.push_back(run);
-        indices.push_back(bench.engine.submit(0, bench.point_mul(0, id, point, scalar_list[run])));
+        indices.push_back(bench.engine.submit(0, bench.point_mul(0, id, points[run % points.size()], scalar_list[run])));
       }
       started.clear();
       for (int core = 0; core < kCores; ++core) busy_cycles[core] = 0, spans[core] = 0, was_busy[core] = false;
