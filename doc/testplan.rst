@@ -484,12 +484,12 @@ test-core-loaded-ops-full-words.
    :header: "Test", "make test", "make signoff", "Cycles, last result"
    :widths: 30, 22, 24, 24
 
-   "test-top-trace-hash-b233", "64 scalars", "", "429,552, passes"
-   "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", "298,622 (-short), passes; 2,405,536 with 64 on 0bd0468, passes"
-   "test-top-trace-hash-p224, -b283", "", "64 scalars", "2,224,352 and 940,144 on 0bd0468, both pass"
-   "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,211,980 (-short), passes; 2,694,042 for each of -kp, -ecdh and -keygen and 2,825,694 for -sign on 0bd0468, all pass"
-   "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass"
-   "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass"
+   "test-top-trace-hash-b233", "64 scalars", "", "429,552, passes on a796b51 with three points"
+   "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", "298,622 (-short), passes; 2,405,536 with 64, passes on 0bd0468 with one point and on a796b51 with three"
+   "test-top-trace-hash-p224, -b283", "", "64 scalars", "2,224,352 and 940,144, both pass on 0bd0468 with one point and on a796b51 with three"
+   "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,211,980 (-short), passes; 2,694,042 for each of -kp, -ecdh and -keygen and 2,825,694 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
+   "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
+   "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass; the three -sign targets pass again on a796b51 with new nonces in each batch"
    "test-top-dom", "all four curves", "", "372,770, passes"
    "test-top-dom-planted", "", "P-256 on the planted copy", "149,265 on 4cec876, best key candidate 100.0%, passes"
    "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass"

@@ -82,11 +82,11 @@ testing gives.
 Every secret-scalar job of one operation and curve takes the same core time
 (`make test-top-const-time-p256-short` and `-b233-short` in `make test`, four
 jobs at a time on the four cores, with 8 scalars an operation on P-256 and on
-B-233). `make signoff` runs 72 an operation on every ROM curve, but this has
-not been run on P-256, P-224 and B-283 (see the known issues). The
-control-trace hash of each core is equal across 64 scalars on B-233
-(`make test-top-trace-hash-b233`), and `make signoff` runs 64 on every ROM
-curve. The difference-of-means test
+B-233), and `make signoff` runs 72 an operation on every ROM curve and
+passes. Key generation and signing draw new keys and nonces in each batch.
+The control-trace hash of each core is equal across 64 scalars on three
+points on B-233 (`make test-top-trace-hash-b233`), and `make signoff` runs 64
+on every ROM curve and passes. The difference-of-means test
 finds no key candidate at 85% or more (best 64.8%, on B-233,
 `make test-top-dom`) and finds the planted leak of a copy of the design
 (`make test-top-dom-planted`). A SymbiYosys proof by induction on a two-copy
