@@ -763,38 +763,28 @@ does not count what it reaches.
 Results
 ~~~~~~~
 
-The figures come from the clean-clone run of ``.ci/run`` on the tree with the
-masked scalar load, whose ``make COVERAGE=1 test`` wrote 80 data files.
-``make coverage`` gives 1,167 of 1,184 line points (98.6%) and 1,338 of 1,380
-branch points (97.0%), and 141 of the 165 cover points are hit. Three modules
-are below 90% (ipk_alu_fold, ipk_proto_random and ipk_proto_steps), and every
-missed cover point is listed with its reason in dv/known_issues.txt, most of
-them reached only by the tests that run under ``make signoff``, whose data
-``make coverage`` does not merge.
-
-That run came before the unit bindings and the single-point exclusions, and
-the whole run has not been repeated since. The missed points of the three
-modules below 90% are the five single points that dv/coverage_exclusions.txt
-now excludes (one line point and four branch points), so those modules count
-every point they keep. The three points of ipk_dma_rd_cover.sv and
-ipk_keys_cover.sv that the top level missed (``reads_outstanding_8``,
-``reads_outstanding_8_waiting`` and ``grant_refused``) are hit in the data of
-``make COVERAGE=1 test-dma test-keys``. The bindings cost those tests little
-time: the instrumented test-dma simulation takes 0.35 CPU-seconds with and
-without its binding, and test-keys 0.84 against 0.76.
+The figures come from the clean-clone run of ``.ci/run`` on a796b51, whose
+``make COVERAGE=1 test`` wrote 86 data files. ``make coverage`` gives 1,180 of
+1,195 line points (98.7%) and 1,379 of 1,416 branch points (97.4%), every
+module is at 90% or more of each, and all 166 cover points are hit. The points
+that dv/coverage_exclusions.txt excludes are not counted. The three points of
+ipk_dma_rd_cover.sv and ipk_keys_cover.sv that the top level cannot reach
+(``reads_outstanding_8``, ``reads_outstanding_8_waiting`` and
+``grant_refused``) are hit in the data of test-dma and test-keys, which the
+same run writes.
 
 .. csv-table:: Line and branch points of make test
    :header: "Module", "Lines hit", "Line %", "Branches hit", "Branch %"
    :widths: 30, 14, 10, 14, 10
 
    "ipk_alu", "38 of 38", "100.0", "42 of 42", "100.0"
-   "ipk_alu_fold", "2 of 2", "100.0", "5 of 6", "83.3"
+   "ipk_alu_fold", "2 of 2", "100.0", "5 of 5", "100.0"
    "ipk_alu_fold_narrow", "4 of 4", "100.0", "4 of 4", "100.0"
    "ipk_alu_setup", "15 of 15", "100.0", "14 of 14", "100.0"
    "ipk_alu_squarer", "5 of 5", "100.0", "4 of 4", "100.0"
    "ipk_chk", "22 of 24", "91.7", "23 of 24", "95.8"
    "ipk_clock_gate", "1 of 1", "100.0", "2 of 2", "100.0"
-   "ipk_dma_rd", "6 of 6", "100.0", "28 of 28", "100.0"
+   "ipk_dma_rd", "13 of 13", "100.0", "44 of 44", "100.0"
    "ipk_dma_split", "5 of 5", "100.0", "14 of 14", "100.0"
    "ipk_dma_wr", "9 of 9", "100.0", "22 of 22", "100.0"
    "ipk_fifo", "7 of 7", "100.0", "9 of 10", "90.0"
@@ -811,19 +801,19 @@ without its binding, and test-keys 0.84 against 0.76.
    "ipk_mul_out", "24 of 24", "100.0", "30 of 30", "100.0"
    "ipk_mul_row", "24 of 25", "96.0", "10 of 10", "100.0"
    "ipk_mul_setup", "19 of 19", "100.0", "24 of 24", "100.0"
-   "ipk_proto", "4 of 4", "100.0", "4 of 4", "100.0"
+   "ipk_proto", "4 of 4", "100.0", "6 of 6", "100.0"
    "ipk_proto_copy", "19 of 19", "100.0", "28 of 28", "100.0"
-   "ipk_proto_ctrl", "83 of 84", "98.8", "69 of 76", "90.8"
+   "ipk_proto_ctrl", "83 of 84", "98.8", "72 of 78", "92.3"
    "ipk_proto_derive", "69 of 69", "100.0", "62 of 64", "96.9"
-   "ipk_proto_path", "45 of 45", "100.0", "41 of 42", "97.6"
-   "ipk_proto_random", "8 of 9", "88.9", "12 of 12", "100.0"
-   "ipk_proto_scalar", "57 of 60", "95.0", "92 of 98", "93.9"
+   "ipk_proto_path", "46 of 46", "100.0", "44 of 46", "95.7"
+   "ipk_proto_random", "8 of 8", "100.0", "12 of 12", "100.0"
+   "ipk_proto_scalar", "61 of 63", "96.8", "104 of 110", "94.5"
    "ipk_proto_setup", "35 of 35", "100.0", "62 of 62", "100.0"
    "ipk_proto_stage", "8 of 8", "100.0", "12 of 12", "100.0"
-   "ipk_proto_steps", "7 of 7", "100.0", "3 of 6", "50.0"
-   "ipk_proto_steps_secret_binary", "29 of 29", "100.0", "28 of 28", "100.0"
-   "ipk_proto_steps_secret_prime", "28 of 28", "100.0", "22 of 22", "100.0"
-   "ipk_proto_steps_sign", "27 of 27", "100.0", "14 of 14", "100.0"
+   "ipk_proto_steps", "7 of 7", "100.0", "3 of 3", "100.0"
+   "ipk_proto_steps_secret_binary", "29 of 29", "100.0", "30 of 30", "100.0"
+   "ipk_proto_steps_secret_prime", "28 of 28", "100.0", "24 of 24", "100.0"
+   "ipk_proto_steps_sign", "28 of 28", "100.0", "14 of 14", "100.0"
    "ipk_proto_steps_verify", "27 of 27", "100.0", "4 of 4", "100.0"
    "ipk_proto_steps_verify_binary", "27 of 27", "100.0", "4 of 4", "100.0"
    "ipk_ram_1p", "1 of 1", "100.0", "4 of 4", "100.0"
@@ -836,13 +826,12 @@ without its binding, and test-keys 0.84 against 0.76.
    "ipk_sched_comp", "21 of 22", "95.5", "53 of 56", "94.6"
    "ipk_sched_decode", "2 of 2", "100.0", "20 of 20", "100.0"
    "ipk_sched_dispatch", "38 of 40", "95.0", "45 of 48", "93.8"
-   "ipk_sched_front", "59 of 61", "96.7", "81 of 86", "94.2"
+   "ipk_sched_front", "59 of 61", "96.7", "82 of 86", "95.3"
    "ipk_sched_range", "12 of 12", "100.0", "10 of 10", "100.0"
    "ipk_sched_ring", "11 of 11", "100.0", "24 of 24", "100.0"
    "ipk_sched_rom", "6 of 6", "100.0", "8 of 8", "100.0"
    "ipk_seq", "43 of 46", "93.5", "31 of 34", "91.2"
    "ipk_seq_operand", "20 of 21", "95.2", "48 of 48", "100.0"
-   "total", "1167 of 1184", "98.6", "1338 of 1380", "97.0"
 
 The counters cost little to build and about a third at run time. The
 instrumented top-level model took 1,233 CPU-seconds to build (user and

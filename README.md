@@ -123,8 +123,8 @@ every one of them, with its reason.
   covers a secret job only up to the start of its curve set-up.
 
 Coverage is collected in CI. The last clean-clone run of
-`make COVERAGE=1 test coverage` gave lines 1180 of 1195 and branches 1376 of
-1414, and met all 165 cover points.
+`make COVERAGE=1 test coverage` gave lines 1180 of 1195 and branches 1379 of
+1416, and met all 166 cover points.
 
 ## Measured results
 
@@ -143,7 +143,7 @@ Coverage is collected in CI. The last clean-clone run of
 | One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.673 ns, no failing endpoint (sequencer operand stage), multiplier and ALU more than 4 ns of slack | `make synth-ipk_core` |
 | One core, cells | about 270,000 | 1,152,854, of them 426,097 ABC buffers (miss) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 125,505 cells, worst setup slack +2.625 ns | `make synth-ipk_top` |
-| Coverage over the suite | 90% of lines and of branches, every cover point | lines 1180 of 1195, branches 1376 of 1414, 165 of 165 cover points | `make COVERAGE=1 test coverage` |
+| Coverage over the suite | 90% of lines and of branches, every cover point | lines 1180 of 1195, branches 1379 of 1416, 166 of 166 cover points | `make COVERAGE=1 test coverage` |
 | Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 731 checks passed, 0 failed, 95,375 cycles | `make netlist-test` |
 | Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,864 cells, 90,720 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +4.806 / +5.688 ns, hold +0.104 / +0.040 ns (slow / fast) | `make pnr-ipk_rng` |
