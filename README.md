@@ -109,7 +109,7 @@ every one of them, with its reason.
 - Every B-233 ladder slot meets 48 cycles, but the whole ladder routine, with
   its entry and exit, takes 33 cycles more than 48 a slot
   (`make test-seq-b233-slot` fails).
-- A core has about 2.8 times the planned cells.
+- A core has about 2.7 times the planned cells, ABC buffers left out.
 - Registers outside the cores (the DMA read path and the key store's answer
   register) hold a word of a secret scalar or slot key for the cycles it passes
   through them (`make test-top-key-watch` fails), and the register file holds
