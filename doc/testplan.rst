@@ -69,7 +69,7 @@ Unit tests
    "test-sched-arb", "The ring arbiter with random requests, priorities and weights", "Every grant against a model of the arbitration rules, each ring's share of the grants within one round of its weight over the sum of the weights", "each priority level, every ring of a level always requesting", "passes"
    "test-sched, test-sched-units", "Three more phases of the same bench: a completion write that fails on the first ABORTED record of a ring whose six point multiplications were aborted in flight, two KEY_GEN jobs for one empty slot staged while a sweep holds them at dispatch (contexts 2 and 3, then two rings of context 2), and RING_TAIL set back to RING_HEAD and then written behind it, 29 descriptors around the wrap of a 32-entry ring", "Ring error with ERR_CAUSE 2, ABORTING and BUSY clear with no other record written, RING_HEAD kept, one interrupt and one error capture, then the ring reset; one writer OK and the other KEY_POLICY with the slot holding the OK writer's key and GEN raised by two, or both OK with the second staged before the first was dispatched and dispatched only after the first's commit ended PENDING, and GEN raised by four; nothing fetched with the tail at the head, then the 29 descriptors fetched in index order from RING_HEAD with one record each", "ring error during an abort, two writers waiting together from one and two contexts, a tail behind the head", "passes"
    "test-core-p256", "One ipk_core through its staging port, P-256 verifications with digests of 160, 256 and 528 bits", "Status against OpenSSL ECDSA_do_verify, or against the range and curve rules for a Q that OpenSSL cannot hold, register file and scalar register zero after every job, bank released and cleared, one P-256 verification within 80,000 cycles from dispatch to done", "valid and tampered signatures, r and s at 0, n and 2^(64 wn) - 1, a coordinate of p or more, Q off the curve and (0, 0), both sums at infinity", "passes"
-   "test-core-p224", "One ipk_core, P-224 verifications with digests of 256 and 384 bits, then fault, kill, back-to-back and reset cases", "Verification status as in test-core-p256, FAULT with no result and a zeroized core for parity flips in ipk_proto, ipk_seq and ipk_chk, kill of the running and of a queued job, the next job started right after a done, stage write held off in the first cycle after reset, FAULT for a staged p or n that differs from the ROM, BAD_DESCRIPTOR for an operation not built", "flips during set-up, the inversion and the joint multiplication, a bank-state parity flip while idle, reset during the joint multiplication", "passes"
+   "test-core-p224", "One ipk_core, P-224 verifications with digests of 256 and 384 bits, then fault, kill, back-to-back and reset cases, and last kills aimed at the done of a P-224 verification and of a B-233 point multiplication. For the aimed kills a run without a kill gives the cycle in which the done is first presented, and the same job with the same random words is replayed with an ABORTED kill in each cycle from three before that cycle to one after it", "Verification status as in test-core-p256, FAULT with no result and a zeroized core for parity flips in ipk_proto, ipk_seq and ipk_chk, kill of the running and of a queued job, the next job started right after a done, stage write held off in the first cycle after reset, FAULT for a staged p or n that differs from the ROM, BAD_DESCRIPTOR for an operation not built. For the aimed kills the done stays in the cycle of the run without a kill, a kill taken before the done is presented gives ABORTED and no result words, a kill taken in the cycle of the done or after it is ignored and the done keeps OK and its result (equal to OpenSSL for the point multiplication), exactly one done in the 200 cycles after the first, a zeroized and idle core, and the next job of the bank ending OK", "flips during set-up, the inversion and the joint multiplication, a bank-state parity flip while idle, reset during the joint multiplication, a kill in the last cycle of the finish phase", "passes (261 passed, 0 failed)"
    "test-core-worst", "One ipk_core, a P-256 verification with e = r = 2^255 - 1 and s = 1, so the joint multiplication adds in 255 of 256 slots", "Status against OpenSSL, cycles from dispatch to done within 80,000", "worst-case joint multiplication", "passes"
    "test-core-sign-mask", "One core signing with a known key, a monitor on the multiplier operands", "No product takes d unmasked, and no product pairs r with d unmasked, and the signature verifies in OpenSSL", "slot key and memory key", "passes"
    "test-core-fault", "One core with parity faults forced in sequencer and controller state during every operation", "FAULT, no result in the result area, core state cleared", "fault in each protected register", "plan"

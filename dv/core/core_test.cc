@@ -1072,6 +1072,136 @@ void SecretCase(Harness& h, const Curve& c, const std::string& name, int op, con
   }
 }
 
+// One run of a job with a kill for its bank in one cycle, counted from the dispatch transfer.
+// Every done presented up to kAfterDone cycles after the first one is counted.
+struct AimedRun {
+  int dones = 0;
+  Outcome done;
+  bool done_before_kill = false;
+  Words result;
+  bool zeroized = false;
+  bool idle_after = false;
+};
+
+constexpr int64_t kNoKill = -1;
+constexpr uint64_t kAfterDone = 200;
+
+AimedRun RunAimedKill(Harness& h, const Job& job, int bank, int64_t kill_at) {
+  AimedRun run;
+  h.ClearKeys();
+  h.SeedRng(0x1a57);
+  h.Stage(bank, job);
+  h.Dispatch(bank);
+  auto* top = h.top();
+  top->done_ready_i = 1;
+  uint64_t end = kTimeout;
+  for (uint64_t cycle = 0; cycle < end; cycle++) {
+    bool kill = kill_at >= 0 && cycle == uint64_t(kill_at);
+    top->kill_valid_i = kill;
+    top->kill_bank_i = bank;
+    top->kill_status_i = kAborted;
+    top->eval();
+    if (kill) run.done_before_kill = run.dones > 0 || top->done_valid_o;
+    if (top->done_valid_o) {
+      if (run.dones == 0) {
+        run.done.status = top->done_status_o;
+        run.done.bank = top->done_bank_o;
+        run.done.result_words = top->done_words_o;
+        run.done.cycles = cycle;
+        end = cycle + kAfterDone;
+      }
+      run.dones++;
+    }
+    h.Tick();
+  }
+  top->kill_valid_i = 0;
+  top->done_ready_i = 0;
+  top->eval();
+  run.idle_after = !top->busy_o;
+  for (int i = 0; i < run.done.result_words; i++) {
+    run.result.push_back(h.StageRead(bank, kStageResult + i));
+  }
+  run.zeroized = h.CoreZeroized();
+  h.Release(bank);
+  Check(h.WaitBankFree(bank), "bank free after release");
+  return run;
+}
+
+// Kills aimed at the end of a job that would end OK. A run without a kill gives the cycle in
+// which the done is first presented, and the same job, with the same random words, is replayed
+// with an ABORTED kill from three cycles before that cycle to one cycle after it. A kill taken
+// before the done is presented ends the job with the kill's status and no result words. A kill
+// for a bank whose done is already presented is ignored, and the done keeps OK and its result.
+void RunLastKill(Harness& h, const std::string& name, const Job& job, const Words& expected) {
+  int bank = g_bank;
+  g_bank ^= 1;
+  AimedRun clean = RunAimedKill(h, job, bank, kNoKill);
+  uint64_t target = clean.done.cycles;
+  printf("%s without a kill: status 0x%02x, done presented in cycle %llu\n", name.c_str(),
+         clean.done.status, (unsigned long long)target);
+  Check(clean.dones == 1 && clean.done.status == kOk && clean.result == expected,
+        name + " without a kill: one done, OK and the expected result");
+
+  for (int offset = -3; offset <= 1; offset++) {
+    std::string tag = name + ", kill at done " + (offset > 0 ? "+" : "") + std::to_string(offset);
+    AimedRun run = RunAimedKill(h, job, bank, int64_t(target) + offset);
+    printf("%s: %d done, status 0x%02x, %d result words, done presented in cycle %llu\n",
+           tag.c_str(), run.dones, run.done.status, run.done.result_words,
+           (unsigned long long)run.done.cycles);
+
+    // The kills before the done fall in the zeroize of the finish phase. The done must stay in
+    // its cycle, or offset -1 would not be the last finish cycle.
+    Check(run.done.cycles == target,
+          tag + ": done presented in the cycle of the run without a kill");
+    Check(run.done_before_kill == (offset >= 0),
+          tag + (offset < 0 ? ": kill taken before the done is presented"
+                            : ": kill taken while or after the done is presented"));
+
+    Check(run.dones == 1, tag + ": exactly one done");
+    Check(run.done.bank == bank, tag + ": done for the job's bank");
+    if (offset < 0) {
+      Check(run.done.status == kAborted && run.done.result_words == 0,
+            tag + ": ABORTED and no result words");
+    } else {
+      Check(run.done.status == kOk && run.done.result_words == int(expected.size()),
+            tag + ": kill ignored, OK with the full result word count");
+      Check(run.result == expected, tag + ": result as without a kill");
+    }
+    Check(run.zeroized, tag + ": core zeroized");
+    Check(run.idle_after, tag + ": core idle after the done");
+  }
+
+  // A kill mark left over from the last replay would end the next job of the bank
+  AimedRun next = RunAimedKill(h, job, bank, kNoKill);
+  Check(next.dones == 1 && next.done.status == kOk && next.result == expected &&
+            next.done.cycles == target,
+        name + ": next job of the bank ends OK in the same cycle");
+}
+
+// A P-224 verification, which has no result words, and a B-233 point multiplication, which
+// has eight
+void RunLastKills(Harness& h, const Curve& verify_curve, const Curve& mul_curve) {
+  Signed sig = SignRandom(verify_curve, 32);
+  Check(ExpectedVerify(verify_curve, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(),
+                       sig.qy.get()) == kOk,
+        "signature of the aimed kills accepted by OpenSSL");
+  RunLastKill(h, "P-224 verification",
+              MakeJob(verify_curve, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(),
+                      sig.qy.get()),
+              {});
+
+  BnPtr px = NewBn(), py = NewBn();
+  RandomPoint(mul_curve, px.get(), py.get());
+  BnPtr k = RandomBelow(mul_curve.n.get());
+  Words ex, ey;
+  Check(ExpectedMul(mul_curve, k.get(), px.get(), py.get(), &ex, &ey) == kOk,
+        "point multiplication of the aimed kills has a result");
+  ex.insert(ex.end(), ey.begin(), ey.end());
+  Job mul = SecretJob(mul_curve, kOpPointMul, {px.get(), py.get(), k.get()});
+  mul.context = 3;
+  RunLastKill(h, "B-233 kP", mul, ex);
+}
+
 // The watched words of a secret are those with 16 to 48 ones, which no counter or small
 // constant gives by chance. None may have been held by the scalar register or the load and key
 // port registers, and each must have been seen in the register file, which keeps a drawn k or d
@@ -1473,6 +1603,7 @@ int main(int argc, char** argv) {
     RunResetMidJob(h, *p256);
     RunTableMismatch(h, *p224);
     RunUnbuilt(h, *p256);
+    RunLastKills(h, *p224, *LoadCurve(kCurveB233, NID_sect233r1));
   } else if (part == "+part=secret-p256") {
     RunSecretCurve(h, *p256, "P-256");
   } else if (part == "+part=secret-p224") {
