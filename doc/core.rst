@@ -872,6 +872,9 @@ and ipk_chk during set-up, the inversion and the joint multiplication, each
 giving FAULT with no result and a zeroized core, a flip of the bank state
 parity while the core is idle, a job staged into the other bank while one runs
 and started right after its done, a kill of the running job and of a queued job,
+kills aimed at each cycle from three before a job's done to one after it (a
+P-224 verification and a B-233 point multiplication, which must end ABORTED
+up to the last finish cycle and keep OK and their result from the done on),
 a reset in the middle of the joint multiplication with a stage write in the
 first cycle after it, staged tables whose p or n differs from the ROM, and an
 unknown opcode. ``test-core-verify-b233`` runs the same verification cases on
