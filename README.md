@@ -257,22 +257,22 @@ run in `make signoff`:
 The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
 cycles of each and the last result of the moved ones.
 
-A clean-clone run of `.ci/run` on 0bd0468, with an empty HOME on an otherwise
-idle eight-core machine, passed every stage in 23 minutes (1,397 s) of wall time
-and 126 CPU-minutes (120 user, 6 system). `make lint` and `make elab` took under
-a minute, `make COVERAGE=1 test` 13 minutes (94 passed, 0 failed, 3 listed
-KNOWN: `test-seq-b233-slot`, `test-top-key-zeroize-writer` and
-`test-top-key-watch`), `make coverage` under a minute and the mutant rows
-10 minutes, while `make formal mutant-proofs` (27 proofs) ended after 4 minutes
-beside the tests. At the same CPU time a two-core machine needs a little over
-an hour.
+A clean-clone run of `.ci/run` on 21719fa, with an empty HOME on an otherwise
+idle eight-core machine, passed every stage in 26 minutes (1,567 s) of wall time
+and 146 CPU-minutes (139 user, 7 system). `make lint` and `make elab` took about
+a minute, `make COVERAGE=1 test` 14 minutes (96 passed, 0 failed, 2 listed
+KNOWN: `test-seq-b233-slot` and `test-top-key-watch`), `make coverage` under a
+minute (lines 1180 of 1195, branches 1379 of 1416, 166 of 166 cover points) and
+the mutant rows 11 minutes, while `make formal mutant-proofs` (27 proofs) ended
+after 6 minutes beside the tests. At the same CPU time a two-core machine needs
+about 75 minutes.
 
 `make mutants` runs the equivalence proofs of `make mutant-proofs` and then
 every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
 against the tests that the row names. It prints the counts of rows killed,
 survived, proved, waived and gone, and fails on a survivor that is not proved,
 waived or listed as a known issue. The last run of the whole table, in the
-clean-clone CI run of 0bd0468 (`make mutant-proofs` and
+clean-clone CI run of 21719fa (`make mutant-proofs` and
 `make COVERAGE=1 mutant-rows`), gave 31 killed, 0 survived, 5 proved
 equivalent (rows 5, 10, 15, 22 and 32), 0 waived and 1 gone (row 11, whose
 fault row 37 carries to the line that now makes the decision). See
