@@ -993,6 +993,7 @@ module tb_sched;
     job_op_e     op;
     logic        seen;
     logic        any_status;
+    logic [7:0]  seen_status;
   } expect_t;
 
   expect_t expected[$];
@@ -1147,6 +1148,7 @@ module tb_sched;
     item.result_addr = result_addr;
     item.result_xor = operand_xor;
     item.seen = 1'b0;
+    item.seen_status = '0;
     item.any_status = any_status;
     item.status = forced != StatusOk ? forced : read_fail ? StatusBusError :
         write_fail ? StatusBusError : bad_range != 0 ? StatusBounds : core_result;
@@ -1209,6 +1211,7 @@ module tb_sched;
           expect_t item;
           item = expected[match];
           expected[match].seen = 1'b1;
+          expected[match].seen_status = record0[55:48];
           check(record0[31:0] == item.tag, $sformatf(
                 "%s: tag of ring %0d index %0d", what, ring, index));
           if (!item.any_status) begin
@@ -2152,18 +2155,9 @@ module tb_sched;
         int rings[2];
         rings[0] = 8;
         rings[1] = other_ring;
-        for (int job = 0; job < 2; job++) begin
-          expect_t item;
-          item = expected[job == 0 ? first : second];
-          status[job] = 8'hff;
-          for (int index = 0; index < 32; index++) begin
-            word_t record0;
-            record0 = mem_read(queue_base(item.ring) + axi_addr_t'(16 * index));
-            if (record0[47:32] == 16'(item.index) && record0[31:0] == item.tag) begin
-              status[job] = record0[55:48];
-            end
-          end
-        end
+        // check_records has matched each record to its job and kept its status
+        status[0] = expected[first].seen ? expected[first].seen_status : 8'hff;
+        status[1] = expected[second].seen ? expected[second].seen_status : 8'hff;
         check((status[0] == StatusOk && status[1] == StatusKeyPolicy) ||
                 (status[0] == StatusKeyPolicy && status[1] == StatusOk), $sformatf(
               "writers of contexts 2 and 3 end %02x and %02x, one OK and one KEY_POLICY",
