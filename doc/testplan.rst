@@ -163,6 +163,7 @@ Top-level tests
    "test-top-trace-hash-b233", "As test-top-trace-hash-p256 on B-233", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
    "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "passes"
    "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "passes"
+   "test-sca-planted-applies", "patch --dry-run of dv/sca/planted_leak.patch on the tree", "Every hunk of the planted leak applies, so that test-top-dom-planted and formal-keyind-planted of make signoff can build their copies", "each hunk", "passes"
    "test-top-keyload", "KEY_LOAD on every ROM curve followed by signing and ECDH with the slot, and loads that the specification refuses", "Q = dG against OpenSSL, the signature through ECDSA_do_verify, the shared secret, KEY_POLICY and SCALAR_INVALID for refused loads, slot state", "each ROM curve, each refusal", "passes"
    "test-top-scalar-edges", "ECDH, KEY_LOAD and signing with scalars 1, 2, n - 1, n and 0 on every ROM curve", "Results against OpenSSL, SCALAR_INVALID for 0 and n with nothing written", "each edge scalar on each ROM curve", "passes"
    "test-top-op-errors", "Descriptors of the secret operations with bad fields, bad points and missing usage bits", "BAD_DESCRIPTOR, POINT_INVALID and KEY_POLICY as the interface specification gives them, nothing written", "each error of the secret operations", "passes"

@@ -43,6 +43,13 @@ $(SCA_BUILD)/probe/registers.tsv: $(SCA_BUILD)/probe/netlist.json dv/sca/trace_s
 # dv/sca/planted_leak.patch (deliberate test bugs, listed in dv/sca/planted_bugs.tsv). It builds a
 # second trace model, so it runs under make signoff.
 SIGNOFF_TESTS += test-top-dom-planted
+
+# The patch must still apply to the RTL, or the two planted runs of make signoff fail late
+TESTS += test-sca-planted-applies
+SCA_PATCH_CHECK := sh -c 'if patch -p1 --dry-run --force < dv/sca/planted_leak.patch; \
+  then echo "1 passed, 0 failed"; else echo "0 passed, 1 failed"; exit 1; fi'
+test-sca-planted-applies:
+	$(call run_top_test,$@,$(SCA_PATCH_CHECK))
 SCA_PLANTED := $(abspath $(SCA_BUILD)/planted)
 SCA_COPY := $(SCA_PLANTED)/tree
 # The copy builds inside its own tree, so that its compile lines match the main build's
@@ -50,7 +57,7 @@ SCA_COPY := $(SCA_PLANTED)/tree
 SCA_COPY_BUILD := $(SCA_COPY)/build
 SCA_COPY_SIM := $(SCA_COPY_BUILD)/top/trace/Vipk_top_trace
 
-.PHONY: test-top-dom-planted sca-planted-tree
+.PHONY: test-top-dom-planted sca-planted-tree test-sca-planted-applies
 
 sca-planted-tree:
 	@test -f dv/sca/planted_leak.patch || (echo "dv/sca/planted_leak.patch is missing"; false)
