@@ -676,11 +676,12 @@ start as the interface specification requires, and again at step 20. Both
 reads check the generation recorded at dispatch. A zero r
 or s sends the table back to step 0, which copies G again and draws a new
 nonce, a new beta, a new mask, new blinding words and a new lambda. Both cases have a
-probability of about 1/n with a random digest. A zero s can be forced,
-because the testbench knows the nonce: ``test-top-sign-redraw`` signs a digest
-of -r d mod n and checks the second attempt against the model and OpenSSL. A
-zero r cannot be forced and is not tested. The wait they cause depends only on
-the random words.
+probability of about 1/n with a random digest. Both can be forced, because
+the testbench knows the nonce. ``test-top-sign-redraw`` gets s = 0 by signing a
+digest of -r d mod n. ``test-top-sign-redraw-r`` gets r = 0 on a loaded curve
+whose generator it chooses as k^-1 (0, sqrt(b)) for the nonce k of the first
+attempt. Both check the second attempt against the model and OpenSSL. The wait
+they cause depends only on the random words.
 
 Other operations
 ----------------

@@ -131,6 +131,7 @@ Top-level tests
    "test-top-loaded-wide-nine", "As test-top-loaded-wide, every operation on a supersingular curve with wp 9 and wn 8", "As test-top-loaded-wide", "nine field words over two chunks of n", "passes"
    "test-top-sign-top-word", "Three ECDSA signatures with memory keys on a loaded curve y^2 = x^3 + b over a 128-bit p whose group has a prime order n above 2^128 (wp 2, wn 3, n the true order of G, built as for test-top-loaded-wide). Every entropy word is one even 31-bit value, so the first nonce candidate k is known and accepted, and the mask beta cancels from s. The keys are solved from k so that s is n - 1, 2^128 and a random value above 2^128", "r and s word for word against x(k G) from OpenSSL and the chosen s, word wp of s not zero, OpenSSL accepts each signature against d G, guard words unchanged", "s with a nonzero word at index wp", "passes"
    "test-top-sign-redraw", "Two runs from reset on the same entropy words, each with its own key: KEY_LOAD of d into slot 5 on B-233, a signature with the slot, then one whose digest is -r d mod n for the r of its first attempt. The testbench names the random words each signing core will take, after the entropy port has stalled full, and the model draws k, beta, t, the masks and lambda from them in the order of the interface specification", "OK, r and s word for word against the model's second attempt, OpenSSL accepts both signatures against d G, random words taken equal to the model's count for one and two attempts, the core zeroized after each signature, equal cycles of each job in the two runs and a redraw longer than one signature and shorter than two", "s = 0 in the first attempt, nonce candidates rejected", "passes"
+   "test-top-sign-redraw-r", "One signature with a memory key on a loaded copy of the first OpenSSL prime curve of two to four words with cofactor 1 and b a square mod p (secp128r1), then a plain signature on the same table. After the entropy port has stalled full, the testbench takes the first nonce k0 that the model draws from the named words and loads the curve with the generator G' = k0^-1 P0, P0 = (0, sqrt(b)), formed in OpenSSL, so that x(k0 G') = 0", "OK, r and s word for word against the model's second attempt, OpenSSL accepts both signatures against d G' on the same group, random words taken equal to the model's count for two attempts and for one, the core zeroized after each signature, a redraw longer than the plain signature and shorter than two", "r = 0 in the first attempt", "passes"
    "test-top-curve-switch", "Eight kinds of job, four of each in a row and one at a time into an idle engine: P-224 verification, loaded sect131r1 and secp128r1 verifications, loaded sect571r1 and secp521r1 verifications with Q off the curve, B-233 verification and P-224 point multiplication, the core that starts each one recorded", "Every record and result against the model, and changes of field type, of curve source and between 2 and 9 words seen between back-to-back jobs on one core", "each kind of change", "fails, known issue"
    "test-top-result-order", "A B-283 signature with r inside the window and s outside, a result write across a 4 KiB page with SLVERR on the second page, a failing KEY_LOAD over a valid key, a KEY_GEN meeting an entropy failure, an abort during a result write, a completion write with SLVERR", "BOUNDS with nothing written and the error captured, BUS_ERROR, the slot left empty and a later signer failing, ENTROPY_FAIL with the slot empty, OK after the abort, ring error with its interrupt and no pointer advance, then a ring reset", "each case", "passes"
    "test-top-bounds-bus", "DECERR on an operand read, an operand block past the window, a loaded curve (secp128r2) with DECERR on the header, SLVERR in the body and the table past the window, DECERR on a descriptor fetch, a ring outside its context window", "Status, ERR_INFO and ERR_ADDR capture, TAG 0 with BUS_ERROR for a descriptor, ring error cause and nothing fetched for a ring outside its window", "each access kind", "passes"

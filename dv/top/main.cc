@@ -50,6 +50,7 @@ int test_loaded_wide(int argc, char** argv, const Options& options);
 int test_loaded_wide_nine(int argc, char** argv, const Options& options);
 int test_sign_top_word(int argc, char** argv, const Options& options);
 int test_sign_redraw(int argc, char** argv, const Options& options);
+int test_sign_redraw_r(int argc, char** argv, const Options& options);
 int test_dispatch_idle(int argc, char** argv, const Options& options);
 int test_cover_phases(int argc, char** argv, const Options& options);
 int test_cover_key_zeroize(int argc, char** argv, const Options& options);
@@ -117,6 +118,7 @@ int main(int argc, char** argv) {
       {"loaded-wide-nine", ipk::test_loaded_wide_nine},
       {"sign-top-word", ipk::test_sign_top_word},
       {"sign-redraw", ipk::test_sign_redraw},
+      {"sign-redraw-r", ipk::test_sign_redraw_r},
       {"dispatch-idle", ipk::test_dispatch_idle},
       {"cover-phases", ipk::test_cover_phases},
       {"cover-key-zeroize", ipk::test_cover_key_zeroize},

@@ -93,6 +93,8 @@ TOP_TESTS += test-top-sign-top-word:sign-top-word:153
 
 # A signature drawn again after s = 0, and cores left idle with a job staged for them
 TOP_TESTS += test-top-sign-redraw:sign-redraw:155 test-top-dispatch-idle:dispatch-idle:156
+# A signature whose first nonce gives r = 0, on a loaded curve with G' = k0^-1 (0, sqrt(b))
+TOP_TESTS += test-top-sign-redraw-r:sign-redraw-r:158
 
 # make test runs the first 16 jobs of the random mix, make signoff all 48
 TOP_TESTS += test-top-random-mix-full:random-mix:104
