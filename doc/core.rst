@@ -51,8 +51,8 @@ Curve set-up
 Set-up (``ipk_proto_setup``) first writes the set-up bus: the curve mode, the
 words of p and n, the dummy-row seed and the start command. The multiplier
 then loads the field modulus and computes -p^-1 and -n^-1 mod 2^64 (or the
-polynomial's inverse mod x^64) bit-serially in 64 cycles, and builds its fold
-table. The ALU decodes its chunk counts and the squarer's shift controls, and
+polynomial's inverse mod x^64) bit-serially, one bit a cycle, with its set-up
+busy high for 63 cycles, and builds its fold table. The ALU decodes its chunk counts and the squarer's shift controls, and
 the scalar register forms the inversion exponents p - 2 and n - 2 as the words
 pass. A binary table has no p, so 2^m goes out in its place and the scalar
 register forms 2^m - 2. When m is a multiple of 64 (m = 64 wp, degree 128 to
@@ -190,136 +190,6 @@ G and with 2 G, and CURVE_INVALID for tables that break one rule each.
 through a whole core on loaded secp128r1, secp128r2 (with x(R) at least 2 n),
 brainpoolP256r1, prime256v1, secp384r1 and secp521r1, and a table with b = 0 on
 each, which ends with CURVE_INVALID.
-
-Operations on loaded curves
----------------------------
-
-After set-up a loaded curve runs the step tables of its field type. Point
-multiplication, ECDH with a key from memory and verification take the prime
-tables on a loaded prime curve and the binary tables on a loaded binary curve,
-with the lengths that set-up gives them (word counts, slot count from h n,
-windows of the exponents). Key load and key generation go through the same
-tables, but ipk_sched binds key slots to ROM curves only, so those jobs never
-reach a core with a loaded table. Signing takes its one table on every loaded
-curve.
-
-A binary polynomial off the fast path runs in carry-less Montgomery mode, where
-every element is held as x R mod f. The ALU squarer folds fast-path polynomials
-only, so in this mode ipk_seq sends SQR to the multiplier as a product of the
-operand with itself. The choice follows the curve's field mode and never the
-routine. The binary secret table adds two steps in this mode, ``RtToMontP``
-after the input point is copied (step 2) and ``RtFromMontP`` after the result
-check (step 20), and the rest of the table moves down by one or two. The
-binary inversion and the y-recovery start from one_p, which is R mod f in this
-mode and 1 on the fast path, rather than from an immediate 1. Verification and
-signing convert in the same way. The binary verification table runs ``RtToMontP`` on Q after the x = 0 test
-(step 8, the rest of the table moves down by one), and G comes from set-up in
-Montgomery form already. ``RtJointPrepB`` sets wz to one_p, and ``RtCompareXB``
-takes the affine x out of Montgomery form with a product by 1 before it reduces
-x mod n. On the fast path that product returns x unchanged. The signing table
-runs ``RtToMontP`` on G (step 3) and ``RtFromMontP`` on R (step 17), the steps
-that a prime curve runs as well.
-
-.. csv-table:: Job cycles on loaded curves, dispatch to done (``make test-core-loaded-ops-*``)
-   :header: "Curve", "Mode", "wp, wn", "h", "Point multiplication", "Signing", "Verification"
-   :widths: 18, 18, 8, 5, 14, 10, 12
-
-   "secp128r1", "prime", "2, 2", "1", "62,162", "64,667", ""
-   "secp128r2", "prime", "2, 2", "4", "107,986", "110,491", ""
-   "sect163k1", "binary, fast path", "3, 3", "2", "21,452", "25,512", "32,735"
-   "sect233k1", "binary, fast path", "4, 4", "4", "27,636", "34,485", "52,221"
-   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "4", "71,289", "78,057", "90,161"
-   "secp521r1", "prime", "9, 9", "1", "1,512,523", "", ""
-   "sect571r1", "binary, fast path", "9, 9", "2", "236,155", "", "379,666"
-   "c2pnb208w1", "binary, fast path", "4, 4", "0xFE48", "31,472", "37,289", "50,454"
-   "y^2 = x^3 + 1 mod 6 n - 1, p of 130 bits", "prime", "3, 2", "6", "165,443", "168,650", "64,671"
-   "y^2 = x^3 + 1 mod 6 n - 1, p of 258 bits", "prime", "5, 4", "6", "521,301", "530,776", "240,127"
-   "y^2 = x^3 + 1 mod 6 n - 1, p of 514 bits", "prime", "9, 8", "6", "2,035,270", "2,076,081", "1,075,885"
-   "y^2 = x^3 + b, p of 257 bits", "prime", "5, 4", "3", "", "", "232,545"
-   "y^2 = x^3 + b, p of 513 bits", "prime", "9, 8", "3", "", "", "1,030,875"
-   "x^261 + x^7 + x^6 + x^4 + 1, b in GF(2^9)", "binary, fast path", "5, 4", "31,034", "58,618", "67,895", "92,545"
-   "x^515 + x^14 + x^7 + x^4 + 1, b in GF(2^5)", "binary, fast path", "9, 8", "30", "223,235", "264,290", "337,179"
-   "x^261 + x^257 + x^255 + x^254 + 1, b in GF(2^9)", "binary, Montgomery mode", "5, 4", "31,034", "152,530", "161,697", "160,747"
-   "x^515 + x^511 + x^508 + x^501 + 1, b in GF(2^5)", "binary, Montgomery mode", "9, 8", "30", "648,190", "688,834", "778,075"
-   "x^130 + x^3 + 1, b in GF(2^10)", "binary, fast path", "3, 2", "137,288", "21,695", "24,632", "27,523"
-
-The rows of secp128r1, secp128r2 and sect163k1 were measured with the masked
-subtraction of the scalar register at one bit a cycle, and their point
-multiplication and signing now take W cycles more with the two-cycle steps of
-the pass. The other rows were measured before the masked subtraction, and
-their point multiplication and signing now take 2 W + W / 64 cycles more
-(see `Masking of the blinded scalar`_). Neither has been measured.
-Every signing figure of this table was measured before signing drew the mask of its
-secret load, which added 6 cycles to a signature on P-256, P-224 and B-233
-and 7 on B-283 and has not been measured on these curves.
-
-``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
-as OpenSSL gives it (the x^233 + x^159 + 1 curve is built in OpenSSL as in
-``make test-setup``) and run two point multiplications, one with a random k and
-one with k = 3, on random points, then ECDH with a random key. Each result must
-equal OpenSSL's ``EC_POINT_mul`` and both point multiplications must take the
-same number of cycles. A signature with a key from memory follows, and it must
-pass OpenSSL's ``ECDSA_do_verify`` with Q = d G. The nine-word curves
-(``-p521`` and ``-b571``) run one point multiplication only and no signing, to
-keep the run time down. On sect163k1, sect233k1, x^233 + x^159 + 1 and
-sect571r1 an OpenSSL signature is verified as it is and with s + 1, and the
-status must match ``ECDSA_do_verify``. The verification column gives the
-valid signature of one run, because its length depends on the public scalars.
-
-``make test-core-loaded-ops-wide`` runs the same sequence on c2pnb208w1 and on
-two curves with wp > wn, which the test builds and OpenSSL then holds as its
-own groups. The prime one is y^2 = x^3 + 1 over p = 6 n - 1 with n and p prime.
-It is supersingular with p + 1 = 6 n points, and n lies just below 2^130 / 6,
-so that lambda is almost never drawn twice and the two point multiplications
-keep one length. The binary one is y^2 + x y = x^3 + x^2 + b over
-GF(2)[x]/(x^130 + x^3 + 1) with b in the subfield GF(2^10). The test counts
-its points over GF(2^10) by traces, lifts the count to GF(2^130), and takes the
-first b that leaves a prime n of 65 to 128 bits once the points over GF(2^10)
-and the factors below 1,000 are divided out. OpenSSL checks n G = O on both.
-The prime curve has p of 5 n or more, so its verification takes ``RtCompareXA``.
-
-Two of the curves whose field needs more 256-bit chunks than the order are
-built the same way, as y^2 = x^3 + 1 over p = 6 n - 1 with n just below 2^258 / 6 (p of
-five words, n of four) and just below 2^514 / 6 (p of nine words, n of eight).
-A cofactor fits one word, so n can be at most one word shorter than the field,
-and these are the two chunk boundaries that allows. ``make
-test-core-loaded-ops-chunks5-kp`` multiplies random points by a random k and by
-n - 1, which must take one length, and runs ECDH. ``-chunks5-sign`` signs with
-a key from memory and verifies an OpenSSL signature as it is and with s + 1.
-Each nine-word job takes one to two million cycles, so ``-chunks9-kp``
-(k = n - 1), ``-chunks9-ecdh``, ``-chunks9-sign`` and ``-chunks9-verify`` run one
-operation each. Every result is checked against OpenSSL as above, and both
-verifications take ``RtCompareXA``. A cofactor that is a multiple of 6 puts p
-above 5 n, so ``-chunks5-compare`` builds an ordinary curve for the projective
-compare. For a prime p = 1 mod 3 just above 2^256, written as x^2 + 3 y^2 by
-Cornacchia's algorithm, the six curves y^2 = x^3 + b have p + 1 - t points
-for t in {+-2 x, +-(x + 3 y), +-(x - 3 y)}. The test keeps the first count h n
-with h from 2 to 4 and n a prime of four words, finds b by checking n G = O,
-and verifies two OpenSSL signatures as they are and with s + 1, the first with
-x(R) at least r + n. ``-chunks9-compare`` does the same for a p just above 2^512
-(nine words) with an order of eight words, with the first signature only. (A supersingular curve with b = 0, such as y^2 = x^3 + x,
-would give other cofactors as well, but its table is CURVE_INVALID.)
-
-``-chunks5-binary`` and ``-chunks9-binary`` run the operations of ``-chunks5-kp``
-and ``-chunks5-sign`` on binary curves built like the subfield curve of
-``-wide``, y^2 + x y = x^3 + x^2 + b over a field of degree 261 with b in
-GF(2^9) (five words, n of four) and over degree 515 with b in GF(2^5) (nine
-words, n of eight). The degree over the subfield's is prime (29 and 103),
-because the points over every field in between would divide the count as well
-and leave n too short. The polynomial is the first irreducible trinomial or
-pentanomial on the fast path that Rabin's test finds, x^261 + x^7 + x^6 + x^4 + 1
-and x^515 + x^14 + x^7 + x^4 + 1. ``-chunks5-mont`` runs the same operations over
-the reciprocal x^261 + x^257 + x^255 + x^254 + 1, which is irreducible as well
-and lies off the fast path, so the field runs in carry-less Montgomery mode.
-``-chunks9-mont`` does the same over x^515 + x^511 + x^508 + x^501 + 1 with one
-point multiplication (k = n - 1), a signature and a verification.
-
-``make test-core-loaded-ops-switch`` verifies an OpenSSL signature, as it is
-and with s + 1, on sect131r1, secp128r1, sect233k1 and secp128r2 in this order
-on one core, so that each loaded prime curve of two words follows a loaded
-binary curve of three or four. The ALU clears its copies of p and n when the
-curve mode arrives, because it reads them in whole chunks and a shorter curve
-would otherwise keep the top words of the previous one.
 
 ECDSA verification
 ------------------
@@ -690,6 +560,135 @@ table
 ``ipk_proto_steps_verify_binary``, which is described in the microcode
 document. A NOP that reaches a core ends with OK.
 
+Operations on loaded curves
+---------------------------
+
+After set-up a loaded curve runs the step tables of its field type. Point
+multiplication, ECDH with a key from memory and verification take the prime
+tables on a loaded prime curve and the binary tables on a loaded binary curve,
+with the lengths that set-up gives them (word counts, slot count from h n,
+windows of the exponents). Key load and key generation go through the same
+tables, but ipk_sched binds key slots to ROM curves only, so those jobs never
+reach a core with a loaded table. Signing takes its one table on every loaded
+curve.
+
+A binary polynomial off the fast path runs in carry-less Montgomery mode, where
+every element is held as x R mod f. The ALU squarer folds fast-path polynomials
+only, so in this mode ipk_seq sends SQR to the multiplier as a product of the
+operand with itself. The choice follows the curve's field mode and never the
+routine. The binary secret table adds two steps in this mode, ``RtToMontP``
+after the input point is copied (step 2) and ``RtFromMontP`` after the result
+check (step 20), and the rest of the table moves down by one or two. The
+binary inversion and the y-recovery start from one_p, which is R mod f in this
+mode and 1 on the fast path, rather than from an immediate 1. Verification and
+signing convert in the same way. The binary verification table runs ``RtToMontP`` on Q after the x = 0 test
+(step 8, the rest of the table moves down by one), and G comes from set-up in
+Montgomery form already. ``RtJointPrepB`` sets wz to one_p, and ``RtCompareXB``
+takes the affine x out of Montgomery form with a product by 1 before it reduces
+x mod n. On the fast path that product returns x unchanged. The signing table
+runs ``RtToMontP`` on G (step 3) and ``RtFromMontP`` on R (step 17), the steps
+that a prime curve runs as well.
+
+.. csv-table:: Job cycles on loaded curves, dispatch to done (``make test-core-loaded-ops-*``)
+   :header: "Curve", "Mode", "wp, wn", "h", "Point multiplication", "Signing", "Verification"
+   :widths: 18, 18, 8, 5, 14, 10, 12
+
+   "secp128r1", "prime", "2, 2", "1", "62,162", "64,667", ""
+   "secp128r2", "prime", "2, 2", "4", "107,986", "110,491", ""
+   "sect163k1", "binary, fast path", "3, 3", "2", "21,452", "25,512", "32,735"
+   "sect233k1", "binary, fast path", "4, 4", "4", "27,636", "34,485", "52,221"
+   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "4", "71,289", "78,057", "90,161"
+   "secp521r1", "prime", "9, 9", "1", "1,512,523", "", ""
+   "sect571r1", "binary, fast path", "9, 9", "2", "236,155", "", "379,666"
+   "c2pnb208w1", "binary, fast path", "4, 4", "0xFE48", "31,472", "37,289", "50,454"
+   "y^2 = x^3 + 1 mod 6 n - 1, p of 130 bits", "prime", "3, 2", "6", "165,443", "168,650", "64,671"
+   "y^2 = x^3 + 1 mod 6 n - 1, p of 258 bits", "prime", "5, 4", "6", "521,301", "530,776", "240,127"
+   "y^2 = x^3 + 1 mod 6 n - 1, p of 514 bits", "prime", "9, 8", "6", "2,035,270", "2,076,081", "1,075,885"
+   "y^2 = x^3 + b, p of 257 bits", "prime", "5, 4", "3", "", "", "232,545"
+   "y^2 = x^3 + b, p of 513 bits", "prime", "9, 8", "3", "", "", "1,030,875"
+   "x^261 + x^7 + x^6 + x^4 + 1, b in GF(2^9)", "binary, fast path", "5, 4", "31,034", "58,618", "67,895", "92,545"
+   "x^515 + x^14 + x^7 + x^4 + 1, b in GF(2^5)", "binary, fast path", "9, 8", "30", "223,235", "264,290", "337,179"
+   "x^261 + x^257 + x^255 + x^254 + 1, b in GF(2^9)", "binary, Montgomery mode", "5, 4", "31,034", "152,530", "161,697", "160,747"
+   "x^515 + x^511 + x^508 + x^501 + 1, b in GF(2^5)", "binary, Montgomery mode", "9, 8", "30", "648,190", "688,834", "778,075"
+   "x^130 + x^3 + 1, b in GF(2^10)", "binary, fast path", "3, 2", "137,288", "21,695", "24,632", "27,523"
+
+The point multiplication and signing figures of this table do not match the
+present RTL, and the present figures have not been measured. The rows of
+secp128r1, secp128r2 and sect163k1 ran on an RTL whose scalar register did its
+masked subtraction at one bit a cycle, and the two-cycle steps of the pass add
+W cycles to them. The other rows ran on an RTL without the masked subtraction,
+which adds 2 W + W / 64 cycles (see `Masking of the blinded scalar`_). The
+signing figures also lack the draw of the mask of the secret load, which
+costs 6 cycles a signature on P-256, P-224 and B-233 and 7 on B-283.
+
+``make test-core-loaded-ops-small``, ``-b233``, ``-p521`` and ``-b571`` stage each table
+as OpenSSL gives it (the x^233 + x^159 + 1 curve is built in OpenSSL as in
+``make test-setup``) and run two point multiplications, one with a random k and
+one with k = 3, on random points, then ECDH with a random key. Each result must
+equal OpenSSL's ``EC_POINT_mul`` and both point multiplications must take the
+same number of cycles. A signature with a key from memory follows, and it must
+pass OpenSSL's ``ECDSA_do_verify`` with Q = d G. The nine-word curves
+(``-p521`` and ``-b571``) run one point multiplication only and no signing, to
+keep the run time down. On sect163k1, sect233k1, x^233 + x^159 + 1 and
+sect571r1 an OpenSSL signature is verified as it is and with s + 1, and the
+status must match ``ECDSA_do_verify``. The verification column gives the
+valid signature of one run, because its length depends on the public scalars.
+
+``make test-core-loaded-ops-wide`` runs the same sequence on c2pnb208w1 and on
+two curves with wp > wn, which the test builds and OpenSSL then holds as its
+own groups. The prime one is y^2 = x^3 + 1 over p = 6 n - 1 with n and p prime.
+It is supersingular with p + 1 = 6 n points, and n lies just below 2^130 / 6,
+so that lambda is almost never drawn twice and the two point multiplications
+keep one length. The binary one is y^2 + x y = x^3 + x^2 + b over
+GF(2)[x]/(x^130 + x^3 + 1) with b in the subfield GF(2^10). The test counts
+its points over GF(2^10) by traces, lifts the count to GF(2^130), and takes the
+first b that leaves a prime n of 65 to 128 bits once the points over GF(2^10)
+and the factors below 1,000 are divided out. OpenSSL checks n G = O on both.
+The prime curve has p of 5 n or more, so its verification takes ``RtCompareXA``.
+
+Two of the curves whose field needs more 256-bit chunks than the order are
+built the same way, as y^2 = x^3 + 1 over p = 6 n - 1 with n just below 2^258 / 6 (p of
+five words, n of four) and just below 2^514 / 6 (p of nine words, n of eight).
+A cofactor fits one word, so n can be at most one word shorter than the field,
+and these are the two chunk boundaries that allows. ``make
+test-core-loaded-ops-chunks5-kp`` multiplies random points by a random k and by
+n - 1, which must take one length, and runs ECDH. ``-chunks5-sign`` signs with
+a key from memory and verifies an OpenSSL signature as it is and with s + 1.
+Each nine-word job takes one to two million cycles, so ``-chunks9-kp``
+(k = n - 1), ``-chunks9-ecdh``, ``-chunks9-sign`` and ``-chunks9-verify`` run one
+operation each. Every result is checked against OpenSSL as above, and both
+verifications take ``RtCompareXA``. A cofactor that is a multiple of 6 puts p
+above 5 n, so ``-chunks5-compare`` builds an ordinary curve for the projective
+compare. For a prime p = 1 mod 3 just above 2^256, written as x^2 + 3 y^2 by
+Cornacchia's algorithm, the six curves y^2 = x^3 + b have p + 1 - t points
+for t in {+-2 x, +-(x + 3 y), +-(x - 3 y)}. The test keeps the first count h n
+with h from 2 to 4 and n a prime of four words, finds b by checking n G = O,
+and verifies two OpenSSL signatures as they are and with s + 1, the first with
+x(R) at least r + n. ``-chunks9-compare`` does the same for a p just above 2^512
+(nine words) with an order of eight words, with the first signature only. (A supersingular curve with b = 0, such as y^2 = x^3 + x,
+would give other cofactors as well, but its table is CURVE_INVALID.)
+
+``-chunks5-binary`` and ``-chunks9-binary`` run the operations of ``-chunks5-kp``
+and ``-chunks5-sign`` on binary curves built like the subfield curve of
+``-wide``, y^2 + x y = x^3 + x^2 + b over a field of degree 261 with b in
+GF(2^9) (five words, n of four) and over degree 515 with b in GF(2^5) (nine
+words, n of eight). The degree over the subfield's is prime (29 and 103),
+because the points over every field in between would divide the count as well
+and leave n too short. The polynomial is the first irreducible trinomial or
+pentanomial on the fast path that Rabin's test finds, x^261 + x^7 + x^6 + x^4 + 1
+and x^515 + x^14 + x^7 + x^4 + 1. ``-chunks5-mont`` runs the same operations over
+the reciprocal x^261 + x^257 + x^255 + x^254 + 1, which is irreducible as well
+and lies off the fast path, so the field runs in carry-less Montgomery mode.
+``-chunks9-mont`` does the same over x^515 + x^511 + x^508 + x^501 + 1 with one
+point multiplication (k = n - 1), a signature and a verification.
+
+``make test-core-loaded-ops-switch`` verifies an OpenSSL signature, as it is
+and with s + 1, on sect131r1, secp128r1, sect233k1 and secp128r2 in this order
+on one core, so that each loaded prime curve of two words follows a loaded
+binary curve of three or four. The ALU clears its copies of p and n when the
+curve mode arrives, because it reads them in whole chunks and a shorter curve
+would otherwise keep the top words of the previous one.
+
 Checks and faults
 -----------------
 
@@ -769,9 +768,9 @@ and a result still in flight could reach a register the sequencer no longer
 tracks. Such a cycle comes within a few products in every routine, and after 63
 cycles of waiting the edge is taken anyway, so that a stuck unit cannot hold the
 core. Register file, ALU and scalar register then stay in zeroize for 24
-cycles, which covers every result still in flight. The register file holds data
-flops without reset, so it is also cleared at the start of every job and for 24
-cycles after reset, before the first job can start.
+cycles, which covers every result still in flight. The register file is also
+cleared at the start of every job and for 24 cycles after reset, before the
+first job can start.
 
 The staging bank is cleared by ipk_proto after ipk_sched releases it, in
 cycles that the running job does not use the port, and both banks are cleared
@@ -806,9 +805,8 @@ Measured results
 
 ``make test-core-p256`` measures a P-256 verification of an OpenSSL signature
 with a 256-bit digest at 69,074 cycles from dispatch to done, against the
-80,000 cycles that the requirements allow for a whole job including DMA.
-``make test-core-p224`` measures a P-224 verification at 61,586 cycles. The
-plan's estimate for P-256 was about 57,000 cycles. The joint multiplication's
+target of 80,000 cycles for a whole job including DMA.
+``make test-core-p224`` measures a P-224 verification at 61,586 cycles. The joint multiplication's
 length depends on the public scalars, so other signatures differ by about
 two thousand cycles. ``make test-core-worst`` runs the worst case, with an
 addition in 255 of the 256 slots (e = r = 2^255 - 1 and s = 1), and measures
