@@ -161,7 +161,7 @@ A routine runs from its entry to ``END``. Inside it, shared code is reached with
        ...                     ; body, sees the index in c0
        loop    c0, top
 
-The call flags are routine parameters. Flag 0 is set by ipk_proto when a = p - 3 and selects the shorter point formulas. The other flags are unused so far.
+The call flags are routine parameters. Flag 0 is set by ipk_proto when a = p - 3 and selects the shorter point formulas. The other flags are unused.
 
 Register allocation
 -------------------
@@ -245,7 +245,7 @@ The inversion raises the input to p - 2 (or n - 2, or 2^m - 2 in GF(2^m)) with f
 
 The joint multiplication first forms W = G + Q, then for every bit i of u1 and u2 from the top doubles the accumulator and adds G, Q or W by a public branch on the bit pair. It starts from the point at infinity.
 
-The prime ladder keeps the last sum L and the last double D of its two points and never swaps them. Each slot doubles L or D, chosen by a masked select on k_i XOR k_(i+1) (scalar mode ``ScalarLadder``), and adds L and D, so both bit values write the same registers in the same cycles. It starts with L = P and D = O, which stands for k_L = 0 above the top bit, and after the last slot it selects L when k_0 is set. The call bound is the slot count L of the blinded scalar (see `Blinding, projective start and signing`_), and counter 0 counts the slots from bound - 1 down to 0. The affine point comes in x1, y1 with lambda in z1, and the result replaces it. For now the slot calls the doubling and then the addition, with moves between them, so the two do not overlap.
+The prime ladder keeps the last sum L and the last double D of its two points and never swaps them. Each slot doubles L or D, chosen by a masked select on k_i XOR k_(i+1) (scalar mode ``ScalarLadder``), and adds L and D, so both bit values write the same registers in the same cycles. It starts with L = P and D = O, which stands for k_L = 0 above the top bit, and after the last slot it selects L when k_0 is set. The call bound is the slot count L of the blinded scalar (see `Blinding, projective start and signing`_), and counter 0 counts the slots from bound - 1 down to 0. The affine point comes in x1, y1 with lambda in z1, and the result replaces it. The slot calls the doubling and then the addition, with moves between them, so the two do not overlap.
 
 Blinding, projective start and signing
 --------------------------------------
@@ -298,7 +298,7 @@ The loop of ``RtLadderBinary`` is software-pipelined over two slots. Pass i firs
 
 A slot has six products of eight rows each on B-233 (four multiplicand rows and four fold rows), so its 48 rows fill 48 cycles exactly. The multiplier holds two products at a time and fills the holes of one with rows of the other. The loop carries one dependency chain: x ZL, the XOR that gives XL, the cross product XL ZD, the sum and its square, and x ZL of the next pass. It has two products in series, and a lone B-233 product takes 14 cycles, so the chain fits in a 48-cycle slot only if both of its products keep close to that latency while the other context is busy.
 
-The two chain products are therefore written ``mul.l``, which sets the lead bit of the instruction. ipk_mul gives every row of a lead product priority over the other context, and the other product fills the cycles in which the lead product waits on its own fold rows. With the arbiter's usual order (the older product first) the chain products, which are the younger ones, took 18 to 20 cycles each and the slot about 50. The product of the two cross products is issued before the XOR that forms their sum, so that it enters the multiplier as soon as the second cross product is written and its first row takes a cycle that would otherwise get a dummy row. It stays an ordinary product, because its path to XL (one XOR) is shorter than the path through ZL (the square, x ZL and the XOR), and as a lead product it would push the other context's products back (the slot then took 56 cycles).
+The two chain products are therefore written ``mul.l``, which sets the lead bit of the instruction. ipk_mul gives every row of a lead product priority over the other context, and the other product fills the cycles in which the lead product waits on its own fold rows. With the arbiter's usual order (the older product first) the chain products, which are the younger ones, take 18 to 20 cycles each, and ``make test-seq-b233-slot`` measured such a ladder at 50.15 cycles a slot. The product of the two cross products is issued before the XOR that forms their sum, so that it enters the multiplier as soon as the second cross product is written and its first row takes a cycle that would otherwise get a dummy row. It stays an ordinary product, because its path to XL (one XOR) is shorter than the path through ZL (the square, x ZL and the XOR), and as a lead product it would push the other context's products back (a trial of that gave 56 cycles a slot).
 
 The table is one steady-state slot as ``make test-seq-b233-slot`` logs it (the tenth slot of a B-233 ladder, 48 cycles). Each cycle shows the instruction that issues, the row that the multiplier issues (its context, whether it is a multiplicand or a fold row, and whether it belongs to a lead product) and the products that go in or come out. A product goes in when ipk_mul takes its operand beat, which can be a few cycles after the ``MUL`` issues while both contexts are busy. x ZL takes 14 cycles and XL ZD 15, against 14 for a lone product, and every cycle of the slot has a real row.
 
@@ -457,7 +457,7 @@ RtSignS             6,771     64 windows of n - 2 (``make test-secret``)
 
 On B-233 RtLadderBinary takes 11,217 cycles for 233 slots (see `Binary ladder slot`_).
 
-RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cycles, which leaves about 8,500 cycles of the 80,000-cycle P-256 verification for staging, conversions, the result checks and DMA. The general-a formulas keep the published order and take 265 (addition) and 274 (doubling) cycles on secp256k1.
+RtVerifyScalars, RtJointMul, RtOnCurveP and RtCompareX add up to about 71,500 cycles, which leaves about 8,500 cycles of the 80,000-cycle P-256 verification for staging, conversions, the result checks and DMA. The general-a formulas keep the published order, and ``make test-seq-units`` measures them at 265 (addition) and 274 (doubling) cycles on secp256k1.
 
 Not built
 ---------
