@@ -49,8 +49,9 @@ operator. The 64-bit adds are Kogge-Stone adders, and every 64 x 64 multiply
 is a carry-save tree with one such add. The two 642-bit adds of the output
 stage form the carry into every group of four bits with a Kogge-Stone tree and
 the carries inside a group from the group's own prefixes. This costs two
-levels more than a full-width Kogge-Stone tree and took the output stage from
-51,533 to 32,963 cells without ABC's buffers (``synth-ipk_mul``).
+levels more than a full-width Kogge-Stone tree. In ``make synth-ipk_mul`` the
+output stage has 32,963 cells without ABC's buffers on the RTL of 43b1945,
+against 51,533 with full-width trees on the RTL of 1bc6b3d.
 
 Each 4:2 step of the row's two trees is an instance of
 ``ipk_mul_compressor`` that covers only the columns its inputs can reach. A
@@ -58,8 +59,8 @@ step of level L adds 2^(L+1) partial products, so it spans 256 + 2^(L+1) - 1
 columns plus one carry column for each of the 2L full-adder rows down to it,
 cut at the row's 320 bits. The synthesis flow keeps every module and maps each
 one on its own, which is why the steps are modules. With the whole tree in one
-module, technology mapping of the row ran for over 90 minutes without
-finishing (see ``syn/README.rst``). Constants do not cross a kept module
+module, technology mapping of the row in ``make synth-ipk_core`` was stopped
+after more than 90 minutes (see ``syn/README.rst``). Constants do not cross a kept module
 boundary, so a step of full width would also keep the adders of its zero
 columns.
 
@@ -292,11 +293,12 @@ more the interval is the row count, 2 w c.
 ``make synth-ipk_core`` (see ``syn/README.rst``) times the multiplier inside
 the core at 12.5 ns at the slow corner, before placement. No endpoint of the
 multiplier comes within 4 ns of failing, so the four-cycle reduction loop
-closes with room to spare. Every 64 x 64 multiply is still split over two
-cycles (the lookahead multiply over stages 2 and 3, the reduction-digit
-multiply over the accumulate stage and the issue stage, each first-digit
-multiply over two registered cycles), because a quick mapping of one such
-multiply suggested that it would not fit one cycle on its own.
+closes with room to spare. Every 64 x 64 multiply is split over two cycles
+(the lookahead multiply over stages 2 and 3, the reduction-digit multiply over
+the accumulate stage and the issue stage, each first-digit multiply over two
+registered cycles), because a mapping of one such multiply alone suggested
+that it would not fit one cycle. A single-cycle multiply inside the core has
+not been timed.
 
 Area
 ----
@@ -311,24 +313,28 @@ bank, so the gate enables follow the row schedule and never the operands. The
 row's stage registers keep their enables, because gating them showed no
 saving in a mapping of the row alone.
 
-The multiplier has 594,433 cells in ``make synth-ipk_core``, 419,404 of them
-without the buffers that ABC inserts and placement removes, against a budget
-of 60,000. Most of it is the row (213,638 cells, 180,925 without buffers). Its
+In ``make synth`` on the RTL of 0bd0468 the multiplier has 533,624 cells,
+372,818 of them without the buffers that ABC inserts and placement removes,
+against a budget of 60,000. Most of it is the row (213,626 cells) and the
+accumulator (147,968 cells, 74,460 without buffers). An earlier
+``make synth-ipk_core`` on the RTL of af28db3 gave the multiplier 594,433 cells
+(419,404 without buffers) and the row 213,638 (180,925 without buffers). The row's
 trees add 64 partial products of 256 bits with about 16,600 dual-field full
 adders and the lookahead multiply with about 2,300 more. Each adder is two XNOR
 gates, a majority function and the gate that clears its carry in carry-less
 mode, about eight cells in the SG13G2 library, which has no full-adder cell.
 The row's size follows from the architecture's 64 x 256 row.
 
-The accumulator had 198,443 cells in that run (102,039 without buffers), with
-a 4:2 step over 18 words, two 18-word word-offset shifters that placed the
-row's sum and carry, and 64 partial products in the reduction-digit multiply.
-With the carry-save part cut to 11 words, the carry placed by an offset
-select and the radix-4 digit multiply, ``synth-ipk_mul`` gives it 148,376
-cells (74,546 without buffers, against 104,345 for the old RTL in the same
-run). What remains is the 4:2 step, the word shifter of the row sum and the
-shift by m of the fast path, the digit multiply, and the two register banks
-(sum, carry, digit vectors and high part of each context).
+The accumulator has 198,443 cells in the af28db3 run (102,039 without buffers).
+``make synth-ipk_mul`` gives it 148,376 cells on the RTL of 43b1945 (74,546
+without buffers), against 104,345 without buffers on the RTL of 1bc6b3d, whose
+accumulator had a 4:2 step over 18 words, two 18-word word-offset shifters
+for the row's sum and carry, and 64 partial products in the reduction-digit
+multiply. The RTL described here has the carry-save part cut to 11 words, the
+carry placed by an offset select and the radix-4 digit multiply. What remains
+is the 4:2 step, the word shifter of the row sum and the shift by m of the
+fast path, the digit multiply, and the two register banks (sum, carry, digit
+vectors and high part of each context).
 
 Secret mode
 -----------
