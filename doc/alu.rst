@@ -283,7 +283,7 @@ of the two chunk multiplexers, which write ``work0`` = s ? b : a and
 ``work1`` = s ? a : b for both operations. Both buffers are written and read
 out in the same cycles whatever s is, so the control of the ALU and of the
 register-file writes is the same for both values. This is a design rule of the
-RTL and is checked by review, not by an assertion. ``make test-alu-masked``
+RTL, and no assertion checks it. ``make test-alu-masked``
 runs one request stream four times with the share pairs (s0, s1), (s0, not s1),
 (not s0, s1) and (not s0, not s1) and checks that ready, result valid, result
 address, chunk, last and flags valid are equal in every cycle of the four runs.
@@ -353,8 +353,9 @@ gated by their read valid in the same way and hold their value between reads.
    * - reset
      - every element and both read registers are cleared
 
-In ``make synth-ipk_core`` the register file has 283,304 cells, 132,536 of
-them without ABC's buffers: its 18,944 flip-flops, the two 32 x 576-bit read
+In ``make synth`` on the RTL of 0bd0468 the register file has 283,076 cells,
+132,480 of them without ABC's buffers (an earlier ``make synth-ipk_core`` run
+gave 283,304 and 132,536): its 18,944 flip-flops, the two 32 x 576-bit read
 multiplexers and the two-way write select of every word. Its worst endpoint
 slack at 12.5 ns is +2.156 ns, so the read address, which reaches every read
 multiplexer through a buffer tree, needs no decoded or replicated copy.
