@@ -1,18 +1,22 @@
 Formal proofs
 =============
 
-``make formal`` runs the SymbiYosys proofs of the block: the key-independent
-control of a core, and the ownership, ordering and handshake rules of the key
-slots, the register block, the bus manager and the scheduler's dispatcher.
-Each property is also written as a concurrent assertion in the RTL, so the
-simulations check it too.
-
 During a secret job the control of a core must depend only on the curve and
 the operation. We prove this on a miter of two copies of the core that see the
 same public inputs and their own secrets. An assertion compares the two
 control traces in every cycle after reset. If any secret can steer a control,
 address, write-enable or select signal, the solver finds two secrets and an
 input sequence under which the copies differ.
+
+The other proofs cover the ownership, ordering and handshake rules of the key
+slots, the register block and its AXI4-Lite port, the bus manager and the
+scheduler's dispatcher, and the equivalence of the mutants that no test kills.
+Each property is also written as a concurrent assertion in the RTL, so the
+simulations check it too. ``make formal`` runs ``formal-keyind``,
+``formal-keyind-sim``, ``formal-keys``, ``formal-host``, ``formal-axi``,
+``formal-dma`` and ``formal-sched``. ``formal-keyind-reach`` and
+``formal-keyind-planted`` run under ``make signoff``, and the mutant proofs
+under ``make mutant-proofs``.
 
 Miter
 -----
@@ -262,68 +266,13 @@ zeroize cycles after reset and the seven header cycles. This shows
 that the environment does not rule out a secret job. It does not reach a
 routine call: the set-up of a loaded curve alone takes several hundred cycles
 (the constant engine doubles 128 times for each Montgomery constant, and the
-multiplier's set-up takes 64 cycles), and a cover search that deep on two
+multiplier's set-up is busy for 63 cycles), and a cover search that deep on two
 whole cores is out of reach. Whole jobs are run in simulation instead (see
 below).
 
 Each task elaborates the miter, places the cut points with ``keyind_cut.ys``
 and runs its engine. A time-out, an unknown result or an unreached cover fails
 the target.
-
-Results of the earlier miter
-----------------------------
-
-Before the miter held the whole core, a copy was ``ipk_core`` without
-``ipk_proto`` and the curve ROM, and the signals of ``ipk_proto`` were inputs
-of the miter. Its reach task ran one fixed job (``KEYIND_FIXED_JOB``). A
-two-word binary curve was set up in the first two cycles after reset, the
-ladder was called in the third, and every other valid stayed low. Every select
-of a ladder follows a product, and the multiplier takes no product until its
-64-cycle set-up after the start of the curve has finished, so the first
-select came in cycle 70 after reset. Without the fixed job, and with the
-shifts still mapped to multiplexers, the cover search had reached only step
-34 after 20 minutes.
-
-These figures come from one run of each make target of that miter on the RTL
-of 8213d6e, on the shared machine with a load average between 8 and 22 on 8
-cores. The ``prove`` and ``reach`` tasks ran in parallel, each with its own
-elaboration, in the one target that held both at the time.
-
-.. csv-table:: Runs of the proof, the reach check, the simulation and the planted leak
-   :header: "Target and step", "Result", "Wall time"
-   :widths: 40, 40, 20
-
-   "``make formal-keyind``", "passes", "33 min 49 s"
-   "``prove``, elaboration and cut points", "", "4 min 57 s"
-   "``prove``, k-induction (Bitwuzla)", "PASS, base case and induction step", "3 min 23 s"
-   "``reach``, elaboration and cut points", "", "5 min 8 s"
-   "``reach``, cover search (Yices)", "PASS, first binary ladder select in step 70", "28 min 40 s"
-   "``make formal-keyind-sim``", "24 passed, 0 failed", "5 min 15 s"
-   "``make formal-keyind-planted`` with Yices", "no verdict: the check of step 68 had run for 15 minutes when it was stopped", ""
-   "the same model, smtbmc with Bitwuzla run by hand on steps 68 and 69", "counterexample in step 68, on the trace assertion", "7 min 38 s"
-
-The scalar register later gained a registered set-up word (four flops between
-the subtraction and the inversion exponent), and the invariant holds those
-flops equal in both copies. On that RTL, with a load average of 25 to 46 on 8
-cores, the ``prove`` task passed in about two minutes. The ``reach`` task with
-Yices hit its 40-minute time-out while checking step 70, and the same task with
-Bitwuzla reached the first binary ladder select in step 70 after 37 min 35 s,
-so the task now uses Bitwuzla with a time-out of 4,000 seconds. After the
-multiplier request gained its lead flag (in the trace) and the contexts their
-lead flags (in the invariant), ``make JOBS=1 formal-keyind`` passed in 9 min 4 s
-of wall time and 262 s of CPU time. The reach task has not been rerun on that
-RTL.
-
-So the proof itself decides in about eight minutes, and the reach check is
-what makes the target long. Its cover search slows from a few seconds a step
-to about 45 seconds a step near step 70.
-
-We also tried engines on the way there, on the same miter with the shifts
-mapped to bit-level multiplexers as before. The prove task took 10 min 48 s
-with Yices and 3 min 32 s with Bitwuzla. Leaving the shifts at word level
-halved the time per step of the cover search. In an earlier run, on the trace
-assertion alone before the invariant was written, ABC's PDR timed out at
-1,200 seconds in frame 2.
 
 Simulation
 ----------
@@ -361,7 +310,10 @@ These figures come from one run of each make target of the whole-core miter
 on the shared machine with a load average of about 20 to 33 on 8 cores, so the wall times are long
 against the CPU times. The proof and simulation rows were run on the RTL whose
 scalar register takes two cycles for each bit of its masked pass, and the
-planted-leak row on an older RTL, which loaded k in the clear.
+planted-leak row on an RTL whose scalar register loaded k in the clear. On
+4cec876, ``make formal-keyind-planted`` failed the proof with an
+induction-step counterexample, as it must, and the test plan gives no times for
+that run.
 
 .. csv-table:: Runs of the proof, the simulation and the planted leak
    :header: "Target and step", "Result", "Wall time", "CPU time"
@@ -384,6 +336,61 @@ elaboration and 5 min 1 s of cover search, but smtbmc was still writing the
 trace of the cover 17 minutes later, when the run was stopped. On 0bd0468 it
 ended with PASS (cover reached in step 34) after about 26 minutes of wall time,
 three tests sharing the machine with it (``make signoff``).
+
+Runs of the partial-core miter
+------------------------------
+
+The proof was first built on a smaller miter, in which a copy was ``ipk_core``
+without ``ipk_proto`` and the curve ROM, and the signals of ``ipk_proto`` were
+inputs of the miter. That miter is not in the repository, but its runs chose
+the engine and the word-level shifts of the present one. Its reach task ran one
+fixed job (``KEYIND_FIXED_JOB``). A two-word binary curve was set up in the
+first two cycles after reset, the ladder was called in the third, and every
+other valid stayed low. Every select of a ladder follows a product, and the
+multiplier takes no product until its set-up after the start of the curve has
+finished, so the first select came in cycle 70 after reset. Without the fixed
+job, and with the shifts mapped to multiplexers, the cover search reached only
+step 34 after 20 minutes.
+
+The figures below come from one run of each make target of that miter on the
+RTL of 8213d6e, on the shared machine with a load average between 8 and 22 on
+8 cores. The ``prove`` and ``reach`` tasks ran in parallel, each with its own
+elaboration, in one target that held both.
+
+.. csv-table:: Runs of the proof, the reach check, the simulation and the planted leak
+   :header: "Target and step", "Result", "Wall time"
+   :widths: 40, 40, 20
+
+   "``make formal-keyind``", "passes", "33 min 49 s"
+   "``prove``, elaboration and cut points", "", "4 min 57 s"
+   "``prove``, k-induction (Bitwuzla)", "PASS, base case and induction step", "3 min 23 s"
+   "``reach``, elaboration and cut points", "", "5 min 8 s"
+   "``reach``, cover search (Yices)", "PASS, first binary ladder select in step 70", "28 min 40 s"
+   "``make formal-keyind-sim``", "24 passed, 0 failed", "5 min 15 s"
+   "``make formal-keyind-planted`` with Yices", "no verdict: the check of step 68 had run for 15 minutes when it was stopped", ""
+   "the same model, smtbmc with Bitwuzla run by hand on steps 68 and 69", "counterexample in step 68, on the trace assertion", "7 min 38 s"
+
+A second run used an RTL whose scalar register holds a registered set-up
+word (four flops between the subtraction and the inversion exponent), which the
+invariant holds equal in both copies. At a load average of 25 to 46 on 8 cores
+the ``prove`` task passed in about two minutes. The ``reach`` task with Yices
+hit its 40-minute time-out while checking step 70, and the same task with
+Bitwuzla reached the first binary ladder select in step 70 after 37 min 35 s,
+which is why the reach task uses Bitwuzla with a time-out of 4,000 seconds.
+With the multiplier request's lead flag in the trace and the contexts' lead
+flags in the invariant, ``make JOBS=1 formal-keyind`` passed on that miter in
+9 min 4 s of wall time and 262 s of CPU time. The reach task was not run on
+that RTL.
+
+On that miter the proof itself decided in about eight minutes, and the reach
+check made the target long. Its cover search slowed from a few seconds a step
+to about 45 seconds a step near step 70.
+
+Engine trials on the same miter, with the shifts mapped to bit-level
+multiplexers, gave 10 min 48 s for the ``prove`` task with Yices and
+3 min 32 s with Bitwuzla. Leaving the shifts at word level halved the time per
+step of the cover search. On the trace assertion alone, without the invariant,
+ABC's PDR timed out at 1,200 seconds in frame 2.
 
 Limits
 ------
@@ -479,13 +486,15 @@ in simulation only (next section).
 Two rings are enough because the ring registers of different rings share only
 the address decode and the ``IRQ_STATUS`` and ``IRQ_ENABLE`` words, and two
 rings show that a write or a set pulse for one ring leaves the other alone.
-The proof found one fault, which is fixed. With ``RING_CQ_HEAD`` at 0x800 and
-``SIZE`` 12, a write of ``SIZE`` 8 to the idle, disabled ring left
-``RING_CQ_HEAD`` at 0x800, outside the 256-entry ring. The scheduler's room
-check ((``RING_HEAD`` + 1) mod E differs from ``RING_CQ_HEAD``) can then never
-stop a fetch, and a ``RING_TAIL`` left outside the ring in the same way is
-never reached by ``RING_HEAD``, so the ring would fetch each descriptor again
-on every pass. A ``RING_CFG`` write now takes both pointers modulo the new E.
+
+A ``RING_CFG`` write takes both software pointers modulo the new E. The proof
+found that rule missing. With ``RING_CQ_HEAD`` at 0x800 and ``SIZE`` 12, a
+write of ``SIZE`` 8 to the idle, disabled ring would leave ``RING_CQ_HEAD`` at
+0x800, outside the 256-entry ring. The scheduler's room check
+((``RING_HEAD`` + 1) mod E differs from ``RING_CQ_HEAD``) can then never stop a
+fetch, and a ``RING_TAIL`` left outside the ring in the same way is never
+reached by ``RING_HEAD``, so the ring would fetch each descriptor again on
+every pass.
 
 The ``prove`` task runs ABC's PDR, so a pass is unbounded. The ``reach`` task
 (smtbmc with Bitwuzla, depth 16) must reach, for each ring, a set pulse and a
@@ -538,8 +547,9 @@ Planted faults
 --------------
 
 Each property was checked against a deliberate test bug applied to a copy of
-the RTL in a scratch folder. These copies are not part of the project. Each
-run of the ``prove`` task on a copy failed with a counterexample.
+the RTL outside the repository, and the ``prove`` task of ``formal-keys`` or
+``formal-host`` was run on each copy. These copies are not part of the project.
+Each run failed with a counterexample.
 
 .. csv-table:: Deliberate test bugs and the assertion that failed
    :header: "Unit", "Fault", "Failing assertion"
@@ -579,8 +589,8 @@ seed, and none fired: ``make test-top-irq`` (488 passed, 0 failed),
 ``test-top-key-sweep`` (12854), ``test-top-abort`` (5048), ``test-top-reset``
 (8720), ``test-top-bounds-bus`` (715), ``test-top-bounds-context`` (1059),
 ``test-top-result-order`` (2159) and ``test-top-arbitration`` (34287). The
-bind has since become part of the top-level model, so every test on that
-model runs with it. The tests on the side-channel trace model
+bind is part of the top-level model, so every test on that model runs with
+it. The tests on the side-channel trace model
 (``test-top-trace-hash``, ``test-top-dom``, ``test-top-key-watch``,
 ``test-core-sign-mask`` and ``test-core-ladder-slots``) do not.
 
@@ -848,7 +858,7 @@ all fail as they should:
    :widths: 22, 48, 30
 
    "One owner", "dispatch sends the other bank in the dispatch state", "PDR counterexample on the owner assertion"
-   "Bound", "the scan stops while any core pipe is busy, as the old dispatcher did", "PDR counterexample, and smtbmc BMC at depth 20, on the bound assertion"
+   "Bound", "the scan stops while any core pipe is busy", "PDR counterexample, and smtbmc BMC at depth 20, on the bound assertion"
    "Ring order", "a newly staged job counts no staged job as older", "PDR counterexample on the ring-order assertion"
    "No job without a record", "the dispatch pipe goes idle without a dispatch transfer", "PDR counterexample on the held-entry assertion"
 
@@ -931,12 +941,15 @@ in step 3, on the assertion about ``older``.
    "``make JOBS=2 mutant-proof-keys-stale``, miter and reach", "PASS", "28 s of CPU time"
    "``make JOBS=2 mutant-proof-alu-square``, miter and reach", "PASS", "64 s of CPU time"
 
-Rows 5 and 10 were proved by eqy before, which partitioned the whole unit and
-proved every partition by SAT although the two designs differ in one line
-(879 s and 1,340 s of wall time). The miters replace them. Row 22's miter
-grew with the masked preparation of the scalar register, whose four new flops
-it holds equal in both copies, and took 6 min 6 s of process time on the
-loaded machine. With the two-cycle masked pass it also holds the cross-term
-and verdict registers equal, and ``make JOBS=1 mutant-proof-scalar-borrow``
-passed both tasks in 333 s (miter) and 343 s (reach, word 1 of p in step 6)
-of process time, 33 min 49 s of wall time at a load average near 33.
+The ``mutant-proof-scalar-borrow`` rows of the table ran on an RTL whose
+scalar register had neither the masked preparation nor the two-cycle masked
+pass. The miter holds the four flops of the masked preparation equal in both
+copies, and with them it took 6 min 6 s of process time on the loaded
+machine. It also holds the cross-term and verdict registers of the two-cycle
+pass equal, and on that RTL ``make JOBS=1 mutant-proof-scalar-borrow`` passed
+both tasks in 333 s (miter) and 343 s (reach, word 1 of p in step 6) of
+process time, 33 min 49 s of wall time at a load average near 33.
+
+Rows 5 and 10 are proved with miters because eqy, which partitioned the whole
+unit and proved every partition by SAT although the two designs differ in one
+line, took 879 s and 1,340 s of wall time on them.
