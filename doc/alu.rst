@@ -299,6 +299,8 @@ zeroize cycle itself still appear. ``req_ready_o`` is low in the zeroize cycle,
 and the next cycle accepts a new request on the same curve, because the curve
 set-up is public and stays. Reset clears the data registers and the set-up
 too, so a new ``CfgStart`` is needed before the next request.
+``make test-alu-zeroize`` cuts requests with zeroize and reset in the middle of
+traffic on P-224, B-233, B-283 and sect571r1.
 
 Operand register file
 ---------------------

@@ -58,7 +58,9 @@ pass. A binary table has no p, so 2^m goes out in its place and the scalar
 register forms 2^m - 2. When m is a multiple of 64 (m = 64 wp, degree 128 to
 576), 2^m lies one word above the wp words that go out, so every word sent is
 zero. The borrow chain then gives 2^(64 wp) - 2, which is 2^m - 2 again, and
-the inversion needs no special case. The bit lengths of p (m on a binary curve) and n are
+the inversion needs no special case. ``make test-core-loaded-ops-full-words``
+runs point multiplications and ECDH over x^128 + x^7 + x^2 + x + 1 (wp = 2),
+which takes this path. The bit lengths of p (m on a binary curve) and n are
 kept for the routine bounds: ceil(bitlen(n) / 4) windows of n - 2 for an
 inversion mod n, and bitlen(n) bits for the joint multiplication.
 

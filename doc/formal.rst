@@ -870,7 +870,7 @@ cannot change what the block does. For the second kind, ``make mutant-proofs``
 proves the equivalence with a tool, and ``make mutants`` runs those proofs
 before the mutant runs. Each proof rebuilds its mutant from the row of
 ``dv/mutants.tsv`` with ``formal/mutants/mutate``, so a proof fails when its
-row no longer matches the RTL.
+row does not match the RTL.
 
 .. csv-table:: Mutant proofs
    :header: "Row", "Target", "Method"
