@@ -109,6 +109,23 @@ before its doublings, R^2 mod p continues from R mod p, and R^2 mod n is 1
 doubled 128 wn times mod n. On a binary field a doubling is a shift by x, folded
 by f when bit m - 1 was set. On the fast path only R^2 mod n needs doublings.
 
+The engine also checks every body rule of the curve table in the interface
+specification while it reads the table (p odd with its top word nonzero and at
+least 128 bits, a, b, Gx and Gy below p or of degree below m, b nonzero, n odd
+with its top word nonzero, h nonzero), and the header rules before the bus is
+written. A table that breaks a rule ends set-up at once with CURVE_INVALID, so
+no step runs. While a is read, the engine notes whether a = p - 3, which selects
+the shorter point formulas (call flag 0) for a loaded prime curve.
+
+On a prime curve the engine also counts the compare bound of ``RtCompareX``,
+the number of j from 1 to 7 with j n at most p. It loads p and subtracts n seven
+times, only while the value is not negative, over max(wp, wn) words. A loaded
+prime curve takes its bound from here, and a ROM curve keeps the controller's
+own n < p flag. On secp128r2 (cofactor 4) the bound is 4, on every cofactor-1
+curve it is 1 or 0. A bound of 5 or more means that p is at least 5 n, and then
+the verification table uses the affine compare (see `ECDSA verification`_), so
+the count never needs to go past 7.
+
 A loaded curve whose field needs more words than its order (wp > wn) is set up
 so that the units work mod n in wp words. The mode on the set-up bus carries
 max(wp, wn) as the word count of n, the words of n above wn go out as zero, and
@@ -132,32 +149,14 @@ signature then copies d into s3 (step 4). With p of five words and n of four,
 d would otherwise be read with the top words of Gy. A random fill of a value mod
 n writes only its own wn words. That is enough, because in every step table the
 registers it fills (s0, s1 and s2) hold zero or a value of at most wn words when
-the fill starts. The
-results are stored in wn words, which hold every value below n. A ROM curve has
-wp = wn, so none of this adds a cycle or a register write to a ROM-curve job.
+the fill starts. The results are stored in wn words, which hold every value
+below n. A ROM curve has wp = wn, so none of this adds a cycle or a register write to a ROM-curve job.
 
 No built-in curve of OpenSSL has wp > wn (c2pnb208w1, with h = 0xFE48, has
 wp = wn = 4), so ``make test-core-loaded-ops-wide`` builds two such curves, and
 ``make test-core-loaded-ops-chunks5-*`` and ``make test-core-loaded-ops-chunks9-*``
 build eight whose field needs more chunks than the order (see `Operations on
 loaded curves`_).
-
-The engine also checks every body rule of the curve table in the interface
-specification while it reads the table (p odd with its top word nonzero and at
-least 128 bits, a, b, Gx and Gy below p or of degree below m, b nonzero, n odd
-with its top word nonzero, h nonzero), and the header rules before the bus is
-written. A table that breaks a rule ends set-up at once with CURVE_INVALID, so
-no step runs. While a is read, the engine notes whether a = p - 3, which selects
-the shorter point formulas (call flag 0) for a loaded prime curve.
-
-Last, on a prime curve the engine counts the compare bound of ``RtCompareX``,
-the number of j from 1 to 7 with j n at most p. It loads p and subtracts n seven
-times, only while the value is not negative, over max(wp, wn) words. A loaded
-prime curve takes its bound from here, and a ROM curve keeps the controller's
-own n < p flag. On secp128r2 (cofactor 4) the bound is 4, on every cofactor-1
-curve it is 1 or 0. A bound of 5 or more means that p is at least 5 n, and then
-the verification table uses the affine compare (see `ECDSA verification`_), so
-the count never needs to go past 7.
 
 The set-up length depends on the word counts and the field class only:
 
