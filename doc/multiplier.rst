@@ -60,9 +60,9 @@ columns plus one carry column for each of the 2L full-adder rows down to it,
 cut at the row's 320 bits. The synthesis flow keeps every module and maps each
 one on its own, which is why the steps are modules. With the whole tree in one
 module, technology mapping of the row in ``make synth-ipk_core`` was stopped
-after more than 90 minutes (see ``syn/README.rst``). Constants do not cross a kept module
-boundary, so a step of full width would also keep the adders of its zero
-columns.
+after more than 90 minutes (see the synthesis and layout notes). Constants
+do not cross a kept module boundary, so a step of full width would also keep
+the adders of its zero columns.
 
 A product that arrives at an idle context issues its first row in the cycle
 of its first beat, straight from the request port (for a binary fast product
@@ -290,8 +290,8 @@ chain is three four-cycle steps long (the multiplicand rows, digit 3, then
 digits 1 and 0), and the resolve takes one more cycle. For five words and
 more the interval is the row count, 2 w c.
 
-``make synth-ipk_core`` (see ``syn/README.rst``) times the multiplier inside
-the core at 12.5 ns at the slow corner, before placement. No endpoint of the
+``make synth-ipk_core`` (see the synthesis and layout notes) times the
+multiplier inside the core at 12.5 ns at the slow corner, before placement. No endpoint of the
 multiplier comes within 4 ns of failing, so the four-cycle reduction loop
 closes with room to spare. Every 64 x 64 multiply is split over two cycles
 (the lookahead multiply over stages 2 and 3, the reduction-digit multiply over
