@@ -606,7 +606,7 @@ module ipk_proto_ctrl
     end
   end
 
-  // Zeroize. The register file is also cleared at job start, because its words are not reset.
+  // Zeroize, also at job start
   assign seq_abort_o = finish_edge;
   assign mul_zeroize_o = finish_edge || (post_reset && ctrl_i.count == '0);
   assign zeroize_o = finish_edge || post_reset ||
