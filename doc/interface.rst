@@ -721,15 +721,35 @@ Writers
 ~~~~~~~
 
 Every job that names a slot waits in the scheduler while a sweep runs. A
-KEY_GEN or KEY_LOAD job is a writer of its slot. It is checked at dispatch.
-If the slot is VALID or PENDING and its OWNER is another context, the job ends
-with KEY_POLICY and the slot's key and metadata stay as they were. If the slot
-is PENDING for the same context, the job waits until it is not. It also waits
-while a reader of the slot that was dispatched before it is still running,
-because a signing job reads its key a second time after the ladder. Otherwise the
-slot becomes PENDING with OWNER set to the ring's context, CURVE to the job's
-curve and the usage bits from the descriptor, and VALID becomes 0. A writer may
-replace a valid key of its own context.
+KEY_GEN or KEY_LOAD job is a writer of its slot, and it is checked at dispatch.
+In the usual case the slot is empty or holds a key of the writer's own context.
+The slot then becomes PENDING with OWNER set to the ring's context, CURVE to
+the job's curve and the usage bits from the descriptor, and VALID becomes 0, so
+a writer may replace a valid key of its own context.
+
+The core writes the key into the slot during the job. The key becomes VALID
+(and PENDING 0) when the core commits it, once every check of the job has
+passed. The commit comes shortly before the core reports the job done, since
+the core clears its state in between, and the writer's status becomes final
+only with that report. When the status is OK, the writer then writes Q. A
+dispatched writer wipes its slot, even if the slot held a key before, in each
+of these cases:
+
+* it ends with any status other than OK before its result is written,
+* the write of Q fails (BUS_ERROR, or BOUNDS from the address recheck), which
+  wipes the key that had become VALID,
+* it is discarded by a ring reset or ring error before its completion record is
+  written.
+
+A writer that fails at steps 1 to 4 of the check order was never dispatched,
+so its slot is left as it was.
+
+A writer does not always reserve its slot at once. If the slot is PENDING for
+the same context, the writer waits until it is not. It also waits while a
+reader of the slot that was dispatched before it is still running, because a
+signing job reads its key a second time after the ladder. If the slot is VALID
+or PENDING and its OWNER is another context, the writer ends with KEY_POLICY
+and the slot's key and metadata stay as they were.
 
 A writer is waiting at dispatch from the time it is staged and every earlier job
 of its ring has been dispatched or has ended. From then on no reader of its slot
@@ -754,23 +774,6 @@ wiped the slot, and then reserves the slot and replaces the key (or fills the
 empty slot). Two writers of one ring never wait together, because the later one
 waits for the earlier one's dispatch.
 
-The core writes the key into the slot during the job. The key becomes VALID
-(and PENDING 0) when the core commits it, once every check of the job has
-passed. The commit comes shortly before the core reports the job done, since
-the core clears its state in between, and the writer's status becomes final
-only with that report. When the status is OK, the writer then writes Q. A
-dispatched writer wipes its slot, even if the slot held a key before, in each
-of these cases:
-
-* it ends with any status other than OK before its result is written,
-* the write of Q fails (BUS_ERROR, or BOUNDS from the address recheck), which
-  wipes the key that had become VALID,
-* it is discarded by a ring reset or ring error before its completion record is
-  written.
-
-A writer that fails at steps 1 to 4 of the check order was never dispatched,
-so its slot is left as it was.
-
 Readers
 ~~~~~~~
 
@@ -785,6 +788,23 @@ of its nonce. GEN is compared at the end of each read, and any change since
 dispatch ends the job with KEY_POLICY. A reader therefore uses the key that was
 valid when it was dispatched, or it fails. Two readers of one slot do not
 interact.
+
+A reader can also be dispatched after a writer of its slot has committed its
+key and before that writer is done, because it is held only while the slot is
+PENDING or a writer waits at dispatch. The slot is then VALID, the reader
+passes its check, records the GEN of the commit and uses the new key. If the
+writer then fails (an abort before its done, or a failed write of Q, for
+example), the slot is wiped and GEN is incremented. Every key read of the
+reader that ends after the wipe sees the changed GEN, and the reader ends with
+KEY_POLICY. A read that ended before the wipe has already used the key. ECDH
+reads its key only at job start, so an ECDH whose read ended before the wipe
+completes with OK and a result computed with the key that the wipe removes.
+ECDSA_SIGN reads its key again after the point multiplication of its nonce, so
+it ends with KEY_POLICY unless the wipe comes after that second read, which
+needs the writer's result and record writes to be held back for the whole
+point multiplication. No test reaches this window. The tests put readers behind
+writers that succeed, and the writers that fail after their commit have no
+reader behind them.
 
 Zeroize
 ~~~~~~~
@@ -839,19 +859,8 @@ The engine draws all random values from the entropy port through a buffer.
 Secret jobs wait for entropy before their scalar phase when the buffer is empty.
 Verification and NOP need no entropy.
 
-Entropy failure
-~~~~~~~~~~~~~~~
-
-The entropy failure state (STATUS.ENT_FAIL) is set while
-``ent_health_fail_i`` is high. The buffer is discarded when the flag rises.
-The state clears once the flag is low and the buffer has been refilled with
-words accepted after the flag fell. A secret job (ECDSA_SIGN, ECDH, KEY_GEN,
-KEY_LOAD, POINT_MUL) ends with ENTROPY_FAIL if the state is set at any time
-from its start on a core until its status is final. Verification continues
-throughout.
-
 Randomization
--------------
+~~~~~~~~~~~~~
 
 Each secret job gets fresh random values, all drawn before its scalar phase
 starts:
@@ -907,6 +916,17 @@ exception is waiting for random values: for the entropy buffer, for rejected
 nonce candidates and for the redraw after a zero r or s. These waits depend
 only on the entropy words, so they carry nothing about the key.
 
+Entropy failure
+~~~~~~~~~~~~~~~
+
+The entropy failure state (STATUS.ENT_FAIL) is set while
+``ent_health_fail_i`` is high. The buffer is discarded when the flag rises.
+The state clears once the flag is low and the buffer has been refilled with
+words accepted after the flag fell. A secret job (ECDSA_SIGN, ECDH, KEY_GEN,
+KEY_LOAD, POINT_MUL) ends with ENTROPY_FAIL if the state is set at any time
+from its start on a core until its status is final. Verification continues
+throughout.
+
 Reset
 -----
 
@@ -946,10 +966,11 @@ This section collects every case where requests meet on one resource.
    "Jobs of one ring", "Dispatched in ring order. Completion order is free. Records appear in completion order and carry INDEX and TAG."
    "Abort against a running job", "ABORTED with nothing written if the abort comes before the job's status is final, otherwise the job's own status and result. Which one a job near the boundary gets is free."
    "Abort against a result write", "The write and its completion finish with OK."
-   "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation finishes. It then signs with the new key, or ends KEY_POLICY if the key generation failed. A zeroize of the slot in between ends the sign job as `Zeroize`_ gives."
+   "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation has committed its key or failed. It then signs with the new key, or ends KEY_POLICY if the key generation failed before its commit. A key generation that fails after its commit ends the sign job as `Readers`_ gives. A zeroize of the slot in between ends the sign job as `Zeroize`_ gives."
    "Two writers of one slot waiting at dispatch", "Which reserves the slot first is free. The other is checked against the slot as the first leaves it: from another context it ends KEY_POLICY while the first holds the slot, from the same context it waits until the first has committed or failed and then replaces the key (`Writers`_)."
+   "Reader dispatched between a writer's commit and its done", "The reader uses the new key. If the writer then fails, the slot is wiped, and a key read that ends after the wipe gives KEY_POLICY. An ECDH that read its key before the wipe ends with OK (`Readers`_). No test reaches this case."
    "Zeroize in the cycle of a writer's commit", "The commit comes first, then the zeroize. The writer ends KEY_POLICY with no Q, and the slot is empty with GEN two above its PENDING value (`Zeroize`_)."
-   "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits for the writer and then uses the new key, or ends KEY_POLICY if the writer failed. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
+   "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits for the writer's commit and then uses the new key, or ends KEY_POLICY if the writer failed before its commit. A writer that fails after its commit ends the reader as `Readers`_ gives. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
    "Zeroize against slot use", "Metadata is cleared the cycle after the command. Jobs of a cleared slot end or wait as `Zeroize`_ gives, and no job is dispatched on the slot until the sweep ends."
    "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
    "CTRL.ENABLE cleared against jobs in flight", "Fetching stops on every ring. Fetched jobs continue and produce their records, as after a ring's ENABLE is cleared."
@@ -981,5 +1002,9 @@ outside this rule.
 The throughput target is a P-256 verification within 80,000 cycles per core,
 DMA included, with two contexts queuing, which gives 4,000 verifications per
 second from four cores at 80 MHz. A B-233 ladder slot takes 48 cycles with the
-multiplier busy in each. Both figures are targets. The test plan names the test
-that measures each.
+multiplier busy in each. Both figures are targets.
+``make test-top-verify-cycles`` measures the first and
+``make test-seq-b233-slot`` the second, and the test plan gives the measured
+values. The slot test fails and is a listed known issue. Every slot of the
+ladder loop meets 48 cycles, but the whole routine, with its cycles before and
+after the loop, runs past 48 cycles a slot.
