@@ -72,10 +72,13 @@ dispatch, so every word is checked against it, not only the last one. A
 zeroize between two words of a read therefore makes the later words stale and
 the job ends KEY_POLICY.
 
-The scheduler wipes for a writer whose key is already committed, for example
-when the write of Q fails or the job is discarded. The wipe names the writer's
-core, and it is ignored once the slot has been zeroized or taken by another
-writer.
+The scheduler wipes the slot of every writer that reserved it and then failed,
+whether or not the key had been committed, for example when a check on the
+core fails, the write of Q fails or the job is discarded. The wipe names the
+writer's core, and it is ignored once the slot has been zeroized or taken by
+another writer. The core port also accepts a wipe from the writer's own core,
+but ipk_core never sends one, so in the block every wipe comes from the
+scheduler.
 
 A reservation is never refused for a slot that is empty when it is taken, so
 a writer whose reservation waited through a zeroize and its sweep gets the
@@ -84,7 +87,9 @@ empty slot once the sweep ends. An assertion checks this.
 The reservation rule here is the one the slot itself enforces. A writer for a
 slot that is pending for its own context is never sent by the scheduler, which
 holds it until the slot is no longer pending. Keys are matched on the curve ID
-alone, so every loaded curve shares ID 0.
+alone, so every loaded curve would share ID 0. The scheduler therefore ends
+every slot job on a loaded curve with KEY_POLICY at the descriptor check, and
+no such job reaches ipk_keys.
 
 Arbitration and timing
 ----------------------
@@ -107,7 +112,9 @@ Reset, a zeroize and a wipe each mark slots for the sweep. The sweep writes
 zeros to the whole 16-word row of the lowest marked slot, one word a cycle,
 then picks the next. A mark set while a sweep runs joins it, so zeroize
 commands are never lost. Reset marks all 32 slots, and the reset sweep takes
-544 cycles (17 a slot). ``sweep_o`` is high while a slot marked by reset or zeroize
+544 cycles (17 a slot). That figure is counted from the RTL. test-keys checks
+only that a reset sweep and a sweep of all slots each last at least 512
+cycles. ``sweep_o`` is high while a slot marked by reset or zeroize
 remains. A wipe sweeps its row without raising ``sweep_o``, but requests still
 wait for it.
 
@@ -138,7 +145,7 @@ permitted core write.
 Verification
 ------------
 
-test-keys (dv/keys) runs the unit against a model of the slot rules written in
+``make test-keys`` (dv/keys) runs the unit against a model of the slot rules written in
 the testbench. The model predicts every answer, every grant and the whole
 metadata view in every cycle. Directed sequences cover requests raised in the
 first cycle after reset (they wait for the reset sweep), a key load right
@@ -153,7 +160,7 @@ cycles with a reset in the middle.
 depth, that no slot is granted or written while a sweep runs, that a sweep
 writes only empty slots, and that a reader gets a word only under the
 generation it names and only if the word has not been written since the slot
-reached that generation (see ``doc/formal.rst``). The sweep and generation rules are
+reached that generation (see the formal document). The sweep and generation rules are
 also concurrent assertions at the end of ``ipk_keys.sv``. The generation wraps
 after 256 changes, so a reader that held a generation for 256 changes of its
 slot would match again. ipk_keys cannot see that, and it relies on the

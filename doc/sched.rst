@@ -119,7 +119,10 @@ Key slots
 The dispatcher applies the slot rules of the interface specification at
 dispatch, using the metadata that ipk_keys shows. A job naming a slot waits
 while a sweep runs. A reader waits while its slot is pending and then needs a
-valid slot of its own context, curve and usage. A writer waits while its own
+valid slot of its own context, curve and usage. Nothing holds a reader after a
+writer's commit, so a reader can be dispatched while that writer is still
+finishing, and the interface specification gives the outcome if the writer
+then fails. A writer waits while its own
 context has the slot pending or a reader of the slot that a pipe holds or a
 core runs is not yet done, ends with KEY_POLICY if another context owns it, and
 otherwise asks ipk_keys to reserve the slot. ipk_keys repeats the owner check
@@ -147,9 +150,10 @@ The completion writer asks ipk_keys to wipe the slot of a writer that had
 reserved it and then ends with any status but OK, including a failed write of
 Q, or is discarded by a ring reset or ring error before its record. The wipe is
 sent before the record, so software that sees the record also sees the empty
-slot. ipk_keys ignores a wipe when the slot no longer belongs to that writer,
-which makes a second wipe after the core's own harmless. Reservations and wipes
-share one port to ipk_keys, and a wipe goes first.
+slot. The cores never wipe a slot themselves, so every wipe comes from here.
+ipk_keys ignores a wipe when the slot no longer belongs to that writer, so the
+wipe of a writer whose slot was zeroized in the meantime changes nothing.
+Reservations and wipes share one port to ipk_keys, and a wipe goes first.
 
 A zeroize command is seen by ipk_sched in the same cycle as ipk_keys sees it.
 The outcome for each job follows the zeroize table of the interface
@@ -212,54 +216,70 @@ and in runs where every ring of one level always requests it checks that each
 ring's share of the grants stays within one round of WEIGHT over the sum of the
 weights.
 
-``make test-sched-units`` runs the same phases with the real ipk_dma in front
-of an AXI memory model and the real ipk_keys, whose slots the core model reads,
-writes, commits and wipes through the key store's core ports.
-
 ``make test-sched`` runs ipk_sched against testbench models of the bus manager
 with memory and error injection, the key store and four cores with random run
 times and random back-pressure on every core channel. The cores compute a
 result from the staged operands, and the testbench checks the result in memory
-against the same function of the operands it wrote, so staging and result
-paths are both covered. Every completion record is matched to its descriptor
-by index and tag, with the expected status. The phases are: traffic from two
-contexts on three rings with four busy cores, strict priority and weighted
-round-robin fetch order, a range outside the window that is never read,
-BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on an operand
-read and on a result write, a failing completion write and the ring reset after
-it, a ring abort with jobs in every state, a key generation followed by two
-signatures on its slot in one ring, a key load from another context on an owned
-slot, a key generation behind a stream of 24 readers of its slot from two other
-rings (every reader staged after the writer must be dispatched after it, every
-reader dispatched before it must be done first, and the writer must be
-dispatched within 64 cycles of the last of those finishing), a zeroize during a
-running signature, a zeroize of one slot and then of all slots with a key
-generation and a signature staged behind a running signature on that slot (the
-signatures end with KEY_POLICY, and the key generation must be dispatched after
-the sweep has ended and complete with OK, leaving its slot valid), a
-verification for an idle core staged while core 0 refuses the size word of its
-staged job (it must be dispatched within 10 cycles of being staged), a key
-generation whose reservation the key store holds back (a sweep of another slot
-in the cycle the dispatcher takes it in the unit test with the real key store)
-when a zeroize of its slot, and in a second round of all slots, arrives (it
-must be dispatched after the sweep, complete with OK and leave its slot
-valid), the same with the writer's request held behind the completion
-writer's wipe of a failed key load's slot (testbench key store only), a
-zeroize while a reader of the slot is in the front end behind a key
-generation of that slot staged in its ring (the reader ends with KEY_POLICY,
-and the key generation runs after the sweep and leaves its slot valid), the
-start gap of saturated cores,
-a ring reset with jobs in flight, a key load whose operand read fails and a key
-generation whose Q write fails (both wipe their slot), a reader of a foreign
-slot whose read also fails (KEY_POLICY wins), a ring reset and a ring abort in
-the cycle in which the front end hands a job of that ring to the job table, and
-a ring reset in the cycle in which the completion writer takes a finished job
-of that ring (each job must be discarded, or end ABORTED, with no second
-record), and a reset in mid-traffic with new work in the first cycle after it. At every dispatch the core model also
-checks the staged bank: the job word against the descriptor, the size word,
-and the curve table word by word, against memory for a loaded curve and
-against a table that the testbench lays out from its own curve ROM instance for
-a ROM curve.
+against the same function of the operands it wrote, so both the staging and
+the result paths are checked. Every completion record is matched to its
+descriptor by index and tag, with the expected status. At every dispatch the
+core model also checks the staged bank: the job word against the descriptor,
+the size word, and the curve table word by word, against memory for a loaded
+curve and against a table that the testbench lays out from its own curve ROM
+instance for a ROM curve. The phases are these:
+
+* traffic from two contexts on three rings with four busy cores,
+* strict priority and weighted round-robin fetch order,
+* a range outside the window that is never read,
+* BAD_DESCRIPTOR and KEY_POLICY at the descriptor check,
+* SLVERR on an operand read and on a result write,
+* a failing completion write and the ring reset after it,
+* a ring abort with jobs in every state,
+* a key generation followed by two signatures on its slot in one ring,
+* a key load from another context on an owned slot,
+* a key generation behind a stream of 24 readers of its slot from two other
+  rings (every reader staged after the writer must be dispatched after it,
+  every reader dispatched before it must be done first, and the writer must be
+  dispatched within 64 cycles of the last of those finishing),
+* a zeroize during a running signature,
+* a zeroize of one slot and then of all slots, with a key generation and a
+  signature staged behind a running signature on that slot (the signatures end
+  with KEY_POLICY, and the key generation must be dispatched after the sweep
+  has ended and complete with OK, leaving its slot valid),
+* a verification for an idle core staged while core 0 refuses the size word of
+  its staged job (it must be dispatched within 10 cycles of being staged),
+* a key generation whose reservation the key store holds back when a zeroize
+  of its slot arrives, and in a second round a zeroize of all slots (it must be
+  dispatched after the sweep, complete with OK and leave its slot valid). With
+  the real key store the hold is a sweep of another slot in the cycle the
+  dispatcher takes the writer,
+* the same with the writer's request held behind the completion writer's wipe
+  of a failed key load's slot (testbench key store only),
+* a zeroize while a reader of the slot is in the front end behind a key
+  generation of that slot staged in its ring (the reader ends with KEY_POLICY,
+  and the key generation runs after the sweep and leaves its slot valid),
+* the start gap of saturated cores,
+* a ring reset with jobs in flight,
+* a key load whose operand read fails and a key generation whose Q write fails
+  (both wipe their slot),
+* a reader of a foreign slot whose read also fails (KEY_POLICY wins),
+* a ring reset and a ring abort in the cycle in which the front end hands a job
+  of that ring to the job table, and a ring reset in the cycle in which the
+  completion writer takes a finished job of that ring (each job must be
+  discarded, or end ABORTED, with no second record),
+* a completion write that fails during a ring abort,
+* two key writers of one empty slot waiting at dispatch together, from two
+  contexts and from two rings of one context,
+* RING_TAIL written back to RING_HEAD and then behind it,
+* a reset in mid-traffic with new work in the first cycle after it.
+
+No phase fails a writer after its commit with a reader of its slot dispatched
+behind it, so the outcome of that window is not tested.
+
+``make test-sched-units`` runs the same phases with the real ipk_dma in front
+of an AXI memory model and the real ipk_keys, whose slots the core model reads,
+writes, commits and wipes through the key store's core ports. Unlike ipk_core,
+the core model wipes the slot of a writer that fails on it.
 
 ``make formal-sched`` proves the dispatcher's ownership, bound, ring-order and
 record properties without a bound on a harness with two cores (see the formal
