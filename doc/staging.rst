@@ -130,10 +130,11 @@ from the handshakes, and no other signal is needed.
 
 A normal job goes through them in order:
 
-#. ipk_sched picks a bank with bank_free high, writes the job word, the size
-   word, the curve table and the operands with stage_wr, and then sends
-   dispatch with the bank. bank_free for that bank falls with the dispatch
-   transfer.
+#. ipk_sched picks a bank with bank_free high and writes the job word, the
+   curve table and the operands with stage_wr. When the job is dispatched it
+   writes the size word, which carries the slot's GEN at dispatch, and then
+   sends dispatch with the bank. bank_free for that bank falls with the
+   dispatch transfer.
 #. The core accepts dispatch while it has no job queued. If it is idle it
    starts at once. Otherwise it starts when the done of its running job has
    been transferred, which is within a few cycles of the previous job's end.
@@ -162,8 +163,10 @@ multiplier state, and presents done with the kill's status and zero result
 words. A kill for a bank whose done is already presented is ignored, and the
 done keeps the core's own status, so a job whose status was final keeps it.
 
-A bank that is STAGING when its job is dropped (abort, ring reset or ring
-error before dispatch) is released without a dispatch, and the core clears it.
+A bank that is STAGING when its job ends before dispatch (an abort, a ring
+reset or ring error, a failed curve table or operand read, or KEY_POLICY from
+the slot rules or a zeroize) is released without a dispatch, and the core
+clears it.
 For a ring reset or ring error, ipk_sched kills running jobs in the same way and
 then writes no completion record for them.
 
@@ -175,10 +178,11 @@ reads and result writes, the core's clear of a released bank, a scheduler
 read, a scheduler write. The core reads its whole job at the start and writes
 its result at the end, so during the long middle part of a job the scheduler
 has the port every cycle. A staging of 105 words therefore costs about 105
-cycles while the other bank's job runs.
+cycles while the other bank's job runs. This is worked out from the port order
+and no test measures it.
 
 Verification
-~~~~~~~~~~~~
+------------
 
 ``make test-regs`` compares the bank layout and the job and size word tables
 above with the localparams and structs of ``ipk_pkg``. ``make test-sched``
@@ -187,4 +191,5 @@ descriptor, the size word, and the curve table word by word against memory or
 against its own copy of the curve ROM. ``make test-core-p256`` checks that the
 bank is released and cleared after every job, and ``make test-top-abort`` and
 ``make test-top-fault`` read the staging banks after an abort or a fault and
-find them cleared. All of them passed in the last clean-clone CI run.
+find them cleared. All of them run in ``make test``, and all passed in the
+clean-clone CI run that the README reports.
