@@ -139,11 +139,18 @@ Reset marks all eight rows, because the RAM keeps its contents through reset,
 and writes the zero row in the first cycle after reset, before any AR can be
 issued.
 
-test-dma checks after each phase that, once the bus has been quiet for 136
-cycles, every buffer row, the read register and every output entry is zero.
+``make test-dma`` checks after each phase that, once the bus has been quiet
+for 136 cycles, every buffer row, the read register and every output entry is
+zero.
 The assertions of ``ipk_dma_rd`` check that rows waiting for the scrub never
 overlap rows in use, that an output entry holds zero data once taken, and that
 a read of the zero row returns zero.
+
+A secret word still passes through all three places in the clear on its way to
+the client. ``make test-top-key-watch`` fails on any register that holds a
+word of a secret scalar or key in any cycle, so it finds the word there, and
+it is a listed known issue. Only a read path that carries the words masked
+would pass it, and none is built.
 
 Throughput
 ----------
@@ -173,7 +180,7 @@ test-dma (dv/dma) runs the unit against an AXI memory model with random
 ready and valid on every channel, random latency per burst, read data of
 different IDs returned out of order and interleaved, and SLVERR and DECERR on
 fixed 64-byte lines. Expected bursts and data come from the testbench's own
-model of the window rule and the split rule. The test covers both window edges,
+model of the window rule and the split rule. The test includes both window edges,
 empty windows, address wrap past 2^40, misaligned and zero-length commands, a
 window that shrinks under a read and under a write, eight reads outstanding,
 back-to-back issue, and a reset in mid-traffic followed by commands raised in
@@ -183,4 +190,10 @@ The port rules, the read order and the window rule are also properties. They
 are concurrent assertions at the end of the unit's modules, so test-dma and
 every top-level test check them, and ``make formal-dma`` proves them with
 SymbiYosys at full size, the AR side without a bound and the rest to a depth
-of 10 or 12 cycles (see the formal document).
+of 10 or 12 cycles (see the formal document). These depths reach several
+bursts in flight and a shrinking window, but neither eight bursts outstanding
+nor a full 16-beat write burst. test-dma runs both, and the limit is a listed
+known issue.
+
+CI runs these targets in ``make test`` and ``make formal``, and all of them
+passed in the clean-clone CI run that the README reports.

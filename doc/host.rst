@@ -70,8 +70,9 @@ count. Without it a ring made smaller could keep a tail or queue head that
 RING_HEAD never reaches, and the scheduler would fetch past the tail and
 overwrite records that software has not read. For example, with RING_CQ_HEAD
 at 0x800 and SIZE 12, a write of SIZE 8 leaves RING_CQ_HEAD at 0x000.
-RING_HEAD and RING_CQ_TAIL belong to the scheduler and are not changed by the
-write.
+RING_HEAD and RING_CQ_TAIL belong to the scheduler, which masks them with the
+ring's current size itself, so all four pointers follow the new size as the
+interface specification gives.
 
 Verification
 ------------
@@ -89,4 +90,7 @@ write and an access in the first cycle after each reset.
 this unit with ABC's PDR at two rings, and the same rules are concurrent
 assertions at the end of ``ipk_host.sv``. The fetch and completion rules of
 the rings are checked in the top-level tests by assertions bound to the
-scheduler's ports. ``doc/formal.rst`` lists both sets.
+scheduler's ports. The formal document lists both sets.
+
+CI runs these targets in ``make test`` and ``make formal``, and all of them
+passed in the clean-clone CI run that the README reports.

@@ -140,7 +140,9 @@ there for the next request. The assertions at the end of the module check that
 a core port carries nonzero data only with its own answer, that the answer
 register is zero whenever no answer is valid, that a refused or stale answer
 has zero data, and that the RAM is written with nonzero data only by a
-permitted core write.
+permitted core write. ``make test-top-key-watch`` fails on any register that
+holds a key word in any cycle, so it finds the answer register in the cycle of
+each answer, and it is a listed known issue.
 
 Verification
 ------------
@@ -165,3 +167,6 @@ also concurrent assertions at the end of ``ipk_keys.sv``. The generation wraps
 after 256 changes, so a reader that held a generation for 256 changes of its
 slot would match again. ipk_keys cannot see that, and it relies on the
 scheduler aborting every job that holds a zeroized slot.
+
+CI runs these targets in ``make test`` and ``make formal``, and all of them
+passed in the clean-clone CI run that the README reports.

@@ -68,7 +68,7 @@ from the second cycle after reset.
 Verification
 ------------
 
-test-rng (dv/rng) feeds numbered source words with random gaps and keeps its
+``make test-rng`` (dv/rng) feeds numbered source words with random gaps and keeps its
 own model of the pairs formed since the last discard. Every word a core
 receives must be a live pair, no pair may be served twice, and each core must
 receive its pairs in source order. The failure state is checked in every cycle
@@ -76,4 +76,6 @@ against the model's refill count of 16 source words. The test measures fairness
 with four cores always ready over 2,000 cycles, fills the buffer to check that
 the entropy port stalls, runs 60 health failures of 1 to 40 cycles under random
 traffic, and resets in mid-traffic with the source and the cores active in the
-first cycle after reset.
+first cycle after reset. CI runs ``make test-rng`` in ``make test``, and it
+passed in the clean-clone CI run that the README reports. No formal proof
+covers ipk_rng.

@@ -284,3 +284,6 @@ the core model wipes the slot of a writer that fails on it.
 ``make formal-sched`` proves the dispatcher's ownership, bound, ring-order and
 record properties without a bound on a harness with two cores (see the formal
 document), and the same properties run as assertions in every simulation.
+
+CI runs these targets in ``make test`` and ``make formal``, and all of them
+passed in the clean-clone CI run that the README reports.
