@@ -11,13 +11,13 @@ that followed it.
 
 The column "Covered by" names the tests or runs that cover each row, and each
 test it names is a make target. "Last result" gives the outcome of those tests
-in the last clean-clone CI run (a796b51), where ``make COVERAGE=1 test`` ended
-with 96 passed, 0 failed and 2 listed KNOWN. A test that runs only in ``make
-signoff`` is marked so, with its result in the last run of ``make signoff``
-(on 0bd0468, whose RTL differs from a796b51 only in the kill bookkeeping of
-the job controller).
-Synthesis runs outside CI, and its rows give the figures of its last run. A
-test that fails is listed with its reason in dv/known_issues.txt.
+on release 1.0. Tests of ``make test`` ran in the clean-clone CI run of
+c3da338, where ``make COVERAGE=1 test`` ended with 98 passed, 0 failed and 2
+listed KNOWN. A test that runs only in ``make signoff`` is marked so, with its
+result in the run of ``make signoff`` on e9e50a5 (49 passed, 0 failed), and the
+synthesis rows give the figures of ``make synth`` on e9e50a5. The RTL of both
+trees is that of the release, apart from one comment line. A test that fails
+is listed with its reason in dv/known_issues.txt.
 
 .. csv-table:: Findings
    :header: "Row", "Failing case", "Severity", "Fix", "Covered by", "Last result"
@@ -31,8 +31,8 @@ test that fails is listed with its reason in dv/known_issues.txt.
    "6", "Parts of a result could leave before the status was final. A nine-word signature with r inside the window and s outside wrote r and then failed with BOUNDS, and the same with SLVERR on the second burst or an abort between bursts. A failed key generation left a valid key. A failed completion write broke the one-record-per-descriptor rule.", "medium", "Every range is checked at descriptor check. Results are written only when the status is final and OK. An abort during the result write lets it finish with OK. A bus error in the result write gives BUS_ERROR with the area undefined. A slot becomes valid only after its writer's checks pass. A failed completion write puts the ring into its error state with an interrupt.", "test-sched and test-sched-units cover the range check before any access, SLVERR on an operand read and on a result write, a failing completion write, an abort during a result write, and failed writers wiping their slot. At the top level: test-top-result-order and test-top-bounds-bus.", "All four passed in make test."
    "7", "Ring 0 with KEY_GEN to slot 5 and then ECDSA_SIGN with slot 5 staged the sign job while the key generation ran, and signed with an empty or stale key.", "medium", "A slot is PENDING from the dispatch of its writer until the writer ends, and readers wait in the scheduler. The interface states the order.", "test-sched and test-sched-units run KEY_GEN and then signing on one slot against their core model. At the top level: test-top-keygen-sign.", "All three passed in make test."
    "8", "The B-233 slot could not meet 48 cycles. Six products fill all 48 row cycles, each feeds the next slot through the swap, and the planned chain took 53 to 55 cycles.", "high (target)", "Software-pipelined slot. The ladder addition is symmetric, so the cross products need no swap, and only the doubling input is a masked select. The next slot's b Z^4 product issues in the current slot, and each product's digit holes are filled by rows of the other. The microcode marks the two products on the loop chain as lead products, and the row arbiter serves a lead product's rows first.", "test-seq-b233-slot measures 47.98 cycles a slot in the loop (slots of 43 to 48) with a multiplier row in every cycle. Its check of the whole routine (11,217 cycles against 11,184) fails.", "Failed in make test, listed KNOWN in dv/known_issues.txt."
-   "9", "The 576-bit squarer with three folds in series needs at least 47 logic levels with the register-file read, which may not close at 12.5 ns at the slow corner.", "medium", "Shift controls are decoded into registers at curve set-up. The squarer is synthesized early and split into two stages at one squaring a cycle if it misses timing.", "make synth-ipk_core, which times the core with the register-file read at 12.5 ns before placement at the slow corner. The squarer is built as two pipeline stages, and the quotient by f(x) is formed from the operand's upper half with no fold waiting for another.", "make synth-ipk_core (outside CI) on the RTL of 0bd0468 gives a worst setup slack of +0.673 ns with no failing endpoint, and the ALU, squarer included, has no endpoint within 4 ns of failing."
-   "10", "Area was undercounted. The register file's multiplexers add about 85,000 cells, the squarer is about 80,000 cells, and a core is about 270,000 cells, 1.1 million for four.", "medium", "Budget restated. Register writes use clock-gate wrappers, and layout runs unit by unit or at reduced sizes.", "make synth-ipk_core and make synth-ipk_top.", "make synth-ipk_core (outside CI) on the RTL of 0bd0468 gives 1,152,854 cells a core, 426,097 of them ABC buffers, against the restated budget of about 270,000, a missed target listed in dv/known_issues.txt. make synth-ipk_top gives 125,505 cells for the top level without its cores."
+   "9", "The 576-bit squarer with three folds in series needs at least 47 logic levels with the register-file read, which may not close at 12.5 ns at the slow corner.", "medium", "Shift controls are decoded into registers at curve set-up. The squarer is synthesized early and split into two stages at one squaring a cycle if it misses timing.", "make synth-ipk_core, which times the core with the register-file read at 12.5 ns before placement at the slow corner. The squarer is built as two pipeline stages, and the quotient by f(x) is formed from the operand's upper half with no fold waiting for another.", "make synth-ipk_core (outside CI) on e9e50a5 gives a worst setup slack of +0.672 ns with no failing endpoint, and the ALU, squarer included, has no endpoint within 4 ns of failing."
+   "10", "Area was undercounted. The register file's multiplexers add about 85,000 cells, the squarer is about 80,000 cells, and a core is about 270,000 cells, 1.1 million for four.", "medium", "Budget restated. Register writes use clock-gate wrappers, and layout runs unit by unit or at reduced sizes.", "make synth-ipk_core and make synth-ipk_top.", "make synth-ipk_core (outside CI) on e9e50a5 gives 1,153,363 cells a core, 425,812 of them ABC buffers, against the restated budget of about 270,000, a missed target listed in dv/known_issues.txt. make synth-ipk_top gives 125,505 cells for the top level without its cores."
    "11", "A 64-bit blinding factor left 48 to 76 top bits of a fixed key unblinded on B-233, P-224 and B-283, because h n is close to a power of two and t h n has long runs of equal bits.", "high", "The blinding factor has rw = ceil(wn / 2) + 1 words, and the ladder runs bitlen(h n) + 64 rw slots.", "The blinding length is in the specification and in ipk_proto_scalar (test-proto-scalar). test-top-ladder-length sees one job time for scalars with long runs of leading zeros and full-length ones, and test-core-ladder-slots counts the slots. test-top-dom runs the difference-of-means test.", "test-proto-scalar, test-core-ladder-slots and test-top-dom (best key candidate 64.8% on B-233) passed in make test. test-top-ladder-length runs in make signoff and passed there."
    "12", "A key slot written on a loaded curve could be used with another run-time table (different b, a point of small order) to learn d mod q for small q.", "high", "Slots bind to ROM curves only. KEY_GEN and KEY_LOAD on a loaded curve, and any use of a slot with a loaded curve, end with KEY_POLICY. Secret jobs on loaded curves take their scalar from memory.", "ipk_sched ends every job that names a key slot on a loaded curve with KEY_POLICY at the descriptor check (test-sched and test-sched-units). At the top level: test-top-key-policy.", "All three passed in make test."
    "13", "Signing multiplied the unmasked long-term key d by the public r, which gives a first-order target for every signature.", "high", "Signing draws a nonzero mask beta and computes s = (beta k)^-1 (beta e + r (beta d)) mod n.", "test-secret checks the signing routines against OpenSSL, and test-core-sign-mask watches the multiplier operands of every core during signing.", "Both passed in make test."
