@@ -482,6 +482,10 @@ nine words of binary fields of degree 320 to 576 (under 140 CPU-seconds), while 
 keeps degrees 128 to 256 in test-top-binary-full-words and
 test-core-loaded-ops-full-words.
 
+``make signoff`` on e9e50a5, whose RTL is that of release 1.0, ran every
+signoff target in the table below with ``JOBS=3``, and all 49 passed. The last
+column gives the cycles and results of the runs it names.
+
 .. csv-table:: Tests in make signoff, and the sweeps that make test runs reduced
    :header: "Test", "make test", "make signoff", "Cycles, last result"
    :widths: 30, 22, 24, 24
@@ -509,8 +513,8 @@ The cycle counts come from the last line of each test's log. The top-level
 model simulates about 2,300 to 3,300 cycles a CPU-second on the shared
 machine, depending on its load, and a quarter fewer with the coverage
 counters. The trace model is slower still, because the registers of the
-signal lists are public there and the activity trace is recorded. The CPU time of the whole CI is
-estimated in ``dv/known_issues.txt``.
+signal lists are public there and the activity trace is recorded. The README gives the
+CPU time of the last clean-clone CI run.
 
 ``make mutants`` runs the mutant proofs of ``make mutant-proofs`` and then
 ``scripts/mutants run``, which applies each row of ``dv/mutants.tsv`` to its
