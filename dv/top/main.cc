@@ -60,6 +60,7 @@ int test_cover_window_read(int argc, char** argv, const Options& options);
 int test_cover_window_write(int argc, char** argv, const Options& options);
 int test_key_zeroize_writer(int argc, char** argv, const Options& options);
 int test_key_commit_zeroize(int argc, char** argv, const Options& options);
+int test_key_writer_window(int argc, char** argv, const Options& options);
 int test_fault_record(int argc, char** argv, const Options& options);
 int test_cover_points(int argc, char** argv, const Options& options);
 int test_binary_full_words(int argc, char** argv, const Options& options);
@@ -127,6 +128,7 @@ int main(int argc, char** argv) {
       {"cover-window-write", ipk::test_cover_window_write},
       {"key-zeroize-writer", ipk::test_key_zeroize_writer},
       {"key-commit-zeroize", ipk::test_key_commit_zeroize},
+      {"key-writer-window", ipk::test_key_writer_window},
       {"fault-record", ipk::test_fault_record},
       {"cover-points", ipk::test_cover_points},
       {"binary-full-words", ipk::test_binary_full_words},

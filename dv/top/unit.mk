@@ -110,6 +110,8 @@ TOP_TESTS += test-top-fault-record:fault-record:168
 TOP_TESTS += test-top-key-zeroize-writer:key-zeroize-writer:167
 # A zeroize of a key writer's slot one cycle before, in and one cycle after the cycle of its commit
 TOP_TESTS += test-top-key-commit-zeroize:key-commit-zeroize:170
+# Readers staged behind a KEY_GEN whose write of Q fails after its commit, in its ring and another
+TOP_TESTS += test-top-key-writer-window:key-writer-window:171
 # Verifications on loaded c2pnb368w1 and sect409k1 (six and seven binary field words)
 TOP_TESTS += test-top-cover-words:cover-words:164
 # One job for each cover point that the rest of make test leaves to make signoff
