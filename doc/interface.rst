@@ -789,22 +789,14 @@ dispatch ends the job with KEY_POLICY. A reader therefore uses the key that was
 valid when it was dispatched, or it fails. Two readers of one slot do not
 interact.
 
-A reader can also be dispatched after a writer of its slot has committed its
-key and before that writer is done, because it is held only while the slot is
-PENDING or a writer waits at dispatch. The slot is then VALID, the reader
-passes its check, records the GEN of the commit and uses the new key. If the
-writer then fails (an abort before its done, or a failed write of Q, for
-example), the slot is wiped and GEN is incremented. Every key read of the
-reader that ends after the wipe sees the changed GEN, and the reader ends with
-KEY_POLICY. A read that ended before the wipe has already used the key. ECDH
-reads its key only at job start, so an ECDH whose read ended before the wipe
-completes with OK and a result computed with the key that the wipe removes.
-ECDSA_SIGN reads its key again after the point multiplication of its nonce, so
-it ends with KEY_POLICY unless the wipe comes after that second read, which
-needs the writer's result and record writes to be held back for the whole
-point multiplication. No test reaches this window. The tests put readers behind
-writers that succeed, and the writers that fail after their commit have no
-reader behind them.
+A reader also waits until every writer of its slot that was dispatched
+before it has finished, that is until the writer's result and completion
+record are written or it has failed and wiped the slot. The key a writer
+commits is therefore used only once the writer has ended OK. The present
+design does not meet this rule. It holds a reader only until the writer's
+commit, so an ECDH can end OK with a key that its writer then wipes after a
+failed write of Q (``test-top-key-writer-window`` fails, and
+dv/known_issues.txt lists it).
 
 Zeroize
 ~~~~~~~
@@ -966,11 +958,10 @@ This section collects every case where requests meet on one resource.
    "Jobs of one ring", "Dispatched in ring order. Completion order is free. Records appear in completion order and carry INDEX and TAG."
    "Abort against a running job", "ABORTED with nothing written if the abort comes before the job's status is final, otherwise the job's own status and result. Which one a job near the boundary gets is free."
    "Abort against a result write", "The write and its completion finish with OK."
-   "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation has committed its key or failed. It then signs with the new key, or ends KEY_POLICY if the key generation failed before its commit. A key generation that fails after its commit ends the sign job as `Readers`_ gives. A zeroize of the slot in between ends the sign job as `Zeroize`_ gives."
+   "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation finishes. It then signs with the new key, or ends KEY_POLICY if the key generation failed. A zeroize of the slot in between ends the sign job as `Zeroize`_ gives."
    "Two writers of one slot waiting at dispatch", "Which reserves the slot first is free. The other is checked against the slot as the first leaves it: from another context it ends KEY_POLICY while the first holds the slot, from the same context it waits until the first has committed or failed and then replaces the key (`Writers`_)."
-   "Reader dispatched between a writer's commit and its done", "The reader uses the new key. If the writer then fails, the slot is wiped, and a key read that ends after the wipe gives KEY_POLICY. An ECDH that read its key before the wipe ends with OK (`Readers`_). No test reaches this case."
    "Zeroize in the cycle of a writer's commit", "The commit comes first, then the zeroize. The writer ends KEY_POLICY with no Q, and the slot is empty with GEN two above its PENDING value (`Zeroize`_)."
-   "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits for the writer's commit and then uses the new key, or ends KEY_POLICY if the writer failed before its commit. A writer that fails after its commit ends the reader as `Readers`_ gives. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
+   "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits until the writer has finished and then uses the new key, or ends KEY_POLICY if the writer failed. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
    "Zeroize against slot use", "Metadata is cleared the cycle after the command. Jobs of a cleared slot end or wait as `Zeroize`_ gives, and no job is dispatched on the slot until the sweep ends."
    "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
    "CTRL.ENABLE cleared against jobs in flight", "Fetching stops on every ring. Fetched jobs continue and produce their records, as after a ring's ENABLE is cleared."

@@ -121,8 +121,8 @@ dispatch, using the metadata that ipk_keys shows. A job naming a slot waits
 while a sweep runs. A reader waits while its slot is pending and then needs a
 valid slot of its own context, curve and usage. Nothing holds a reader after a
 writer's commit, so a reader can be dispatched while that writer is still
-finishing, and the interface specification gives the outcome if the writer
-then fails. A writer waits while its own
+finishing. The interface specification asks the reader to wait until the
+writer has finished, so this is a known issue (test-top-key-writer-window). A writer waits while its own
 context has the slot pending or a reader of the slot that a pipe holds or a
 core runs is not yet done, ends with KEY_POLICY if another context owns it, and
 otherwise asks ipk_keys to reserve the slot. ipk_keys repeats the owner check
@@ -274,7 +274,7 @@ instance for a ROM curve. The phases are these:
 * a reset in mid-traffic with new work in the first cycle after it.
 
 No phase fails a writer after its commit with a reader of its slot dispatched
-behind it, so the outcome of that window is not tested.
+behind it. The top-level test-top-key-writer-window does, and fails.
 
 ``make test-sched-units`` runs the same phases with the real ipk_dma in front
 of an AXI memory model and the real ipk_keys, whose slots the core model reads,
