@@ -857,8 +857,10 @@ Randomization
 Each secret job gets fresh random values, all drawn before its scalar phase
 starts:
 
-* A blinding factor t of rw = ceil(wn / 2) + 1 words. The ladder runs on
-  k + t h n for bitlen(h n) + 64 rw slots, whatever the value of k.
+* A blinding factor t of rw = ceil(wu / 2) + 1 words, where wu = max(wp, wn)
+  is the word count that the core uses for values mod n (wu = wn on every ROM
+  curve). The ladder runs on k + t h n for bitlen(h n) + 64 rw slots, whatever
+  the value of k.
 * A nonzero field element lambda for random projective coordinates. The ladder
   starts from (lambda x : lambda y : lambda) on prime curves and from
   (lambda x : lambda) on binary curves.
@@ -867,8 +869,8 @@ starts:
 * A mask of wn words that k carries in two shares from where the core gets it
   (the operand area, a key slot, or the draw of a signing nonce or a generated
   key) to the blinding.
-* Masks for the blinded scalar: 2 (wn + 1 + rw) + ceil(W / 12) words with
-  W = 64 (wn + 1 + rw), an offset and a share mask for the blinding and five
+* Masks for the blinded scalar: 2 (wu + 1 + rw) + ceil(W / 12) words with
+  W = 64 (wu + 1 + rw), an offset and a share mask for the blinding and five
   fresh bits for each of the W bits of the masked subtraction that leaves
   k + t h n in two shares (60 bits of each word are used).
 

@@ -250,7 +250,7 @@ The prime ladder keeps the last sum L and the last double D of its two points an
 Blinding, projective start and signing
 --------------------------------------
 
-A secret scalar reaches the ladder as k' = k + t h n, where t is a random number of rw = ceil(wn / 2) + 1 words drawn for each job and h is the cofactor. We need the factor h because k' P = k P must hold for every P on the curve, not only for points of order n. k' is below 2^L with L = bitlen(h n) + 64 rw, so the ladder runs exactly L slots, whatever k is, and L depends on the curve only (448 on P-256, 416 on P-224, 426 on B-233, 539 on B-283).
+A secret scalar reaches the ladder as k' = k + t h n, where t is a random number of rw = ceil(wn / 2) + 1 words drawn for each job (here and below wn is the units' word count of n, which curve set-up makes max(wp, wn)) and h is the cofactor. We need the factor h because k' P = k P must hold for every P on the curve, not only for points of order n. k' is below 2^L with L = bitlen(h n) + 64 rw, so the ladder runs exactly L slots, whatever k is, and L depends on the curve only (448 on P-256, 416 on P-224, 426 on B-233, 539 on B-283).
 
 The scalar register (``ipk_proto_scalar``) forms k' itself, because the register file has no integer adder with carry and the multiplier's plain mode has no instruction. It never holds t h n or k' in the clear. The preparation and the load run as follows:
 

@@ -57,7 +57,7 @@ testing gives.
   carry-less Montgomery mode, fields that need more words than the group
   order, and the affine signature compare of large-cofactor curves.
 - The secret-scalar countermeasures: the ladder runs bitlen(h n) + 64 rw
-  slots on k + t h n with a fresh t of rw = ceil(wn / 2) + 1 words, starts
+  slots on k + t h n with a fresh t of rw = ceil(max(wp, wn) / 2) + 1 words, starts
   from randomized projective coordinates, forms t h n under a random offset
   and k + t h n directly in two Boolean shares from two shares of k, which
   are masked as k leaves the staging RAM, the key port or, for key
