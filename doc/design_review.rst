@@ -12,7 +12,7 @@ that followed it.
 The column "Covered by" names the tests or runs that cover each row, and each
 test it names is a make target. "Last result" gives the outcome of those tests
 on release 1.0. Tests of ``make test`` ran in the clean-clone CI run of
-c3da338, where ``make COVERAGE=1 test`` ended with 98 passed, 0 failed and 2
+caa944b, where ``make COVERAGE=1 test`` ended with 98 passed, 0 failed and 3
 listed KNOWN. A test that runs only in ``make signoff`` is marked so, with its
 result in the run of ``make signoff`` on e9e50a5 (49 passed, 0 failed), and the
 synthesis rows give the figures of ``make synth`` on e9e50a5. The RTL of both

@@ -107,7 +107,7 @@ read order to a bounded depth) and the dispatcher's ownership, bound, ring
 order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
-Coverage is collected in CI. The clean-clone run of c3da338 gave lines 1180 of
+Coverage is collected in CI. The clean-clone run of caa944b gave lines 1180 of
 1195 and branches 1379 of 1416 in `make COVERAGE=1 test coverage`, and met all
 166 cover points.
 
@@ -164,8 +164,8 @@ statement. On e9e50a5:
   runs of `ipk_host`, `ipk_dma` and `ipk_sched` were stopped in detailed
   routing after 2 hours 15 minutes (see Measured results).
 
-On the released tree's tests, the clean-clone `.ci/run` of c3da338 passed
-every stage (see Building and testing).
+The clean-clone `.ci/run` of caa944b, which differs from the released tree in
+documents only, passed every stage (see Building and testing).
 
 ## Measured results
 
@@ -295,24 +295,23 @@ run in `make signoff`:
 The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
 cycles of each and the last result of the moved ones.
 
-A clean-clone run of `.ci/run` on c3da338, with an empty HOME on an eight-core
-machine that also ran five layout runs and other builds, passed every stage in
-44 minutes (2,668 s) of wall time and 132 CPU-minutes (126 user, 6 system).
-`make lint` and `make elab` took about a minute, `make COVERAGE=1 test` 30
-minutes (98 passed, 0 failed, 2 listed KNOWN: `test-seq-b233-slot` and
-`test-top-key-watch`), `make coverage` under a minute (lines 1180 of 1195,
-branches 1379 of 1416, 166 of 166 cover points) and the mutant rows 13
-minutes, while `make formal mutant-proofs` (27 proofs) ended after 9 minutes
-beside the tests. An earlier run on 21719fa on the otherwise idle machine took
-26 minutes of wall time and 146 CPU-minutes. At that CPU time a two-core
-machine needs about 75 minutes.
+A clean-clone run of `.ci/run` on caa944b, whose RTL, tests and scripts are
+those of the release, with an empty HOME on an otherwise idle eight-core
+machine, passed every stage in 27 minutes (1,603 s) of wall time and 143
+CPU-minutes (137 user, 6 system). `make lint` and `make elab` took under a
+minute, `make COVERAGE=1 test` 16 minutes (98 passed, 0 failed, 3 listed
+KNOWN: `test-seq-b233-slot`, `test-top-key-watch` and
+`test-top-key-writer-window`), `make coverage` under a minute (lines 1180 of
+1195, branches 1379 of 1416, 166 of 166 cover points) and the mutant rows 10
+minutes, while `make formal mutant-proofs` (27 proofs) ended after 6 minutes
+beside the tests. At that CPU time a two-core machine needs about 75 minutes.
 
 `make mutants` runs the equivalence proofs of `make mutant-proofs` and then
 every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
 against the tests that the row names. It prints the counts of rows killed,
 survived, proved, waived and gone, and fails on a survivor that is not proved,
 waived or listed as a known issue. The last run of the whole table, in the
-clean-clone CI run of c3da338 (`make mutant-proofs` and
+clean-clone CI run of caa944b (`make mutant-proofs` and
 `make COVERAGE=1 mutant-rows`), gave 31 killed, 0 survived, 5 proved
 equivalent (rows 5, 10, 15, 22 and 32), 0 waived and 1 gone (row 11, whose
 fault row 37 carries to the line that now makes the decision). See
