@@ -3,6 +3,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "slot_watch.h"
 
 namespace ipk {
 
@@ -12,61 +13,6 @@ constexpr uint8_t kCurve = kCurveB233;
 constexpr uint8_t kUsage = IPK_DESC_FLAG_USAGE_SIGN | IPK_DESC_FLAG_USAGE_ECDH;
 constexpr uint8_t kSlverr = 2;
 constexpr int kFirstSlot = 6;
-
-struct SlotView {
-  bool valid = false;
-  bool pending = false;
-  uint8_t gen = 0;
-};
-
-struct SlotChange {
-  uint64_t cycle;
-  SlotView after;
-};
-
-// Slot state of ipk_keys after every rising edge. The packed state holds, from bit 0: writer
-// core (2), writer_live, generation (8), usage (2), curve (8), owner (4), pending and valid.
-class SlotWatch {
- public:
-  SlotWatch(Harness<Top>& h, const ModelAccess& access) {
-    state_ = access.find("u_keys", "state");
-    h.checker.check(bool(state_) && state_.elements == 32 && state_.bits == 27,
-                    "slot state of ipk_keys is public, 32 slots of 27 bits");
-    for (int slot = 0; slot < 32; ++slot) last_[slot] = view(slot);
-    h.after_edge.push_back([this](const Top&, uint64_t cycle) {
-      for (int slot = 0; slot < 32; ++slot) {
-        SlotView now = view(slot);
-        if (now.valid != last_[slot].valid || now.pending != last_[slot].pending || now.gen != last_[slot].gen) {
-          changes[slot].push_back({cycle, now});
-        }
-        last_[slot] = now;
-      }
-    });
-  }
-
-  std::vector<SlotChange> changes[32];
-
-  SlotView view(int slot) const {
-    SlotView v;
-    if (!state_) return v;
-    v.valid = state_.bit(slot, 26);
-    v.pending = state_.bit(slot, 25);
-    for (int i = 0; i < 8; ++i) v.gen = static_cast<uint8_t>(v.gen | state_.bit(slot, 3 + i) << i);
-    return v;
-  }
-
-  std::vector<SlotChange> since(int slot, uint64_t from) const {
-    std::vector<SlotChange> found;
-    for (const SlotChange& change : changes[slot]) {
-      if (change.cycle >= from) found.push_back(change);
-    }
-    return found;
-  }
-
- private:
-  ModelVariable state_;
-  SlotView last_[32];
-};
 
 // Busy spans of ipk_proto in each core, end 0 while a span is open
 struct BusySpan {
