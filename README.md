@@ -164,8 +164,10 @@ statement. On e9e50a5:
   runs of `ipk_host`, `ipk_dma` and `ipk_sched` were stopped in detailed
   routing after 2 hours 15 minutes (see Measured results).
 
-The clean-clone `.ci/run` of caa944b, which differs from the released tree in
-documents only, passed every stage (see Building and testing).
+The clean-clone `.ci/run` of caa944b passed every stage (see Building and
+testing). The released tree differs from it in documents and in one testbench
+helper that two key-slot tests share (`dv/top/slot_watch.h`), whose two tests
+give the same counts as in that run's tree.
 
 ## Measured results
 
