@@ -37,13 +37,21 @@ FORMAL_TARGETS :=
 include $(sort $(wildcard formal/*/rules.mk))
 include syn/rules.mk
 
-.PHONY: all lint elab test signoff coverage formal mutants mutant-rows model synth pnr clean $(TESTS) $(SIGNOFF_TESTS)
+.PHONY: all lint lint-format elab test signoff coverage formal mutants mutant-rows model synth pnr clean $(TESTS) $(SIGNOFF_TESTS)
 
 formal: $(FORMAL_TARGETS)
 
 all: lint elab test
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+# Every RTL, testbench and proof source must be as verible-verilog-format writes it
+FORMAT_SOURCES := $(sort $(shell find rtl dv formal -name '*.sv' -o -name '*.svh' -o -name '*.v'))
+
+lint-format:
+	@status=0; for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not Verible-formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/waivers.vlt -f rtl/$*.f --top-module $*

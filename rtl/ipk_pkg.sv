@@ -151,10 +151,10 @@ package ipk_pkg;
   } rf_rd_req_t;
 
   typedef struct packed {
-    rf_addr_t                addr;
-    chunk_index_t            chunk;
-    logic [ChunkWords-1:0]   word_enable;
-    chunk_t                  data;
+    rf_addr_t              addr;
+    chunk_index_t          chunk;
+    logic [ChunkWords-1:0] word_enable;
+    chunk_t                data;
   } rf_wr_t;
 
   // Multiplier operand chunks, one per cycle, chunk 0 first. A lead product gets its rows
@@ -305,12 +305,12 @@ package ipk_pkg;
 
   // Slot reservation by the scheduler at dispatch, or a wipe for a failed writer
   typedef struct packed {
-    logic                      wipe;
-    key_slot_t                 slot;
-    context_id_t               context_id;
-    curve_id_e                 curve;
-    key_usage_t                usage;
-    logic [CoreIdBits-1:0]     core;
+    logic                  wipe;
+    key_slot_t             slot;
+    context_id_t           context_id;
+    curve_id_e             curve;
+    key_usage_t            usage;
+    logic [CoreIdBits-1:0] core;
   } key_reserve_t;
 
   // Host key command
@@ -330,9 +330,7 @@ package ipk_pkg;
   } key_meta_t;
 
   // Entropy service to one core
-  typedef struct packed {
-    word_t data;
-  } rng_rsp_t;
+  typedef struct packed {word_t data;} rng_rsp_t;
 
   // Sequencer
   localparam int unsigned LoopBits = 10;
@@ -344,49 +342,49 @@ package ipk_pkg;
 
   // Routine numbers, resolved to entry addresses by the microcode ROM
   typedef enum logic [RoutineBits-1:0] {
-    RtToMontP      = 6'd0,
-    RtFromMontP    = 6'd1,
-    RtToMontN      = 6'd2,
-    RtFromMontN    = 6'd3,
-    RtMulP         = 6'd4,
-    RtMulN         = 6'd5,
-    RtMove         = 6'd6,
-    RtPointAdd     = 6'd7,
-    RtPointDbl     = 6'd8,
-    RtInvP         = 6'd9,
-    RtInvN         = 6'd10,
+    RtToMontP       = 6'd0,
+    RtFromMontP     = 6'd1,
+    RtToMontN       = 6'd2,
+    RtFromMontN     = 6'd3,
+    RtMulP          = 6'd4,
+    RtMulN          = 6'd5,
+    RtMove          = 6'd6,
+    RtPointAdd      = 6'd7,
+    RtPointDbl      = 6'd8,
+    RtInvP          = 6'd9,
+    RtInvN          = 6'd10,
     RtVerifyScalars = 6'd11,
-    RtJointMul     = 6'd12,
-    RtOnCurveP     = 6'd13,
-    RtCompareX     = 6'd14,
-    RtLadderPrime  = 6'd15,
-    RtLadderBinary = 6'd16,
-    RtYRecovery    = 6'd17,
-    RtOnCurveB     = 6'd18,
-    RtSignR        = 6'd25,
-    RtSignS        = 6'd26,
-    RtAffineP      = 6'd27,
-    RtJointPrepB   = 6'd32,
-    RtJointMulB    = 6'd33,
-    RtCompareXB    = 6'd34,
-    RtCompareXA    = 6'd48,
-    RtSelfTest     = 6'd63
+    RtJointMul      = 6'd12,
+    RtOnCurveP      = 6'd13,
+    RtCompareX      = 6'd14,
+    RtLadderPrime   = 6'd15,
+    RtLadderBinary  = 6'd16,
+    RtYRecovery     = 6'd17,
+    RtOnCurveB      = 6'd18,
+    RtSignR         = 6'd25,
+    RtSignS         = 6'd26,
+    RtAffineP       = 6'd27,
+    RtJointPrepB    = 6'd32,
+    RtJointMulB     = 6'd33,
+    RtCompareXB     = 6'd34,
+    RtCompareXA     = 6'd48,
+    RtSelfTest      = 6'd63
   } seq_routine_e;
 
   typedef struct packed {
-    seq_routine_e              routine;
-    logic                      secret;
-    loop_count_t               bound;
-    logic [CallFlagBits-1:0]   flags;
+    seq_routine_e            routine;
+    logic                    secret;
+    loop_count_t             bound;
+    logic [CallFlagBits-1:0] flags;
   } seq_call_t;
 
   // Scalar register access, answered one cycle after the request
   typedef enum logic [2:0] {
-    ScalarBit      = 3'd0,
-    ScalarLadder   = 3'd1,
-    PublicPair     = 3'd2,
-    ExponentP      = 3'd3,
-    ExponentN      = 3'd4
+    ScalarBit    = 3'd0,
+    ScalarLadder = 3'd1,
+    PublicPair   = 3'd2,
+    ExponentP    = 3'd3,
+    ExponentN    = 3'd4
   } scalar_mode_e;
 
   typedef struct packed {
@@ -424,9 +422,9 @@ package ipk_pkg;
 
   // Host register access, between the AXI4-Lite front end and the register block
   typedef struct packed {
-    logic                   write;
-    logic [RegAddrBits-1:0] addr;
-    logic [RegDataBits-1:0] data;
+    logic                     write;
+    logic [RegAddrBits-1:0]   addr;
+    logic [RegDataBits-1:0]   data;
     logic [RegDataBits/8-1:0] strb;
   } host_reg_req_t;
 
@@ -545,19 +543,19 @@ package ipk_pkg;
 
   // Operand copy from a staging bank into the register file, inside ipk_proto
   typedef struct packed {
-    stage_addr_t   src;
-    word_count_t   words;
-    word_count_t   in_words;
-    logic [6:0]    top_bits;
-    word_count_t   word_shift;
-    logic [5:0]    bit_shift;
-    logic          compare;
-    logic          power;
-    degree_t       degree;
-    stage_addr_t   modulus;
-    rf_addr_t      dst;
-    chunk_index_t  clear_chunk;
-    logic [1:0]    clear_count;
+    stage_addr_t  src;
+    word_count_t  words;
+    word_count_t  in_words;
+    logic [6:0]   top_bits;
+    word_count_t  word_shift;
+    logic [5:0]   bit_shift;
+    logic         compare;
+    logic         power;
+    degree_t      degree;
+    stage_addr_t  modulus;
+    rf_addr_t     dst;
+    chunk_index_t clear_chunk;
+    logic [1:0]   clear_count;
   } copy_cmd_t;
 
   // Job steps of ipk_proto, one table per operation
@@ -654,23 +652,23 @@ package ipk_pkg;
   // Scheduler job record, one per staging bank and one for a job that fails before staging.
   // The usage bits are {ecdh, sign} as in the descriptor.
   typedef struct packed {
-    ring_id_t                ring;
-    ring_index_t             index;
-    logic [31:0]             tag;
-    context_id_t             context_id;
-    job_op_e                 op;
-    curve_id_e               curve;
-    logic                    uses_slot;
-    logic                    writer;
-    logic                    reserved;
-    key_slot_t               slot;
-    logic [1:0]              usage;
-    axi_addr_t               result_addr;
-    status_e                 status;
-    axi_addr_t               err_addr;
-    word_count_t             words_p;
-    word_count_t             words_n;
-    word_count_t             digest_words;
+    ring_id_t    ring;
+    ring_index_t index;
+    logic [31:0] tag;
+    context_id_t context_id;
+    job_op_e     op;
+    curve_id_e   curve;
+    logic        uses_slot;
+    logic        writer;
+    logic        reserved;
+    key_slot_t   slot;
+    logic [1:0]  usage;
+    axi_addr_t   result_addr;
+    status_e     status;
+    axi_addr_t   err_addr;
+    word_count_t words_p;
+    word_count_t words_n;
+    word_count_t digest_words;
   } sched_job_t;
 
 endpackage

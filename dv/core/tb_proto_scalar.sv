@@ -139,7 +139,9 @@ module tb_proto_scalar;
           if (watched[r] != '0 && (dut.share0_q[w*WordBits+:WordBits] == watched[r] ||
                                    dut.share1_q[w*WordBits+:WordBits] == watched[r] ||
                                    dut.offset_q[w*WordBits+:WordBits] == watched[r] ||
-                                   key_word_leaks(w, watched[r]))) begin
+                                   key_word_leaks(
+                  w, watched[r]
+              ))) begin
             leaks++;
           end
         end
@@ -260,8 +262,8 @@ module tb_proto_scalar;
   // against k + t h n formed here. k arrives in two Boolean shares when use_load_mask is set,
   // and as k and zero otherwise.
   task automatic blinded_load(input int words_n, input logic [ExponentBits-1:0] order,
-                              input word_t cofactor, input logic use_load_mask,
-                              input string what, output int slot_count,
+                              input word_t cofactor, input logic use_load_mask, input string what,
+                              output int slot_count,
                               input scalar_case_e scalar_case = ScalarRandom);
     int blind_words;
     int total_words;
@@ -350,7 +352,7 @@ module tb_proto_scalar;
     watch_key = use_load_mask;
 
     // Preparation
-    busy_cycles  = 0;
+    busy_cycles = 0;
     stall_cycles = 0;
     @(negedge clk);
     blind_start = 1'b1;
@@ -359,15 +361,17 @@ module tb_proto_scalar;
     while (blind_busy) @(negedge clk);
     expected_cycles = blind_words + total_words + 64 * (words_n + 1) +
         64 * blind_words * total_words + total_words;
-    expect_that(busy_cycles - stall_cycles == expected_cycles,
-                $sformatf("%s: preparation takes %0d cycles besides waits, not %0d", what,
-                          expected_cycles, busy_cycles - stall_cycles));
-    expect_that(32'(slots) == length,
-                $sformatf("%s: slot count %0d, expected bitlen(h n) + 64 rw = %0d", what, slots,
-                          length));
+    expect_that(busy_cycles - stall_cycles == expected_cycles, $sformatf(
+                "%s: preparation takes %0d cycles besides waits, not %0d",
+                what,
+                expected_cycles,
+                busy_cycles - stall_cycles
+                ));
+    expect_that(32'(slots) == length, $sformatf(
+                "%s: slot count %0d, expected bitlen(h n) + 64 rw = %0d", what, slots, length));
     if (!invalid) begin
-      expect_that(blinded < (wide_t'(1) << length),
-                  $sformatf("%s: k + t h n fits the slot count", what));
+      expect_that(blinded < (wide_t'(1) << length), $sformatf(
+                  "%s: k + t h n fits the slot count", what));
     end
     slot_count = int'(slots);
 
@@ -375,9 +379,10 @@ module tb_proto_scalar;
     // bits within the width
     offset = ((offset_words << (64 * blind_words)) | (offset_words >> (width - 64 * blind_words)))
         & ((wide_t'(1) << width) - 1'b1);
-    expect_that(dut.offset_q == offset[ScalarBits-1:0] && (dut.share0_q ^ dut.share1_q) ==
+    expect_that(
+        dut.offset_q == offset[ScalarBits-1:0] && (dut.share0_q ^ dut.share1_q) ==
                     ScalarBits'((t_value * hn + offset) & ((wide_t'(1) << width) - 1'b1)),
-                $sformatf("%s: preparation leaves t h n + X in shares and X rotated", what));
+        $sformatf("%s: preparation leaves t h n + X in shares and X rotated", what));
 
     // Secret load, chunks in ascending order, then the pass over the width, which takes one
     // random word at every 12th bit and uses its low 60 bits, five a bit. The mask share carries stale words above wn in its last
@@ -402,21 +407,23 @@ module tb_proto_scalar;
     load(1'b0, 1'b0, load_values, load_masks, chunks);
     while (blind_busy) @(negedge clk);
     watch = 1'b0;
-    expect_that(busy_cycles - stall_cycles == 2 * width,
-                $sformatf("%s: the pass takes %0d cycles besides waits, not %0d", what,
-                          busy_cycles - stall_cycles, 2 * width));
-    expect_that(random_queue.size() == 0,
-                $sformatf("%s: the pass takes %0d random words", what, fresh_count));
-    expect_that(leaks == 0, $sformatf("%s: %0d words equal a word of k, t h n or k + t h n",
-                                      what, leaks));
+    expect_that(busy_cycles - stall_cycles == 2 * width, $sformatf(
+                "%s: the pass takes %0d cycles besides waits, not %0d",
+                what,
+                busy_cycles - stall_cycles,
+                2 * width
+                ));
+    expect_that(random_queue.size() == 0, $sformatf(
+                "%s: the pass takes %0d random words", what, fresh_count));
+    expect_that(leaks == 0, $sformatf(
+                "%s: %0d words equal a word of k, t h n or k + t h n", what, leaks));
     leaks = 0;
 
     // Shares of the pass, bit by bit: u0 in bank 1 and u1 in bank 0, a0 and a1 from the load,
     // five fresh bits a step for the two ANDs of the carry of k + B, (a AND u) XOR (c AND
     // (a XOR u)), the AND of its sum and ~X, of k and ~n, and of the OR of k
     converted0 = mask_words[ScalarBits-1:0];
-    converted1 = converted0 ^ ScalarBits'((t_value * hn + offset) &
-                                          ((wide_t'(1) << width) - 1'b1));
+    converted1 = converted0 ^ ScalarBits'((t_value * hn + offset) & ((wide_t'(1) << width) - 1'b1));
     sum_carry = 2'b00;
     carry = 2'b01;
     borrow = 2'b01;
@@ -441,11 +448,12 @@ module tb_proto_scalar;
       borrow = masked_and(a, borrow, r[2]) ^ ({2{!order_bit}} & (a ^ borrow));
       nonzero = a ^ nonzero ^ masked_and(a, nonzero, r[3]);
     end
-    expect_that((borrow[0] ^ borrow[1]) == (k_value >= wide_t'(order)) &&
+    expect_that(
+        (borrow[0] ^ borrow[1]) == (k_value >= wide_t'(order)) &&
                     (nonzero[0] ^ nonzero[1]) == (k_value != '0),
-                $sformatf("%s: model of the range chains", what));
-    expect_that(range_invalid == invalid,
-                $sformatf("%s: range verdict %0d, expected %0d", what, range_invalid, invalid));
+        $sformatf("%s: model of the range chains", what));
+    expect_that(range_invalid == invalid, $sformatf(
+                "%s: range verdict %0d, expected %0d", what, range_invalid, invalid));
 
     errors = 0;
     for (int i = 0; i < ScalarBits; i++) begin
@@ -453,8 +461,7 @@ module tb_proto_scalar;
       if ((response.share0 ^ response.share1) != blinded[i]) errors++;
       if (response.share0 != converted0[i] || response.share1 != converted1[i]) errors++;
     end
-    expect_that(errors == 0, $sformatf("%s: shares of k + t h n as the masked pass gives",
-                                       what));
+    expect_that(errors == 0, $sformatf("%s: shares of k + t h n as the masked pass gives", what));
 
     errors = 0;
     for (int i = 0; i < length; i++) begin
@@ -462,16 +469,17 @@ module tb_proto_scalar;
       if ((response.share0 ^ response.share1) != (blinded[i] ^ blinded[i+1])) errors++;
     end
     expect_that(errors == 0, $sformatf("%s: ladder bits over %0d slots", what, length));
-    expect_that(dut.share1_q != blinded[ScalarBits-1:0] && dut.share0_q != '0 &&
+    expect_that(
+        dut.share1_q != blinded[ScalarBits-1:0] && dut.share0_q != '0 &&
                     dut.offset_q != blinded[ScalarBits-1:0],
-                $sformatf("%s: no bank holds k + t h n in the clear", what));
+        $sformatf("%s: no bank holds k + t h n in the clear", what));
 
     // A later cofactor load leaves the shares alone
     converted0 = dut.share0_q;
     load_cofactor_word(cofactor);
-    expect_that(dut.share0_q == converted0 &&
-                    (dut.share0_q ^ dut.share1_q) == blinded[ScalarBits-1:0],
-                $sformatf("%s: cofactor load keeps the shares", what));
+    expect_that(
+        dut.share0_q == converted0 && (dut.share0_q ^ dut.share1_q) == blinded[ScalarBits-1:0],
+        $sformatf("%s: cofactor load keeps the shares", what));
   endtask
 
   initial begin
@@ -563,14 +571,14 @@ module tb_proto_scalar;
       logic [ExponentBits-1:0] order;
       word_t cofactor;
       words_n = 2 + round % 8;
-      order = ExponentBits'(random_bits());
+      order   = ExponentBits'(random_bits());
       for (int w = words_n; w < Words; w++) order[w*WordBits+:WordBits] = '0;
       order[0] = 1'b1;
       order[words_n*WordBits-1-($urandom%8)] = 1'b1;
       cofactor = (round % 6 == 5) ? {$urandom, $urandom} : cofactors[round%5];
       random_stalls = round[0];
-      blinded_load(words_n, order, cofactor, round[1],
-                   $sformatf("wn %0d, h %0h, round %0d", words_n, cofactor, round), slot_count);
+      blinded_load(words_n, order, cofactor, round[1], $sformatf(
+                   "wn %0d, h %0h, round %0d", words_n, cofactor, round), slot_count);
     end
     random_stalls = 1'b0;
 
@@ -580,14 +588,14 @@ module tb_proto_scalar;
       logic [ExponentBits-1:0] order;
       scalar_case_e scalar_case;
       words_n = 2 + (round * 3) % 8;
-      order = ExponentBits'(random_bits());
+      order   = ExponentBits'(random_bits());
       for (int w = words_n; w < Words; w++) order[w*WordBits+:WordBits] = '0;
       order[0] = 1'b1;
       order[words_n*WordBits-1] = 1'b1;
       scalar_case = scalar_case_e'(1 + round % 5);
-      blinded_load(words_n, order, 64'd2, !round[2],
-                   $sformatf("wn %0d, %s, round %0d", words_n, scalar_case.name(), round),
-                   slot_count, scalar_case);
+      blinded_load(words_n, order, 64'd2, !round[2], $sformatf(
+                   "wn %0d, %s, round %0d", words_n, scalar_case.name(), round), slot_count,
+                   scalar_case);
     end
 
     // The slot count is public: a second scalar and t on the same curve give the same count
@@ -602,11 +610,11 @@ module tb_proto_scalar;
     // Slot counts of the ROM curves against the specification's table, with n and h taken
     // from the curve ROM
     rom_curves = '{CurveP256, CurveP224, CurveB233, CurveB283};
-    rom_slots = '{448, 416, 426, 539};
+    rom_slots  = '{448, 416, 426, 539};
     for (int c = 0; c < 4; c++) begin
       word_t cofactor;
       rom_curve = rom_curves[c];
-      rom_item = CurveItemN;
+      rom_item  = CurveItemN;
       modulus_n = '0;
       for (int w = 0; w < Words; w++) begin
         rom_word_index = word_count_t'(w);
@@ -617,11 +625,13 @@ module tb_proto_scalar;
       rom_word_index = '0;
       #1;
       cofactor = rom_word;
-      blinded_load(int'(rom_mode.words_n), modulus_n, cofactor, 1'b1, rom_curve.name(),
-                   slot_count);
-      expect_that(slot_count == rom_slots[c],
-                  $sformatf("%s runs %0d slots, the specification gives %0d", rom_curve.name(),
-                            slot_count, rom_slots[c]));
+      blinded_load(int'(rom_mode.words_n), modulus_n, cofactor, 1'b1, rom_curve.name(), slot_count);
+      expect_that(slot_count == rom_slots[c], $sformatf(
+                  "%s runs %0d slots, the specification gives %0d",
+                  rom_curve.name(),
+                  slot_count,
+                  rom_slots[c]
+                  ));
     end
 
     // Public pair of the joint multiplication
@@ -655,8 +665,9 @@ module tb_proto_scalar;
     @(negedge clk);
     clear = 1'b0;
     random_queue.delete();
-    expect_that(!blind_busy && slots == '0 && !parity_error && dut.share0_q == '0 &&
-                    dut.share1_q == '0, "clear stops the preparation and empties the banks");
+    expect_that(
+        !blind_busy && slots == '0 && !parity_error && dut.share0_q == '0 && dut.share1_q == '0,
+        "clear stops the preparation and empties the banks");
     blinded_load(4, modulus_n, 64'd2, 1'b0, "after a clear", slot_count);
 
     // Reset in the middle of a preparation, and a cofactor load in the first cycle after it

@@ -6,9 +6,10 @@ module ipk_dma_rd_cover (
     input logic       burst_valid_i
 );
 
-  reads_outstanding_8: cover property (@(posedge clk_i) disable iff (!rst_ni) used == 4'd8);
-  reads_outstanding_8_waiting: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      used == 4'd8 && burst_valid_i);
+  reads_outstanding_8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) used == 4'd8);
+  reads_outstanding_8_waiting :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) used == 4'd8 && burst_valid_i);
 
 endmodule
 

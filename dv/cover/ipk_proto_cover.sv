@@ -74,115 +74,212 @@ module ipk_proto_cover
   end
 
   // Operations by curve, completed with OK
-  sign_p256: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveP256);
-  sign_p224: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveP224);
-  sign_b233: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveB233);
-  sign_b283: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveB283);
-  sign_loaded: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveLoaded);
-  verify_p256: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveP256);
-  verify_p224: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveP224);
-  verify_b233: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveB233);
-  verify_b283: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveB283);
-  verify_loaded: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveLoaded);
-  ecdh_p256: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveP256);
-  ecdh_p224: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveP224);
-  ecdh_b233: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveB233);
-  ecdh_b283: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveB283);
-  ecdh_loaded: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveLoaded);
-  keygen_p256: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && ctrl_q.curve == CurveP256);
-  keygen_p224: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && ctrl_q.curve == CurveP224);
-  keygen_b233: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && ctrl_q.curve == CurveB233);
-  keygen_b283: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && ctrl_q.curve == CurveB283);
-  keyload_p256: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && ctrl_q.curve == CurveP256);
-  keyload_p224: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && ctrl_q.curve == CurveP224);
-  keyload_b233: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && ctrl_q.curve == CurveB233);
-  keyload_b283: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && ctrl_q.curve == CurveB283);
-  point_mul_p256: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveP256);
-  point_mul_p224: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveP224);
-  point_mul_b233: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveB233);
-  point_mul_b283: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveB283);
-  point_mul_loaded: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveLoaded);
+  sign_p256 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveP256);
+  sign_p224 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveP224);
+  sign_b233 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveB233);
+  sign_b283 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveB283);
+  sign_loaded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && ctrl_q.curve == CurveLoaded);
+  verify_p256 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveP256);
+  verify_p224 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveP224);
+  verify_b233 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveB233);
+  verify_b283 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveB283);
+  verify_loaded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && ctrl_q.curve == CurveLoaded);
+  ecdh_p256 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveP256);
+  ecdh_p224 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveP224);
+  ecdh_b233 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveB233);
+  ecdh_b283 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveB283);
+  ecdh_loaded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveLoaded);
+  keygen_p256 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && ctrl_q.curve == CurveP256);
+  keygen_p224 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && ctrl_q.curve == CurveP224);
+  keygen_b233 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && ctrl_q.curve == CurveB233);
+  keygen_b283 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && ctrl_q.curve == CurveB283);
+  keyload_p256 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && ctrl_q.curve == CurveP256);
+  keyload_p224 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && ctrl_q.curve == CurveP224);
+  keyload_b233 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && ctrl_q.curve == CurveB233);
+  keyload_b283 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && ctrl_q.curve == CurveB283);
+  point_mul_p256 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveP256);
+  point_mul_p224 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveP224);
+  point_mul_b233 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveB233);
+  point_mul_b283 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveB283);
+  point_mul_loaded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveLoaded);
 
   // Operations by field type, completed with OK
-  sign_prime: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && setup_field_mode == FieldPrime);
-  sign_binary_fast: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && setup_field_mode == FieldBinaryFast);
-  sign_binary_mont: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && setup_field_mode == FieldBinaryMont);
-  verify_prime: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && setup_field_mode == FieldPrime);
-  verify_binary_fast: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && setup_field_mode == FieldBinaryFast);
-  verify_binary_mont: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && setup_field_mode == FieldBinaryMont);
-  ecdh_prime: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && setup_field_mode == FieldPrime);
-  ecdh_binary_fast: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && setup_field_mode == FieldBinaryFast);
-  ecdh_binary_mont: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && setup_field_mode == FieldBinaryMont);
-  keygen_prime: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && setup_field_mode == FieldPrime);
-  keygen_binary_fast: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && setup_field_mode == FieldBinaryFast);
-  keyload_prime: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && setup_field_mode == FieldPrime);
-  keyload_binary_fast: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && setup_field_mode == FieldBinaryFast);
-  point_mul_prime: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && setup_field_mode == FieldPrime);
-  point_mul_binary_fast: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && setup_field_mode == FieldBinaryFast);
-  point_mul_binary_mont: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && setup_field_mode == FieldBinaryMont);
+  sign_prime :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && setup_field_mode == FieldPrime);
+  sign_binary_fast :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && setup_field_mode == FieldBinaryFast);
+  sign_binary_mont :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaSign && setup_field_mode == FieldBinaryMont);
+  verify_prime :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && setup_field_mode == FieldPrime);
+  verify_binary_fast :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && setup_field_mode == FieldBinaryFast);
+  verify_binary_mont :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdsaVerify && setup_field_mode == FieldBinaryMont);
+  ecdh_prime :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && setup_field_mode == FieldPrime);
+  ecdh_binary_fast :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && setup_field_mode == FieldBinaryFast);
+  ecdh_binary_mont :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && setup_field_mode == FieldBinaryMont);
+  keygen_prime :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && setup_field_mode == FieldPrime);
+  keygen_binary_fast :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && setup_field_mode == FieldBinaryFast);
+  keyload_prime :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && setup_field_mode == FieldPrime);
+  keyload_binary_fast :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && setup_field_mode == FieldBinaryFast);
+  point_mul_prime :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && setup_field_mode == FieldPrime);
+  point_mul_binary_fast :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && setup_field_mode == FieldBinaryFast);
+  point_mul_binary_mont :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && setup_field_mode == FieldBinaryMont);
 
   // Word counts of field and order, completed with OK
-  prime_words_p_2: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd2);
-  prime_words_p_3: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd3);
-  prime_words_p_4: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd4);
-  prime_words_p_5: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd5);
-  prime_words_p_6: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd6);
-  prime_words_p_7: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd7);
-  prime_words_p_8: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd8);
-  prime_words_p_9: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd9);
-  binary_words_p_2: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd2);
-  binary_words_p_3: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd3);
-  binary_words_p_4: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd4);
-  binary_words_p_5: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd5);
-  binary_words_p_6: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd6);
-  binary_words_p_7: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd7);
-  binary_words_p_8: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd8);
-  binary_words_p_9: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd9);
-  words_n_2: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd2);
-  words_n_3: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd3);
-  words_n_4: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd4);
-  words_n_5: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd5);
-  words_n_6: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd6);
-  words_n_7: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd7);
-  words_n_8: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd8);
-  words_n_9: cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd9);
+  prime_words_p_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd2);
+  prime_words_p_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd3);
+  prime_words_p_4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd4);
+  prime_words_p_5 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd5);
+  prime_words_p_6 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd6);
+  prime_words_p_7 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd7);
+  prime_words_p_8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd8);
+  prime_words_p_9 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode == FieldPrime && ctrl_q.words_p == 4'd9);
+  binary_words_p_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd2);
+  binary_words_p_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd3);
+  binary_words_p_4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd4);
+  binary_words_p_5 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd5);
+  binary_words_p_6 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd6);
+  binary_words_p_7 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd7);
+  binary_words_p_8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd8);
+  binary_words_p_9 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && setup_field_mode != FieldPrime && ctrl_q.words_p == 4'd9);
+  words_n_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd2);
+  words_n_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd3);
+  words_n_4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd4);
+  words_n_5 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd5);
+  words_n_6 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd6);
+  words_n_7 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd7);
+  words_n_8 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd8);
+  words_n_9 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.words_n == 4'd9);
 
   // Ring abort against the job phase
-  abort_queued: cover property (@(posedge clk_i) disable iff (!rst_ni) kill_queued && kill_i.status == StatusAborted);
-  abort_header: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseHeader);
-  abort_operands: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseOperands);
-  abort_random: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseRandom);
-  abort_call: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseCall);
-  abort_key: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseKey);
-  abort_scalar: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseScalar);
-  abort_store: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseStore);
-  abort_finish: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseFinish);
+  abort_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) kill_queued && kill_i.status == StatusAborted);
+  abort_header :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseHeader);
+  abort_operands :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseOperands);
+  abort_random :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseRandom);
+  abort_call :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseCall);
+  abort_key :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseKey);
+  abort_scalar :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseScalar);
+  abort_store :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseStore);
+  abort_finish :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_running && phase == PhaseFinish);
 
   // Kill in the cycle the queued job starts
-  kill_at_start: cover property (@(posedge clk_i) disable iff (!rst_ni) kill_start);
+  kill_at_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) kill_start);
 
   // Key zeroize against the job phase
-  zeroize_queued: cover property (@(posedge clk_i) disable iff (!rst_ni) kill_queued && kill_i.status == StatusKeyPolicy);
-  zeroize_header: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseHeader);
-  zeroize_operands: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseOperands);
-  zeroize_random: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseRandom);
-  zeroize_call: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseCall);
-  zeroize_key: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseKey);
-  zeroize_scalar: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseScalar);
-  zeroize_store: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseStore);
-  zeroize_finish: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseFinish);
+  zeroize_queued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) kill_queued && kill_i.status == StatusKeyPolicy);
+  zeroize_header :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseHeader);
+  zeroize_operands :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseOperands);
+  zeroize_random :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseRandom);
+  zeroize_call :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseCall);
+  zeroize_key :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseKey);
+  zeroize_scalar :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseScalar);
+  zeroize_store :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseStore);
+  zeroize_finish :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_running && phase == PhaseFinish);
 
   // Entropy failure against the job phase
-  entropy_fail_idle: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && phase == PhaseIdle);
-  entropy_fail_public: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && phase != PhaseIdle && !ctrl_q.secret);
-  entropy_fail_secret_header: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseHeader);
-  entropy_fail_secret_operands: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseOperands);
-  entropy_fail_secret_random: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseRandom);
-  entropy_fail_secret_call: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseCall);
-  entropy_fail_secret_key: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseKey);
-  entropy_fail_secret_scalar: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseScalar);
-  entropy_fail_secret_store: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseStore);
-  entropy_fail_secret_finish: cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseFinish);
+  entropy_fail_idle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && phase == PhaseIdle);
+  entropy_fail_public :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && phase != PhaseIdle && !ctrl_q.secret);
+  entropy_fail_secret_header :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseHeader);
+  entropy_fail_secret_operands :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseOperands);
+  entropy_fail_secret_random :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseRandom);
+  entropy_fail_secret_call :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseCall);
+  entropy_fail_secret_key :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseKey);
+  entropy_fail_secret_scalar :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseScalar);
+  entropy_fail_secret_store :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseStore);
+  entropy_fail_secret_finish :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) entropy_rise && ctrl_q.secret && phase == PhaseFinish);
 
 endmodule
 

@@ -2,19 +2,19 @@
 module ipk_sched_cover
   import ipk_pkg::*;
 #(
-    parameter int unsigned NumRings = 16,
+    parameter int unsigned NumRings   = 16,
     parameter int unsigned NumEntries = 8
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input ring_cfg_t   [  NumRings-1:0]        ring_cfg_i,
-    input ring_index_t [  NumRings-1:0]        head_q,
-    input logic        [  NumRings-1:0]        abort_event,
-    input logic        [NumEntries-1:0]        abort_hit,
-    input logic        [NumEntries-1:0]        zeroize_hit,
-    input logic        [NumEntries-1:0][2:0]   entry_state_q,
-    input logic                                front_busy,
-    input ring_id_t                            front_ring
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input ring_cfg_t   [  NumRings-1:0]      ring_cfg_i,
+    input ring_index_t [  NumRings-1:0]      head_q,
+    input logic        [  NumRings-1:0]      abort_event,
+    input logic        [NumEntries-1:0]      abort_hit,
+    input logic        [NumEntries-1:0]      zeroize_hit,
+    input logic        [NumEntries-1:0][2:0] entry_state_q,
+    input logic                              front_busy,
+    input ring_id_t                          front_ring
 );
 
   // Entry states of the job table, as in ipk_sched
@@ -82,25 +82,40 @@ module ipk_sched_cover
   end
 
   // Ring occupancy
-  ring_full_seen: cover property (@(posedge clk_i) disable iff (!rst_ni) ring_full);
-  ring_empty_seen: cover property (@(posedge clk_i) disable iff (!rst_ni) ring_empty);
-  queue_full_seen: cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full);
+  ring_full_seen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ring_full);
+  ring_empty_seen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ring_empty);
+  queue_full_seen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_full);
 
   // Ring abort against the job table
-  abort_ring_idle: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_idle_ring);
-  abort_fetch: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_fetching);
-  abort_entry_staging: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_staging);
-  abort_entry_staged: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_staged);
-  abort_entry_dispatched: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_dispatched);
-  abort_entry_done: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_done);
-  abort_entry_writing: cover property (@(posedge clk_i) disable iff (!rst_ni) abort_writing);
+  abort_ring_idle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_idle_ring);
+  abort_fetch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_fetching);
+  abort_entry_staging :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_staging);
+  abort_entry_staged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_staged);
+  abort_entry_dispatched :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_dispatched);
+  abort_entry_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_done);
+  abort_entry_writing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_writing);
 
   // Key zeroize against the job table
-  zeroize_entry_staging: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_staging);
-  zeroize_entry_staged: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_staged);
-  zeroize_entry_dispatched: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_dispatched);
-  zeroize_entry_done: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_done);
-  zeroize_entry_writing: cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_writing);
+  zeroize_entry_staging :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_staging);
+  zeroize_entry_staged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_staged);
+  zeroize_entry_dispatched :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_dispatched);
+  zeroize_entry_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_done);
+  zeroize_entry_writing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zeroize_writing);
 
 endmodule
 

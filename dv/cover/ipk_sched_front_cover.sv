@@ -54,53 +54,71 @@ module ipk_sched_front_cover
       desc_q[1][63:32] != '0 || desc_q[5] != '0 || desc_q[6] != '0 || desc_q[7] != '0;
 
   // Field errors, each seen with the descriptor check failing
-  desc_opcode_unknown: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_opcode_unknown :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && opcode > OpPointMul);
-  desc_curve_unknown: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      check && fields_bad && curve > CurveB283);
-  desc_reserved_set: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      check && fields_bad && reserved_set);
-  desc_address_high: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      check && fields_bad && address_high);
-  desc_address_unaligned: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      check && fields_bad && address_unaligned);
-  desc_key_in_slot_unused: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_curve_unknown :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check && fields_bad && curve > CurveB283);
+  desc_reserved_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check && fields_bad && reserved_set);
+  desc_address_high :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check && fields_bad && address_high);
+  desc_address_unaligned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check && fields_bad && address_unaligned);
+  desc_key_in_slot_unused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && flags[0] && opcode != OpEcdsaSign && opcode != OpEcdh);
-  desc_usage_missing: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_usage_missing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && op_writer && flags[2:1] == '0);
-  desc_usage_unused: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_usage_unused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && !op_writer && flags[2:1] != '0);
-  desc_slot_unused: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_slot_unused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && !slot_named && slot != '0);
-  desc_digest_range: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_digest_range :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && op_sign_verify && (digest_bits == '0 || digest_bits > 16'd576));
-  desc_digest_unused: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_digest_unused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && !op_sign_verify && digest_bits != '0);
-  desc_curve_addr_unused: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_curve_addr_unused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && (!curve_loaded || opcode == OpNop) && desc_q[4] != '0);
-  desc_operand_addr_unused: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_operand_addr_unused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && (opcode == OpKeyGen || opcode == OpNop) && desc_q[2] != '0);
-  desc_result_addr_unused: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_result_addr_unused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && (opcode == OpEcdsaVerify || opcode == OpNop) && desc_q[3] != '0);
-  desc_nop_curve: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_nop_curve :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       check && fields_bad && opcode == OpNop && curve != '0);
 
   // Later descriptor checks
-  desc_key_policy: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      check && !fields_bad && key_policy_bad);
-  desc_read_error: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  desc_key_policy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check && !fields_bad && key_policy_bad);
+  desc_read_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StateDescData && data_last && (data_error_q || rd_data_i.error));
-  header_outside: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  header_outside :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StateHeaderCmd && !header_inside);
-  header_read_error: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  header_read_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StateHeaderData && data_beat && rd_data_i.error);
-  header_invalid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  header_invalid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StateHeaderData && data_beat && !rd_data_i.error && header_bad);
-  range_table: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  range_table :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StateClaim && !stopped && !table_inside);
-  range_operand: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  range_operand :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StateClaim && !stopped && table_inside && !operand_inside);
-  range_result: cover property (@(posedge clk_i) disable iff (!rst_ni)
+  range_result :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StateClaim && !stopped && table_inside && operand_inside && !result_inside);
 
 endmodule

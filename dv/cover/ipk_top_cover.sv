@@ -46,16 +46,22 @@ module ipk_top_cover #(
   assign reset_hit = !rst_ni && running_q;
 
   // Reset against traffic
-  reset_register_access: cover property (@(posedge clk_i) reset_hit && register_q);
-  reset_memory_read: cover property (@(posedge clk_i) reset_hit && read_q);
-  reset_memory_write: cover property (@(posedge clk_i) reset_hit && write_q);
-  reset_entropy: cover property (@(posedge clk_i) reset_hit && entropy_q);
-  reset_key_sweep: cover property (@(posedge clk_i) reset_hit && sweep_q);
-  reset_cores_busy: cover property (@(posedge clk_i) reset_hit && busy_q);
+  reset_register_access :
+  cover property (@(posedge clk_i) reset_hit && register_q);
+  reset_memory_read :
+  cover property (@(posedge clk_i) reset_hit && read_q);
+  reset_memory_write :
+  cover property (@(posedge clk_i) reset_hit && write_q);
+  reset_entropy :
+  cover property (@(posedge clk_i) reset_hit && entropy_q);
+  reset_key_sweep :
+  cover property (@(posedge clk_i) reset_hit && sweep_q);
+  reset_cores_busy :
+  cover property (@(posedge clk_i) reset_hit && busy_q);
 
   // First cycle after the block leaves reset
-  access_after_reset: cover property (@(posedge clk_i)
-      rst_n && block_reset_q && (s_axil_awvalid || s_axil_arvalid));
+  access_after_reset :
+  cover property (@(posedge clk_i) rst_n && block_reset_q && (s_axil_awvalid || s_axil_arvalid));
 
 endmodule
 

@@ -781,8 +781,8 @@ module tb_ipk_dma;
     for (int row = 0; row < 8 * 16 + 1; row++) begin
       dirty_words += int'(u_dut.u_rd.u_buffer.storage[row] != '0);
     end
-    check(dirty_words == 0, $sformatf("%s: %0d read buffer words left after the scrub", phase,
-                                      dirty_words));
+    check(dirty_words == 0, $sformatf(
+          "%s: %0d read buffer words left after the scrub", phase, dirty_words));
     check(u_dut.u_rd.u_buffer.read_data_o == '0, {phase, ": read buffer register cleared"});
     for (int entry = 0; entry < 4; entry++) begin
       check(u_dut.u_rd.out_entry[entry].data == '0, $sformatf(
@@ -900,22 +900,28 @@ module tb_ipk_dma;
           "long read issues eight bursts back to back");
     check(rd_beat_cycles.size() == 128 && delivery_lag() <= 3, $sformatf(
           "long read delivers each word 3 cycles after its beat (%0d words, lag %0d)",
-          rd_beat_cycles.size(), delivery_lag()));
+          rd_beat_cycles.size(),
+          delivery_lag()
+          ));
     check_scrubbed("one long read");
 
     // Back-to-back long reads keep the R channel busy, so rows are given up to new bursts
     // unscrubbed, and the data rate must not drop
-    latency_min = 2;
+    latency_min  = 2;
     latency_span = 1;
     rd_beat_cycles.delete();
     r_beat_cycles.delete();
-    for (int i = 0; i < 4; i++) read_queue.push_back(make_command(5, 64'h4000 + 64'h400 * i, 128, i));
+    for (int i = 0; i < 4; i++)
+    read_queue.push_back(make_command(5, 64'h4000 + 64'h400 * i, 128, i));
     wait_idle("long reads back to back");
     check(rd_beat_cycles.size() == 512 && delivery_lag() <= 3, $sformatf(
           "back-to-back long reads deliver each word 3 cycles after its beat (%0d words, lag %0d)",
-          rd_beat_cycles.size(), delivery_lag()));
+          rd_beat_cycles.size(),
+          delivery_lag()
+          ));
     $display("long reads back to back: %0d words delivered in %0d cycles, R busy in %0d of them",
-             rd_beat_cycles.size(), rd_beat_cycles[$] - rd_beat_cycles[0] + 1, r_beat_cycles.size());
+             rd_beat_cycles.size(), rd_beat_cycles[$] - rd_beat_cycles[0] + 1,
+             r_beat_cycles.size());
     check_scrubbed("long reads back to back");
     rd_ready_percent = 70;
     r_in_order = 1'b0;

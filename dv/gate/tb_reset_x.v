@@ -86,9 +86,18 @@ module tb_reset_x;
   // Handshakes and the interrupt, one bit each. WLAST is W payload, undefined while WVALID is low.
   localparam integer Controls = 12;
   wire [Controls-1:0] control = {
-    s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
-    m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready,
-    ent_ready_o, irq_o
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_bready,
+    m_axi_arvalid,
+    m_axi_rready,
+    ent_ready_o,
+    irq_o
   };
   reg [8*16-1:0] names[0:Controls-1];
   integer unknown[0:Controls-1];
@@ -97,16 +106,16 @@ module tb_reset_x;
   initial begin
     names[11] = "s_axil_awready";
     names[10] = "s_axil_wready";
-    names[9] = "s_axil_bvalid";
-    names[8] = "s_axil_arready";
-    names[7] = "s_axil_rvalid";
-    names[6] = "m_axi_awvalid";
-    names[5] = "m_axi_wvalid";
-    names[4] = "m_axi_bready";
-    names[3] = "m_axi_arvalid";
-    names[2] = "m_axi_rready";
-    names[1] = "ent_ready_o";
-    names[0] = "irq_o";
+    names[9]  = "s_axil_bvalid";
+    names[8]  = "s_axil_arready";
+    names[7]  = "s_axil_rvalid";
+    names[6]  = "m_axi_awvalid";
+    names[5]  = "m_axi_wvalid";
+    names[4]  = "m_axi_bready";
+    names[3]  = "m_axi_arvalid";
+    names[2]  = "m_axi_rready";
+    names[1]  = "ent_ready_o";
+    names[0]  = "irq_o";
     for (index = 0; index < Controls; index = index + 1) unknown[index] = 0;
   end
 
@@ -123,7 +132,8 @@ module tb_reset_x;
     end
     if (cycle == ResetCycles + RunCycles) begin
       for (index = Controls - 1; index >= 0; index = index - 1) begin
-        $display("control %0s value %b unknown_cycles %0d", names[index], control[index], unknown[index]);
+        $display("control %0s value %b unknown_cycles %0d", names[index], control[index],
+                 unknown[index]);
       end
       $display("cycles after reset %0d", RunCycles);
       $finish;

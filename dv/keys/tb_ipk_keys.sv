@@ -244,7 +244,8 @@ module tb_ipk_keys;
         end
         if (!rsp_valid[core]) check(rsp[core].data == '0, "no key data without an answer");
       end
-      if (!u_dut.answer_valid) check(u_dut.answer.data == '0, "answer register cleared between answers");
+      if (!u_dut.answer_valid)
+        check(u_dut.answer.data == '0, "answer register cleared between answers");
       check(grant_valid == grant_pipe.valid, "grant timing");
       if (grant_valid && grant_pipe.valid) begin
         check(

@@ -1180,12 +1180,12 @@ module tb_sched;
     end while (!(idle && dut.u_dispatch.held == 0 && all_fetched()) && cycles < limit);
     repeat (5) @(negedge clk);
     check(idle, {what, ": scheduler idle"});
-    check(entries_in(0) == 2 * NumCores, $sformatf("%s: every job-table entry empty (%0d)", what,
-                                                    entries_in(0)));
+    check(entries_in(0) == 2 * NumCores, $sformatf(
+          "%s: every job-table entry empty (%0d)", what, entries_in(0)));
     if (!idle) begin
       $display("front %0d comp %0d held %b outstanding %x entries %x head0 %0d tail0 %0d",
-               dut.u_front.state_q, dut.u_comp.state_q, dut.u_dispatch.held, dut.u_ring.outstanding_q,
-               dut.entry_state_q, ring_state[0].head, ring_cfg[0].tail);
+               dut.u_front.state_q, dut.u_comp.state_q, dut.u_dispatch.held,
+               dut.u_ring.outstanding_q, dut.entry_state_q, ring_state[0].head, ring_cfg[0].tail);
     end
   endtask
 
@@ -1263,8 +1263,11 @@ module tb_sched;
     int count;
     count = 0;
     foreach (write_log[i]) begin
-      if (write_log[i].addr >= queue_base(ring) &&
-          write_log[i].addr < queue_base(ring) + 40'h200) begin
+      if (write_log[i].addr >= queue_base(
+              ring
+          ) && write_log[i].addr < queue_base(
+              ring
+          ) + 40'h200) begin
         count++;
       end
     end
@@ -1345,7 +1348,7 @@ module tb_sched;
   function automatic int count_writers(output slot_job_t writer);
     int writers;
     writers = 0;
-    writer = '{default: 0};
+    writer  = '{default: 0};
     foreach (slot_log[i]) begin
       if (slot_log[i].writer) begin
         writer = slot_log[i];
@@ -1411,7 +1414,11 @@ module tb_sched;
 `ifndef IPK_SCHED_REAL_UNITS
   // Key store model: a zeroize clears the slot and moves its generation on
   task automatic clear_slot(int slot);
-    key_meta[slot] = '{default: '0, curve: CurveLoaded, generation: key_meta[slot].generation + 1'b1};
+    key_meta[slot] = '{
+        default: '0,
+        curve: CurveLoaded,
+        generation: key_meta[slot].generation + 1'b1
+    };
   endtask
 `endif
 
@@ -1422,18 +1429,22 @@ module tb_sched;
     wait_idle(40000, what);
     check_records(what);
     check_all_seen(what);
-    check(key_meta[slot].valid && key_meta[slot].owner == 4'd2,
-          $sformatf("round %0d: slot %0d holds the key of the writer", round, slot));
+    check(key_meta[slot].valid && key_meta[slot].owner == 4'd2, $sformatf(
+          "round %0d: slot %0d holds the key of the writer", round, slot));
     writers = count_writers(writer);
     check(writers == 1 && sweep_end != 0 && writer.dispatched > sweep_end, $sformatf(
           "round %0d: writer dispatched at %0d, after the sweep ended at %0d",
-          round, writer.dispatched, sweep_end));
+          round,
+          writer.dispatched,
+          sweep_end
+          ));
   endtask
 
   function automatic int entries_in(int state);
     int count;
     count = 0;
-    for (int entry = 0; entry < 2 * NumCores; entry++) count += int'(int'(dut.entry_state_q[entry]) == state);
+    for (int entry = 0; entry < 2 * NumCores; entry++)
+    count += int'(int'(dut.entry_state_q[entry]) == state);
     return count;
   endfunction
 
@@ -1820,7 +1831,11 @@ module tb_sched;
             later++;
             check(slot_log[i].dispatched > writer.dispatched, $sformatf(
                   "reader staged at %0d after the writer (%0d) dispatched at %0d, after the writer (%0d)",
-                  slot_log[i].staged, writer.staged, slot_log[i].dispatched, writer.dispatched));
+                  slot_log[i].staged,
+                  writer.staged,
+                  slot_log[i].dispatched,
+                  writer.dispatched
+                  ));
           end
         end
       end
@@ -1828,9 +1843,12 @@ module tb_sched;
             "readers run before (%0d) and are staged after (%0d) the writer", earlier, later));
       check(writer.dispatched <= last_done + 64, $sformatf(
             "writer dispatched at %0d, within 64 cycles of the last earlier reader done at %0d",
-            writer.dispatched, last_done));
-      $display("writer staged at %0d, dispatched at %0d after %0d readers (last done at %0d), %0d readers after it",
-               writer.staged, writer.dispatched, earlier, last_done, later);
+            writer.dispatched,
+            last_done
+            ));
+      $display(
+          "writer staged at %0d, dispatched at %0d after %0d readers (last done at %0d), %0d readers after it",
+          writer.staged, writer.dispatched, earlier, last_done, later);
     end
     stream_slot = -1;
     min_run = 10;
@@ -1870,8 +1888,8 @@ module tb_sched;
       submit(13, OpEcdsaSign, CurveP256, 1'b1, 14, StatusOk, StatusKeyPolicy);
       repeat (600) @(negedge clk);
       // Entry states 2 and 3 are staged and dispatched
-      check(entries_in(3) == 1 && entries_in(2) == 2,
-            $sformatf("round %0d: one reader running, writer and reader staged", round));
+      check(entries_in(3) == 1 && entries_in(2) == 2, $sformatf(
+            "round %0d: one reader running, writer and reader staged", round));
       key_zeroize = '{all: 1'(round), slot: 5'd14};
       key_zeroize_valid = 1'b1;
 `ifndef IPK_SCHED_REAL_UNITS
@@ -1901,13 +1919,15 @@ module tb_sched;
       size_stall[0] = 1'b1;
       submit(2, OpEcdsaVerify, CurveP256);
       for (int wait_cycles = 0; wait_cycles < 2000 && dut.entry_state_q[0] != 3'd2; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       submit(8, OpEcdsaVerify, CurveP256);
       for (int wait_cycles = 0; wait_cycles < 2000 && dut.entry_state_q[2] != 3'd2; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       check(dut.entry_state_q[0] == 3'd2 && dut.entry_state_q[2] == 3'd2, $sformatf(
-            "jobs staged on cores 0 and 1 (entries %x, front state %0d)", dut.entry_state_q,
-            dut.u_front.state_q));
+            "jobs staged on cores 0 and 1 (entries %x, front state %0d)",
+            dut.entry_state_q,
+            dut.u_front.state_q
+            ));
       staged_at = cycle_count;
       dispatched_at = 0;
       for (int wait_cycles = 0; wait_cycles < 2000 && dispatched_at == 0; wait_cycles++) begin
@@ -1916,7 +1936,9 @@ module tb_sched;
       end
       check(dispatched_at != 0 && dispatched_at - staged_at < 10, $sformatf(
             "job for core 1 staged at %0d dispatched at %0d, core 0 refusing its size word",
-            staged_at, dispatched_at));
+            staged_at,
+            dispatched_at
+            ));
       check(dut.entry_state_q[0] == 3'd2, "job for the stalled core 0 still staged");
       size_stall[0] = 1'b0;
       stage_ready_percent = 70;
@@ -1930,13 +1952,13 @@ module tb_sched;
       stream_slot = 20;
       slot_log.delete();
       sweep_seen = 1'b0;
-      sweep_end = 0;
+      sweep_end  = 0;
 `ifdef IPK_SCHED_REAL_UNITS
       // Zeroize slot 3 in the cycle the dispatcher takes the writer, so that the key store is
       // sweeping when the reservation is asked for
       submit(12, OpKeyGen, CurveP256, 1'b0, 20);
       for (int wait_cycles = 0; wait_cycles < 2000 && !dut.u_dispatch.scan_reserve; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       key_zeroize = '{all: 1'b0, slot: 5'd3};
       key_zeroize_valid = 1'b1;
       @(negedge clk);
@@ -1946,11 +1968,14 @@ module tb_sched;
       // The key store model holds the reservation back as a sweep would
       reserve_stall = 1'b1;
       submit(12, OpKeyGen, CurveP256, 1'b0, 20);
-      for (int wait_cycles = 0; wait_cycles < 2000 && !(key_reserve_valid && !key_reserve.wipe);
-           wait_cycles++)
-        @(negedge clk);
-      check(key_reserve_valid && !key_reserve.wipe,
-            $sformatf("round %0d: writer asks for its reservation", round));
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 2000 && !(key_reserve_valid && !key_reserve.wipe);
+          wait_cycles++
+      )
+      @(negedge clk);
+      check(key_reserve_valid && !key_reserve.wipe, $sformatf(
+            "round %0d: writer asks for its reservation", round));
       key_sweep = 1'b1;
       for (int slot = 0; slot < NumSlots; slot++) begin
         if (round == 1 || slot == 20) clear_slot(slot);
@@ -1977,26 +2002,33 @@ module tb_sched;
       stream_slot = 20;
       slot_log.delete();
       sweep_seen = 1'b0;
-      sweep_end = 0;
+      sweep_end  = 0;
       // A key load of slot 9 that fails on its core leaves a wipe on the key port, and the key
       // store model holds it there
       submit(13, OpKeyLoad, CurveP256, 1'b0, 9, StatusScalarInvalid);
       for (int wait_cycles = 0; wait_cycles < 2000 && !key_meta[9].pending; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       reserve_stall = 1'b1;
-      for (int wait_cycles = 0; wait_cycles < 4000 && !(key_reserve_valid && key_reserve.wipe);
-           wait_cycles++)
-        @(negedge clk);
-      check(key_reserve_valid && key_reserve.wipe && key_reserve.slot == 5'd9,
-            $sformatf("round %0d: wipe of slot 9 waiting on the key port", round));
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 4000 && !(key_reserve_valid && key_reserve.wipe);
+          wait_cycles++
+      )
+      @(negedge clk);
+      check(key_reserve_valid && key_reserve.wipe && key_reserve.slot == 5'd9, $sformatf(
+            "round %0d: wipe of slot 9 waiting on the key port", round));
       submit(12, OpKeyGen, CurveP256, 1'b0, 20);
-      for (int wait_cycles = 0; wait_cycles < 2000 && dut.u_dispatch.rs_state_q != 2'd1;
-           wait_cycles++)
-        @(negedge clk);
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 2000 && dut.u_dispatch.rs_state_q != 2'd1;
+          wait_cycles++
+      )
+      @(negedge clk);
       repeat (3) @(negedge clk);
-      check(dut.u_dispatch.rs_state_q == 2'd1 && key_reserve_valid && key_reserve.wipe, $sformatf(
-            "round %0d: writer's reservation waiting behind the wipe when its slot is zeroized",
-            round));
+      check(
+          dut.u_dispatch.rs_state_q == 2'd1 && key_reserve_valid && key_reserve.wipe, $sformatf(
+          "round %0d: writer's reservation waiting behind the wipe when its slot is zeroized", round
+          ));
       key_zeroize = '{all: 1'(round), slot: 5'd20};
       key_zeroize_valid = 1'b1;
       for (int slot = 0; slot < NumSlots; slot++) begin
@@ -2006,8 +2038,9 @@ module tb_sched;
       key_zeroize_valid = 1'b0;
       key_sweep = 1'b1;
       repeat (300) @(negedge clk);
-      check(dut.entry_state_q[dut.u_dispatch.rs_entry_q] == 3'd2 && dut.u_dispatch.rs_state_q == 2'd1,
-            $sformatf("round %0d: writer still staged with its reservation open", round));
+      check(
+          dut.entry_state_q[dut.u_dispatch.rs_entry_q] == 3'd2 && dut.u_dispatch.rs_state_q == 2'd1,
+          $sformatf("round %0d: writer still staged with its reservation open", round));
       key_sweep = 1'b0;
       reserve_stall = 1'b0;
       check_writer_after_sweep("writer reservation behind a wipe", 20, round);
@@ -2025,9 +2058,13 @@ module tb_sched;
       repeat (400) @(negedge clk);
       submit(13, OpKeyGen, CurveP256, 1'b0, 20);
       submit(13, OpEcdsaSign, CurveP256, 1'b1, 20, StatusOk, StatusKeyPolicy);
-      for (int wait_cycles = 0; wait_cycles < 4000 && !(dut.u_front.state_q == 4'd10 &&
-           dut.u_front.job_q.ring == 4'd13 && dut.u_front.job_q.op == OpEcdsaSign); wait_cycles++)
-        @(negedge clk);
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 4000 && !(dut.u_front.state_q == 4'd10 &&
+           dut.u_front.job_q.ring == 4'd13 && dut.u_front.job_q.op == OpEcdsaSign);
+          wait_cycles++
+      )
+      @(negedge clk);
       check(dut.u_front.state_q == 4'd10 && dut.u_front.job_q.op == OpEcdsaSign,
             "reader of slot 20 being staged at the zeroize");
       key_zeroize = '{all: 1'b0, slot: 5'd20};
@@ -2092,19 +2129,23 @@ module tb_sched;
             "ABORTING and BUSY clear once the other aborted jobs are discarded");
       check(ring_state[6].cq_tail == 0 && queue_writes(6) == 1,
             "no record written after the failed one, and the queue tail stays");
-      check(int'(ring_state[6].head) == fetched && fetched > 1,
-            $sformatf("RING_HEAD stays at %0d after the abort and the error", fetched));
+      check(int'(ring_state[6].head) == fetched && fetched > 1, $sformatf(
+            "RING_HEAD stays at %0d after the abort and the error", fetched));
       check(irq_count[6] == 1, "one interrupt, for the ring error");
-      check(err_log.size() == 1 && err_log[0].ring_error && err_log[0].ring == 4'd6 &&
-              err_log[0].status == StatusBusError, "only the ring error captured");
+      check(
+          err_log.size() == 1 && err_log[0].ring_error && err_log[0].ring == 4'd6 &&
+              err_log[0].status == StatusBusError,
+          "only the ring error captured");
       expected.delete();
       write_error.delete();
       ring_reset[6] = 1'b1;
       @(negedge clk);
       ring_reset[6] = 1'b0;
       wait_idle(1000, "ring reset after the abort");
-      check(!ring_state[6].error && !ring_state[6].aborting && ring_state[6].head == 0 &&
-              ring_state[6].cq_tail == 0, "ring reset clears the error and the pointers");
+      check(
+          !ring_state[6].error && !ring_state[6].aborting && ring_state[6].head == 0 &&
+              ring_state[6].cq_tail == 0,
+          "ring reset clears the error and the pointers");
       max_run = 150;
       min_run = 10;
     end
@@ -2133,8 +2174,8 @@ module tb_sched;
       key_sweep = 1'b1;
 `endif
       repeat (2) @(negedge clk);
-      check(!key_meta[slot].valid && !key_meta[slot].pending,
-            $sformatf("round %0d: slot %0d empty", round, slot));
+      check(!key_meta[slot].valid && !key_meta[slot].pending, $sformatf(
+            "round %0d: slot %0d empty", round, slot));
       generation = key_meta[slot].generation;
       submit(8, OpKeyGen, CurveP256, 1'b0, slot, StatusOk, StatusOk, 0, 1'b0, 1'b0, round == 0);
       first = expected.size() - 1;
@@ -2142,7 +2183,7 @@ module tb_sched;
              round == 0);
       second = expected.size() - 1;
       for (int wait_cycles = 0; wait_cycles < 400 && entries_in(2) != 2; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       check(entries_in(2) == 2 && key_sweep, $sformatf(
             "round %0d: both writers staged while the sweep holds them", round));
 `ifndef IPK_SCHED_REAL_UNITS
@@ -2153,18 +2194,23 @@ module tb_sched;
       if (round == 0) begin
         logic [7:0] status[2];
         int rings[2];
-        rings[0] = 8;
-        rings[1] = other_ring;
+        rings[0]  = 8;
+        rings[1]  = other_ring;
         // check_records has matched each record to its job and kept its status
         status[0] = expected[first].seen ? expected[first].seen_status : 8'hff;
         status[1] = expected[second].seen ? expected[second].seen_status : 8'hff;
-        check((status[0] == StatusOk && status[1] == StatusKeyPolicy) ||
-                (status[0] == StatusKeyPolicy && status[1] == StatusOk), $sformatf(
-              "writers of contexts 2 and 3 end %02x and %02x, one OK and one KEY_POLICY",
-              status[0], status[1]));
-        check(key_meta[slot].valid && !key_meta[slot].pending &&
+        check(
+            (status[0] == StatusOk && status[1] == StatusKeyPolicy) ||
+                (status[0] == StatusKeyPolicy && status[1] == StatusOk),
+            $sformatf(
+            "writers of contexts 2 and 3 end %02x and %02x, one OK and one KEY_POLICY",
+            status[0],
+            status[1]
+            ));
+        check(
+            key_meta[slot].valid && !key_meta[slot].pending &&
                 key_meta[slot].owner == ring_cfg[status[0] == StatusOk ? rings[0] : rings[1]].context_id,
-              "slot holds the key of the writer that ended OK");
+            "slot holds the key of the writer that ended OK");
         check(key_meta[slot].generation == generation + key_generation_t'(2),
               "one reservation and one commit, the refused writer changes nothing");
       end else begin
@@ -2174,10 +2220,14 @@ module tb_sched;
               "round 1: both writers ran, each leaving the slot PENDING until its commit");
         if (slot_log.size() == 2 && pending_end.size() == 2) begin
           earlier = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[0] : slot_log[1];
-          later = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[1] : slot_log[0];
+          later   = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[1] : slot_log[0];
           check(later.staged < earlier.dispatched && later.dispatched > pending_end[0], $sformatf(
                 "second writer of context 2 staged at %0d and dispatched at %0d, after the first (dispatched at %0d) left the slot PENDING at %0d",
-                later.staged, later.dispatched, earlier.dispatched, pending_end[0]));
+                later.staged,
+                later.dispatched,
+                earlier.dispatched,
+                pending_end[0]
+                ));
         end
         check(key_meta[slot].valid && !key_meta[slot].pending && key_meta[slot].owner == 4'd2,
               "slot holds a key of context 2");
@@ -2192,7 +2242,7 @@ module tb_sched;
     begin
       int start;
       int count;
-      int order[$];
+      int order [$];
       count = 29;
       ring_cfg[10].enable = 1'b0;
       start = int'(ring_state[10].head);
@@ -2203,7 +2253,7 @@ module tb_sched;
         if (job % 2 != 0) submit(10, OpEcdsaVerify, CurveP256);
         else submit(10, OpNop, CurveLoaded);
       end
-      ring_cfg[10].tail = 12'(start);
+      ring_cfg[10].tail   = 12'(start);
       ring_cfg[10].enable = 1'b1;
       read_log.delete();
       repeat (200) @(negedge clk);

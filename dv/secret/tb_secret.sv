@@ -372,9 +372,9 @@ module tb_secret;
   task automatic run_call(input seq_routine_e routine, input bit secret, input loop_count_t bound,
                           input logic [CallFlagBits-1:0] flags, output longint cycles);
     call.routine = routine;
-    call.secret = secret;
-    call.bound = bound;
-    call.flags = flags;
+    call.secret  = secret;
+    call.bound   = bound;
+    call.flags   = flags;
     while (!call_ready) @(negedge clk);
     call_valid = 1'b1;
     @(negedge clk);
@@ -407,7 +407,8 @@ module tb_secret;
     for (int c = 0; c < (words_n + 3) / 4; c++) begin
       load_valid = 1'b1;
       load_chunk = ScalarChunkBits'(c);
-      for (int w = 0; w < ChunkWords; w++) load_mask[w*WordBits+:WordBits] = word_t'(sc_random_word());
+      for (int w = 0; w < ChunkWords; w++)
+      load_mask[w*WordBits+:WordBits] = word_t'(sc_random_word());
       load_data = k_value[c*ChunkBits+:ChunkBits] ^ load_mask;
       @(negedge clk);
     end
@@ -449,10 +450,10 @@ module tb_secret;
     write_operand(RegS0, 0);
     write_operand(RegS1, 2);
     idle_rows = 0;
-    run_call(binary ? RtLadderBinary : RtLadderPrime, 1'b1, loop_count_t'(slot_count),
-             {3'b000, a_minus_3}, ladder_cycles);
-    check(idle_rows == 0, $sformatf("%s: multiplier busy in every ladder cycle (%0d idle)", what,
-                                    idle_rows));
+    run_call(binary ? RtLadderBinary : RtLadderPrime, 1'b1, loop_count_t'(slot_count), {
+             3'b000, a_minus_3}, ladder_cycles);
+    check(idle_rows == 0, $sformatf(
+          "%s: multiplier busy in every ladder cycle (%0d idle)", what, idle_rows));
     read_register(RegS0, value);
     sc_operand(0, k_value);
     check(value == k_value, $sformatf("%s: s0 kept by the ladder", what));
@@ -474,7 +475,8 @@ module tb_secret;
     read_register(RegY1, y_value);
     check(sc_check_point(x_value, y_value) == 1, $sformatf("%s: k P against OpenSSL", what));
     read_register(RegZ1, value);
-    check(keep_words(value, curve_mode.words_p) == 768'd1, $sformatf("%s: z1 = 1 after the affine conversion", what));
+    check(keep_words(value, curve_mode.words_p) == 768'd1, $sformatf(
+          "%s: z1 = 1 after the affine conversion", what));
 
     run_call(RtSignR, 1'b0, '0, '0, cycles);
     read_register(RegX2, r_value);
@@ -485,13 +487,12 @@ module tb_secret;
     run_call(RtSignS, 1'b1, loop_count_t'((sc_bits(1) + 3) / 4), '0, sign_cycles);
     read_register(RegS0, s_value);
     // Only R = k G makes (r, s) a signature, so a case with another P checks the formula
-    check(sc_check_s(r_value, s_value) == (use_generator != 0 ? 3 : 1),
-          $sformatf("%s: s against k^-1 (e + r d) and OpenSSL's verification", what));
+    check(sc_check_s(r_value, s_value) == (use_generator != 0 ? 3 : 1), $sformatf(
+          "%s: s against k^-1 (e + r d) and OpenSSL's verification", what));
     read_register(RegS1, value);
     check(keep_words(value, curve_mode.words_n) == '0, $sformatf("%s: beta cleared", what));
     read_register(RegS3, value);
-    check(keep_words(value, curve_mode.words_n) == '0,
-          $sformatf("%s: beta d cleared", what));
+    check(keep_words(value, curve_mode.words_n) == '0, $sformatf("%s: beta d cleared", what));
   endtask
 
   initial begin
@@ -547,13 +548,21 @@ module tb_secret;
                   slot_counts[i]);
       end
       for (int i = 0; i < cases; i++) begin
-        check(slot_counts[i] == expected_slots[c],
-              $sformatf("%s: %0d ladder slots, the specification gives %0d", curves[c],
-                        slot_counts[i], expected_slots[c]));
-        check(ladder_cycles[i] == ladder_cycles[0] && sign_cycles[i] == sign_cycles[0],
-              $sformatf("%s: case %0d takes %0d ladder and %0d signing cycles, case 0 %0d and %0d",
-                        curves[c], i, ladder_cycles[i], sign_cycles[i], ladder_cycles[0],
-                        sign_cycles[0]));
+        check(slot_counts[i] == expected_slots[c], $sformatf(
+              "%s: %0d ladder slots, the specification gives %0d",
+              curves[c],
+              slot_counts[i],
+              expected_slots[c]
+              ));
+        check(ladder_cycles[i] == ladder_cycles[0] && sign_cycles[i] == sign_cycles[0], $sformatf(
+              "%s: case %0d takes %0d ladder and %0d signing cycles, case 0 %0d and %0d",
+              curves[c],
+              i,
+              ladder_cycles[i],
+              sign_cycles[i],
+              ladder_cycles[0],
+              sign_cycles[0]
+              ));
       end
       $display("%s: ladder %0d cycles for %0d slots, RtSignS %0d cycles", curves[c],
                ladder_cycles[0], slot_counts[0], sign_cycles[0]);

@@ -610,7 +610,7 @@ module tb_seq;
     call.bound = loop_count_t'(bound);
     call.flags = flags[CallFlagBits-1:0];
     @(negedge clk);
-    waited = 0;
+    waited   = 0;
     finished = 1'b0;
     while (!call_ready && waited < 10_000) begin
       @(negedge clk);
@@ -646,7 +646,7 @@ module tb_seq;
       write_register(r, value);
     end
     run_call(routine, secret, bound, flags, finished);
-    first_hash   = trace_hash;
+    first_hash = trace_hash;
     first_cycles = trace_cycles;
     routine = tb_next_call(bound);
     if (finished && routine >= 0) run_call(routine, secret, bound, flags, finished);
@@ -974,11 +974,19 @@ module tb_seq;
       cycles[run][1] = trace_cycles;
     end
     check(hashes[0][0] == hashes[1][0] && cycles[0][0] == cycles[1][0], $sformatf(
-          "ladder trace equal for %s and %s (%0d and %0d cycles)", kind, second_kind, cycles[0][0],
-          cycles[1][0]));
+          "ladder trace equal for %s and %s (%0d and %0d cycles)",
+          kind,
+          second_kind,
+          cycles[0][0],
+          cycles[1][0]
+          ));
     check(hashes[0][1] == hashes[1][1] && cycles[0][1] == cycles[1][1], $sformatf(
-          "y-recovery trace equal for %s and %s (%0d and %0d cycles)", kind, second_kind,
-          cycles[0][1], cycles[1][1]));
+          "y-recovery trace equal for %s and %s (%0d and %0d cycles)",
+          kind,
+          second_kind,
+          cycles[0][1],
+          cycles[1][1]
+          ));
   endtask
 
   // The same key and point with a fresh lambda: same x, new Z, same trace
@@ -1009,8 +1017,8 @@ module tb_seq;
     errors = tb_check();
     check(finished && errors == 0, $sformatf(
           "ladder on %s with a new lambda: same x, new Z", curve_name));
-    check(trace_hash == hash_first, $sformatf("ladder trace on %s equal for a new lambda",
-                                              curve_name));
+    check(trace_hash == hash_first, $sformatf(
+          "ladder trace on %s equal for a new lambda", curve_name));
   endtask
 
 `ifdef SEQ_SLOT

@@ -31,11 +31,11 @@ localparam int LoggedSlot = 10;
 always @(posedge clk) begin
   if (rst_n && busy && slot_count == LoggedSlot) begin
     $display("slot cycle %2d: %-6s %-22s %-16s %s", ladder_cycle - slot_start,
-             (dut.beat_go || (dut.can_act && dut.is_ctrl)) ? $sformatf("pc %0d", dut.pc_q - 1) : "",
-             (mul_req_valid && mul_req_ready) ? $sformatf("product r%0d issued", mul_req.dst) : "",
-             row_dummy ? "dummy row" : (!row_issue ? "no row" : $sformatf(
-             "context %0d %s%s", u_mul.pick, u_mul.cand_chain[u_mul.pick] ? "fold" : "mult",
-             u_mul.cand_lead[u_mul.pick] ? " lead" : "")),
+             (dut.beat_go || (dut.can_act && dut.is_ctrl)) ? $sformatf("pc %0d", dut.pc_q - 1)
+             : "", (mul_req_valid && mul_req_ready) ? $sformatf("product r%0d issued", mul_req.dst)
+             : "", row_dummy ? "dummy row" : (!row_issue ? "no row" : $sformatf
+             ("context %0d %s%s", u_mul.pick, u_mul.cand_chain[u_mul.pick] ? "fold" : "mult",
+              u_mul.cand_lead[u_mul.pick] ? " lead" : "")),
              (mul_rsp_valid && mul_rsp.last) ? $sformatf("product r%0d written", mul_rsp.dst) : "");
   end
 end
@@ -64,7 +64,7 @@ always @(posedge clk) begin
       if (ladder_cycle - slot_start > slot_longest) slot_longest = ladder_cycle - slot_start;
       if (ladder_cycle - slot_start < slot_shortest) slot_shortest = ladder_cycle - slot_start;
       slot_start = ladder_cycle;
-      slot_last  = ladder_cycle;
+      slot_last = ladder_cycle;
       loop_dummy_last = dummy_row_cycles;
       slot_count++;
     end
@@ -97,8 +97,8 @@ task automatic measure_slots(input string kind);
   $display("%s loop: %0d cycles, slots of %0d to %0d cycles, %0d before and %0d after it", kind,
            slot_last - slot_first, slot_shortest, slot_longest, slot_first,
            trace_cycles - slot_last);
-  $display("%s rows: %0d cycles without a row, %0d dummy rows (%0d in the loop), %0d real rows", kind,
-           idle_row_cycles, dummy_row_cycles, loop_dummy_last - loop_dummy_first,
+  $display("%s rows: %0d cycles without a row, %0d dummy rows (%0d in the loop), %0d real rows",
+           kind, idle_row_cycles, dummy_row_cycles, loop_dummy_last - loop_dummy_first,
            trace_cycles - idle_row_cycles - dummy_row_cycles);
 
   check(trace_cycles <= longint'(SlotCycles) * slots, $sformatf(

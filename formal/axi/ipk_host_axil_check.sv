@@ -5,16 +5,16 @@ module ipk_host_axil_check
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     awvalid_i,
-    input logic [  RegAddrBits-1:0] awaddr_i,
-    input logic                     wvalid_i,
-    input logic [  RegDataBits-1:0] wdata_i,
-    input logic [RegDataBits/8-1:0] wstrb_i,
-    input logic                     bready_i,
-    input logic                     arvalid_i,
-    input logic [  RegAddrBits-1:0] araddr_i,
-    input logic                     rready_i,
-    input host_reg_rsp_t            reg_rsp_i
+    input logic                              awvalid_i,
+    input logic          [  RegAddrBits-1:0] awaddr_i,
+    input logic                              wvalid_i,
+    input logic          [  RegDataBits-1:0] wdata_i,
+    input logic          [RegDataBits/8-1:0] wstrb_i,
+    input logic                              bready_i,
+    input logic                              arvalid_i,
+    input logic          [  RegAddrBits-1:0] araddr_i,
+    input logic                              rready_i,
+    input host_reg_rsp_t                     reg_rsp_i
 );
 
   logic awready;
@@ -61,10 +61,10 @@ module ipk_host_axil_check
   logic r_take;
 
   assign aw_take = awvalid_i && awready;
-  assign w_take = wvalid_i && wready;
-  assign b_take = bvalid && bready_i;
+  assign w_take  = wvalid_i && wready;
+  assign b_take  = bvalid && bready_i;
   assign ar_take = arvalid_i && arready;
-  assign r_take = rvalid && rready_i;
+  assign r_take  = rvalid && rready_i;
 
   // Requests taken and answered, and the payload each answer must carry
   logic [2:0] aw_count;
@@ -83,16 +83,16 @@ module ipk_host_axil_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_count <= '0;
-      w_count <= '0;
-      b_count <= '0;
+      w_count  <= '0;
+      b_count  <= '0;
       ar_count <= '0;
-      r_count <= '0;
+      r_count  <= '0;
     end else begin
       aw_count <= aw_count + 3'(aw_take);
-      w_count <= w_count + 3'(w_take);
-      b_count <= b_count + 3'(b_take);
+      w_count  <= w_count + 3'(w_take);
+      b_count  <= b_count + 3'(b_take);
       ar_count <= ar_count + 3'(ar_take);
-      r_count <= r_count + 3'(r_take);
+      r_count  <= r_count + 3'(r_take);
     end
   end
 
@@ -133,27 +133,27 @@ module ipk_host_axil_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_stall_q <= 1'b0;
-      w_stall_q <= 1'b0;
+      w_stall_q  <= 1'b0;
       ar_stall_q <= 1'b0;
-      b_stall_q <= 1'b0;
-      r_stall_q <= 1'b0;
+      b_stall_q  <= 1'b0;
+      r_stall_q  <= 1'b0;
     end else begin
       aw_stall_q <= awvalid_i && !awready;
-      w_stall_q <= wvalid_i && !wready;
+      w_stall_q  <= wvalid_i && !wready;
       ar_stall_q <= arvalid_i && !arready;
-      b_stall_q <= bvalid && !bready_i;
-      r_stall_q <= rvalid && !rready_i;
+      b_stall_q  <= bvalid && !bready_i;
+      r_stall_q  <= rvalid && !rready_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     awaddr_q <= awaddr_i;
-    wdata_q <= wdata_i;
-    wstrb_q <= wstrb_i;
+    wdata_q  <= wdata_i;
+    wstrb_q  <= wstrb_i;
     araddr_q <= araddr_i;
-    bresp_q <= bresp;
-    rresp_q <= rresp;
-    rdata_q <= rdata;
+    bresp_q  <= bresp;
+    rresp_q  <= rresp;
+    rdata_q  <= rdata;
   end
 
   // Start in reset

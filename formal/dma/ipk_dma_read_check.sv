@@ -6,9 +6,9 @@ module ipk_dma_read_check
     input logic rst_ni,
 
     input dma_window_t [1:0] windows_i,
-    input logic                                  rd_cmd_valid_i,
-    input dma_cmd_t                              rd_cmd_i,
-    input logic                                  rd_data_ready_i,
+    input logic              rd_cmd_valid_i,
+    input dma_cmd_t          rd_cmd_i,
+    input logic              rd_data_ready_i,
 
     input logic                   m_axi_arready,
     input logic                   m_axi_rvalid,
@@ -98,8 +98,8 @@ module ipk_dma_read_check
   logic out_take;
 
   assign cmd_take = rd_cmd_valid_i && rd_cmd_ready;
-  assign ar_take = m_axi_arvalid && m_axi_arready;
-  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign ar_take  = m_axi_arvalid && m_axi_arready;
+  assign r_take   = m_axi_rvalid && m_axi_rready;
   assign out_take = rd_data_valid && rd_data_ready_i;
 
   // Subordinate model, one burst record per ID
@@ -114,13 +114,13 @@ module ipk_dma_read_check
       outstanding <= '0;
       for (int id = 0; id < Slots; id++) begin
         id_length[id] <= '0;
-        id_beat[id] <= '0;
+        id_beat[id]   <= '0;
       end
     end else begin
       if (ar_take) begin
-        id_busy[m_axi_arid[2:0]] <= 1'b1;
+        id_busy[m_axi_arid[2:0]]   <= 1'b1;
         id_length[m_axi_arid[2:0]] <= m_axi_arlen[3:0];
-        id_beat[m_axi_arid[2:0]] <= '0;
+        id_beat[m_axi_arid[2:0]]   <= '0;
       end
       if (r_take) begin
         id_beat[m_axi_rid[2:0]] <= id_beat[m_axi_rid[2:0]] + 1'b1;
@@ -146,10 +146,10 @@ module ipk_dma_read_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_count <= '0;
+      cmd_count  <= '0;
       done_count <= '0;
-      in_flight <= '0;
-      out_beat <= '0;
+      in_flight  <= '0;
+      out_beat   <= '0;
       for (int tag = 0; tag < TagCount; tag++) begin
         cmd_words[tag] <= '0;
       end
@@ -189,13 +189,13 @@ module ipk_dma_read_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_stall_q <= 1'b0;
-      r_stall_q <= 1'b0;
+      ar_stall_q  <= 1'b0;
+      r_stall_q   <= 1'b0;
       cmd_stall_q <= 1'b0;
       out_stall_q <= 1'b0;
     end else begin
-      ar_stall_q <= m_axi_arvalid && !m_axi_arready;
-      r_stall_q <= m_axi_rvalid && !m_axi_rready;
+      ar_stall_q  <= m_axi_arvalid && !m_axi_arready;
+      r_stall_q   <= m_axi_rvalid && !m_axi_rready;
       cmd_stall_q <= rd_cmd_valid_i && !rd_cmd_ready;
       out_stall_q <= rd_data_valid && !rd_data_ready_i;
     end
@@ -263,7 +263,7 @@ module ipk_dma_read_check
     logic in_use;
     logic pending;
 
-    assign in_use = {1'b0, 3'(slot - u_dma.u_rd.head_ptr)} < u_dma.u_rd.used;
+    assign in_use  = {1'b0, 3'(slot - u_dma.u_rd.head_ptr)} < u_dma.u_rd.used;
     assign pending = m_axi_arvalid && m_axi_arid == AxiIdBits'(slot);
 
     assert property (@(posedge clk_i) !rst_ni || id_busy[slot] == (in_use && !u_dma.u_rd.slot_info[slot].bounds &&

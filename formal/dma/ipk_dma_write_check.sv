@@ -7,12 +7,12 @@ module ipk_dma_write_check
     input logic clk_i,
     input logic rst_ni,
 
-    input dma_window_t [1:0] windows_i,
-    input logic                                  wr_cmd_valid_i,
-    input dma_cmd_t                              wr_cmd_i,
-    input logic                                  wr_data_valid_i,
-    input dma_wr_data_t                          wr_data_i,
-    input logic                                  wr_rsp_ready_i,
+    input dma_window_t  [1:0] windows_i,
+    input logic               wr_cmd_valid_i,
+    input dma_cmd_t           wr_cmd_i,
+    input logic               wr_data_valid_i,
+    input dma_wr_data_t       wr_data_i,
+    input logic               wr_rsp_ready_i,
 
     input logic                 m_axi_awready,
     input logic                 m_axi_wready,
@@ -205,9 +205,9 @@ module ipk_dma_write_check
     if (!rst_ni) begin
       aw_count <= '0;
       aw_taken <= '0;
-      w_count <= '0;
-      b_count <= '0;
-      w_beat <= '0;
+      w_count  <= '0;
+      b_count  <= '0;
+      w_beat   <= '0;
       for (int burst = 0; burst < 16; burst++) begin
         aw_length[burst] <= '0;
       end

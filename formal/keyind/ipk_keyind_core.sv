@@ -116,18 +116,18 @@ module ipk_keyind_core
       control.key_usage = key_req.usage;
       control.key_generation = key_req.generation;
     end
-    control.rng_ready = rng_ready;
+    control.rng_ready  = rng_ready;
 
     // job controller
     control.ram_enable = u_core.u_proto.u_stage.ram_enable;
-    control.ram_write = u_core.u_proto.u_stage.ram_write;
-    control.ram_addr = u_core.u_proto.u_stage.ram_addr;
-    control.rom_curve = u_core.rom_curve;
-    control.rom_item = u_core.rom_item;
-    control.rom_word = u_core.rom_word;
-    control.cfg_valid = u_core.cfg_valid;
+    control.ram_write  = u_core.u_proto.u_stage.ram_write;
+    control.ram_addr   = u_core.u_proto.u_stage.ram_addr;
+    control.rom_curve  = u_core.rom_curve;
+    control.rom_item   = u_core.rom_item;
+    control.rom_word   = u_core.rom_word;
+    control.cfg_valid  = u_core.cfg_valid;
     if (u_core.cfg_valid) begin
-      control.cfg_sel = u_core.cfg.sel;
+      control.cfg_sel   = u_core.cfg.sel;
       control.cfg_index = u_core.cfg.index;
     end
     control.call_valid = u_core.call_valid;
@@ -142,17 +142,17 @@ module ipk_keyind_core
     end
     control.host_wr_valid = u_core.host_wr_valid;
     if (u_core.host_wr_valid) begin
-      control.host_wr_addr = u_core.host_wr.addr;
-      control.host_wr_chunk = u_core.host_wr.chunk;
+      control.host_wr_addr   = u_core.host_wr.addr;
+      control.host_wr_chunk  = u_core.host_wr.chunk;
       control.host_wr_enable = u_core.host_wr.word_enable;
     end
-    control.chk_clear = u_core.chk_clear;
+    control.chk_clear   = u_core.chk_clear;
     control.check_valid = u_core.check_valid;
     if (u_core.check_valid) begin
       control.check = u_core.check;
     end
     control.check_close = u_core.check_close;
-    control.fail_valid = u_core.fail_valid;
+    control.fail_valid  = u_core.fail_valid;
     if (u_core.fail_valid) begin
       control.fail_status = u_core.fail_status;
     end
@@ -191,19 +191,19 @@ module ipk_keyind_core
     control.rd1 = u_core.rf_rd_valid[1] ? u_core.rf_rd[1] : '0;
     control.wr0_valid = u_core.rf_wr_valid[0];
     if (u_core.rf_wr_valid[0]) begin
-      control.wr0_addr = u_core.rf_wr[0].addr;
-      control.wr0_chunk = u_core.rf_wr[0].chunk;
+      control.wr0_addr   = u_core.rf_wr[0].addr;
+      control.wr0_chunk  = u_core.rf_wr[0].chunk;
       control.wr0_enable = u_core.rf_wr[0].word_enable;
     end
     control.wr1_valid = u_core.rf_wr_valid[1];
     if (u_core.rf_wr_valid[1]) begin
-      control.wr1_addr = u_core.rf_wr[1].addr;
-      control.wr1_chunk = u_core.rf_wr[1].chunk;
+      control.wr1_addr   = u_core.rf_wr[1].addr;
+      control.wr1_chunk  = u_core.rf_wr[1].chunk;
       control.wr1_enable = u_core.rf_wr[1].word_enable;
     end
 
     // multiplier
-    control.mul_cfg_busy = u_core.mul_cfg_busy;
+    control.mul_cfg_busy  = u_core.mul_cfg_busy;
     control.mul_req_valid = u_core.mul_req_valid;
     control.mul_req_ready = u_core.mul_req_ready;
     if (u_core.mul_req_valid) begin
@@ -216,9 +216,9 @@ module ipk_keyind_core
     end
     control.mul_rsp_valid = u_core.mul_rsp_valid;
     if (u_core.mul_rsp_valid) begin
-      control.mul_rsp_dst = u_core.mul_rsp.dst;
+      control.mul_rsp_dst   = u_core.mul_rsp.dst;
       control.mul_rsp_chunk = u_core.mul_rsp.chunk;
-      control.mul_rsp_last = u_core.mul_rsp.last;
+      control.mul_rsp_last  = u_core.mul_rsp.last;
     end
     control.mul_secret = u_core.mul_secret;
     control.row_issue = row_issue;
@@ -238,9 +238,9 @@ module ipk_keyind_core
     end
     control.alu_rsp_valid = u_core.alu_rsp_valid;
     if (u_core.alu_rsp_valid) begin
-      control.alu_rsp_dst = u_core.alu_rsp.dst;
+      control.alu_rsp_dst   = u_core.alu_rsp.dst;
       control.alu_rsp_chunk = u_core.alu_rsp.chunk;
-      control.alu_rsp_last = u_core.alu_rsp.last;
+      control.alu_rsp_last  = u_core.alu_rsp.last;
     end
     control.flags_valid = u_core.flags_valid;
 

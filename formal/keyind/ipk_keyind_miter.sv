@@ -9,24 +9,24 @@ module ipk_keyind_miter
     input logic rst_ni,
 
     // Public
-    input logic                 stage_wr_valid_i,
-    input logic                 stage_wr_bank_i,
-    input stage_addr_t          stage_wr_addr_i,
-    input logic                 stage_rd_valid_i,
-    input stage_rd_req_t        stage_rd_i,
-    input logic                 dispatch_valid_i,
-    input dispatch_cmd_t        dispatch_i,
-    input logic                 kill_valid_i,
-    input dispatch_kill_t       kill_i,
-    input logic                 done_ready_i,
-    input logic                 release_valid_i,
-    input logic                 release_bank_i,
-    input logic                 key_req_ready_i,
-    input logic                 key_rsp_valid_i,
-    input logic                 key_denied_i,
-    input logic                 key_stale_i,
-    input logic                 rng_valid_i,
-    input logic                 entropy_fail_i,
+    input logic           stage_wr_valid_i,
+    input logic           stage_wr_bank_i,
+    input stage_addr_t    stage_wr_addr_i,
+    input logic           stage_rd_valid_i,
+    input stage_rd_req_t  stage_rd_i,
+    input logic           dispatch_valid_i,
+    input dispatch_cmd_t  dispatch_i,
+    input logic           kill_valid_i,
+    input dispatch_kill_t kill_i,
+    input logic           done_ready_i,
+    input logic           release_valid_i,
+    input logic           release_bank_i,
+    input logic           key_req_ready_i,
+    input logic           key_rsp_valid_i,
+    input logic           key_denied_i,
+    input logic           key_stale_i,
+    input logic           rng_valid_i,
+    input logic           entropy_fail_i,
 
     // Secret, one set a copy
     input word_t stage_data_a_i,
@@ -69,34 +69,34 @@ module ipk_keyind_miter
 
   for (genvar c = 0; c < 2; c++) begin : g_copy
     ipk_keyind_core u_core (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .stage_wr_valid_i (stage_wr_valid_i),
-        .stage_wr_i       (stage_wr[c]),
-        .stage_rd_valid_i (stage_rd_valid_i),
-        .stage_rd_i       (stage_rd_i),
-        .dispatch_valid_i (dispatch_valid_i),
-        .dispatch_i       (dispatch_i),
-        .kill_valid_i     (kill_valid_i),
-        .kill_i           (kill_i),
-        .done_ready_i     (done_ready_i),
-        .release_valid_i  (release_valid_i),
-        .release_bank_i   (release_bank_i),
-        .key_req_ready_i  (key_req_ready_i),
-        .key_rsp_valid_i  (key_rsp_valid_i),
-        .key_rsp_i        (key_rsp[c]),
-        .rng_valid_i      (rng_valid_i),
-        .rng_i            (rng[c]),
-        .entropy_fail_i   (entropy_fail_i),
-        .control_o        (control[c])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .stage_wr_valid_i(stage_wr_valid_i),
+        .stage_wr_i      (stage_wr[c]),
+        .stage_rd_valid_i(stage_rd_valid_i),
+        .stage_rd_i      (stage_rd_i),
+        .dispatch_valid_i(dispatch_valid_i),
+        .dispatch_i      (dispatch_i),
+        .kill_valid_i    (kill_valid_i),
+        .kill_i          (kill_i),
+        .done_ready_i    (done_ready_i),
+        .release_valid_i (release_valid_i),
+        .release_bank_i  (release_bank_i),
+        .key_req_ready_i (key_req_ready_i),
+        .key_rsp_valid_i (key_rsp_valid_i),
+        .key_rsp_i       (key_rsp[c]),
+        .rng_valid_i     (rng_valid_i),
+        .rng_i           (rng[c]),
+        .entropy_fail_i  (entropy_fail_i),
+        .control_o       (control[c])
     );
   end
 
   assign control_a_o = control[0];
   assign control_b_o = control[1];
 
-`define KEYIND_A g_copy[0].u_core.u_core
-`define KEYIND_B g_copy[1].u_core.u_core
+  `define KEYIND_A g_copy[0].u_core.u_core
+  `define KEYIND_B g_copy[1].u_core.u_core
 
 `ifdef FORMAL
   // Environment: every job is a secret operation on a loaded two-word curve
@@ -196,9 +196,9 @@ module ipk_keyind_miter
 
   // Inductive strengthening. Every control flop of copy a equals its twin in copy b, a payload
   // flop while its valid is set. Data flops are left out.
-`define KEYIND_TWIN(path) \
+  `define KEYIND_TWIN(path) \
   assert property (@(posedge clk_i) !rst_ni || `KEYIND_A.path == `KEYIND_B.path);
-`define KEYIND_TWIN_IF(valid, path) \
+  `define KEYIND_TWIN_IF(valid, path) \
   assert property (@(posedge clk_i) !rst_ni || !(valid) || `KEYIND_A.path == `KEYIND_B.path);
 
   // A running job past its job word is a secret operation, so its calls are secret. A job
@@ -438,9 +438,9 @@ module ipk_keyind_miter
   `KEYIND_TWIN_IF(carry_public, u_proto.u_scalar.shift_q)
   `KEYIND_TWIN_IF(carry_public, u_proto.u_scalar.carry_q)
 
-`undef KEYIND_TWIN_IF
-`undef KEYIND_TWIN
-`undef KEYIND_B
-`undef KEYIND_A
+  `undef KEYIND_TWIN_IF
+  `undef KEYIND_TWIN
+  `undef KEYIND_B
+  `undef KEYIND_A
 
 endmodule

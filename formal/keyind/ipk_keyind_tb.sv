@@ -101,10 +101,10 @@ module ipk_keyind_tb;
                             input word_t data_b);
     @(negedge clk);
     stage_wr_valid = 1'b1;
-    stage_wr_bank = bank;
-    stage_wr_addr = stage_addr_t'(address);
-    stage_data[0] = data_a;
-    stage_data[1] = data_b;
+    stage_wr_bank  = bank;
+    stage_wr_addr  = stage_addr_t'(address);
+    stage_data[0]  = data_a;
+    stage_data[1]  = data_b;
     #1;
     while (!control_a.stage_wr_ready) begin
       @(negedge clk);
@@ -129,8 +129,8 @@ module ipk_keyind_tb;
     size_word.digest_words = (op == OpEcdsaSign) ? word_count_t'(DigestBits / 64) : '0;
     stage_word(bank, int'(StageJobAddr), word_t'(job_word), word_t'(job_word));
     stage_word(bank, int'(StageSizeAddr), word_t'(size_word), word_t'(size_word));
-    stage_word(bank, int'(StageCurveAddr), word_t'({Words[3:0], Words[3:0], 8'h00}),
-               word_t'({Words[3:0], Words[3:0], 8'h00}));
+    stage_word(bank, int'(StageCurveAddr), word_t'({Words[3:0], Words[3:0], 8'h00}), word_t'({
+               Words[3:0], Words[3:0], 8'h00}));
     address = int'(StageCurveAddr) + 1;
     for (int sel = 0; sel < 6; sel++) begin
       for (int i = 0; i < Words; i++) begin
@@ -187,12 +187,12 @@ module ipk_keyind_tb;
         end
         stage_scalar(bank, address);
       end
-      default: ;
+      default:   ;
     endcase
 
     @(negedge clk);
     dispatch_valid = 1'b1;
-    dispatch.bank = bank;
+    dispatch.bank  = bank;
     #1;
     while (!control_a.dispatch_ready) begin
       @(negedge clk);
@@ -257,7 +257,7 @@ module ipk_keyind_tb;
     foreach (curves[c]) begin
       if (kt_curve(curves[c]) != Words) $fatal(1, "%s is not a two-word curve", curves[c]);
       foreach (ops[o]) begin
-        while (!control_a.bank_free[job % 2]) @(negedge clk);
+        while (!control_a.bank_free[job%2]) @(negedge clk);
         run_job(curves[c], ops[o], logic'(job % 2));
         job++;
       end

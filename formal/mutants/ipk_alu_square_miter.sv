@@ -2,14 +2,14 @@
 module ipk_alu_square_miter
   import ipk_pkg::*;
 (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic                               cfg_valid_i,
-    input cfg_wr_t                            cfg_i,
-    input logic                               req_valid_i,
-    input alu_req_t                           req_i,
-    input logic                               zeroize_i,
-    input logic [IpkCfg.max_words*WordBits-1:0] square_i
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     cfg_valid_i,
+    input cfg_wr_t                                  cfg_i,
+    input logic                                     req_valid_i,
+    input alu_req_t                                 req_i,
+    input logic                                     zeroize_i,
+    input logic     [IpkCfg.max_words*WordBits-1:0] square_i
 );
 
   typedef struct packed {

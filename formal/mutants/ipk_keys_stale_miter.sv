@@ -2,27 +2,27 @@
 module ipk_keys_stale_miter
   import ipk_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic         [  IpkCfg.num_cores-1:0] req_valid_i,
-    input key_req_t     [  IpkCfg.num_cores-1:0] req_i,
-    input logic                                 reserve_valid_i,
-    input key_reserve_t                         reserve_i,
-    input logic                                 zeroize_valid_i,
-    input key_zeroize_t                         zeroize_i,
-    input word_t                                ram_rdata_i
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic         [IpkCfg.num_cores-1:0] req_valid_i,
+    input key_req_t     [IpkCfg.num_cores-1:0] req_i,
+    input logic                                reserve_valid_i,
+    input key_reserve_t                        reserve_i,
+    input logic                                zeroize_valid_i,
+    input key_zeroize_t                        zeroize_i,
+    input word_t                               ram_rdata_i
 );
 
   typedef struct packed {
-    logic [IpkCfg.num_cores-1:0]                req_ready;
-    logic [IpkCfg.num_cores-1:0]                rsp_valid;
-    key_rsp_t [IpkCfg.num_cores-1:0]            rsp;
-    logic                                       reserve_ready;
-    logic                                       grant_valid;
-    logic                                       grant_denied;
-    key_generation_t                            grant_generation;
-    key_meta_t [IpkCfg.num_key_slots-1:0]       meta;
-    logic                                       sweep;
+    logic [IpkCfg.num_cores-1:0]          req_ready;
+    logic [IpkCfg.num_cores-1:0]          rsp_valid;
+    key_rsp_t [IpkCfg.num_cores-1:0]      rsp;
+    logic                                 reserve_ready;
+    logic                                 grant_valid;
+    logic                                 grant_denied;
+    key_generation_t                      grant_generation;
+    key_meta_t [IpkCfg.num_key_slots-1:0] meta;
+    logic                                 sweep;
   } observed_t;
 
   observed_t gold;

@@ -20,18 +20,18 @@ module ipk_proto_scalar_miter
     input logic        alu_cfg_busy_i,
 
     // Scalar register
-    input logic                         clear_i,
-    input logic                         load_valid_i,
-    input logic                         load_public_i,
-    input logic                         load_bank_i,
-    input logic                         load_cofactor_i,
+    input logic                              clear_i,
+    input logic                              load_valid_i,
+    input logic                              load_public_i,
+    input logic                              load_bank_i,
+    input logic                              load_cofactor_i,
     input logic        [ScalarChunkBits-1:0] load_chunk_i,
-    input chunk_t                       load_data_i,
-    input chunk_t                       load_mask_i,
-    input logic                         blind_start_i,
-    input logic                         rand_valid_i,
-    input rng_rsp_t                     rand_i,
-    input scalar_req_t                  scalar_req_i
+    input chunk_t                            load_data_i,
+    input chunk_t                            load_mask_i,
+    input logic                              blind_start_i,
+    input logic                              rand_valid_i,
+    input rng_rsp_t                          rand_i,
+    input scalar_req_t                       scalar_req_i
 );
 
   logic cfg_valid;

@@ -4,35 +4,35 @@
 module ipk_sched_dispatch_formal
   import ipk_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
+    input logic                       clk_i,
+    input logic                       rst_ni,
     // Job table environment
-    input logic                           stage_new_i,
-    input logic            [         1:0] stage_entry_i,
-    input logic            [         3:0] end_request_i,
-    input logic            [         3:0] done_i,
-    input logic            [         3:0] kill_request_i,
-    input logic            [         3:0] discard_request_i,
-    input logic            [         3:0] zeroize_i,
-    input logic            [         3:0] new_ring_i,
-    input logic            [         3:0] new_context_i,
-    input logic            [         3:0] new_uses_slot_i,
-    input logic            [         3:0] new_writer_i,
-    input logic            [         3:0] new_sign_i,
-    input logic            [         3:0] new_failed_i,
-    input logic            [3:0][     1:0] new_slot_i,
-    input logic            [3:0][     1:0] new_usage_i,
+    input logic                       stage_new_i,
+    input logic            [1:0]      stage_entry_i,
+    input logic            [3:0]      end_request_i,
+    input logic            [3:0]      done_i,
+    input logic            [3:0]      kill_request_i,
+    input logic            [3:0]      discard_request_i,
+    input logic            [3:0]      zeroize_i,
+    input logic            [3:0]      new_ring_i,
+    input logic            [3:0]      new_context_i,
+    input logic            [3:0]      new_uses_slot_i,
+    input logic            [3:0]      new_writer_i,
+    input logic            [3:0]      new_sign_i,
+    input logic            [3:0]      new_failed_i,
+    input logic            [3:0][1:0] new_slot_i,
+    input logic            [3:0][1:0] new_usage_i,
     // Key store and cores
-    input key_meta_t       [         3:0] meta_i,
-    input logic                           sweep_i,
-    input logic                           reserve_ready_i,
-    input logic                           grant_denied_i,
-    input key_generation_t                grant_generation_i,
-    input logic                           wipe_valid_i,
-    input logic            [         1:0] stage_wr_ready_i,
-    input logic            [         1:0] dispatch_ready_i,
-    input logic                           front_stage_valid_i,
-    input logic                           front_stage_core_i
+    input key_meta_t       [3:0]      meta_i,
+    input logic                       sweep_i,
+    input logic                       reserve_ready_i,
+    input logic                       grant_denied_i,
+    input key_generation_t            grant_generation_i,
+    input logic                       wipe_valid_i,
+    input logic            [1:0]      stage_wr_ready_i,
+    input logic            [1:0]      dispatch_ready_i,
+    input logic                       front_stage_valid_i,
+    input logic                       front_stage_core_i
 );
 
   localparam ipk_cfg_t Cfg = '{
@@ -288,7 +288,7 @@ module ipk_sched_dispatch_formal
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      int core;
+      int   core;
       logic writer;
       logic core_ready;
       logic writer_held;
@@ -334,8 +334,7 @@ module ipk_sched_dispatch_formal
                   held[2*core+32'(stage_wr[core].bank)]);
         end
         if (stage_wr_valid[core] && stage_wr[core].addr == StageSizeAddr) begin
-          assert (!(front_stage_valid_i && front_stage_ready &&
-                    front_stage_core_i == 1'(core)));
+          assert (!(front_stage_valid_i && front_stage_ready && front_stage_core_i == 1'(core)));
         end
       end
       if (reserve_valid && !reserve.wipe) begin

@@ -2,21 +2,21 @@
 module ipk_common
   import ipk_pkg::*;
 (
-    input  logic   clk_i,
-    input  logic   rst_ni,
-    input  logic   push_valid_i,
-    output logic   push_ready_o,
-    input  word_t  push_data_i,
-    output logic   pop_valid_o,
-    input  logic   pop_ready_i,
-    output word_t  pop_data_o,
-    input  logic   ram_enable_i,
-    input  logic   ram_write_i,
-    input  logic [7:0] ram_addr_i,
-    output word_t  ram_rdata_o,
-    input  logic   gate_enable_i,
-    output logic   gated_clk_o,
-    output logic   rst_no,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic push_valid_i,
+    output logic push_ready_o,
+    input word_t push_data_i,
+    output logic pop_valid_o,
+    input logic pop_ready_i,
+    output word_t pop_data_o,
+    input logic ram_enable_i,
+    input logic ram_write_i,
+    input logic [7:0] ram_addr_i,
+    output word_t ram_rdata_o,
+    input logic gate_enable_i,
+    output logic gated_clk_o,
+    output logic rst_no,
     output logic [2:0] count_o
 );
 

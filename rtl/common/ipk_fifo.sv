@@ -3,14 +3,14 @@ module ipk_fifo #(
     parameter type entry_t = logic [7:0],
     parameter int unsigned Depth = 4
 ) (
-    input  logic   clk_i,
-    input  logic   rst_ni,
-    input  logic   clear_i,
-    input  logic   push_valid_i,
-    output logic   push_ready_o,
-    input  entry_t push_data_i,
-    output logic   pop_valid_o,
-    input  logic   pop_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic push_valid_i,
+    output logic push_ready_o,
+    input entry_t push_data_i,
+    output logic pop_valid_o,
+    input logic pop_ready_i,
     output entry_t pop_data_o,
     output logic [$clog2(Depth+1)-1:0] count_o
 );
@@ -74,7 +74,9 @@ module ipk_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) count <= CountBits'(Depth))
   else $error("fifo count overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o && !pop_ready_i && !clear_i
-                   |=> pop_valid_o && $stable(pop_data_o))
+                   |=> pop_valid_o && $stable(
+      pop_data_o
+  ))
   else $error("fifo output changed while stalled");
 `endif
 

@@ -8,8 +8,8 @@ module ipk_ram_1p #(
     input  logic                     enable_i,
     input  logic                     write_i,
     input  logic [$clog2(Depth)-1:0] addr_i,
-    input  logic [Width-1:0]         wdata_i,
-    output logic [Width-1:0]         rdata_o
+    input  logic [        Width-1:0] wdata_i,
+    output logic [        Width-1:0] rdata_o
 );
 
 `ifdef IPK_ASIC

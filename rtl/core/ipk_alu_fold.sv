@@ -18,7 +18,7 @@ module ipk_alu_fold
 );
 
   logic [Bits-1:0] low_spread;
-  logic [Bits-1:0] terms     [4];
+  logic [Bits-1:0] terms      [4];
 
   always_comb begin
     low_spread = '0;
@@ -35,6 +35,6 @@ module ipk_alu_fold
 
   assign terms[0] = term_enable_i[0] ? Bits'(quotient_i) : '0;
 
-  assign value_o = (low_spread ^ terms[0] ^ terms[1] ^ terms[2] ^ terms[3]) & low_mask_i;
+  assign value_o  = (low_spread ^ terms[0] ^ terms[1] ^ terms[2] ^ terms[3]) & low_mask_i;
 
 endmodule

@@ -28,8 +28,8 @@ module ipk_alu_fold_narrow
   // when m is odd. Shifting it down by an odd amount moves it to the other
   // parity, and one step of the shift is lost when m is even and d odd.
   assign second_half = SecondHalfBits'((upper_i >> gap_i[DegreeBits-1:1]) >> (gap_i[0] & ~odd_m_i));
-  assign second_odd  = gap_i[0] ^ odd_m_i;
-  assign third_half  = ThirdHalfBits'(upper_i >> gap_i);
+  assign second_odd = gap_i[0] ^ odd_m_i;
+  assign third_half = ThirdHalfBits'(upper_i >> gap_i);
 
   always_comb begin
     second_o = '0;

@@ -34,14 +34,14 @@ module ipk_alu_squarer
   localparam int unsigned ThirdBits = Bits - 2 * MinGap - 1;
   localparam int unsigned TermShiftBits = $clog2(Bits - MinGap + 1);
 
-  logic                    odd_m;
-  logic [    HalfBits-1:0] upper;
-  logic [QuotientBits-1:0] first;
-  logic [  SecondBits-1:0] second   [1:3];
-  logic [   ThirdBits-1:0] third    [1:3];
-  logic [QuotientBits-1:0] quotient;
-  logic [    HalfBits-1:0] low;
-  logic [QuotientBits-1:0] stage_quotient;
+  logic                             odd_m;
+  logic [             HalfBits-1:0] upper;
+  logic [         QuotientBits-1:0] first;
+  logic [           SecondBits-1:0] second         [1:3];
+  logic [            ThirdBits-1:0] third          [1:3];
+  logic [         QuotientBits-1:0] quotient;
+  logic [             HalfBits-1:0] low;
+  logic [         QuotientBits-1:0] stage_quotient;
   logic [HalfBits+QuotientBits-1:0] stage;
 
   // First high part: the spread operand shifted down by m, which is the

@@ -79,9 +79,9 @@ module ipk_mul_acc
   // Row placement. The carry vector is zero in carry-less mode, so only
   // integer rows place it, at the offsets of the Montgomery and plain programs
   // (4 k for M rows and R(i, 0), 4 k - 1 for R(i, k)).
-  acc_t placed_sum;
+  acc_t  placed_sum;
   save_t placed_carry;
-  logic carryless;
+  logic  carryless;
 
   assign carryless = row_tag_i.info.carryless;
 
@@ -131,7 +131,7 @@ module ipk_mul_acc
     end
 
     base_high = row_tag_i.first ? '0 : sum[bank][AccBits-1:SaveBits];
-    next_sum = {base_high ^ placed_sum[AccBits-1:SaveBits], next_low};
+    next_sum  = {base_high ^ placed_sum[AccBits-1:SaveBits], next_low};
   end
 
   // Low word retire and digit resolve
@@ -195,8 +195,8 @@ module ipk_mul_acc
       logic bit_low;
       logic bit_high;
       bit_below = (k == 0) ? 1'b0 : inverse_i[2*k-1];
-      bit_low = inverse_i[2*k];
-      bit_high = inverse_i[2*k+1];
+      bit_low   = inverse_i[2*k];
+      bit_high  = inverse_i[2*k+1];
       if (carryless) begin
         booth_one[k] = bit_low;
         booth_two[k] = bit_high;
@@ -247,14 +247,14 @@ module ipk_mul_acc
   // through clock gates instead of hold multiplexers. The written values are
   // cleared once, ahead of both banks, so zeroize wins over any row in the
   // same cycle.
-  acc_t  written_sum;
+  acc_t written_sum;
   save_t written_carry;
   high_t written_high;
   word_t written_digit[DigitVectors];
-  logic  written_carryless;
+  logic written_carryless;
 
   always_comb begin
-    written_sum = next_sum;
+    written_sum   = next_sum;
     written_carry = next_carry;
     if (row_tag_i.shift) begin
       written_sum[SaveBits-1:0] = next_low >> WordBits;

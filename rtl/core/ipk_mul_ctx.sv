@@ -365,7 +365,7 @@ module ipk_mul_ctx
       if (load_valid_i && load_first_i) begin
         beats <= (ChunkIndexBits + 1)'(1);
         chunk <= '0;
-        lead <= load_req_i.lead;
+        lead  <= load_req_i.lead;
         if (load_product_i.prog == ProgFast) begin
           state <= StFastM;
           digit <= digit_index_t'(load_product_i.words) - 1'b1;

@@ -56,12 +56,12 @@ module ipk_mul_out
     groups_t group_carry;
     padded_t carry;
 
-    bit_generate = padded_t'(a) & padded_t'(b);
+    bit_generate  = padded_t'(a) & padded_t'(b);
     bit_propagate = padded_t'(a) ^ padded_t'(b);
 
     // Prefixes inside each group
     for (int unsigned g = 0; g < Groups; g++) begin
-      local_generate[g*GroupBits] = bit_generate[g*GroupBits];
+      local_generate[g*GroupBits]  = bit_generate[g*GroupBits];
       local_propagate[g*GroupBits] = bit_propagate[g*GroupBits];
       for (int unsigned j = 1; j < GroupBits; j++) begin
         local_generate[g*GroupBits+j] = bit_generate[g*GroupBits+j] |
@@ -69,15 +69,15 @@ module ipk_mul_out
         local_propagate[g*GroupBits+j] = bit_propagate[g*GroupBits+j] &
             local_propagate[g*GroupBits+j-1];
       end
-      group_generate[g] = local_generate[g*GroupBits+GroupBits-1];
+      group_generate[g]  = local_generate[g*GroupBits+GroupBits-1];
       group_propagate[g] = local_propagate[g*GroupBits+GroupBits-1];
     end
 
     // Carry out of every group, with the carry in joined at group 0
-    group_generate[0] = group_generate[0] | (group_propagate[0] & carry_in);
+    group_generate[0]  = group_generate[0] | (group_propagate[0] & carry_in);
     group_propagate[0] = 1'b0;
     for (int unsigned level = 0; level < GroupLevels; level++) begin
-      group_generate = group_generate | (group_propagate & (group_generate << (1 << level)));
+      group_generate  = group_generate | (group_propagate & (group_generate << (1 << level)));
       group_propagate = group_propagate & (group_propagate << (1 << level));
     end
     group_carry = {group_generate[Groups-2:0], carry_in};

@@ -125,7 +125,7 @@ module ipk_proto_copy
   assign power_above = cmd_q.compare && cmd_q.power &&
       (word_count_t'(cmd_q.degree >> 6) == cmd_q.words);
 
-  assign out_word  = shifted;
+  assign out_word = shifted;
   assign out_index = word_count_t'(pair - 1'b1);
 
   // The command, the slot counter and busy carry one parity bit, recomputed on every change.

@@ -57,20 +57,20 @@ module ipk_proto_path
     output logic     key_settled_o,
 
     // Accesses of the set-up, random fill and copy engines
-    input logic        setup_ram_valid_i,
-    input stage_addr_t setup_ram_addr_i,
-    input logic        setup_wr_valid_i,
-    input rf_wr_t      setup_wr_i,
-    input logic        random_ram_valid_i,
-    input stage_addr_t random_ram_addr_i,
-    input logic        random_wr_valid_i,
-    input rf_wr_t      random_wr_i,
-    input logic        copy_ram_valid_i,
-    input stage_addr_t copy_ram_addr_i,
-    input logic        copy_mask_read_i,
+    input logic         setup_ram_valid_i,
+    input stage_addr_t  setup_ram_addr_i,
+    input logic         setup_wr_valid_i,
+    input rf_wr_t       setup_wr_i,
+    input logic         random_ram_valid_i,
+    input stage_addr_t  random_ram_addr_i,
+    input logic         random_wr_valid_i,
+    input rf_wr_t       random_wr_i,
+    input logic         copy_ram_valid_i,
+    input stage_addr_t  copy_ram_addr_i,
+    input logic         copy_mask_read_i,
     input chunk_index_t copy_mask_chunk_i,
-    input logic        copy_wr_valid_i,
-    input rf_wr_t      copy_wr_i,
+    input logic         copy_wr_valid_i,
+    input rf_wr_t       copy_wr_i,
 
     // Staging RAM and register file
     output logic        core_ram_valid_o,
@@ -237,9 +237,9 @@ module ipk_proto_path
   word_t key_value_word;
   word_t key_mask_word;
   word_t key_lane;
-  logic key_mask_read;
-  logic key_unmasked;
-  logic key_mask_arrives_q;
+  logic  key_mask_read;
+  logic  key_unmasked;
+  logic  key_mask_arrives_q;
   logic  key_take;
   logic  key_last_word;
   logic  key_settled;

@@ -316,17 +316,22 @@ module ipk_proto_scalar
 
   // Combine cycle
   // k + B
-  assign sum_carry_out = domain_and(key_in, share_in, sum_cross_q) ^
-      domain_and(sum_carry_q, key_in ^ share_in, sum_carry_cross_q);
+  assign sum_carry_out = domain_and(
+      key_in, share_in, sum_cross_q
+  ) ^ domain_and(
+      sum_carry_q, key_in ^ share_in, sum_carry_cross_q
+  );
 
   // (k + B) + ~X + 1
   assign share_out = sum_in ^ {1'b0, invert_bit} ^ carry_share_q;
-  assign carry_out = domain_and(sum_in, carry_share_q, carry_cross_q) ^
-      ({2{invert_bit}} & (sum_in ^ carry_share_q));
+  assign carry_out = domain_and(
+      sum_in, carry_share_q, carry_cross_q
+  ) ^ ({2{invert_bit}} & (sum_in ^ carry_share_q));
 
   // k + ~n + 1 and the OR of k
-  assign borrow_out = domain_and(key_in, order_borrow_q, borrow_cross_q) ^
-      ({2{order_invert}} & (key_in ^ order_borrow_q));
+  assign borrow_out = domain_and(
+      key_in, order_borrow_q, borrow_cross_q
+  ) ^ ({2{order_invert}} & (key_in ^ order_borrow_q));
   assign nonzero_out = key_in ^ nonzero_q ^ domain_and(key_in, nonzero_q, nonzero_cross_q);
 
   always_comb begin

@@ -8,7 +8,7 @@
 module ipk_proto_setup
   import ipk_pkg::*;
 #(
-    parameter type cfg_t = ipk_pkg::cfg_wr_t,
+    parameter type cfg_t   = ipk_pkg::cfg_wr_t,
     parameter type rf_wr_t = ipk_pkg::rf_wr_t
 ) (
     input logic clk_i,

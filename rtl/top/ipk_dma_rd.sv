@@ -376,7 +376,7 @@ module ipk_dma_rd
   else $error("dma AR changed while stalled");
 
   // Bursts on the bus per ID, as the subordinate sees them
-  logic [Slots-1:0] id_busy;
+  logic [ Slots-1:0] id_busy;
   logic [SlotBits:0] id_outstanding;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -319,7 +319,11 @@ module ipk_dma_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && burst_i.bounds |=> !aw_new)
   else $error("dma AW for a bounds burst");
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept && !burst_i.bounds |=>
-                   aw_new && m_axi_awaddr == $past(burst_i.addr) && m_axi_awlen == 8'($past(burst_i.beats) - 1'b1))
+                   aw_new && m_axi_awaddr == $past(
+      burst_i.addr
+  ) && m_axi_awlen == 8'($past(
+      burst_i.beats
+  ) - 1'b1))
   else $error("dma AW does not match its burst");
 
   // Every W beat belongs to an address already presented, with AWLEN + 1 beats a burst

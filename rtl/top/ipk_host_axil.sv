@@ -176,16 +176,16 @@ module ipk_host_axil
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_count <= '0;
-      w_count <= '0;
-      b_count <= '0;
+      w_count  <= '0;
+      b_count  <= '0;
       ar_count <= '0;
-      r_count <= '0;
+      r_count  <= '0;
     end else begin
       aw_count <= aw_count + 3'(awvalid_i && awready_o);
-      w_count <= w_count + 3'(wvalid_i && wready_o);
-      b_count <= b_count + 3'(bvalid_o && bready_i);
+      w_count  <= w_count + 3'(wvalid_i && wready_o);
+      b_count  <= b_count + 3'(bvalid_o && bready_i);
       ar_count <= ar_count + 3'(arvalid_i && arready_o);
-      r_count <= r_count + 3'(rvalid_o && rready_i);
+      r_count  <= r_count + 3'(rvalid_o && rready_i);
     end
   end
 

@@ -382,7 +382,7 @@ module ipk_sched
   always_comb begin
     for (int entry = 0; entry < NumEntries; entry++) begin
       zeroize_hit[entry] = entry_job_q[entry].uses_slot && zeroize_slots[entry_job_q[entry].slot];
-      abort_hit[entry] = abort_event[entry_job_q[entry].ring];
+      abort_hit[entry]   = abort_event[entry_job_q[entry].ring];
       discard_hit[entry] = discard_event[entry_job_q[entry].ring];
     end
   end

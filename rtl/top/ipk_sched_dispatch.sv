@@ -370,7 +370,11 @@ module ipk_sched_dispatch
       size_word[core].digest_words = entry_job_i[entry].digest_words;
       if (pipe_state_q[core] == PipeSize) begin
         stage_wr_valid_o[core] = 1'b1;
-        stage_wr_o[core] = '{bank: pipe_bank_q[core], addr: StageSizeAddr, data: size_word[core]};
+        stage_wr_o[core] = '{
+            bank: pipe_bank_q[core],
+            addr: StageSizeAddr,
+            data: size_word[core]
+        };
       end else begin
         stage_wr_valid_o[core] = front_stage_valid_i && front_stage_core_i == CoreBits'(core);
         stage_wr_o[core] = front_stage_wr_i;
@@ -405,7 +409,7 @@ module ipk_sched_dispatch
     end
     if (rs_answer) begin
       key_fail_o[rs_entry_q] = key_fail_o[rs_entry_q] || key_grant_denied_i;
-      finish_o[rs_entry_q] = finish_o[rs_entry_q] || (!key_grant_denied_i && rs_failed);
+      finish_o[rs_entry_q]   = finish_o[rs_entry_q] || (!key_grant_denied_i && rs_failed);
       reserved_o[rs_entry_q] = !key_grant_denied_i;
     end
 
@@ -421,10 +425,14 @@ module ipk_sched_dispatch
   // of a job that will run is the one its core's pipe waits for
   for (genvar core = 0; core < NumCores; core++) begin : g_pipe_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_state_q[core] != PipeIdle |->
-                     entry_staged_i[entry_of(core, pipe_bank_q[core])])
+                     entry_staged_i[entry_of(
+        core, pipe_bank_q[core]
+    )])
     else $error("dispatch pipe holds an entry that is not staged");
     assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_state_q[core] == PipeReserve |->
-                     rs_state_q != RsIdle && rs_entry_q == entry_of(core, pipe_bank_q[core]))
+                     rs_state_q != RsIdle && rs_entry_q == entry_of(
+        core, pipe_bank_q[core]
+    ))
     else $error("dispatch pipe waits for a reservation it does not own");
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) rs_state_q != RsIdle |->
