@@ -170,10 +170,11 @@ A descriptor is 64 bytes, eight 64-bit words, at ``RING_BASE + 64 * index``.
    "2", "0", "KEY_IN_SLOT", "Sign and ECDH: the private key is in slot SLOT, not in the operand block"
    "2", "1", "USAGE_SIGN", "Key generation and key load: the key may sign"
    "2", "2", "USAGE_ECDH", "Key generation and key load: the key may be used for ECDH"
-   "2", "7:3", "", "Reserved, 0"
+   "2", "3", "COFACTORED", "EdDSA verification: use the cofactored equation"
+   "2", "7:4", "", "Reserved, 0"
    "3", "4:0", "SLOT", "Key slot, 0 to 31"
    "3", "7:5", "", "Reserved, 0"
-   "4 to 5", "15:0", "DIGEST_BITS", "Sign and verify: bit length of the digest, 1 to 576"
+   "4 to 5", "15:0", "DIGEST_BITS", "ECDSA sign and verify: bit length of the digest, 1 to 576"
    "6 to 7", "", "", "Reserved, 0"
    "8 to 11", "31:0", "TAG", "Returned unchanged in the completion record"
    "12 to 15", "", "", "Reserved, 0"
@@ -184,11 +185,15 @@ A descriptor is 64 bytes, eight 64-bit words, at ``RING_BASE + 64 * index``.
 
 A field that the operation does not use must be zero. This covers the reserved
 bits, the flags and SLOT where the operation has no use for them, DIGEST_BITS
-outside sign and verify, CURVE_ADDR for a ROM curve, OPERAND_ADDR for key
-generation and RESULT_ADDR for verification. A violation ends the job with
+outside ECDSA sign and verify, CURVE_ADDR for a ROM curve, OPERAND_ADDR for key
+generation and RESULT_ADDR for both verifications. A violation ends the job with
 BAD_DESCRIPTOR, as does an address with bits 2:0 not zero or a DIGEST_BITS
-outside 1 to 576 for sign and verify, or a KEY_GEN or KEY_LOAD with neither
-usage bit set. TAG is never checked. A NOP has every
+outside 1 to 576 for ECDSA sign and verify, or a KEY_GEN or KEY_LOAD with neither
+usage bit set. An operation that does not fit the form of its curve also ends
+with BAD_DESCRIPTOR: ECDSA_SIGN and ECDSA_VERIFY on a twisted Edwards curve,
+and EDDSA_VERIFY on a short-Weierstrass curve. For a ROM curve this is decided
+with the other descriptor fields, and for a loaded curve when its header is
+checked (see the check order under `Status codes`_). TAG is never checked. A NOP has every
 field but OPCODE and TAG zero, and it ends with OK and writes only its
 completion record.
 
@@ -226,8 +231,11 @@ Operations
    "0x04", "KEY_GEN", "yes", "none", "Qx, Qy"
    "0x05", "KEY_LOAD", "yes", "d", "Qx, Qy of d G"
    "0x06", "POINT_MUL", "yes", "Px, Py, k", "x, y of k P"
+   "0x07", "EDDSA_VERIFY", "no", "k, S, Rx, Ry, Ax, Ay", "none"
 
-Every other code ends with BAD_DESCRIPTOR. A private scalar always comes last in
+Every other code ends with BAD_DESCRIPTOR. On a twisted Edwards curve (see
+`Edwards curves`_) ECDH, KEY_GEN and KEY_LOAD clear the cofactor, and ECDH
+returns y instead of x. A private scalar always comes last in
 its operand block. The blocks are packed with no gaps, with the word counts of
 the next table. wd is ceil(DIGEST_BITS / 64).
 
@@ -241,6 +249,7 @@ the next table. wd is ceil(DIGEST_BITS / 64).
    "KEY_GEN", "none", "Qx [0, wp), Qy [wp, 2 wp)"
    "KEY_LOAD", "d [0, wn)", "Qx [0, wp), Qy [wp, 2 wp)"
    "POINT_MUL", "Px [0, wp), Py [wp, 2 wp), k [2 wp, 2 wp + wn)", "x [0, wp), y [wp, 2 wp)"
+   "EDDSA_VERIFY", "k [0, wn), S [wn, 2 wn), Rx [2 wn, 2 wn + wp), Ry [2 wn + wp, 2 wn + 2 wp), Ax [2 wn + 2 wp, 2 wn + 3 wp), Ay [2 wn + 3 wp, 2 wn + 4 wp)", "none"
 
 The digest is the hash output read as one big-endian integer D of DIGEST_BITS
 bits (for SHA-256, DIGEST_BITS is 256) and stored like any other integer, in wd
@@ -249,13 +258,13 @@ takes the leftmost bitlen(n) bits as ECDSA does, e = D >> (DIGEST_BITS -
 bitlen(n)) when DIGEST_BITS is larger than bitlen(n), and e = D otherwise.
 
 A verification has no result block. Its status, OK or SIG_INVALID, is the
-answer.
+answer. On an Edwards curve the result block of ECDH is y [0, wp).
 
 Points and scalars
 ~~~~~~~~~~~~~~~~~~
 
-Points are given and returned in affine coordinates. No operand encodes the
-point at infinity. On a prime curve the all-zero point is never on the curve,
+Points are given and returned in affine coordinates. On a short-Weierstrass
+curve no operand encodes the point at infinity. On a prime curve the all-zero point is never on the curve,
 because every accepted curve has b nonzero. On a binary curve a point with
 x = 0 is rejected with POINT_INVALID, because the only such point has order two.
 A returned point is never at infinity, and every returned point lies on the
@@ -272,6 +281,38 @@ A secret scalar (d or k) is accepted in [1, n - 1]. 0 and every value from n
 up give SCALAR_INVALID. Signature values r and s outside [1, n - 1] make a
 verification end with SIG_INVALID.
 
+Edwards curves
+~~~~~~~~~~~~~~
+
+A twisted Edwards curve a x^2 + y^2 = 1 + d x^2 y^2 over GF(p) has its identity
+at the affine point (0, 1), which is an ordinary point of the curve. An input
+point is accepted when both coordinates are below p and the point satisfies the
+curve equation, and the identity is accepted like any other point. A result at
+the identity is treated like a result at infinity on the other forms: it ends
+a point multiplication or an ECDH with POINT_INVALID, and it is never returned.
+
+KEY_GEN, KEY_LOAD and ECDH on an Edwards curve clear the cofactor. They first
+multiply their public input point (G, or the peer's Q) by h and then by the
+private scalar d, so the public key is h d G and the shared secret is the y of
+h d Q. An ECDH whose h Q is the identity ends with POINT_INVALID before the
+private scalar is used, so a peer of small order learns nothing about d. A
+scalar s of RFC 7748 or RFC 8032 is clamped to a multiple of h, and software
+loads d = s / h (reduced mod n when it is not below n) to get the same public
+key and shared secret. On edwards25519 the Montgomery u of X25519 is
+(1 + y) / (1 - y) mod p for the returned y. POINT_MUL computes the plain k P.
+
+EDDSA_VERIFY checks an EdDSA signature (R, S) on the public key A. Software
+hashes R, A and the message as RFC 8032 gives for the curve, reduces the hash
+mod n and passes it as k. Every value of the job is public. S and k must lie in
+[0, n - 1], A must be in range and on the curve (POINT_INVALID otherwise), and
+R in range and on the curve (SIG_INVALID otherwise). The engine then computes
+P = S G - k A. With COFACTORED clear the signature is valid when P = R, as
+OpenSSL checks Ed25519. With COFACTORED set it is valid when h (P - R) is the
+identity, as OpenSSL's Ed448 check behaves on points with a torsion component.
+A failed equation gives SIG_INVALID. EDDSA_VERIFY has DIGEST_BITS 0. EdDSA
+signing is not provided, because its nonce is a hash of a secret prefix and the
+message.
+
 Curves
 ------
 
@@ -284,6 +325,12 @@ Curves
    "0x02", "P-224", "secp224r1", "4", "4", "1"
    "0x03", "B-233", "sect233r1", "4", "4", "2"
    "0x04", "B-283", "sect283r1", "5", "5", "2"
+   "0x05", "ED25519", "none (edwards25519)", "4", "4", "8"
+
+OpenSSL has no curve group for edwards25519. Its parameters are those of RFC
+8032, section 5.1: p = 2^255 - 19, a = -1, d = -121665 / 121666 mod p, the
+base point with y = 4 / 5 mod p and x even, n = 2^252 +
+27742317777372353535851937790883648493 and h = 8.
 
 Every other ID ends with BAD_DESCRIPTOR. A job on a loaded curve reads the
 table at CURVE_ADDR every time. Nothing of one job's curve carries over to the
@@ -299,7 +346,7 @@ its own word count.
    :header: "Bits", "Field", "Meaning"
    :widths: 10, 12, 60
 
-   "3:0", "FIELD", "0 prime, 1 binary"
+   "3:0", "FIELD", "0 prime, 1 binary, 2 twisted Edwards over GF(p)"
    "4", "PENTA", "Binary: 1 for a pentanomial, 0 for a trinomial"
    "7:5", "", "Reserved, 0"
    "11:8", "WP", "Field word count wp"
@@ -311,7 +358,8 @@ its own word count.
 
 A trinomial is x^m + x^K3 + 1 with K1 and K2 zero. A pentanomial is
 x^m + x^K3 + x^K2 + x^K1 + 1. For a prime curve PENTA, M, K1, K2 and K3 are
-zero.
+zero, and so they are for an Edwards curve. An Edwards table has the layout of
+a prime table, with d in place of b.
 
 .. csv-table:: Curve table body, in words after the header
    :header: "Field", "Prime curve", "Binary curve"
@@ -331,7 +379,7 @@ The largest table, a nine-word prime curve, is 56 words.
 A table is accepted when every rule below holds. Otherwise the job ends with
 CURVE_INVALID.
 
-* FIELD is 0 or 1 and the reserved bits are zero.
+* FIELD is 0, 1 or 2 and the reserved bits are zero.
 * Prime: p is odd, bitlen(p) is 128 to 576, and wp = ceil(bitlen(p) / 64).
   a, b, Gx and Gy are below p, and b is not 0.
 * Binary: m is 128 to 576 and wp = ceil(m / 64). A trinomial has m > K3 >= 1.
@@ -340,6 +388,11 @@ CURVE_INVALID.
   because carry-less Montgomery mode holds f in wp words.
 * n is odd and wn = ceil(bitlen(n) / 64), with wn from 2 to 9.
 * h is nonzero. It is one word by construction.
+* Edwards: every prime rule, with d in place of b. In addition a is not 0 and
+  a is not d, a is a square mod p (a^((p - 1) / 2) = 1) and d is not
+  (d^((p - 1) / 2) = p - 1). These two conditions make the unified addition
+  complete. The core checks them by Euler's criterion during set-up. The ROM
+  curve is not checked again.
 
 The engine does not check that p, n or the polynomial is prime or irreducible,
 that G lies on the curve or that n is its order. A table that breaks these gives
@@ -367,7 +420,7 @@ Status codes
    "0x04", "BOUNDS", "A range or address outside the context window", "completion"
    "0x05", "BUS_ERROR", "SLVERR or DECERR on a read or a result write", "completion"
    "0x06", "KEY_POLICY", "Slot empty, foreign owner, wrong usage or curve, loaded curve, slot changed during use", "completion"
-   "0x07", "POINT_INVALID", "Input point out of range, off the curve or binary x = 0, result at infinity", "completion"
+   "0x07", "POINT_INVALID", "Input point out of range, off the curve or binary x = 0, result at infinity or the Edwards identity, h Q at the identity", "completion"
    "0x08", "SCALAR_INVALID", "Secret scalar 0 or at least n", "completion"
    "0x09", "ENTROPY_FAIL", "Entropy failure during a secret job", "completion"
    "0x0a", "FAULT", "Parity, counter or result-check failure", "completion"
@@ -392,7 +445,8 @@ dispatched to a core.
 #. Loaded curve header: BOUNDS if the header word lies outside the window,
    BUS_ERROR if its read fails, CURVE_INVALID if the header alone breaks a rule
    (FIELD, PENTA, the reserved bits, WP and WN from 2 to 9, and for a binary
-   curve M, K1, K2, K3 and wp = ceil(m / 64)).
+   curve M, K1, K2, K3 and wp = ceil(m / 64)), then BAD_DESCRIPTOR if the
+   operation does not fit the curve form.
 #. Ranges, in this order: curve table, operand block, result block. BOUNDS.
 #. At dispatch, after any wait for the slot: slot policy, KEY_POLICY
    (`Key slots`_).
@@ -417,6 +471,10 @@ accept any of them.
    "KEY_GEN", "none"
    "KEY_LOAD", "d in range SCALAR_INVALID"
    "POINT_MUL", "P range and curve POINT_INVALID, k in range SCALAR_INVALID, k P at infinity POINT_INVALID"
+   "ECDH, Edwards", "Q range and curve POINT_INVALID, h Q at the identity POINT_INVALID, d in range (memory key) SCALAR_INVALID, h d Q at the identity POINT_INVALID"
+   "KEY_LOAD, Edwards", "d in range SCALAR_INVALID"
+   "POINT_MUL, Edwards", "P range and curve POINT_INVALID, k in range SCALAR_INVALID, k P at the identity POINT_INVALID"
+   "EDDSA_VERIFY", "A range and curve POINT_INVALID, S and k in [0, n - 1] SIG_INVALID, R range and curve SIG_INVALID, result on curve FAULT, equation SIG_INVALID"
 
 A product at infinity in ECDH or a point multiplication arises only when the
 input point has small order, so it is reported as POINT_INVALID.
@@ -862,8 +920,10 @@ starts:
   curve). The ladder runs on k + t h n for bitlen(h n) + 64 rw slots, whatever
   the value of k.
 * A nonzero field element lambda for random projective coordinates. The ladder
-  starts from (lambda x : lambda y : lambda) on prime curves and from
-  (lambda x : lambda) on binary curves.
+  starts from (lambda x : lambda y : lambda) on prime curves, from
+  (lambda x : lambda) on binary curves and from (lambda X Z : lambda Y Z :
+  lambda Z^2 : lambda X Y) in extended coordinates on Edwards curves, where
+  (X : Y : Z) is its input point (h Q after the cofactor is cleared).
 * A seed for the pseudo-random operands that keep the multiplier busy where
   the schedule has no real product.
 * A mask of wn words that k carries in two shares from where the core gets it
@@ -892,6 +952,7 @@ bits is blinded. The ladder lengths for the ROM curves are:
    "P-224", "224", "3", "416"
    "B-233", "234", "3", "426"
    "B-283", "283", "4", "539"
+   "ED25519", "256", "3", "448"
 
 The signing nonce k and a key generation's d are drawn by rejection sampling.
 A candidate is wn words of entropy with the bits at and above bitlen(n)

@@ -157,6 +157,7 @@
 #define IPK_OP_KEY_GEN             0x04u
 #define IPK_OP_KEY_LOAD            0x05u
 #define IPK_OP_POINT_MUL           0x06u
+#define IPK_OP_EDDSA_VERIFY        0x07u
 
 /* Curve IDs */
 #define IPK_CURVE_LOADED           0x00u
@@ -164,6 +165,7 @@
 #define IPK_CURVE_P224             0x02u
 #define IPK_CURVE_B233             0x03u
 #define IPK_CURVE_B283             0x04u
+#define IPK_CURVE_ED25519          0x05u
 
 /* Completion status */
 #define IPK_STATUS_OK              0x00u
@@ -194,6 +196,7 @@
 #define IPK_DESC_FLAG_KEY_IN_SLOT  0x01u
 #define IPK_DESC_FLAG_USAGE_SIGN   0x02u
 #define IPK_DESC_FLAG_USAGE_ECDH   0x04u
+#define IPK_DESC_FLAG_COFACTORED   0x08u
 #define IPK_DESC_SLOT_MASK         0x1fu
 #define IPK_DESC_DIGEST_BITS_MAX   576u
 #define IPK_DESC_ADDR_MASK         0x000000ffffffffffull
@@ -249,10 +252,12 @@ typedef struct __attribute__((packed)) {
 #define IPK_CURVE_K3_MASK          0xfff0000000000000ull
 #define IPK_FIELD_PRIME            0u
 #define IPK_FIELD_BINARY           1u
+#define IPK_FIELD_EDWARDS          2u
 
 /* Curve table length in words */
 #define IPK_CURVE_TABLE_WORDS_PRIME(wp, wn)   (2u + 5u * (wp) + (wn))
 #define IPK_CURVE_TABLE_WORDS_BINARY(wp, wn)  (2u + 4u * (wp) + (wn))
+#define IPK_CURVE_TABLE_WORDS_EDWARDS(wp, wn) (2u + 5u * (wp) + (wn))
 
 /* Operand and result block lengths in words, wd = ceil(digest_bits / 64) */
 #define IPK_DIGEST_WORDS(bits)               (((bits) + 63u) / 64u)
@@ -264,5 +269,6 @@ typedef struct __attribute__((packed)) {
 #define IPK_KEY_LOAD_OPERAND_WORDS(wn)       (wn)
 #define IPK_POINT_RESULT_WORDS(wp)           (2u * (wp))
 #define IPK_POINT_MUL_OPERAND_WORDS(wp, wn)  (2u * (wp) + (wn))
+#define IPK_EDDSA_VERIFY_OPERAND_WORDS(wp, wn) (2u * (wn) + 4u * (wp))
 
 #endif

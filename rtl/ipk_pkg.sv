@@ -74,7 +74,8 @@ package ipk_pkg;
     OpEcdh        = 8'h03,
     OpKeyGen      = 8'h04,
     OpKeyLoad     = 8'h05,
-    OpPointMul    = 8'h06
+    OpPointMul    = 8'h06,
+    OpEddsaVerify = 8'h07
   } job_op_e;
 
   // Completion status
@@ -96,10 +97,11 @@ package ipk_pkg;
   // Curve selection, as coded in the descriptor
   typedef enum logic [7:0] {
     CurveLoaded = 8'h00,
-    CurveP256   = 8'h01,
-    CurveP224   = 8'h02,
-    CurveB233   = 8'h03,
-    CurveB283   = 8'h04
+    CurveP256 = 8'h01,
+    CurveP224 = 8'h02,
+    CurveB233 = 8'h03,
+    CurveB283 = 8'h04,
+    CurveEd25519 = 8'h05
   } curve_id_e;
 
   // Field arithmetic mode of a core, chosen at curve set-up.
@@ -361,12 +363,20 @@ package ipk_pkg;
     RtLadderBinary  = 6'd16,
     RtYRecovery     = 6'd17,
     RtOnCurveB      = 6'd18,
+    RtOnCurveE      = 6'd19,
+    RtLadderEdwards = 6'd20,
+    RtPointAddE     = 6'd21,
+    RtPointDblE     = 6'd22,
+    RtJointMulE     = 6'd23,
+    RtCompareE      = 6'd24,
     RtSignR         = 6'd25,
     RtSignS         = 6'd26,
     RtAffineP       = 6'd27,
     RtJointPrepB    = 6'd32,
     RtJointMulB     = 6'd33,
     RtCompareXB     = 6'd34,
+    RtIdentityE     = 6'd35,
+    RtEulerE        = 6'd36,
     RtCompareXA     = 6'd48,
     RtSelfTest      = 6'd63
   } seq_routine_e;

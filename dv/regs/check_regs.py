@@ -265,8 +265,9 @@ match = re.search(r"(\d+) to (\d+)", text)
 check(match is not None and [const("RING_SIZE_MIN"), const("RING_SIZE_MAX")] == [int(group) for group in match.groups()],
       "RING_CFG.SIZE range")
 
-match = re.search(r'"(\d) prime, (\d) binary"', interface_text)
-check(match is not None and [const("FIELD_PRIME"), const("FIELD_BINARY")] == [int(group) for group in match.groups()],
+match = re.search(r'"(\d) prime, (\d) binary, (\d) twisted Edwards over GF\(p\)"', interface_text)
+check(match is not None and [const("FIELD_PRIME"), const("FIELD_BINARY"), const("FIELD_EDWARDS")]
+      == [int(group) for group in match.groups()],
       "curve header FIELD codes")
 
 check(const("MAX_WORDS") == 9 and re.search(r'"LOADED", "table in memory", "2 to 9", "2 to 9"', interface_text) is not None,
@@ -285,7 +286,8 @@ check(address_bits != [] and const("DESC_ADDR_MASK") == bits_mask(address_bits[0
 length = [row for row in interface.get("Curve table body, in words after the header", [])[1:] if row[0] == "Length"]
 check(length != [], "curve table length row")
 if length:
-    for column, kind in ((1, "prime"), (2, "binary")):
+    # An Edwards table has the layout of a prime table
+    for column, kind in ((1, "prime"), (2, "binary"), (1, "edwards")):
         terms = re.fullmatch(r"(\d+) \+ (\d+) wp \+ wn", length[0][column])
         check(terms is not None, "%s table length formula" % kind)
         if terms:
@@ -295,7 +297,7 @@ if length:
                 if name == kind and words != int(terms.group(1)) + int(terms.group(2)) * wp + wn:
                     wrong.append((wp, wn))
             check(not wrong, "%s table length%s" % (kind, ", first wrong at wp, wn %s" % (wrong[:1],) if wrong else ""))
-check(len(table_words) == 2 * 64, "table lengths in the header dump")
+check(len(table_words) == 3 * 64, "table lengths in the header dump")
 
 # Base macros against the bases the text states, and one interrupt bit a ring
 for name, kind in (("KEY_META_BASE", "meta"), ("RING_BASE", "ring"), ("CTX_BASE", "ctx")):

@@ -121,11 +121,13 @@ int main(void) {
   CODE("op", "KEY_GEN", IPK_OP_KEY_GEN);
   CODE("op", "KEY_LOAD", IPK_OP_KEY_LOAD);
   CODE("op", "POINT_MUL", IPK_OP_POINT_MUL);
+  CODE("op", "EDDSA_VERIFY", IPK_OP_EDDSA_VERIFY);
   CODE("curve", "LOADED", IPK_CURVE_LOADED);
   CODE("curve", "P-256", IPK_CURVE_P256);
   CODE("curve", "P-224", IPK_CURVE_P224);
   CODE("curve", "B-233", IPK_CURVE_B233);
   CODE("curve", "B-283", IPK_CURVE_B283);
+  CODE("curve", "ED25519", IPK_CURVE_ED25519);
   CODE("status", "OK", IPK_STATUS_OK);
   CODE("status", "SIG_INVALID", IPK_STATUS_SIG_INVALID);
   CODE("status", "BAD_DESCRIPTOR", IPK_STATUS_BAD_DESCRIPTOR);
@@ -167,6 +169,7 @@ int main(void) {
   FIELD(DESC_FLAGS, KEY_IN_SLOT, IPK_DESC_FLAG_KEY_IN_SLOT);
   FIELD(DESC_FLAGS, USAGE_SIGN, IPK_DESC_FLAG_USAGE_SIGN);
   FIELD(DESC_FLAGS, USAGE_ECDH, IPK_DESC_FLAG_USAGE_ECDH);
+  FIELD(DESC_FLAGS, COFACTORED, IPK_DESC_FLAG_COFACTORED);
   FIELD(CPL_BYTE7, PHASE, IPK_CPL_PHASE);
   FIELD(CURVE_HEADER, FIELD, IPK_CURVE_FIELD_MASK);
   FIELD(CURVE_HEADER, PENTA, IPK_CURVE_PENTA);
@@ -221,6 +224,7 @@ int main(void) {
   CONST(RING_CAUSE_CQ_WRITE);
   CONST(FIELD_PRIME);
   CONST(FIELD_BINARY);
+  CONST(FIELD_EDWARDS);
   CONST(DESC_BYTES);
   CONST(CPL_BYTES);
   CONST(DESC_SLOT_MASK);
@@ -236,6 +240,7 @@ int main(void) {
     for (unsigned wn = 2; wn <= IPK_MAX_WORDS; wn++) {
       printf("table prime %u,%u 0x%x\n", wp, wn, IPK_CURVE_TABLE_WORDS_PRIME(wp, wn));
       printf("table binary %u,%u 0x%x\n", wp, wn, IPK_CURVE_TABLE_WORDS_BINARY(wp, wn));
+      printf("table edwards %u,%u 0x%x\n", wp, wn, IPK_CURVE_TABLE_WORDS_EDWARDS(wp, wn));
     }
   }
 
@@ -255,6 +260,7 @@ int main(void) {
         printf("block KEY_GEN.result %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_POINT_RESULT_WORDS(wp));
         printf("block POINT_MUL.operand %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_POINT_MUL_OPERAND_WORDS(wp, wn));
         printf("block POINT_MUL.result %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_POINT_RESULT_WORDS(wp));
+        printf("block EDDSA_VERIFY.operand %u,%u,%u,0 0x%x\n", wd, wp, wn, IPK_EDDSA_VERIFY_OPERAND_WORDS(wp, wn));
       }
     }
   }
