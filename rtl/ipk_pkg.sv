@@ -138,6 +138,7 @@ package ipk_pkg;
     degree_t     k2;
     degree_t     k3;
     logic        pentanomial;
+    logic        edwards;
   } curve_mode_t;
 
   typedef struct packed {
@@ -589,7 +590,7 @@ package ipk_pkg;
   } step_kind_e;
 
   // Operands name a place in the operand area or, for stores, in the result area
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StepOperandDigest,
     StepOperandR,
     StepOperandS,
@@ -605,10 +606,15 @@ package ipk_pkg;
     StepOperandCofactor,
     StepOperandResultS,
     StepOperandGx,
-    StepOperandGy
+    StepOperandGy,
+    StepOperandEdwardsS,
+    StepOperandEdwardsRx,
+    StepOperandEdwardsRy,
+    StepOperandEdwardsAx,
+    StepOperandEdwardsAy
   } step_operand_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StepFlagNone,
     StepFlagPoint,
     StepFlagSignature,
@@ -616,7 +622,9 @@ package ipk_pkg;
     StepFlagScalar,
     StepFlagLambda,
     StepFlagRedraw,
-    StepFlagUnmasked
+    StepFlagUnmasked,
+    StepFlagSignatureBelow,
+    StepFlagClear
   } step_flag_e;
 
   typedef enum logic [2:0] {
@@ -625,17 +633,23 @@ package ipk_pkg;
     StepBoundWindowsN,
     StepBoundBitsN,
     StepBoundCompare,
-    StepBoundSlots
+    StepBoundSlots,
+    StepBoundCofactor
   } step_bound_e;
 
   // Core checks, armed by ipk_proto around a routine call
-  typedef enum logic [2:0] {
-    CheckEqual   = 3'd0,
-    CheckLess    = 3'd1,
-    CheckRange   = 3'd2,
-    CheckZero    = 3'd3,
-    CheckNonzero = 3'd4,
-    CheckCompare = 3'd5
+  // The pair predicates take exactly two compares: the identity is X zero in the first and
+  // Y = Z in the second
+  typedef enum logic [3:0] {
+    CheckEqual       = 4'd0,
+    CheckLess        = 4'd1,
+    CheckRange       = 4'd2,
+    CheckZero        = 4'd3,
+    CheckNonzero     = 4'd4,
+    CheckCompare     = 4'd5,
+    CheckEqualPair   = 4'd6,
+    CheckIdentity    = 4'd7,
+    CheckNotIdentity = 4'd8
   } check_pred_e;
 
   typedef struct packed {

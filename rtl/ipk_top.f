@@ -33,6 +33,8 @@ rtl/core/ipk_proto_steps_verify_binary.sv
 rtl/core/ipk_proto_steps_secret_prime.sv
 rtl/core/ipk_proto_steps_secret_binary.sv
 rtl/core/ipk_proto_steps_sign.sv
+rtl/core/ipk_proto_steps_secret_edwards.sv
+rtl/core/ipk_proto_steps_verify_edwards.sv
 rtl/core/ipk_proto_random.sv
 rtl/core/ipk_proto_steps.sv
 rtl/core/ipk_proto_derive.sv

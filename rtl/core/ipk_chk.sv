@@ -58,6 +58,9 @@ module ipk_chk
   logic mode_parity_q;
 
   logic predicate;
+  logic pair;
+  logic pair_result;
+  logic pair_complete;
   logic unexpected_flags;
   logic close_failed;
   logic parity_error;
@@ -89,6 +92,23 @@ module ipk_chk
     endcase
   end
 
+  // Pair checks of the Edwards routines take exactly two compares. The first gives equal
+  // (both equal) or X zero (identity), and the second Y = Z.
+  assign pair = state_q.check.pred inside {CheckEqualPair, CheckIdentity, CheckNotIdentity};
+  assign pair_complete = (state_q.phase == 2'd2);
+
+  always_comb begin
+    pair_result = state_q.result;
+    if (state_q.phase == 2'd0) begin
+      pair_result = (state_q.check.pred == CheckEqualPair) ? flags_i.equal : flags_i.a_zero;
+    end else if (state_q.phase == 2'd1) begin
+      pair_result = state_q.result && flags_i.equal;
+      if (state_q.check.pred == CheckNotIdentity) begin
+        pair_result = !pair_result;
+      end
+    end
+  end
+
   logic mode_error;
 
   assign mode_error = ^mode_q != mode_parity_q;
@@ -98,7 +118,8 @@ module ipk_chk
   // closed check that saw no compare cannot have tested anything. Both count as faults.
   assign unexpected_flags = flags_valid_i && !state_q.armed;
   assign close_failed = close_i && state_q.armed && !(state_q.seen && state_q.result &&
-      (state_q.check.pred != CheckCompare || (state_q.phase == 2'd2 && !state_q.infinity)));
+      (state_q.check.pred != CheckCompare || (state_q.phase == 2'd2 && !state_q.infinity)) &&
+      (!pair || pair_complete));
 
   always_comb begin
     raise = 1'b0;
@@ -109,7 +130,8 @@ module ipk_chk
       raise = 1'b1;
     end else if (close_failed) begin
       raise = 1'b1;
-      raise_status = state_q.seen ? state_q.check.fail_status : StatusFault;
+      raise_status = (state_q.seen && (!pair || pair_complete)) ? state_q.check.fail_status :
+          StatusFault;
     end else if (fail_valid_i) begin
       raise = 1'b1;
       raise_status = fail_status_i;
@@ -150,6 +172,10 @@ module ipk_chk
         if (state_q.phase == 2'd2) begin
           state_d.in_range = flags_i.less;
         end
+      end else if (flags_valid_i && state_q.armed && pair) begin
+        state_d.seen   = 1'b1;
+        state_d.result = pair_result;
+        state_d.phase  = (state_q.phase == 2'd3) ? 2'd3 : state_q.phase + 2'd1;
       end else if (flags_valid_i && state_q.armed) begin
         state_d.seen = 1'b1;
         state_d.result = state_q.check.any ? (state_q.result || predicate)

@@ -125,8 +125,11 @@ module ipk_proto
   logic [2:0] setup_compare_bound;
   logic loaded;
   field_mode_e setup_field_mode;
+  logic curve_edwards;
 
   assign loaded = (ctrl_q.curve == CurveLoaded);
+  // A loaded table names its form in the header, a ROM curve in its ROM mode
+  assign curve_edwards = loaded ? (ctrl_q.header[3:0] == 4'd2) : rom_mode_i.edwards;
 
   // Step list
   ipk_proto_steps #(
@@ -137,6 +140,8 @@ module ipk_proto
       .curve_i        (ctrl_q.curve),
       .key_in_slot_i  (ctrl_q.key_in_slot),
       .field_i        (setup_field_mode),
+      .edwards_i      (curve_edwards),
+      .cofactored_i   (ctrl_q.cofactored),
       .compare_bound_i(setup_compare_bound),
       .index_i        (ctrl_q.step),
       .step_o         (step),
@@ -241,8 +246,15 @@ module ipk_proto
 
   // A drawn k or d sits in the register file in the clear, so it is masked on the read data
   // wires, and the scalar register takes k XOR m and m as from any other secret load
-  assign scalar_data = (step.flag == StepFlagUnmasked) ? (host_rd_data_i ^ scalar_mask) :
-      host_rd_data_i;
+  // A public load with the clear flag writes zeros, which gives the cofactored EdDSA compare
+  // its u2 = 0
+  always_comb begin
+    unique case (step.flag)
+      StepFlagUnmasked: scalar_data = host_rd_data_i ^ scalar_mask;
+      StepFlagClear: scalar_data = '0;
+      default: scalar_data = host_rd_data_i;
+    endcase
+  end
 
   // Blinding of the scalar register: h is loaded, the preparation draws t and the mask, and
   // the secret load that follows leaves k + t h n in shares
@@ -418,6 +430,7 @@ module ipk_proto
   logic key_answer;
   logic key_last_word;
   logic key_settled;
+  logic [6:0] cofactor_bits;
 
   ipk_proto_path #(
       .ctrl_t     (ctrl_t),
@@ -439,6 +452,7 @@ module ipk_proto
       .address_n_o       (address_n),
       .step_chunks_o     (step_chunks),
       .copy_cmd_o        (copy_cmd),
+      .cofactor_bits_o   (cofactor_bits),
       .stream_read_i     (stream_read),
       .stream_data_i     (stream_data),
       .stream_chunk_i    (stream_chunk),
@@ -526,6 +540,7 @@ module ipk_proto
       .bits_p_i             (bits_p),
       .bits_n_i             (bits_n),
       .scalar_slots_i       (scalar_slots),
+      .cofactor_bits_i      (cofactor_bits),
       .copy_start_o         (copy_start),
       .copy_done_i          (copy_done),
       .copy_less_i          (copy_less),

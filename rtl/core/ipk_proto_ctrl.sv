@@ -51,6 +51,7 @@ module ipk_proto_ctrl
     input  bit_length_t       bits_p_i,
     input  bit_length_t       bits_n_i,
     input  loop_count_t       scalar_slots_i,
+    input  logic        [6:0] cofactor_bits_i,
 
     // Step engines
     output logic copy_start_o,
@@ -120,7 +121,7 @@ module ipk_proto_ctrl
   assign size_word = stage_size_word_t'(ram_rdata_i);
 
   logic unused_header;
-  assign unused_header = ^{job_word.spare_hi, job_word.spare_lo, job_word.flags[7:3],
+  assign unused_header = ^{job_word.spare_hi, job_word.spare_lo, job_word.flags[7:4],
                            size_word.spare};
 
   // Step, mode and key fields that only the data paths read
@@ -156,18 +157,20 @@ module ipk_proto_ctrl
             loop_count_t'(ctrl_i.order_below_field);
       end
       StepBoundSlots: call_bound = scalar_slots_i;
+      StepBoundCofactor: call_bound = loop_count_t'(ctrl_i.cofactor_bits);
       default: call_bound = '0;
     endcase
   end
 
-  // Call flag 0 selects the point formulas for a = p - 3, which both ROM prime curves have.
-  // The compare bound is the largest j with j n below p, which is 1 or 0 for cofactor 1. Set-up
-  // counts it for a loaded curve.
+  // Call flag 0 selects the point formulas for a = p - 3, which both ROM prime curves have, or
+  // on an Edwards curve for a = p - 1, which edwards25519 has. Flag 1 picks the cofactored
+  // equation of an EdDSA verification. The compare bound is the largest j with j n below p,
+  // which is 1 or 0 for cofactor 1. Set-up counts it for a loaded curve.
   assign call_valid_o = (ctrl_i.state == StCall);
   assign call_o.routine = step_i.routine;
   assign call_o.secret = ctrl_i.secret;
   assign call_o.bound = call_bound;
-  assign call_o.flags = CallFlagBits'(ctrl_i.a_minus_3);
+  assign call_o.flags = CallFlagBits'({ctrl_i.cofactored, ctrl_i.a_minus_3});
   assign check_valid_o = call_valid_o && call_ready_i && step_i.checked;
   assign check_o = step_i.check;
   assign check_close_o = (ctrl_i.state == StSettle) && step_i.checked &&
@@ -354,6 +357,8 @@ module ipk_proto_ctrl
             ctrl_o.point_bad = 1'b0;
             ctrl_o.signature_bad = 1'b0;
             ctrl_o.scalar_bad = 1'b0;
+            ctrl_o.cofactored = 1'b0;
+            ctrl_o.cofactor_bits = '0;
           end else if (ctrl_i.queued_killed && done_ready_i) begin
             // A killed queued job reports done without running
             ctrl_o.queued = dispatch_take_i;
@@ -367,7 +372,8 @@ module ipk_proto_ctrl
             ctrl_o.op = job_word.op;
             ctrl_o.curve = job_word.curve;
             ctrl_o.digest_bits = job_word.digest_bits;
-            ctrl_o.a_minus_3 = (job_word.curve == CurveP256) || (job_word.curve == CurveP224);
+            ctrl_o.a_minus_3 = job_word.curve inside {CurveP256, CurveP224, CurveEd25519};
+            ctrl_o.cofactored = job_word.flags[3] && (job_word.op == OpEddsaVerify);
             ctrl_o.secret = job_word.op inside {OpEcdsaSign, OpEcdh, OpKeyGen, OpKeyLoad,
                                                 OpPointMul};
             ctrl_o.key_in_slot = job_word.flags[0] && (job_word.op inside {OpEcdsaSign, OpEcdh});
@@ -448,6 +454,7 @@ module ipk_proto_ctrl
               StepFlagSignature: begin
                 ctrl_o.signature_bad = ctrl_i.signature_bad || !copy_less_i || !copy_nonzero_i;
               end
+              StepFlagSignatureBelow: ctrl_o.signature_bad = ctrl_i.signature_bad || !copy_less_i;
               StepFlagScalar: ctrl_o.scalar_bad = !copy_less_i || !copy_nonzero_i;
               StepFlagOrder: begin
                 ctrl_o.order_below_field = (ctrl_i.words_n < ctrl_i.words_p) ||
@@ -464,6 +471,13 @@ module ipk_proto_ctrl
           ctrl_o.count = ctrl_i.count + 1'b1;
           if (stream_data_i && step_i.kind == StepKindZero) begin
             ctrl_o.all_zero = ctrl_i.all_zero && chunk_zero_i;
+          end
+          // The bit length of h is the bound of the ladder that clears the cofactor and of the
+          // cofactored compare
+          if (stream_data_i && (step_i.kind == StepKindCofactor ||
+                                (step_i.kind == StepKindScalar &&
+                                 step_i.operand == StepOperandCofactor))) begin
+            ctrl_o.cofactor_bits = cofactor_bits_i;
           end
           if (stream_last_i) begin
             ctrl_o.state = StStep;

@@ -27,10 +27,11 @@ module ipk_proto_path
     input bit_length_t bits_n_i,
 
     // Operand geometry
-    output stage_addr_t address_p_o,
-    output stage_addr_t address_n_o,
-    output word_count_t step_chunks_o,
-    output cmd_t        copy_cmd_o,
+    output stage_addr_t       address_p_o,
+    output stage_addr_t       address_n_o,
+    output word_count_t       step_chunks_o,
+    output cmd_t              copy_cmd_o,
+    output logic        [6:0] cofactor_bits_o,
 
     // Register file stream steps
     input logic         stream_read_i,
@@ -88,6 +89,7 @@ module ipk_proto_path
   stage_addr_t address_n;
   stage_addr_t address_g;
   stage_addr_t address_operand;
+  stage_addr_t address_edwards_r;
   word_count_t chunks_p;
   word_count_t chunks_n;
   word_count_t chunks_low;
@@ -108,13 +110,25 @@ module ipk_proto_path
   // the smaller one. A ROM curve has wp = wn, so nothing changes there.
   assign chunks_low = (chunks_p < chunks_n) ? chunks_p : chunks_n;
   assign chunks_work = (chunks_p > chunks_n) ? chunks_p : chunks_n;
-  assign step_chunks = (step_i.kind == StepKindCofactor) ? word_count_t'(1) :
-      step_i.order ? chunks_work : chunks_p;
+  // A public load of h takes the one chunk that the cofactor copy writes whole
+  assign step_chunks = ((step_i.kind == StepKindCofactor) ||
+                        (step_i.kind == StepKindScalar && step_i.operand == StepOperandCofactor)) ?
+      word_count_t'(1) : step_i.order ? chunks_work : chunks_p;
   assign digest_shift = (ctrl_i.digest_bits > 16'(bits_n_i)) ?
       bit_length_t'(ctrl_i.digest_bits - 16'(bits_n_i)) : '0;
 
+  // EdDSA operands: k, S, then R and A
+  assign address_edwards_r = StageOperandAddr + stage_addr_t'(ctrl_i.words_n) * stage_addr_t'(2);
+
   always_comb begin
     unique case (step_i.operand)
+      StepOperandEdwardsS: address_operand = StageOperandAddr + stage_addr_t'(ctrl_i.words_n);
+      StepOperandEdwardsRx: address_operand = address_edwards_r;
+      StepOperandEdwardsRy: address_operand = address_edwards_r + stage_addr_t'(ctrl_i.words_p);
+      StepOperandEdwardsAx:
+      address_operand = address_edwards_r + stage_addr_t'(ctrl_i.words_p) * stage_addr_t'(2);
+      StepOperandEdwardsAy:
+      address_operand = address_edwards_r + stage_addr_t'(ctrl_i.words_p) * stage_addr_t'(3);
       StepOperandR: address_operand = StageOperandAddr + stage_addr_t'(ctrl_i.digest_words);
       StepOperandS:
       address_operand = StageOperandAddr + stage_addr_t'(ctrl_i.digest_words) +
@@ -160,7 +174,8 @@ module ipk_proto_path
         copy_cmd.bit_shift = digest_shift[5:0];
         copy_cmd.compare = 1'b0;
       end
-      StepOperandR, StepOperandS, StepOperandScalarFirst, StepOperandScalarAfterPoint: begin
+      StepOperandR, StepOperandS, StepOperandScalarFirst, StepOperandScalarAfterPoint,
+          StepOperandEdwardsS: begin
         copy_cmd.words = ctrl_i.words_n;
         copy_cmd.in_words = ctrl_i.words_n;
         copy_cmd.modulus = address_n;
@@ -395,6 +410,16 @@ module ipk_proto_path
     endcase
   end
 
+  // Bit length of h, from word 0 of the chunk that a cofactor load streams
+  logic [6:0] cofactor_bits;
+
+  always_comb begin
+    cofactor_bits = '0;
+    for (int i = 0; i < WordBits; i++) begin
+      if (host_rd_data_i[i]) cofactor_bits = 7'(i + 1);
+    end
+  end
+
   // Control and step fields that only the controller reads
   logic unused_fields;
   assign unused_fields = ^{ctrl_i, step_i, key_rsp_i};
@@ -403,6 +428,7 @@ module ipk_proto_path
   assign address_n_o = address_n;
   assign step_chunks_o = step_chunks;
   assign copy_cmd_o = copy_cmd;
+  assign cofactor_bits_o = cofactor_bits;
   assign secret_last_o = secret_last;
   assign scalar_load_o = scalar_load;
   assign scalar_chunk_o = scalar_chunk;

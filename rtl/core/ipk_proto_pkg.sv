@@ -68,6 +68,8 @@ package ipk_proto_pkg;
     logic          order_below_field;
     logic          all_zero;
     logic          a_minus_3;
+    logic          cofactored;
+    logic [6:0]    cofactor_bits;
     logic          fault_pending;
     logic [5:0]    quiet_wait;
     logic          reset_cleared;
