@@ -124,6 +124,23 @@ module tb_chk;
     end
   endtask
 
+  // Pair checks of the Edwards routines: two compares, each given as (equal, a_zero)
+  task automatic pair_case(input check_pred_e pred, input int compares, input logic [2:0] equal,
+                           input logic [2:0] a_zero, input status_e expect_status,
+                           input string what);
+    new_job();
+    arm(pred, 1'b0, StatusSigInvalid);
+    for (int j = 0; j < compares; j++) begin
+      flag(equal[j], 1'b0, a_zero[j]);
+    end
+    close_check();
+    if (expect_status == StatusOk) begin
+      expect_that(!error, {what, " passes"});
+    end else begin
+      expect_that(error && status == expect_status, {what, " fails with its status"});
+    end
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -213,6 +230,22 @@ module tb_chk;
     compare_case(1'b0, 1'b0, 3, 8'h03, 8'h02, 1'b0, 1'b1, "X = (r + 2 n) Z");
     compare_case(1'b0, 1'b0, 3, 8'h03, 8'h04, 1'b0, 1'b0, "X = (r + 3 n) Z beyond p");
     compare_case(1'b0, 1'b1, 2, 8'h03, 8'h00, 1'b1, 1'b0, "a pair cut short");
+
+    // Pair checks: both equal, identity and not identity, and the compare count
+    pair_case(CheckEqualPair, 2, 3'b011, 3'b000, StatusOk, "both equal");
+    pair_case(CheckEqualPair, 2, 3'b010, 3'b000, StatusSigInvalid, "first unequal");
+    pair_case(CheckEqualPair, 2, 3'b001, 3'b000, StatusSigInvalid, "second unequal");
+    pair_case(CheckEqualPair, 1, 3'b001, 3'b000, StatusFault, "one compare of a pair");
+    pair_case(CheckEqualPair, 3, 3'b111, 3'b000, StatusFault, "three compares of a pair");
+    pair_case(CheckIdentity, 2, 3'b010, 3'b001, StatusOk, "X zero and Y = Z");
+    pair_case(CheckIdentity, 2, 3'b011, 3'b000, StatusSigInvalid, "X not zero");
+    pair_case(CheckIdentity, 2, 3'b000, 3'b011, StatusSigInvalid, "Y not Z");
+    pair_case(CheckIdentity, 1, 3'b000, 3'b001, StatusFault, "identity with one compare");
+    pair_case(CheckNotIdentity, 2, 3'b010, 3'b001, StatusSigInvalid, "the identity");
+    pair_case(CheckNotIdentity, 2, 3'b010, 3'b000, StatusOk, "X not zero with Y = Z");
+    pair_case(CheckNotIdentity, 2, 3'b001, 3'b011, StatusOk, "X zero with Y not Z");
+    pair_case(CheckNotIdentity, 0, 3'b000, 3'b000, StatusFault, "no compare");
+    pair_case(CheckNotIdentity, 3, 3'b010, 3'b000, StatusFault, "three compares");
 
     // Failures from ipk_proto, faults, and the first status sticking
     new_job();
