@@ -691,6 +691,123 @@ binary curve of three or four. The ALU clears its copies of p and n when the
 curve mode arrives, because it reads them in whole chunks and a shorter curve
 would otherwise keep the top words of the previous one.
 
+Twisted Edwards curves
+----------------------
+
+An Edwards curve (edwards25519 from the ROM, or a loaded table with FIELD 2)
+runs on the prime field mode, and the curve form picks its own two step
+tables. ipk_proto takes the form from the mode bit ``edwards`` of a ROM curve
+or from the FIELD of a loaded header, so the tables are known before set-up
+starts. ECDSA_SIGN and ECDSA_VERIFY on an Edwards curve, and EDDSA_VERIFY on a
+short-Weierstrass curve, find no table and end with BAD_DESCRIPTOR, as a
+second line behind the scheduler's own check. Call flag 0 is set for a = p - 1
+(edwards25519 always, a loaded curve from set-up), and call flag 1 carries
+COFACTORED on every call of an EdDSA verification.
+
+A loaded Edwards table starts both tables with ``RtEulerE``, which checks that
+a is a square and d is not. It fails with CURVE_INVALID before any operand is
+read. The ROM curve skips the step in one cycle.
+
+Secret-scalar operations
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Point multiplication, ECDH, key load and key generation share
+``ipk_proto_steps_secret_edwards`` (28 steps). It keeps every countermeasure of
+the prime table: the mask m, the masked copy or key read, the blinding
+preparation with h, the secret load with its range verdict, the key write
+before the ladder and the commit after every check, lambda, a ladder over the
+slot count, the affine conversion, the result check and the stores.
+
+.. csv-table:: Steps of the secret-scalar operations on an Edwards curve
+   :header: "Step", "Action", "Status if it fails"
+   :widths: 6, 60, 18
+
+   "0", "``RtEulerE`` on a loaded table", "CURVE_INVALID"
+   "1 to 4", "Copy Px into x1 and Py into y1, each checked to lie below p, and z1 = 1, or move G and one_p for key load and key generation. Report a coordinate out of range", "POINT_INVALID"
+   "5 to 6", "``RtToMontP`` and ``RtOnCurveE`` on P (point multiplication and ECDH only)", "POINT_INVALID"
+   "7 to 8", "Copy h into s2 and load it into the scalar register as the cofactor of the blinding", ""
+   "9", "Load h as a public scalar, share 1 = h and share 0 = 0 (ECDH, key load, key generation)", ""
+   "10 to 11", "Draw lambda into z2, then ``RtLadderEdwards`` over bitlen(h) slots, which leaves h P in x1, y1, z1", ""
+   "12", "``RtIdentityE`` on h P", "POINT_INVALID"
+   "13 to 14", "Draw m into s1, then the scalar into s0 as k XOR m (copy or key read), or draw d", ""
+   "15 to 17", "Blinding preparation, secret load, and its range verdict", "SCALAR_INVALID"
+   "18", "Write d into the slot (key load and key generation)", "KEY_POLICY if refused"
+   "19 to 20", "Draw lambda into z2, then ``RtLadderEdwards`` over bitlen(h n) + 64 rw slots", ""
+   "21", "``RtIdentityE`` on the result", "POINT_INVALID"
+   "22 to 24", "``RtAffineP``, ``RtOnCurveE`` on the result, ``RtFromMontP``", "FAULT"
+   "25 to 26", "Store x and y, or y alone in the place of x for ECDH", ""
+   "27", "Commit the slot (key load and key generation)", "KEY_POLICY if refused"
+
+The cofactor is cleared on the ladder itself, with h as its scalar. h is
+public, so we load it with an ordinary public load into share 1 of the scalar
+register while share 0 holds zero from the last clear, and the ladder reads
+h_i XOR h_(i+1) share by share as it reads any scalar. The call bound is the bit
+length of h, which the controller takes from word 0 of h while the cofactor is
+loaded (4 on edwards25519), so the clearing costs bitlen(h) slots rather than
+the 64 of a whole word. Doing it with the secret ladder needs no routine of its
+own, and its length depends only on the curve. The blinding preparation that
+follows clears both shares before it fills them. The ladder clobbers s2, so h
+reaches the blinding through the cofactor register, which is loaded first.
+
+The clearing runs before the scalar is copied, read from its slot or drawn, so
+a peer whose h Q is the identity ends with POINT_INVALID before the private
+scalar is used, as the check order of the interface specification requires.
+POINT_MUL skips steps 9 to 12 in one cycle each. Key generation and key load
+run them on G, where h G is never the identity, so every operation keeps one
+length per curve.
+
+A result at the identity takes the place of the prime table's test of Z. An
+Edwards point never has Z = 0, so ``RtIdentityE`` compares X with zero and Y
+with Z, and ipk_chk fails the step when both hold.
+
+EdDSA verification
+~~~~~~~~~~~~~~~~~~
+
+``ipk_proto_steps_verify_edwards`` (30 steps) runs the checks in the order of
+the interface specification. Everything is public, so nothing is masked. k and
+S are range-checked against n without the zero test of ECDSA
+(``StepFlagSignatureBelow``), and R and A are checked as they are copied.
+
+.. csv-table:: EdDSA verification steps
+   :header: "Step", "Action", "Status if it fails"
+   :widths: 6, 60, 18
+
+   "0", "``RtEulerE`` on a loaded table", "CURVE_INVALID"
+   "1 to 4", "Copy Ax into x1 and Ay into y1, each checked to lie below p, z1 = 1, and report a coordinate out of range", "POINT_INVALID"
+   "5 to 6", "``RtToMontP`` and ``RtOnCurveE`` on A", "POINT_INVALID"
+   "7 to 8", "Move A to qx and qy", ""
+   "9 to 11", "Copy k into s0 and S into s1, each checked to lie below n, and report either out of range", "SIG_INVALID"
+   "12 to 13", "Load u1 = S and u2 = k into the scalar register", ""
+   "14 to 17", "Copy Rx into x1 and Ry into y1, each checked to lie below p, z1 = 1, and report a coordinate out of range", "SIG_INVALID"
+   "18 to 19", "``RtToMontP`` and ``RtOnCurveE`` on R", "SIG_INVALID"
+   "20 to 23", "Move R to s0 and s1, and G from z2 and s3 to gx and gy", ""
+   "24", "``RtJointMulE``: S G - k A over bitlen(n) bits", ""
+   "25", "``RtOnCurveE`` on the result", "FAULT"
+   "26 to 28", "Cofactored only: copy h into s2 and load u1 = h and u2 = 0", ""
+   "29", "``RtCompareE`` with the bit length of h as its bound", "SIG_INVALID"
+
+The operands are read at their offsets in the interface specification, k at
+0, S at wn, then Rx, Ry, Ax and Ay of wp words each. On a nine-word curve the
+block is 54 words and runs past the operand area into the result area, which a
+verification does not use, and the addresses follow on from the operand area.
+u2 = 0 comes from a public load whose data the flag ``StepFlagClear`` forces to
+zero, so the cofactored compare sees only the bits of h in the public pair.
+
+Checks
+~~~~~~
+
+Three predicates of ipk_chk take exactly two compares each. A pair check that
+sees one compare, or three, gives FAULT, because then the table and the
+microcode disagree.
+
+.. csv-table:: Pair predicates
+   :header: "Predicate", "Used by", "Passes when"
+   :widths: 16, 30, 40
+
+   "CheckEqualPair", "``RtEulerE``, ``RtCompareE`` cofactorless", "both compares are equal"
+   "CheckIdentity", "``RtCompareE`` cofactored", "the first compare has X zero and the second is equal (Y = Z)"
+   "CheckNotIdentity", "``RtIdentityE``", "the first compare has X not zero or the second is not equal"
+
 Checks and faults
 -----------------
 

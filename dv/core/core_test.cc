@@ -2,6 +2,8 @@
 #include <openssl/bn.h>
 #include <openssl/ec.h>
 #include <openssl/ecdsa.h>
+#include <openssl/err.h>
+#include <openssl/evp.h>
 #include <openssl/obj_mac.h>
 
 #include <cstdint>
@@ -25,6 +27,7 @@ enum Status {
   kOk = 0x00,
   kSigInvalid = 0x01,
   kBadDescriptor = 0x02,
+  kCurveInvalid = 0x03,
   kKeyPolicy = 0x06,
   kPointInvalid = 0x07,
   kScalarInvalid = 0x08,
@@ -38,6 +41,7 @@ constexpr int kOpEcdh = 0x03;
 constexpr int kOpKeyGen = 0x04;
 constexpr int kOpKeyLoad = 0x05;
 constexpr int kOpPointMul = 0x06;
+constexpr int kOpEddsaVerify = 0x07;
 constexpr int kStageResult = 105;
 constexpr int kKeyRead = 0;
 constexpr int kKeyWrite = 1;
@@ -46,6 +50,8 @@ constexpr int kCurveP256 = 1;
 constexpr int kCurveP224 = 2;
 constexpr int kCurveB233 = 3;
 constexpr int kCurveB283 = 4;
+constexpr int kCurveEd25519 = 5;
+constexpr int kCurveLoaded = 0;
 constexpr int kStageCurve = 4;
 constexpr int kStageOperand = 60;
 constexpr uint64_t kTimeout = 400000;
@@ -75,6 +81,8 @@ struct Curve {
   BnPtr gx = NewBn(), gy = NewBn();
   int wp = 0;
   int wn = 0;
+  // Twisted Edwards curves keep d in b
+  bool edwards = false;
   // Binary curves: degree and middle exponents of the polynomial p
   bool binary = false;
   int m = 0;
@@ -301,7 +309,7 @@ class Harness {
                       uint64_t(c.m) << 16 | uint64_t(c.k1) << 28 | uint64_t(c.k2) << 40 |
                       uint64_t(c.k3) << 52);
     } else {
-      table.push_back(uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12);
+      table.push_back(uint64_t(c.edwards ? 2 : 0) | uint64_t(c.wp) << 8 | uint64_t(c.wn) << 12);
       Words w = ToWords(c.p.get(), c.wp);
       table.insert(table.end(), w.begin(), w.end());
     }
@@ -1556,6 +1564,734 @@ void RunSecretCurve(Harness& h, const Curve& c, const char* name) {
   }
 }
 
+// Twisted Edwards curves. OpenSSL has no curve group for them, so expected points come from the
+// affine addition law in BIGNUM, and the edwards25519 parameters, which the test derives from
+// their defining formulas, are checked against OpenSSL's Ed25519 and X25519 through EVP.
+struct EdPoint {
+  BnPtr first = NewBn();
+  BnPtr second = NewBn();
+};
+
+class EdMath {
+ public:
+  explicit EdMath(const Curve& c) : c_(c), ctx_(BN_CTX_new()) {}
+  ~EdMath() { BN_CTX_free(ctx_); }
+  EdMath(const EdMath&) = delete;
+  EdMath& operator=(const EdMath&) = delete;
+
+  EdPoint Point(const BIGNUM* x, const BIGNUM* y) {
+    EdPoint r{NewBn(), NewBn()};
+    BN_copy(r.first.get(), x);
+    BN_copy(r.second.get(), y);
+    return r;
+  }
+  EdPoint Identity() {
+    EdPoint r{NewBn(), NewBn()};
+    BN_zero(r.first.get());
+    BN_one(r.second.get());
+    return r;
+  }
+  bool IsIdentity(const EdPoint& q) { return BN_is_zero(q.first.get()) && BN_is_one(q.second.get()); }
+  bool Equal(const EdPoint& q, const EdPoint& r) {
+    return BN_cmp(q.first.get(), r.first.get()) == 0 && BN_cmp(q.second.get(), r.second.get()) == 0;
+  }
+
+  // x3 = (x1 y2 + y1 x2) / (1 + d x1 x2 y1 y2) and y3 = (y1 y2 - a x1 x2) / (1 - d x1 x2 y1 y2)
+  EdPoint Add(const EdPoint& q, const EdPoint& r) {
+    const BIGNUM* p = c_.p.get();
+    BnPtr x1y2 = Mul(q.first.get(), r.second.get()), y1x2 = Mul(q.second.get(), r.first.get());
+    BnPtr x1x2 = Mul(q.first.get(), r.first.get()), y1y2 = Mul(q.second.get(), r.second.get());
+    BnPtr t = Mul(x1x2.get(), y1y2.get());
+    BnPtr dt = Mul(c_.b.get(), t.get());
+    BnPtr one = NewBn(), num = NewBn(), den = NewBn(), inv = NewBn();
+    BN_one(one.get());
+    EdPoint out{NewBn(), NewBn()};
+    BN_mod_add(num.get(), x1y2.get(), y1x2.get(), p, ctx_);
+    BN_mod_add(den.get(), one.get(), dt.get(), p, ctx_);
+    BN_mod_inverse(inv.get(), den.get(), p, ctx_);
+    BN_mod_mul(out.first.get(), num.get(), inv.get(), p, ctx_);
+    BnPtr ax = Mul(c_.a.get(), x1x2.get());
+    BN_mod_sub(num.get(), y1y2.get(), ax.get(), p, ctx_);
+    BN_mod_sub(den.get(), one.get(), dt.get(), p, ctx_);
+    BN_mod_inverse(inv.get(), den.get(), p, ctx_);
+    BN_mod_mul(out.second.get(), num.get(), inv.get(), p, ctx_);
+    return out;
+  }
+  EdPoint Negate(const EdPoint& q) {
+    EdPoint r = Point(q.first.get(), q.second.get());
+    if (!BN_is_zero(r.first.get())) BN_sub(r.first.get(), c_.p.get(), q.first.get());
+    return r;
+  }
+  EdPoint Mul(const BIGNUM* k, const EdPoint& q) {
+    EdPoint r = Identity();
+    for (int i = BN_num_bits(k) - 1; i >= 0; i--) {
+      r = Add(r, r);
+      if (BN_is_bit_set(k, i)) r = Add(r, q);
+    }
+    return r;
+  }
+  EdPoint MulWord(unsigned long k, const EdPoint& q) {
+    BnPtr kb = NewBn();
+    BN_set_word(kb.get(), k);
+    return Mul(kb.get(), q);
+  }
+  bool OnCurve(const BIGNUM* x, const BIGNUM* y) {
+    if (BN_cmp(x, c_.p.get()) >= 0 || BN_cmp(y, c_.p.get()) >= 0) return false;
+    BnPtr x2 = Mul(x, x), y2 = Mul(y, y);
+    BnPtr lhs = Mul(c_.a.get(), x2.get()), rhs = Mul(x2.get(), y2.get());
+    BN_mod_add(lhs.get(), lhs.get(), y2.get(), c_.p.get(), ctx_);
+    rhs = Mul(c_.b.get(), rhs.get());
+    BN_add_word(rhs.get(), 1);
+    BN_nnmod(rhs.get(), rhs.get(), c_.p.get(), ctx_);
+    return BN_cmp(lhs.get(), rhs.get()) == 0;
+  }
+  // x from y, with x^2 = (1 - y^2) / (a - d y^2), and the parity of x chosen
+  bool FromY(const BIGNUM* y, int parity, EdPoint* out) {
+    const BIGNUM* p = c_.p.get();
+    if (BN_cmp(y, p) >= 0) return false;
+    BnPtr y2 = Mul(y, y), num = NewBn(), den = NewBn(), x = NewBn(), one = NewBn();
+    BN_one(one.get());
+    BN_mod_sub(num.get(), one.get(), y2.get(), p, ctx_);
+    BnPtr dy2 = Mul(c_.b.get(), y2.get());
+    BN_mod_sub(den.get(), c_.a.get(), dy2.get(), p, ctx_);
+    if (BN_is_zero(den.get())) return false;
+    BN_mod_inverse(den.get(), den.get(), p, ctx_);
+    BnPtr x2 = Mul(num.get(), den.get());
+    ERR_set_mark();
+    bool root = BN_mod_sqrt(x.get(), x2.get(), p, ctx_) != nullptr;
+    ERR_pop_to_mark();
+    if (!root) return false;
+    BnPtr check = Mul(x.get(), x.get());
+    if (BN_cmp(check.get(), x2.get()) != 0) return false;
+    if (BN_is_odd(x.get()) != (parity != 0) && !BN_is_zero(x.get())) BN_sub(x.get(), p, x.get());
+    *out = Point(x.get(), y);
+    return true;
+  }
+  // h times a point from a random y, until that is not the identity
+  EdPoint RandomPoint() {
+    for (;;) {
+      BnPtr y = RandomBelow(c_.p.get());
+      EdPoint q;
+      if (!FromY(y.get(), int(g_rng() & 1), &q)) continue;
+      EdPoint r = Mul(c_.h.get(), q);
+      if (!IsIdentity(r)) return r;
+    }
+  }
+  // A point whose order is exactly h (h a power of two here), from n times a random point
+  EdPoint Torsion() {
+    BnPtr half = NewBn();
+    BN_rshift1(half.get(), c_.h.get());
+    for (;;) {
+      BnPtr y = RandomBelow(c_.p.get());
+      EdPoint q;
+      if (!FromY(y.get(), 0, &q)) continue;
+      EdPoint t = Mul(c_.n.get(), q);
+      if (!IsIdentity(Mul(half.get(), t))) return t;
+    }
+  }
+
+ private:
+  BnPtr Mul(const BIGNUM* x, const BIGNUM* y) {
+    BnPtr r = NewBn();
+    BN_mod_mul(r.get(), x, y, c_.p.get(), ctx_);
+    return r;
+  }
+  const Curve& c_;
+  BN_CTX* ctx_;
+};
+
+// edwards25519 from RFC 8032, section 5.1: p = 2^255 - 19, a = -1, d = -121665 / 121666,
+// G with y = 4 / 5 and x even, n = 2^252 + 27742317777372353535851937790883648493, h = 8
+Curve* Edwards25519() {
+  auto* c = new Curve;
+  c->id = kCurveEd25519;
+  c->edwards = true;
+  BN_CTX* ctx = BN_CTX_new();
+  BN_set_bit(c->p.get(), 255);
+  BN_sub_word(c->p.get(), 19);
+  BN_sub(c->a.get(), c->p.get(), BN_value_one());
+  BnPtr num = NewBn(), den = NewBn();
+  BN_set_word(num.get(), 121665);
+  BN_sub(num.get(), c->p.get(), num.get());
+  BN_set_word(den.get(), 121666);
+  BN_mod_inverse(den.get(), den.get(), c->p.get(), ctx);
+  BN_mod_mul(c->b.get(), num.get(), den.get(), c->p.get(), ctx);
+  BnPtr low = NewBn();
+  BIGNUM* low_raw = low.get();
+  BN_dec2bn(&low_raw, "27742317777372353535851937790883648493");
+  BN_set_bit(c->n.get(), 252);
+  BN_add(c->n.get(), c->n.get(), low.get());
+  BN_set_word(c->h.get(), 8);
+  BN_set_word(num.get(), 4);
+  BN_set_word(den.get(), 5);
+  BN_mod_inverse(den.get(), den.get(), c->p.get(), ctx);
+  BN_mod_mul(c->gy.get(), num.get(), den.get(), c->p.get(), ctx);
+  c->wp = 4;
+  c->wn = 4;
+  BN_CTX_free(ctx);
+  EdMath ed(*c);
+  EdPoint g;
+  Check(ed.FromY(c->gy.get(), 0, &g), "edwards25519 G from y = 4 / 5");
+  BN_copy(c->gx.get(), g.first.get());
+  g_curves[c->id] = c;
+  return c;
+}
+
+// A loaded curve 2 x^2 + y^2 = 1 - 2 x^2 y^2 over p = 8 n - 1 with n and p prime. It is the
+// Montgomery curve v^2 = u^3 + u, which is supersingular for p = 3 mod 4 with p + 1 = 8 n
+// points, and with a = 2 a square and d = -2 not one (p = 7 mod 8) its addition is complete.
+// The test checks n G = identity. a is neither 1 nor -1, so the general formulas run.
+Curve* LoadedEdwards() {
+  auto* c = new Curve;
+  c->id = kCurveLoaded;
+  c->edwards = true;
+  BN_CTX* ctx = BN_CTX_new();
+  for (;;) {
+    std::vector<unsigned char> bytes = RandomBytes(16);
+    bytes[0] = (bytes[0] & 0x0f) | 0x10;
+    BN_bin2bn(bytes.data(), bytes.size(), c->n.get());
+    if (!BN_is_odd(c->n.get())) continue;
+    BN_lshift(c->p.get(), c->n.get(), 3);
+    BN_sub_word(c->p.get(), 1);
+    if (BN_check_prime(c->n.get(), ctx, nullptr) == 1 &&
+        BN_check_prime(c->p.get(), ctx, nullptr) == 1) {
+      break;
+    }
+  }
+  BN_set_word(c->a.get(), 2);
+  BN_sub(c->b.get(), c->p.get(), c->a.get());
+  BN_set_word(c->h.get(), 8);
+  c->wp = 2;
+  c->wn = 2;
+  BN_CTX_free(ctx);
+  EdMath ed(*c);
+  EdPoint g = ed.RandomPoint();
+  BN_copy(c->gx.get(), g.first.get());
+  BN_copy(c->gy.get(), g.second.get());
+  Check(BN_num_bits(c->p.get()) == 128, "loaded Edwards p has 128 bits");
+  Check(ed.IsIdentity(ed.Mul(c->n.get(), g)), "loaded Edwards curve: n G is the identity");
+  g_curves[c->id] = c;
+  return c;
+}
+
+BnPtr FromLittleEndian(const unsigned char* bytes, size_t count) {
+  BnPtr out = NewBn();
+  BN_lebin2bn(bytes, count, out.get());
+  return out;
+}
+
+// Point encoding of RFC 8032: y in little-endian order with the parity of x in the top bit
+std::vector<unsigned char> Encode(const EdPoint& q) {
+  std::vector<unsigned char> out(32);
+  BN_bn2lebinpad(q.second.get(), out.data(), out.size());
+  if (BN_is_odd(q.first.get())) out[31] |= 0x80;
+  return out;
+}
+
+bool Decode(EdMath& ed, const std::vector<unsigned char>& bytes, EdPoint* out) {
+  std::vector<unsigned char> y = bytes;
+  int parity = y[31] >> 7;
+  y[31] &= 0x7f;
+  BnPtr yb = FromLittleEndian(y.data(), y.size());
+  return ed.FromY(yb.get(), parity, out);
+}
+
+// SHA-512 of the pieces, read as a little-endian integer mod n
+BnPtr HashModN(const Curve& c, const std::vector<std::vector<unsigned char>>& pieces) {
+  EVP_MD_CTX* md = EVP_MD_CTX_new();
+  EVP_DigestInit_ex(md, EVP_sha512(), nullptr);
+  for (const auto& piece : pieces) EVP_DigestUpdate(md, piece.data(), piece.size());
+  unsigned char digest[64];
+  unsigned int length = 0;
+  EVP_DigestFinal_ex(md, digest, &length);
+  EVP_MD_CTX_free(md);
+  BnPtr k = FromLittleEndian(digest, 64);
+  BN_CTX* ctx = BN_CTX_new();
+  BN_nnmod(k.get(), k.get(), c.n.get(), ctx);
+  BN_CTX_free(ctx);
+  return k;
+}
+
+// The clamped secret scalar s of an Ed25519 seed or an X25519 private key, and d = s / h
+BnPtr ClampedScalar(const unsigned char* bytes32) {
+  std::vector<unsigned char> s(bytes32, bytes32 + 32);
+  s[0] &= 248;
+  s[31] &= 127;
+  s[31] |= 64;
+  return FromLittleEndian(s.data(), s.size());
+}
+
+BnPtr Ed25519Scalar(const std::vector<unsigned char>& seed) {
+  unsigned char digest[64];
+  unsigned int length = 0;
+  EVP_Digest(seed.data(), seed.size(), digest, &length, EVP_sha512(), nullptr);
+  return ClampedScalar(digest);
+}
+
+BnPtr DivideByCofactor(const Curve& c, const BIGNUM* s) {
+  BnPtr d = NewBn();
+  BN_CTX* ctx = BN_CTX_new();
+  BN_div(d.get(), nullptr, s, c.h.get(), ctx);
+  BN_nnmod(d.get(), d.get(), c.n.get(), ctx);
+  BN_CTX_free(ctx);
+  return d;
+}
+
+// What the interface specification gives for an Edwards secret job, from the BIGNUM law.
+// ECDH, key load and key generation multiply by h before the scalar, and ECDH returns y alone.
+int ExpectedEdwards(const Curve& c, int op, const BIGNUM* k, const BIGNUM* px, const BIGNUM* py,
+                    Words* result) {
+  EdMath ed(c);
+  result->clear();
+  EdPoint base = ed.Point(c.gx.get(), c.gy.get());
+  if (px) {
+    if (!ed.OnCurve(px, py)) return kPointInvalid;
+    base = ed.Point(px, py);
+  }
+  if (op != kOpPointMul) {
+    base = ed.Mul(c.h.get(), base);
+    if (ed.IsIdentity(base)) return kPointInvalid;
+  }
+  if (BN_is_zero(k) || BN_cmp(k, c.n.get()) >= 0) return kScalarInvalid;
+  EdPoint r = ed.Mul(k, base);
+  if (ed.IsIdentity(r)) return kPointInvalid;
+  Words x = ToWords(r.first.get(), c.wp), y = ToWords(r.second.get(), c.wp);
+  if (op != kOpEcdh) result->insert(result->end(), x.begin(), x.end());
+  result->insert(result->end(), y.begin(), y.end());
+  return kOk;
+}
+
+Job EdwardsSecretJob(const Curve& c, int op, const BIGNUM* k, const BIGNUM* px, const BIGNUM* py) {
+  if (op == kOpKeyLoad) return SecretJob(c, op, {k});
+  if (op == kOpKeyGen) return SecretJob(c, op, {});
+  return SecretJob(c, op, {px, py, k});
+}
+
+// One Edwards secret job against the BIGNUM law. Every job of one operation that ends OK must
+// take the cycle count of the first one.
+Words EdwardsCase(Harness& h, const Curve& c, const std::string& name, int op, const BIGNUM* k,
+                  const BIGNUM* px, const BIGNUM* py, std::map<int, uint64_t>* cycles,
+                  int expected_override = -1) {
+  Words expected_result;
+  int expected = ExpectedEdwards(c, op, k, px, py, &expected_result);
+  if (expected_override >= 0) expected = expected_override;
+  if (expected != kOk) expected_result.clear();
+  Job job = EdwardsSecretJob(c, op, k, px, py);
+  job.flags = (op == kOpKeyLoad || op == kOpKeyGen) ? 0x6 : 0;
+  job.slot = 7;
+  job.context = 2;
+  job.key_generation = 0x17;
+  h.ClearKeys();
+  SecretOutcome res = RunSecret(h, job);
+  char line[256];
+  snprintf(line, sizeof line, "%s: status 0x%02x, expected 0x%02x, %llu cycles", name.c_str(),
+           res.out.status, expected, (unsigned long long)res.out.cycles);
+  printf("%s\n", line);
+  Check(res.out.status == expected, line);
+  if (op != kOpKeyGen) {
+    Check(res.result == expected_result, name + ": result equals the Edwards law");
+    if (res.result != expected_result && !res.result.empty()) {
+      printf("  got      %s\n  expected %s\n", Hex(res.result).c_str(),
+             Hex(expected_result).c_str());
+    }
+  }
+  Check(res.out.result_words == int(res.result.size()), name + ": result word count");
+  Check(res.zeroized, name + ": core zeroized");
+  bool writer = op == kOpKeyLoad || op == kOpKeyGen;
+  if (writer) {
+    Check(h.key(7).committed == (res.out.status == kOk), name + ": slot committed only on OK");
+  } else {
+    Check(h.key(7).writes == 0 && !h.key(7).committed, name + ": no key slot write");
+  }
+  if (res.out.status == kOk && cycles) {
+    auto it = cycles->find(op);
+    if (it == cycles->end()) {
+      (*cycles)[op] = res.out.cycles;
+    } else {
+      Check(it->second == res.out.cycles, name + ": same cycle count as the first job");
+    }
+  }
+  return res.result;
+}
+
+// Point multiplication over scalars of several lengths, the rejected inputs, the identity, a
+// point of order h and a point with a torsion component, ECDH with a small-order peer
+void RunEdwardsSecretCommon(Harness& h, const Curve& c, const std::string& name,
+                            std::map<int, uint64_t>* cycles) {
+  EdMath ed(c);
+  EdPoint pt = ed.RandomPoint();
+  BnPtr one = NewBn(), zero = NewBn(), n_minus = NewBn(), short_k = NewBn(), bad = NewBn();
+  BN_one(one.get());
+  BN_zero(zero.get());
+  BN_sub(n_minus.get(), c.n.get(), one.get());
+  BnPtr random_k = RandomBelow(c.n.get());
+  BN_rshift(short_k.get(), random_k.get(), BN_num_bits(c.n.get()) - 100);
+  const BIGNUM* px = pt.first.get();
+  const BIGNUM* py = pt.second.get();
+  for (const auto& [label, k] : {std::pair<const char*, const BIGNUM*>{"1", one.get()},
+                                 {"n-1", n_minus.get()},
+                                 {"random", random_k.get()},
+                                 {"100 bits", short_k.get()}}) {
+    EdwardsCase(h, c, name + " kP, k = " + label, kOpPointMul, k, px, py, cycles);
+  }
+  EdwardsCase(h, c, name + " kP, k = 0", kOpPointMul, zero.get(), px, py, cycles);
+  EdwardsCase(h, c, name + " kP, k = n", kOpPointMul, c.n.get(), px, py, cycles);
+  BN_copy(bad.get(), py);
+  BN_add_word(bad.get(), 1);
+  EdwardsCase(h, c, name + " kP, P off the curve", kOpPointMul, random_k.get(), px, bad.get(),
+              cycles);
+  BN_add(bad.get(), py, c.p.get());
+  EdwardsCase(h, c, name + " kP, Py + p", kOpPointMul, random_k.get(), px, bad.get(), cycles);
+  EdPoint id = ed.Identity();
+  EdwardsCase(h, c, name + " kP, P the identity", kOpPointMul, random_k.get(), id.first.get(),
+              id.second.get(), cycles);
+  EdPoint t = ed.Torsion();
+  EdwardsCase(h, c, name + " kP, P of order h, k = h", kOpPointMul, c.h.get(), t.first.get(),
+              t.second.get(), cycles);
+  EdPoint mixed = ed.Add(pt, t);
+  EdwardsCase(h, c, name + " kP, P with a torsion part", kOpPointMul, random_k.get(),
+              mixed.first.get(), mixed.second.get(), cycles);
+
+  // ECDH clears the cofactor before d: peers of order 2, 4 and h end POINT_INVALID
+  BnPtr d = RandomBelow(c.n.get());
+  EdwardsCase(h, c, name + " ECDH", kOpEcdh, d.get(), px, py, cycles);
+  EdwardsCase(h, c, name + " ECDH, peer with a torsion part", kOpEcdh, d.get(),
+              mixed.first.get(), mixed.second.get(), cycles);
+  BnPtr half = NewBn();
+  for (unsigned long order : {2ul, 4ul, BN_get_word(c.h.get())}) {
+    BN_set_word(half.get(), BN_get_word(c.h.get()) / order);
+    EdPoint small = ed.Mul(half.get(), t);
+    Check(!ed.IsIdentity(small) && ed.IsIdentity(ed.MulWord(order, small)),
+          name + ": peer of order " + std::to_string(order));
+    EdwardsCase(h, c, name + " ECDH, peer of order " + std::to_string(order), kOpEcdh, d.get(),
+                small.first.get(), small.second.get(), cycles);
+  }
+  EdwardsCase(h, c, name + " ECDH, peer the identity", kOpEcdh, d.get(), id.first.get(),
+              id.second.get(), cycles);
+  EdwardsCase(h, c, name + " ECDH, d = n", kOpEcdh, c.n.get(), px, py, cycles);
+  BN_copy(bad.get(), py);
+  BN_add_word(bad.get(), 1);
+  EdwardsCase(h, c, name + " ECDH, Q off the curve", kOpEcdh, d.get(), px, bad.get(), cycles);
+}
+
+// Ed25519 and X25519 keys of OpenSSL through the core: key load of s / 8 gives OpenSSL's
+// public key, and ECDH of s / 8 with a peer's u mapped to the Edwards curve gives OpenSSL's
+// shared secret through u = (1 + y) / (1 - y)
+void RunEd25519Keys(Harness& h, const Curve& c, std::map<int, uint64_t>* cycles) {
+  EdMath ed(c);
+  BN_CTX* ctx = BN_CTX_new();
+  for (int round = 0; round < 2; round++) {
+    std::vector<unsigned char> seed = RandomBytes(32);
+    EVP_PKEY* key = EVP_PKEY_new_raw_private_key(EVP_PKEY_ED25519, nullptr, seed.data(), 32);
+    std::vector<unsigned char> public_key(32);
+    size_t length = 32;
+    EVP_PKEY_get_raw_public_key(key, public_key.data(), &length);
+    EVP_PKEY_free(key);
+    BnPtr d = DivideByCofactor(c, Ed25519Scalar(seed).get());
+    std::string tag = "edwards25519 key load of s / 8, seed " + std::to_string(round);
+    Words result = EdwardsCase(h, c, tag, kOpKeyLoad, d.get(), nullptr, nullptr, cycles);
+    if (result.size() == 8) {
+      BnPtr x = NewBn(), y = NewBn();
+      std::vector<unsigned char> bytes(64);
+      for (int i = 0; i < 64; i++) bytes[i] = result[i / 8] >> (8 * (i % 8));
+      EdPoint q{FromLittleEndian(bytes.data(), 32), FromLittleEndian(bytes.data() + 32, 32)};
+      Check(Encode(q) == public_key, tag + ": point equals OpenSSL's Ed25519 public key");
+    }
+    Check(Words(h.key(7).words.begin(), h.key(7).words.begin() + 4) == ToWords(d.get(), 4),
+          tag + ": slot holds d");
+  }
+
+  for (int round = 0; round < 2; round++) {
+    std::vector<unsigned char> mine = RandomBytes(32), theirs = RandomBytes(32);
+    EVP_PKEY* key = EVP_PKEY_new_raw_private_key(EVP_PKEY_X25519, nullptr, mine.data(), 32);
+    EVP_PKEY* peer = EVP_PKEY_new_raw_private_key(EVP_PKEY_X25519, nullptr, theirs.data(), 32);
+    std::vector<unsigned char> peer_u(32), shared(32);
+    size_t length = 32;
+    EVP_PKEY_get_raw_public_key(peer, peer_u.data(), &length);
+    EVP_PKEY_CTX* derive = EVP_PKEY_CTX_new(key, nullptr);
+    EVP_PKEY_derive_init(derive);
+    EVP_PKEY_derive_set_peer(derive, peer);
+    length = 32;
+    EVP_PKEY_derive(derive, shared.data(), &length);
+    EVP_PKEY_CTX_free(derive);
+    EVP_PKEY_free(key);
+    EVP_PKEY_free(peer);
+
+    // The peer on the Edwards curve: y = (u - 1) / (u + 1), either x
+    BnPtr u = FromLittleEndian(peer_u.data(), 32), y = NewBn(), den = NewBn();
+    BN_copy(y.get(), u.get());
+    BN_sub_word(y.get(), 1);
+    BN_copy(den.get(), u.get());
+    BN_add_word(den.get(), 1);
+    BN_mod_inverse(den.get(), den.get(), c.p.get(), ctx);
+    BN_mod_mul(y.get(), y.get(), den.get(), c.p.get(), ctx);
+    EdPoint q;
+    Check(ed.FromY(y.get(), 0, &q), "X25519 peer maps onto edwards25519");
+    BnPtr d = DivideByCofactor(c, ClampedScalar(mine.data()).get());
+    std::string tag = "edwards25519 ECDH of s / 8 against X25519, key " + std::to_string(round);
+    Words result = EdwardsCase(h, c, tag, kOpEcdh, d.get(), q.first.get(), q.second.get(), cycles);
+    if (result.size() == 4) {
+      BnPtr ry = NewBn(), num = NewBn(), one = NewBn();
+      BN_one(one.get());
+      std::vector<unsigned char> bytes(32);
+      for (int i = 0; i < 32; i++) bytes[i] = result[i / 8] >> (8 * (i % 8));
+      ry = FromLittleEndian(bytes.data(), 32);
+      BN_mod_add(num.get(), one.get(), ry.get(), c.p.get(), ctx);
+      BN_mod_sub(den.get(), one.get(), ry.get(), c.p.get(), ctx);
+      BN_mod_inverse(den.get(), den.get(), c.p.get(), ctx);
+      BN_mod_mul(num.get(), num.get(), den.get(), c.p.get(), ctx);
+      std::vector<unsigned char> engine_u(32);
+      BN_bn2lebinpad(num.get(), engine_u.data(), 32);
+      Check(engine_u == shared, tag + ": u = (1 + y) / (1 - y) equals OpenSSL's X25519 secret");
+    }
+  }
+  BN_CTX_free(ctx);
+
+  // Key generation: the slot key lies in [1, n - 1] and the point is h d G
+  for (int round = 0; round < 2; round++) {
+    h.ClearKeys();
+    Job job = EdwardsSecretJob(c, kOpKeyGen, nullptr, nullptr, nullptr);
+    job.flags = 0x2;
+    job.slot = 9;
+    job.context = 1;
+    SecretOutcome res = RunSecret(h, job);
+    std::string tag = "edwards25519 key generation " + std::to_string(round);
+    printf("%s: status 0x%02x, %llu cycles\n", tag.c_str(), res.out.status,
+           (unsigned long long)res.out.cycles);
+    Check(res.out.status == kOk && h.key(9).committed, tag + ": OK and committed");
+    BnPtr d = NewBn();
+    std::vector<unsigned char> bytes(32);
+    for (int i = 0; i < 32; i++) bytes[i] = h.key(9).words[i / 8] >> (8 * (i % 8));
+    d = FromLittleEndian(bytes.data(), 32);
+    Check(!BN_is_zero(d.get()) && BN_cmp(d.get(), c.n.get()) < 0, tag + ": d in [1, n - 1]");
+    Words expected;
+    ExpectedEdwards(c, kOpKeyGen, d.get(), nullptr, nullptr, &expected);
+    Check(res.result == expected, tag + ": point is h d G");
+    Check(res.zeroized, tag + ": core zeroized");
+  }
+}
+
+// EdDSA signatures. The expected verdict comes from the BIGNUM law on the staged values, and on
+// edwards25519 OpenSSL's Ed25519 verdict must agree with the cofactorless one.
+struct EdSignature {
+  EdPoint r, a;
+  BnPtr s = NewBn(), k = NewBn();
+  std::vector<unsigned char> message;
+  std::vector<unsigned char> encoded;
+};
+
+int ExpectedEddsa(const Curve& c, const EdSignature& sig, bool cofactored) {
+  EdMath ed(c);
+  if (!ed.OnCurve(sig.a.first.get(), sig.a.second.get())) return kPointInvalid;
+  if (BN_cmp(sig.s.get(), c.n.get()) >= 0 || BN_cmp(sig.k.get(), c.n.get()) >= 0) {
+    return kSigInvalid;
+  }
+  if (!ed.OnCurve(sig.r.first.get(), sig.r.second.get())) return kSigInvalid;
+  EdPoint g = ed.Point(c.gx.get(), c.gy.get());
+  EdPoint sum = ed.Add(ed.Mul(sig.s.get(), g), ed.Negate(ed.Mul(sig.k.get(), sig.a)));
+  if (!cofactored) return ed.Equal(sum, sig.r) ? kOk : kSigInvalid;
+  return ed.IsIdentity(ed.Mul(c.h.get(), ed.Add(sum, ed.Negate(sig.r)))) ? kOk : kSigInvalid;
+}
+
+// A signature S = r + k a with k = H(R, A, M) mod n, made here so that R or A can carry a
+// torsion part; with no torsion it is a valid Ed25519 signature for OpenSSL
+EdSignature SignEdwards(const Curve& c, const BIGNUM* secret, const EdPoint* r_torsion,
+                        const EdPoint* a_torsion) {
+  EdMath ed(c);
+  EdSignature sig;
+  EdPoint g = ed.Point(c.gx.get(), c.gy.get());
+  BnPtr nonce = RandomBelow(c.n.get());
+  sig.r = ed.Mul(nonce.get(), g);
+  sig.a = ed.Mul(secret, g);
+  if (r_torsion) sig.r = ed.Add(sig.r, *r_torsion);
+  if (a_torsion) sig.a = ed.Add(sig.a, *a_torsion);
+  sig.message = RandomBytes(40);
+  sig.k = HashModN(c, {Encode(sig.r), Encode(sig.a), sig.message});
+  BN_CTX* ctx = BN_CTX_new();
+  BN_mod_mul(sig.s.get(), sig.k.get(), secret, c.n.get(), ctx);
+  BN_mod_add(sig.s.get(), sig.s.get(), nonce.get(), c.n.get(), ctx);
+  BN_CTX_free(ctx);
+  return sig;
+}
+
+Job EddsaJob(const Curve& c, const EdSignature& sig, bool cofactored) {
+  Job job;
+  job.op = kOpEddsaVerify;
+  job.curve = c.id;
+  job.raw = true;
+  job.flags = cofactored ? 0x8 : 0;
+  for (const BIGNUM* value : {sig.k.get(), sig.s.get()}) {
+    Words w = ToWords(value, c.wn);
+    job.operands.insert(job.operands.end(), w.begin(), w.end());
+  }
+  for (const BIGNUM* value : {sig.r.first.get(), sig.r.second.get(), sig.a.first.get(),
+                              sig.a.second.get()}) {
+    Words w = ToWords(value, c.wp);
+    job.operands.insert(job.operands.end(), w.begin(), w.end());
+  }
+  return job;
+}
+
+void EddsaCase(Harness& h, const Curve& c, const std::string& name, const EdSignature& sig,
+               int openssl = -1, uint64_t* cycles = nullptr) {
+  for (bool cofactored : {false, true}) {
+    int expected = ExpectedEddsa(c, sig, cofactored);
+    std::string tag = name + (cofactored ? ", cofactored" : ", cofactorless");
+    if (openssl >= 0 && !cofactored) {
+      Check(expected == openssl, tag + ": the Edwards law agrees with OpenSSL's Ed25519 verdict");
+    }
+    Outcome out = RunJob(h, EddsaJob(c, sig, cofactored));
+    char line[256];
+    snprintf(line, sizeof line, "%s: status 0x%02x, expected 0x%02x, %llu cycles", tag.c_str(),
+             out.status, expected, (unsigned long long)out.cycles);
+    printf("%s\n", line);
+    Check(out.status == expected, line);
+    Check(out.result_words == 0, tag + ": no result words");
+    if (cycles && !cofactored) *cycles = out.cycles;
+  }
+}
+
+int OpenSslEd25519Verify(const std::vector<unsigned char>& public_key,
+                         const std::vector<unsigned char>& signature,
+                         const std::vector<unsigned char>& message) {
+  EVP_PKEY* key = EVP_PKEY_new_raw_public_key(EVP_PKEY_ED25519, nullptr, public_key.data(), 32);
+  if (!key) return kPointInvalid;
+  EVP_MD_CTX* md = EVP_MD_CTX_new();
+  EVP_DigestVerifyInit(md, nullptr, nullptr, nullptr, key);
+  int verdict = EVP_DigestVerify(md, signature.data(), signature.size(), message.data(),
+                                 message.size());
+  EVP_MD_CTX_free(md);
+  EVP_PKEY_free(key);
+  return verdict == 1 ? kOk : kSigInvalid;
+}
+
+// OpenSSL's Ed25519 signatures, honest and tampered, then signatures with torsion on R and A
+void RunEd25519Verify(Harness& h, const Curve& c, uint64_t* cycles) {
+  EdMath ed(c);
+  for (int round = 0; round < 2; round++) {
+    std::vector<unsigned char> seed = RandomBytes(32), message = RandomBytes(24 + 16 * round);
+    EVP_PKEY* key = EVP_PKEY_new_raw_private_key(EVP_PKEY_ED25519, nullptr, seed.data(), 32);
+    std::vector<unsigned char> public_key(32), signature(64);
+    size_t length = 32;
+    EVP_PKEY_get_raw_public_key(key, public_key.data(), &length);
+    EVP_MD_CTX* md = EVP_MD_CTX_new();
+    EVP_DigestSignInit(md, nullptr, nullptr, nullptr, key);
+    length = 64;
+    EVP_DigestSign(md, signature.data(), &length, message.data(), message.size());
+    EVP_MD_CTX_free(md);
+    EVP_PKEY_free(key);
+
+    EdSignature sig;
+    std::vector<unsigned char> r_bytes(signature.begin(), signature.begin() + 32);
+    Check(Decode(ed, r_bytes, &sig.r) && Decode(ed, public_key, &sig.a),
+          "OpenSSL's R and A decode onto edwards25519");
+    sig.s = FromLittleEndian(signature.data() + 32, 32);
+    sig.k = HashModN(c, {r_bytes, public_key, message});
+    std::string tag = "edwards25519 EdDSA, OpenSSL signature " + std::to_string(round);
+    EddsaCase(h, c, tag, sig, OpenSslEd25519Verify(public_key, signature, message),
+              round == 0 ? cycles : nullptr);
+
+    // Tampered message, S + 1, S = n, k = n
+    std::vector<unsigned char> other = message;
+    other[0] ^= 0x01;
+    EdSignature bad;
+    bad.r = ed.Point(sig.r.first.get(), sig.r.second.get());
+    bad.a = ed.Point(sig.a.first.get(), sig.a.second.get());
+    bad.k = HashModN(c, {r_bytes, public_key, other});
+    BN_copy(bad.s.get(), sig.s.get());
+    EddsaCase(h, c, tag + ", tampered message", bad,
+              OpenSslEd25519Verify(public_key, signature, other));
+    if (round == 0) {
+      bad.k = HashModN(c, {r_bytes, public_key, message});
+      BN_add_word(bad.s.get(), 1);
+      EddsaCase(h, c, tag + ", S + 1", bad);
+      BN_copy(bad.s.get(), c.n.get());
+      EddsaCase(h, c, tag + ", S = n", bad);
+      BN_copy(bad.s.get(), sig.s.get());
+      BN_copy(bad.k.get(), c.n.get());
+      EddsaCase(h, c, tag + ", k = n", bad);
+      bad.k = HashModN(c, {r_bytes, public_key, message});
+      BN_add_word(bad.r.second.get(), 1);
+      EddsaCase(h, c, tag + ", R off the curve", bad);
+      bad.r = ed.Point(sig.r.first.get(), sig.r.second.get());
+      BN_add(bad.a.first.get(), sig.a.first.get(), c.p.get());
+      EddsaCase(h, c, tag + ", Ax + p", bad);
+      bad.a = ed.Add(sig.a, ed.Point(c.gx.get(), c.gy.get()));
+      EddsaCase(h, c, tag + ", other A", bad);
+    }
+  }
+
+  // Torsion on R: cofactorless rejects and cofactored accepts. Torsion on A: the same unless
+  // k is a multiple of h.
+  BnPtr secret = RandomBelow(c.n.get());
+  EdPoint t = ed.Torsion();
+  EdSignature honest = SignEdwards(c, secret.get(), nullptr, nullptr);
+  std::vector<unsigned char> encoded = Encode(honest.r);
+  std::vector<unsigned char> s_bytes(32);
+  BN_bn2lebinpad(honest.s.get(), s_bytes.data(), 32);
+  encoded.insert(encoded.end(), s_bytes.begin(), s_bytes.end());
+  EddsaCase(h, c, "edwards25519 EdDSA, signed here", honest,
+            OpenSslEd25519Verify(Encode(honest.a), encoded, honest.message));
+  EddsaCase(h, c, "edwards25519 EdDSA, R with a torsion part",
+            SignEdwards(c, secret.get(), &t, nullptr));
+  EddsaCase(h, c, "edwards25519 EdDSA, A with a torsion part",
+            SignEdwards(c, secret.get(), nullptr, &t));
+}
+
+// Loaded two-word curve: Euler's criterion and the other Edwards table rules, the secret
+// operations and EdDSA verification with the general formulas
+void RunLoadedEdwards(Harness& h) {
+  Curve* c = LoadedEdwards();
+  std::map<int, uint64_t> cycles;
+  RunEdwardsSecretCommon(h, *c, "loaded Edwards", &cycles);
+  EdMath ed(*c);
+  BnPtr secret = RandomBelow(c->n.get());
+  EdPoint t = ed.Torsion();
+  EddsaCase(h, *c, "loaded Edwards EdDSA, valid", SignEdwards(*c, secret.get(), nullptr, nullptr));
+  EdSignature bad = SignEdwards(*c, secret.get(), nullptr, nullptr);
+  BN_add_word(bad.k.get(), 1);
+  EddsaCase(h, *c, "loaded Edwards EdDSA, k + 1", bad);
+  EddsaCase(h, *c, "loaded Edwards EdDSA, R with a torsion part",
+            SignEdwards(*c, secret.get(), &t, nullptr));
+
+  // Tables that break one rule each: d a square (d = 1 / 2), a = d = -2, and a not a square
+  // (a = -2 with d = -1)
+  BnPtr d_keep = NewBn(), a_keep = NewBn(), one = NewBn();
+  BN_copy(d_keep.get(), c->b.get());
+  BN_copy(a_keep.get(), c->a.get());
+  BN_one(one.get());
+  BnPtr k = RandomBelow(c->n.get());
+  EdPoint pt = ed.RandomPoint();
+  BN_CTX* ctx = BN_CTX_new();
+  BN_mod_inverse(c->b.get(), c->a.get(), c->p.get(), ctx);
+  EdwardsCase(h, *c, "loaded Edwards, d a square", kOpPointMul, k.get(), pt.first.get(),
+              pt.second.get(), nullptr, kCurveInvalid);
+  BN_copy(c->b.get(), d_keep.get());
+  BN_copy(c->a.get(), d_keep.get());
+  EdwardsCase(h, *c, "loaded Edwards, a = d", kOpPointMul, k.get(), pt.first.get(),
+              pt.second.get(), nullptr, kCurveInvalid);
+  BN_sub(c->b.get(), c->p.get(), one.get());
+  EdwardsCase(h, *c, "loaded Edwards, a not a square", kOpPointMul, k.get(), pt.first.get(),
+              pt.second.get(), nullptr, kCurveInvalid);
+  BN_copy(c->a.get(), a_keep.get());
+  BN_copy(c->b.get(), d_keep.get());
+  BN_CTX_free(ctx);
+  for (const auto& [op, count] : cycles) {
+    printf("loaded Edwards operation 0x%02x, dispatch to done: %llu cycles\n", op,
+           (unsigned long long)count);
+  }
+}
+
+void RunEd25519Secret(Harness& h, const Curve& c) {
+  std::map<int, uint64_t> cycles;
+  RunEdwardsSecretCommon(h, c, "edwards25519", &cycles);
+  RunEd25519Keys(h, c, &cycles);
+  for (const auto& [op, count] : cycles) {
+    printf("edwards25519 operation 0x%02x, dispatch to done: %llu cycles\n", op,
+           (unsigned long long)count);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1616,6 +2352,15 @@ int main(int argc, char** argv) {
     RunSecretCurve(h, *LoadCurve(kCurveB233, NID_sect233r1), "B-233");
   } else if (part == "+part=secret-b283") {
     RunSecretCurve(h, *LoadCurve(kCurveB283, NID_sect283r1), "B-283");
+  } else if (part == "+part=secret-ed25519") {
+    RunEd25519Secret(h, *Edwards25519());
+  } else if (part == "+part=verify-ed25519") {
+    uint64_t cycles = 0;
+    RunEd25519Verify(h, *Edwards25519(), &cycles);
+    printf("edwards25519 EdDSA verification, dispatch to done: %llu cycles\n",
+           (unsigned long long)cycles);
+  } else if (part == "+part=edwards-loaded") {
+    RunLoadedEdwards(h);
   } else {
     Check(false, "part given as +part=p256, +part=p224, +part=worst or +part=secret-<curve>");
   }

@@ -7,6 +7,7 @@ module ipk_proto_cover
     input logic           rst_ni,
     input ctrl_t          ctrl_q,
     input field_mode_e    setup_field_mode,
+    input logic           curve_edwards,
     input logic           kill_valid_i,
     input logic           kill_ready_o,
     input dispatch_kill_t kill_i,
@@ -54,6 +55,8 @@ module ipk_proto_cover
   logic zeroize_running;
   logic entropy_rise;
   logic entropy_q;
+  logic done_failed;
+  logic stepped_q;
 
   assign done_ok = done_valid_o && done_ready_i && done_o.status == StatusOk;
   assign kill_running = kill_valid_i && kill_ready_o && phase != PhaseIdle && kill_i.bank == ctrl_q.bank;
@@ -70,6 +73,20 @@ module ipk_proto_cover
       entropy_q <= 1'b0;
     end else begin
       entropy_q <= entropy_fail_i;
+    end
+  end
+
+  // A job that failed in its steps. The step index has then moved one past the failing check,
+  // and it is kept from an earlier job until set-up ends, so the steps of this job are tracked.
+  assign done_failed = done_valid_o && done_ready_i && stepped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stepped_q <= 1'b0;
+    end else if (ctrl_q.state == StHeader) begin
+      stepped_q <= 1'b0;
+    end else if (ctrl_q.state == StStep) begin
+      stepped_q <= 1'b1;
     end
   end
 
@@ -130,6 +147,53 @@ module ipk_proto_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveB283);
   point_mul_loaded :
   cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveLoaded);
+
+  // Operations on Edwards curves, completed with OK
+  point_mul_ed25519 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveEd25519);
+  ecdh_ed25519 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveEd25519);
+  keygen_ed25519 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyGen && ctrl_q.curve == CurveEd25519);
+  keyload_ed25519 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpKeyLoad && ctrl_q.curve == CurveEd25519);
+  eddsa_ed25519 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEddsaVerify && ctrl_q.curve == CurveEd25519);
+  point_mul_edwards_loaded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpPointMul && ctrl_q.curve == CurveLoaded && curve_edwards);
+  ecdh_edwards_loaded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEcdh && ctrl_q.curve == CurveLoaded && curve_edwards);
+  eddsa_loaded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEddsaVerify && ctrl_q.curve == CurveLoaded);
+
+  // Both EdDSA equations, accepting and rejecting at the compare (step 29)
+  eddsa_cofactorless_ok :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEddsaVerify && !ctrl_q.cofactored);
+  eddsa_cofactored_ok :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_ok && ctrl_q.op == OpEddsaVerify && ctrl_q.cofactored);
+  eddsa_cofactorless_reject :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusSigInvalid && ctrl_q.op == OpEddsaVerify && !ctrl_q.cofactored && ctrl_q.step == 5'd30);
+  eddsa_cofactored_reject :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusSigInvalid && ctrl_q.op == OpEddsaVerify && ctrl_q.cofactored && ctrl_q.step == 5'd30);
+
+  // Failures of the Edwards checks: Euler's criterion, A, the range of S and k, R out of range
+  // and off the curve, h Q and the result at the identity
+  edwards_euler_fail :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusCurveInvalid && curve_edwards && ctrl_q.step == 5'd1);
+  eddsa_a_range :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusPointInvalid && ctrl_q.op == OpEddsaVerify && ctrl_q.step == 5'd5);
+  eddsa_a_curve :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusPointInvalid && ctrl_q.op == OpEddsaVerify && ctrl_q.step == 5'd7);
+  eddsa_scalar_range :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusSigInvalid && ctrl_q.op == OpEddsaVerify && ctrl_q.step == 5'd12);
+  eddsa_r_range :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusSigInvalid && ctrl_q.op == OpEddsaVerify && ctrl_q.step == 5'd18);
+  eddsa_r_curve :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusSigInvalid && ctrl_q.op == OpEddsaVerify && ctrl_q.step == 5'd20);
+  edwards_peer_small_order :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusPointInvalid && ctrl_q.op == OpEcdh && curve_edwards && ctrl_q.step == 5'd13);
+  edwards_result_identity :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_failed && done_o.status == StatusPointInvalid && ctrl_q.op == OpPointMul && curve_edwards && ctrl_q.step == 5'd22);
 
   // Operations by field type, completed with OK
   sign_prime :
