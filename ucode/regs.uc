@@ -38,6 +38,12 @@
 .equ y3     r26
 .equ z3     r27
 
+; T = X Y / Z of the extended Edwards coordinates (X : Y : Z : T)
+.equ et1    r25
+.equ et2    r26
+.equ d_m    r2          ; d R mod p on Edwards curves
+.equ d2_m   r3          ; 2 d R mod p on Edwards curves
+
 ; Scalar and mod-n arguments, kept by every routine that does not name them
 .equ s0     r28
 .equ s1     r29

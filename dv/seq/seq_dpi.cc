@@ -1,6 +1,8 @@
 // Arithmetic of the testbench unit models and expected results from OpenSSL
 #include <openssl/bn.h>
 #include <openssl/ec.h>
+#include <openssl/err.h>
+#include <openssl/evp.h>
 #include <openssl/obj_mac.h>
 #include <openssl/objects.h>
 
@@ -95,6 +97,18 @@ int g_next_bound = 0;
 bool g_check_lambda = false;
 bool g_check_ld = false;  // first point in Lopez-Dahab coordinates
 Bn g_prev_z;
+
+// Twisted Edwards curve of the current case, and its checks
+struct EdwardsCurve {
+  bool active = false;
+  Bn d, h, gx, gy;
+};
+
+EdwardsCurve g_ed;
+bool g_check_edwards = false;
+bool g_check_t = false;
+Bn g_next_u1, g_next_u2;
+bool g_next_scalar = false;
 
 // Vector conversion, 32-bit little-endian limbs
 void to_bn(const svBitVecVal* v, Bn& out) {
@@ -251,6 +265,9 @@ void clear_case() {
   g_next_bound = 0;
   g_check_lambda = false;
   g_check_ld = false;
+  g_check_edwards = false;
+  g_check_t = false;
+  g_next_scalar = false;
   BN_zero(g_scalar_share0.b);
   BN_zero(g_scalar_share1.b);
   BN_zero(g_u1.b);
@@ -298,12 +315,531 @@ void load_ld(const Bn& x, const Bn& y) {
   g_in_set[kX1] = g_in_set[kY1] = g_in_set[kZ1] = true;
 }
 
+
+// Twisted Edwards curves a x^2 + y^2 = 1 + d x^2 y^2, derived from their defining formulas.
+// The model below is the affine unified addition law, independent of the microcode's
+// extended-coordinate formulas.
+
+enum EdwardsReg { kEt1 = 25, kEt2 = 26 };
+
+Bn mod_inv(const Bn& x, const Bn& m) {
+  Bn r;
+  if (!BN_mod_inverse(r.b, x.b, m.b, ctx())) BN_zero(r.b);
+  return r;
+}
+
+Bn mod_neg(const Bn& x) { return mod_sub(Bn(0), x, g_curve.p); }
+
+bool ed_on_curve(const Bn& x, const Bn& y) {
+  const Bn& p = g_curve.p;
+  Bn x2 = mod_mul(x, x, p), y2 = mod_mul(y, y, p);
+  Bn lhs = mod_add(mod_mul(g_curve.a, x2, p), y2, p);
+  Bn rhs = mod_add(Bn(1), mod_mul(g_ed.d, mod_mul(x2, y2, p), p), p);
+  return bn_eq(lhs, rhs);
+}
+
+// (x1, y1) + (x2, y2) = ((x1 y2 + y1 x2) / (1 + d x1 x2 y1 y2), (y1 y2 - a x1 x2) / (1 - d x1 x2 y1 y2))
+void ed_add_affine(const Bn& x1, const Bn& y1, const Bn& x2, const Bn& y2, Bn& x3, Bn& y3) {
+  const Bn& p = g_curve.p;
+  Bn xx = mod_mul(x1, x2, p), yy = mod_mul(y1, y2, p);
+  Bn dxy = mod_mul(g_ed.d, mod_mul(xx, yy, p), p);
+  Bn xn = mod_add(mod_mul(x1, y2, p), mod_mul(y1, x2, p), p);
+  Bn yn = mod_sub(yy, mod_mul(g_curve.a, xx, p), p);
+  Bn xd = mod_add(Bn(1), dxy, p), yd = mod_sub(Bn(1), dxy, p);
+  if (BN_is_zero(xd.b) || BN_is_zero(yd.b)) std::printf("ERROR Edwards model: exceptional sum\n");
+  x3 = mod_mul(xn, mod_inv(xd, p), p);
+  y3 = mod_mul(yn, mod_inv(yd, p), p);
+}
+
+void ed_mul(const Bn& k, const Bn& x, const Bn& y, Bn& rx, Bn& ry) {
+  Bn ax(0), ay(1);
+  for (int i = BN_num_bits(k.b) - 1; i >= 0; i--) {
+    ed_add_affine(ax, ay, ax, ay, ax, ay);
+    if (bit(k, i)) ed_add_affine(ax, ay, x, y, ax, ay);
+  }
+  rx = ax;
+  ry = ay;
+}
+
+bool ed_is_identity(const Bn& x, const Bn& y) { return BN_is_zero(x.b) && BN_is_one(y.b); }
+
+// x from y, x^2 = (y^2 - 1) / (d y^2 - a), with the given parity of x. False off the curve.
+bool ed_x_from_y(const Bn& y, int odd, Bn& x) {
+  const Bn& p = g_curve.p;
+  Bn y2 = mod_mul(y, y, p);
+  Bn num = mod_sub(y2, Bn(1), p);
+  Bn den = mod_sub(mod_mul(g_ed.d, y2, p), g_curve.a, p);
+  if (BN_is_zero(den.b)) return false;
+  Bn x2 = mod_mul(num, mod_inv(den, p), p);
+  Bn r;
+  ERR_set_mark();
+  bool found = BN_mod_sqrt(r.b, x2.b, p.b, ctx()) != nullptr;
+  ERR_pop_to_mark();
+  if (!found || !bn_eq(mod_mul(r, r, p), x2)) return false;
+  if (BN_is_odd(r.b) != (odd != 0)) r = mod_neg(r);
+  x = r;
+  return true;
+}
+
+void ed_random_any(Bn& x, Bn& y) {
+  do {
+    y = rand_below(g_curve.p);
+  } while (!ed_x_from_y(y, (int)(g_rng() & 1), x));
+}
+
+// A point of the order-n subgroup, h times a random point
+void ed_random_point(Bn& x, Bn& y) {
+  do {
+    ed_random_any(x, y);
+    ed_mul(g_ed.h, x, y, x, y);
+  } while (ed_is_identity(x, y));
+}
+
+// A point whose order is exactly the given divisor of h
+void ed_torsion_point(int order, Bn& x, Bn& y) {
+  for (int tries = 0; tries < 1000; tries++) {
+    ed_random_any(x, y);
+    ed_mul(g_curve.n, x, y, x, y);
+    Bn hx, hy;
+    ed_mul(Bn(order), x, y, hx, hy);
+    if (!ed_is_identity(hx, hy)) continue;
+    bool exact = true;
+    for (int q = 2; q < order; q++) {
+      if (order % q) continue;
+      Bn qx, qy;
+      ed_mul(Bn(order / q), x, y, qx, qy);
+      if (ed_is_identity(qx, qy)) exact = false;
+    }
+    if (exact) return;
+  }
+  std::printf("ERROR no Edwards point of order %d\n", order);
+}
+
+// Extended projective input with a random Z, in Montgomery form: (x Z, y Z, Z, x y Z)
+void ed_load(int rx, int ry, int rz, int rt, const Bn& x, const Bn& y) {
+  const Bn& p = g_curve.p;
+  Bn z;
+  do {
+    z = rand_below(p);
+  } while (BN_is_zero(z.b));
+  g_in[rx] = to_field(mod_mul(x, z, p));
+  g_in[ry] = to_field(mod_mul(y, z, p));
+  g_in[rz] = to_field(z);
+  g_in_set[rx] = g_in_set[ry] = g_in_set[rz] = true;
+  if (rt >= 0) {
+    g_in[rt] = to_field(mod_mul(mod_mul(x, y, p), z, p));
+    g_in_set[rt] = true;
+  }
+}
+
+void ed_expect(const Bn& x, const Bn& y, bool with_t) {
+  g_check_edwards = true;
+  g_check_t = with_t;
+  g_point_x = x;
+  g_point_y = y;
+}
+
+Bn dec(const char* text) {
+  Bn r;
+  BIGNUM* b = r.b;
+  BN_dec2bn(&b, text);
+  return r;
+}
+
+void ed_words() {
+  g_curve.words_p = (BN_num_bits(g_curve.p.b) + 63) / 64;
+  g_curve.words_n = (BN_num_bits(g_curve.n.b) + 63) / 64;
+  BN_zero(g_curve.rp.b);
+  BN_set_bit(g_curve.rp.b, 64 * g_curve.words_p);
+  BN_mod(g_curve.rp.b, g_curve.rp.b, g_curve.p.b, ctx());
+  BN_zero(g_curve.rn.b);
+  BN_set_bit(g_curve.rn.b, 64 * g_curve.words_n);
+  BN_mod(g_curve.rn.b, g_curve.rn.b, g_curve.n.b, ctx());
+  BN_mod_inverse(g_curve.rp_inv.b, g_curve.rp.b, g_curve.p.b, ctx());
+  BN_mod_inverse(g_curve.rn_inv.b, g_curve.rn.b, g_curve.n.b, ctx());
+}
+
+// X25519 public key of a private key through OpenSSL, against u = (1 + y) / (1 - y) of the
+// clamped scalar times G in the model
+bool ed25519_check_x25519() {
+  unsigned char priv[32], pub[32], model[32];
+  for (int i = 0; i < 32; i++) priv[i] = (unsigned char)g_rng();
+  EVP_PKEY* key = EVP_PKEY_new_raw_private_key(EVP_PKEY_X25519, nullptr, priv, sizeof priv);
+  size_t len = sizeof pub;
+  bool ok = key && EVP_PKEY_get_raw_public_key(key, pub, &len) == 1 && len == 32;
+  EVP_PKEY_free(key);
+  if (!ok) return false;
+  priv[0] &= 248;
+  priv[31] &= 127;
+  priv[31] |= 64;
+  Bn s, x, y;
+  BN_lebin2bn(priv, 32, s.b);
+  ed_mul(s, g_ed.gx, g_ed.gy, x, y);
+  const Bn& p = g_curve.p;
+  Bn u = mod_mul(mod_add(Bn(1), y, p), mod_inv(mod_sub(Bn(1), y, p), p), p);
+  BN_bn2lebinpad(u.b, model, 32);
+  return std::memcmp(model, pub, 32) == 0;
+}
+
+// edwards25519 from RFC 8032 section 5.1, or a general-a curve: a = 2, d = -2 over a prime
+// p = 7 mod 8 of the given size, the Edwards form of y^2 = x^3 + x, which has p + 1 points.
+// p is the first prime from a seeded start with (p + 1) / h prime for a small h.
+bool ed_setup(const std::string& name) {
+  g_ed = EdwardsCurve();
+  g_ed.active = true;
+  g_curve.name = name;
+  g_curve.binary = false;
+  g_curve.poly.clear();
+  Bn& p = g_curve.p;
+  if (name == "edwards25519") {
+    BN_zero(p.b);
+    BN_set_bit(p.b, 255);
+    BN_sub_word(p.b, 19);
+    g_curve.a = mod_sub(Bn(0), Bn(1), p);
+    g_ed.d = mod_mul(mod_neg(Bn(121665)), mod_inv(Bn(121666), p), p);
+    BN_zero(g_curve.n.b);
+    BN_set_bit(g_curve.n.b, 252);
+    BN_add(g_curve.n.b, g_curve.n.b, dec("27742317777372353535851937790883648493").b);
+    g_ed.h = Bn(8);
+    g_ed.gy = mod_mul(Bn(4), mod_inv(Bn(5), p), p);
+    if (!ed_x_from_y(g_ed.gy, 0, g_ed.gx)) return false;
+  } else {
+    int bits = name == "edwards_a2_2w" ? 127 : 300;
+    std::mt19937_64 search(bits);
+    Bn start;
+    for (int i = 0; i < bits; i += 64) {
+      uint64_t word = search();
+      for (int j = 0; j < 64 && i + j < bits; j++) {
+        if (word >> j & 1) BN_set_bit(start.b, i + j);
+      }
+    }
+    BN_set_bit(start.b, bits - 1);
+    BN_rshift(start.b, start.b, 3);
+    BN_lshift(start.b, start.b, 3);
+    BN_add_word(start.b, 7);
+    bool found = false;
+    for (int tries = 0; tries < 200000 && !found; tries++, BN_add_word(start.b, 8)) {
+      for (int h = 8; h <= 64 && !found; h += 8) {
+        Bn q, rem, p1;
+        BN_add(p1.b, start.b, Bn(1).b);
+        BN_div(q.b, rem.b, p1.b, Bn(h).b, ctx());
+        if (!BN_is_zero(rem.b) || BN_check_prime(q.b, ctx(), nullptr) != 1) continue;
+        if (BN_check_prime(start.b, ctx(), nullptr) != 1) break;
+        p = start;
+        g_curve.n = q;
+        g_ed.h = Bn(h);
+        found = true;
+      }
+    }
+    if (!found) return false;
+    g_curve.a = Bn(2);
+    g_ed.d = mod_neg(Bn(2));
+  }
+  g_curve.b = g_ed.d;
+  ed_words();
+  if (name != "edwards25519") ed_random_point(g_ed.gx, g_ed.gy);
+  // G on the curve and of order n, h n the group order through a random point
+  Bn x, y, rx, ry, hn;
+  ed_mul(g_curve.n, g_ed.gx, g_ed.gy, rx, ry);
+  if (!ed_on_curve(g_ed.gx, g_ed.gy) || !ed_is_identity(rx, ry)) return false;
+  ed_random_any(x, y);
+  BN_mul(hn.b, g_ed.h.b, g_curve.n.b, ctx());
+  ed_mul(hn, x, y, rx, ry);
+  if (!ed_is_identity(rx, ry)) return false;
+  if (name == "edwards25519" && !ed25519_check_x25519()) {
+    std::printf("ERROR edwards25519 disagrees with OpenSSL's X25519\n");
+    return false;
+  }
+  return true;
+}
+
+int ed_flag_a() { return bn_eq(g_curve.a, mod_sub(Bn(0), Bn(1), g_curve.p)); }
+
+// Test cases of the Edwards routines, or -1 for an unknown kind
+int ed_case(const std::string& k) {
+  const Bn& p = g_curve.p;
+  const Bn& n = g_curve.n;
+  g_in[kB3M] = to_field(mod_add(g_ed.d, g_ed.d, p));
+  g_flags = ed_flag_a();
+  Bn x1, y1, x2, y2, rx, ry;
+  if (k.rfind("eadd", 0) == 0 || k.rfind("edbl", 0) == 0) {
+    // eadd, eadd_same, eadd_neg, eadd_ident1, eadd_ident2, eadd_t2, eadd_t4, eadd_t8,
+    // eadd_mixed (a point and a torsion point of order 8 plus itself), edbl, edbl_ident,
+    // edbl_t2, edbl_t4, edbl_t8
+    ed_random_point(x1, y1);
+    ed_random_any(x2, y2);
+    std::string v = k.substr(4);
+    if (v == "_same") {
+      x2 = x1;
+      y2 = y1;
+    }
+    if (v == "_neg") {
+      x2 = mod_neg(x1);
+      y2 = y1;
+    }
+    if (v == "_ident1") {
+      x1 = Bn(0);
+      y1 = Bn(1);
+    }
+    if (v == "_ident2") {
+      x2 = Bn(0);
+      y2 = Bn(1);
+    }
+    if (v == "_t2" || v == "_t4" || v == "_t8") {
+      int order = v == "_t2" ? 2 : v == "_t4" ? 4 : 8;
+      if (BN_cmp(g_ed.h.b, Bn(order).b) < 0 || BN_mod_word(g_ed.h.b, order) != 0) order = 2;
+      ed_torsion_point(order, x2, y2);
+      if (k.rfind("edbl", 0) == 0) {
+        x1 = x2;
+        y1 = y2;
+      }
+    }
+    if (v == "_mixed") {
+      Bn tx, ty;
+      ed_torsion_point(8, tx, ty);
+      ed_add_affine(x1, y1, tx, ty, x2, y2);
+      x1 = x2;
+      y1 = y2;
+    }
+    ed_load(kX1, kY1, kZ1, kEt1, x1, y1);
+    if (k.rfind("eadd", 0) == 0) {
+      ed_load(kX2, kY2, kZ2, kEt2, x2, y2);
+      ed_add_affine(x1, y1, x2, y2, rx, ry);
+      g_routine = 21;
+    } else {
+      ed_add_affine(x1, y1, x1, y1, rx, ry);
+      g_routine = 22;
+    }
+    ed_expect(rx, ry, true);
+  } else if (k.rfind("eoncurve", 0) == 0) {
+    // eoncurve, eoncurve_affine, eoncurve_ident, eoncurve_t8, eoncurve_bad
+    ed_random_point(x1, y1);
+    if (k == "eoncurve_ident") {
+      x1 = Bn(0);
+      y1 = Bn(1);
+    }
+    if (k == "eoncurve_t8") ed_torsion_point(8, x1, y1);
+    ed_load(kX1, kY1, kZ1, -1, x1, y1);
+    if (k == "eoncurve_affine") {
+      g_in[kX1] = to_field(x1);
+      g_in[kY1] = to_field(y1);
+      g_in[kZ1] = to_field(Bn(1));
+    }
+    if (k == "eoncurve_bad") g_in[kX1] = mod_add(g_in[kX1], g_in[kZ1], p);
+    for (int r : {6, 7, 8, 18, 19, 20, 21, 28, 29, 30, 31}) {
+      g_in_set[r] = true;
+      g_expect[r] = g_in[r];
+    }
+    g_flag_check = 1;
+    g_expect_valid = k != "eoncurve_bad";
+    g_routine = 19;
+  } else if (k.rfind("eidentity", 0) == 0) {
+    // eidentity (0 : c : c), eidentity_t2 (0 : -c : c), eidentity_point
+    Bn c;
+    do {
+      c = rand_below(p);
+    } while (BN_is_zero(c.b));
+    g_in[kX1] = Bn(0);
+    g_in[kY1] = to_field(k == "eidentity_t2" ? mod_neg(c) : c);
+    g_in[kZ1] = to_field(c);
+    if (k == "eidentity_point") {
+      ed_random_point(x1, y1);
+      ed_load(kX1, kY1, kZ1, -1, x1, y1);
+    }
+    g_in_set[kX1] = g_in_set[kY1] = g_in_set[kZ1] = true;
+    g_flag_check = 5;
+    g_expect_valid = k == "eidentity";
+    g_routine = 35;
+  } else if (k.rfind("eladder", 0) == 0 || k == "ecofactor") {
+    // eladder (random k on a point with a torsion part), eladder_one, eladder_last (n - 1),
+    // eladder_short, eladder_t8 (a point of order 8), eladder_blind (k + t h n with the slot
+    // count of a job), ecofactor (h P with the cofactor ladder's shares 0 and h)
+    Bn key = rand_below(n);
+    if (BN_is_zero(key.b)) BN_one(key.b);
+    if (k == "eladder_one") BN_one(key.b);
+    if (k == "eladder_last") BN_sub(key.b, n.b, Bn(1).b);
+    if (k == "eladder_short") key = rand_bits(20, true);
+    ed_random_any(x1, y1);
+    if (k == "eladder_t8") ed_torsion_point(8, x1, y1);
+    ed_load(kX1, kY1, kZ1, -1, x1, y1);
+    if (k == "eladder_one") {
+      g_in[kX1] = to_field(x1);
+      g_in[kY1] = to_field(y1);
+      g_in[kZ1] = to_field(Bn(1));
+    }
+    Bn lambda;
+    do {
+      lambda = rand_below(p);
+    } while (BN_is_zero(lambda.b));
+    g_in[kZ2] = lambda;
+    g_in_set[kZ2] = true;
+    for (int r : {28, 29, 31}) {
+      g_in_set[r] = true;
+      g_expect[r] = g_in[r];
+    }
+    Bn scalar = key;
+    g_bound = BN_num_bits(n.b);
+    if (k == "eladder_blind") {
+      int rw = (g_curve.words_n + 1) / 2 + 1;
+      Bn hn, t = rand_bits(64 * rw);
+      BN_mul(hn.b, g_ed.h.b, n.b, ctx());
+      g_bound = BN_num_bits(hn.b) + 64 * rw;
+      BN_mul(t.b, t.b, hn.b, ctx());
+      BN_add(scalar.b, key.b, t.b);
+    }
+    g_secret = 1;
+    g_scalar_share0 = rand_bits(g_bound + 1);
+    BN_GF2m_add(g_scalar_share1.b, scalar.b, g_scalar_share0.b);
+    if (k == "ecofactor") {
+      key = g_ed.h;
+      g_bound = BN_num_bits(g_ed.h.b);
+      BN_zero(g_scalar_share0.b);
+      g_scalar_share1 = g_ed.h;
+    }
+    ed_mul(key, x1, y1, rx, ry);
+    ed_expect(rx, ry, false);
+    g_routine = 20;
+  } else if (k.rfind("ejoint", 0) == 0) {
+    // ejoint (A with a torsion part), ejoint_same (A = G, so W is the identity), ejoint_zero
+    // (S G = k A, a sum at the identity), ejoint_neg (A = -G, W = 2 G), ejoint_verify and
+    // ejoint_verify_cof (then RtCompareE on R = S G - k A, with torsion added for the
+    // cofactored check)
+    Bn s = rand_below(n), key = rand_below(n), ax, ay;
+    ed_random_any(ax, ay);
+    if (k == "ejoint_same" || k == "ejoint_zero") {
+      ax = g_ed.gx;
+      ay = g_ed.gy;
+    }
+    if (k == "ejoint_neg") {
+      ax = mod_neg(g_ed.gx);
+      ay = g_ed.gy;
+    }
+    if (k == "ejoint_zero") key = s;
+    g_in[18] = to_field(g_ed.gx);
+    g_in[19] = to_field(g_ed.gy);
+    g_in[20] = to_field(ax);
+    g_in[21] = to_field(ay);
+    for (int r = 18; r <= 21; r++) g_in_set[r] = true;
+    g_u1 = s;
+    g_u2 = key;
+    Bn sx, sy, kx, ky;
+    ed_mul(s, g_ed.gx, g_ed.gy, sx, sy);
+    ed_mul(key, mod_neg(ax), ay, kx, ky);
+    ed_add_affine(sx, sy, kx, ky, rx, ry);
+    g_bound = BN_num_bits(n.b);
+    g_routine = 23;
+    if (k == "ejoint_verify" || k == "ejoint_verify_cof") {
+      Bn r_x = rx, r_y = ry;
+      if (k == "ejoint_verify_cof") {
+        Bn tx, ty;
+        ed_torsion_point(8, tx, ty);
+        ed_add_affine(rx, ry, tx, ty, r_x, r_y);
+        g_flags |= 2;
+        g_next_u1 = g_ed.h;
+        BN_zero(g_next_u2.b);
+        g_next_scalar = true;
+        g_next_bound = BN_num_bits(g_ed.h.b);
+      }
+      g_in[kS0] = to_field(r_x);
+      g_in[kS1] = to_field(r_y);
+      g_in_set[kS0] = g_in_set[kS1] = true;
+      g_next_routine = 24;
+      g_flag_check = k == "ejoint_verify_cof" ? 5 : 4;
+      g_expect_valid = true;
+    } else {
+      for (int r : {28, 29, 30, 31}) {
+        g_in_set[r] = true;
+        g_expect[r] = g_in[r];
+      }
+      ed_expect(rx, ry, false);
+    }
+  } else if (k.rfind("ecompare", 0) == 0 || k.rfind("ecofcompare", 0) == 0) {
+    // ecompare (P = R), ecompare_bad (P = R + G), ecompare_t8 (P = R + T8, invalid without
+    // the cofactor), ecofcompare, ecofcompare_t8 (valid with it), ecofcompare_bad
+    bool cofactored = k.find("cof") != std::string::npos;
+    Bn r_x, r_y, px, py;
+    ed_random_point(r_x, r_y);
+    px = r_x;
+    py = r_y;
+    std::string v = k.substr(cofactored ? 11 : 8);
+    if (v == "_bad") ed_add_affine(r_x, r_y, g_ed.gx, g_ed.gy, px, py);
+    if (v == "_t8") {
+      Bn tx, ty;
+      ed_torsion_point(8, tx, ty);
+      ed_add_affine(r_x, r_y, tx, ty, px, py);
+    }
+    ed_load(kX1, kY1, kZ1, -1, px, py);
+    g_in[kS0] = to_field(r_x);
+    g_in[kS1] = to_field(r_y);
+    g_in_set[kS0] = g_in_set[kS1] = true;
+    g_flag_check = cofactored ? 5 : 4;
+    g_expect_valid = v == "" || (cofactored && v == "_t8");
+    if (cofactored) {
+      g_flags |= 2;
+      g_u1 = g_ed.h;
+      g_bound = BN_num_bits(g_ed.h.b);
+    }
+    g_routine = 24;
+  } else if (k.rfind("eeuler", 0) == 0) {
+    // eeuler (the curve's a and d), eeuler_bad_a (a nonsquare), eeuler_bad_d (d a square)
+    if (k == "eeuler_bad_a") g_in[kAM] = g_in[kBM];
+    if (k == "eeuler_bad_d") {
+      Bn s;
+      do {
+        s = rand_below(p);
+      } while (BN_is_zero(s.b));
+      g_in[kBM] = to_field(mod_mul(s, s, p));
+    }
+    g_flag_check = 4;
+    g_expect_valid = k == "eeuler";
+    g_bound = (BN_num_bits(p.b) + 3) / 4;
+    g_routine = 36;
+  } else {
+    return -1;
+  }
+  return g_routine;
+}
+
+// Affine x, y of the first point, and T Z = X Y where the routine leaves T
+int ed_check_point() {
+  const Bn& p = g_curve.p;
+  Bn x = from_field(g_out[kX1]), y = from_field(g_out[kY1]), z = from_field(g_out[kZ1]);
+  if (BN_is_zero(z.b)) {
+    std::printf("ERROR %s on %s: Z = 0\n", g_case.c_str(), g_curve.name.c_str());
+    return 1;
+  }
+  Bn zi = mod_inv(z, p);
+  Bn ax = mod_mul(x, zi, p), ay = mod_mul(y, zi, p);
+  int errors = 0;
+  if (!bn_eq(ax, g_point_x) || !bn_eq(ay, g_point_y)) {
+    std::printf("ERROR %s on %s: got (%s, %s), expected (%s, %s)\n", g_case.c_str(),
+                g_curve.name.c_str(), hex(ax).c_str(), hex(ay).c_str(), hex(g_point_x).c_str(),
+                hex(g_point_y).c_str());
+    errors++;
+  }
+  if (g_check_t && !bn_eq(mod_mul(from_field(g_out[kEt1]), z, p), mod_mul(x, y, p))) {
+    std::printf("ERROR %s on %s: T Z differs from X Y\n", g_case.c_str(), g_curve.name.c_str());
+    errors++;
+  }
+  return errors;
+}
+
 }  // namespace
 
 extern "C" {
 
 // Curve set-up by OpenSSL short name
 int tb_curve(const char* name, int* words_p, int* words_n, int* binary) {
+  g_ed.active = false;
+  if (std::string(name).rfind("edwards", 0) == 0) {
+    if (g_curve.group) EC_GROUP_free(g_curve.group);
+    g_curve.group = nullptr;
+    if (!ed_setup(name)) return 0;
+    *words_p = g_curve.words_p;
+    *words_n = g_curve.words_n;
+    *binary = 0;
+    return 1;
+  }
   int nid = OBJ_sn2nid(name);
   if (nid == NID_undef) nid = EC_curve_nist2nid(name);
   if (nid == NID_undef) return 0;
@@ -436,6 +972,14 @@ void tb_scalar(int mode, int index, int* share0, int* share1, int* public_bits) 
       for (int j = 0; j < 4; j++) *public_bits |= bit(e, 4 * index + j) << j;
       break;
     }
+    case 5: {
+      // (p - 3) / 2 for Euler's criterion
+      Bn e;
+      BN_sub(e.b, g_curve.p.b, Bn(3).b);
+      BN_rshift1(e.b, e.b);
+      for (int j = 0; j < 4; j++) *public_bits |= bit(e, 4 * index + j) << j;
+      break;
+    }
     default: break;
   }
 }
@@ -447,6 +991,13 @@ int tb_case(const char* kind) {
   const Bn& p = g_curve.p;
   const Bn& n = g_curve.n;
   std::string k(kind);
+  if (g_ed.active) {
+    if (ed_case(k) < 0) {
+      std::printf("ERROR unknown case %s\n", kind);
+      return -1;
+    }
+    return g_routine;
+  }
   if (k == "tomontp" || k == "frommontp") {
     bool to = k == "tomontp";
     for (int r = kX1; r <= kZ1; r++) {
@@ -918,6 +1469,10 @@ void tb_reshare(int seed) {
 // A second routine that runs on the first one's registers, or -1
 int tb_next_call(int* bound) {
   *bound = g_next_bound;
+  if (g_next_scalar) {
+    g_u1 = g_next_u1;
+    g_u2 = g_next_u2;
+  }
   return g_next_routine;
 }
 
@@ -956,7 +1511,7 @@ int tb_check() {
   if (g_flag_check) {
     const std::vector<int>& f = g_flags_seen;
     size_t expected_count = g_flag_check == 1   ? 1
-                            : g_flag_check == 3 ? 2
+                            : g_flag_check >= 3 ? 2
                                                 : 2 + 2 * (size_t)g_bound;
     bool valid = false;
     if (f.size() != expected_count) {
@@ -972,6 +1527,10 @@ int tb_check() {
       }
     } else if (g_flag_check == 3) {
       valid = !(f[0] & 1) && (f[1] & 4);
+    } else if (g_flag_check == 4) {
+      valid = (f[0] & 4) && (f[1] & 4);
+    } else if (g_flag_check == 5) {
+      valid = (f[0] & 1) && (f[1] & 4);
     } else {
       valid = !(f[0] & 1) && (f[1] & 4);
       for (size_t j = 1; j <= (size_t)g_bound; j++) {
@@ -1009,6 +1568,7 @@ int tb_check() {
       }
     }
   }
+  if (g_check_edwards) errors += ed_check_point();
   if (g_check_point && g_check_ld) {
     const Bn &X = g_out[kX1], &Y = g_out[kY1], &Z = g_out[kZ1];
     if (g_expect_infinity) {

@@ -323,6 +323,15 @@ module tb_seq;
     end
   end
 
+  // Rows of secret calls: a row in every cycle, real or dummy
+  longint secret_idle_rows;
+  longint secret_dummy_rows;
+
+  always @(posedge clk) begin
+    if (rst_n && mul_secret && !row_issue) secret_idle_rows++;
+    if (rst_n && mul_secret && row_dummy) secret_dummy_rows++;
+  end
+
   assign unused_unit_outputs = ^{row_issue, row_dummy, mul_latency, mul_spacing, call_cycle};
 `else
   tb_seq_rf u_rf (
@@ -1059,6 +1068,24 @@ module tb_seq;
 
 `ifdef SEQ_SLOT
     measure_slots("bladder");
+`elsif SEQ_EDWARDS
+    secret_idle_rows = 0;
+    secret_dummy_rows = 0;
+    foreach (edwards_cases[i]) begin
+      test_case("edwards25519", edwards_cases[i]);
+      test_case("edwards_a2_2w", edwards_cases[i]);
+    end
+    foreach (edwards_wide_cases[i]) begin
+      test_case("edwards_a2_5w", edwards_wide_cases[i]);
+    end
+    trace_secret("edwards25519", "eladder", "eladder_short");
+    trace_secret("edwards25519", "eladder_one", "eladder_last");
+    trace_secret("edwards25519", "eladder_blind");
+    trace_secret("edwards25519", "ecofactor");
+    trace_secret("edwards_a2_2w", "eladder", "eladder_t8");
+    check(secret_idle_rows == 0, $sformatf(
+          "a multiplier row in every cycle of a secret call (%0d idle, %0d dummy)",
+          secret_idle_rows, secret_dummy_rows));
 `elsif SEQ_REAL_UNITS
     // A shorter list on the real units, which simulate far slower than the models
     foreach (basic_cases[i]) begin
@@ -1242,6 +1269,54 @@ module tb_seq;
     $finish(0);
   end
 
+  string edwards_cases[] = '{
+      "eadd",
+      "eadd",
+      "eadd_same",
+      "eadd_neg",
+      "eadd_ident1",
+      "eadd_ident2",
+      "eadd_t2",
+      "eadd_t4",
+      "eadd_t8",
+      "eadd_mixed",
+      "edbl",
+      "edbl",
+      "edbl_ident",
+      "edbl_t2",
+      "edbl_t4",
+      "edbl_t8",
+      "eoncurve",
+      "eoncurve_affine",
+      "eoncurve_ident",
+      "eoncurve_t8",
+      "eoncurve_bad",
+      "eidentity",
+      "eidentity_t2",
+      "eidentity_point",
+      "ecompare",
+      "ecompare_bad",
+      "ecompare_t8",
+      "ecofcompare",
+      "ecofcompare_t8",
+      "ecofcompare_bad",
+      "eeuler",
+      "eeuler_bad_a",
+      "eeuler_bad_d",
+      "ejoint",
+      "ejoint_same",
+      "ejoint_zero",
+      "ejoint_neg",
+      "ejoint_verify",
+      "ejoint_verify_cof",
+      "eladder",
+      "eladder_one",
+      "eladder_last",
+      "eladder_short",
+      "eladder_t8",
+      "ecofactor"
+  };
+  string edwards_wide_cases[] = '{"eadd", "edbl", "eoncurve", "eidentity", "ejoint", "eladder"};
   string basic_cases[] = '{"tomontp", "frommontp", "tomontn", "frommontn", "mulp", "muln", "move"};
   string bladder_cases[] = '{"bladder", "bladder_one", "bladder_last", "bladder_short"};
   string bverify_cases[] = '{

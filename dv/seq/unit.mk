@@ -1,4 +1,4 @@
-TESTS += test-seq test-seq-units test-seq-ucode test-seq-b233-slot
+TESTS += test-seq test-seq-units test-seq-ucode test-seq-b233-slot test-seq-edwards
 
 SEQ_BUILD := $(BUILD)/seq
 UCODE_SOURCES := ucode/regs.uc $(filter-out ucode/regs.uc,$(sort $(wildcard ucode/*.uc)))
@@ -57,5 +57,19 @@ test-seq-b233-slot:
 	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
 	  && $(SLOT_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
+	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
+	  && touch $(BUILD)/results/$@.pass || (tail -n 30 $(BUILD)/results/$@.log; false)
+
+# The Edwards routines on the real units, on edwards25519 and on general-a curves
+EDWARDS_BUILD := $(BUILD)/seq_edwards
+
+test-seq-edwards:
+	@mkdir -p $(EDWARDS_BUILD) $(BUILD)/results $(COVERAGE_DIR)
+	@rm -f $(BUILD)/results/$@.pass
+	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 3 -Irtl --x-initial unique $(COVERAGE_FLAGS) \
+	  -DSEQ_REAL_UNITS -DSEQ_EDWARDS -Mdir $(EDWARDS_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" $(call sim_opt,-O1) -LDFLAGS -lcrypto \
+	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
+	  > $(BUILD)/results/$@.log 2>&1 \
+	  && $(EDWARDS_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -n 30 $(BUILD)/results/$@.log; false)
