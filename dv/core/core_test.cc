@@ -2282,10 +2282,64 @@ void RunLoadedEdwards(Harness& h) {
   }
 }
 
+
+// Parity flips in the controller, the sequencer and the check unit during an Edwards job give
+// FAULT, no result and a zeroized core, and an entropy failure ends a secret one
+void EdwardsFault(Harness& h, const std::string& tag, const Job& job, int site, uint64_t when,
+                  bool entropy) {
+  int bank = g_bank;
+  g_bank ^= 1;
+  h.ClearKeys();
+  h.Stage(bank, job);
+  h.Dispatch(bank);
+  auto* top = h.top();
+  Outcome out = h.WaitDone([&](uint64_t cycle) {
+    if (entropy) {
+      top->entropy_fail_i = (cycle >= when && cycle < when + 3);
+    } else if (cycle == when) {
+      h.FlipParity(site);
+    }
+  });
+  top->entropy_fail_i = 0;
+  int expected = entropy ? kEntropyFail : kFault;
+  printf("%s: status 0x%02x\n", tag.c_str(), out.status);
+  Check(out.status == expected, tag + (entropy ? " gives ENTROPY_FAIL" : " gives FAULT"));
+  Check(out.result_words == 0, tag + " writes no result");
+  Check(!h.key(7).committed, tag + " commits no slot");
+  Check(h.CoreZeroized(), tag + " zeroizes the core");
+  h.Release(bank);
+  Check(h.WaitBankFree(bank), tag + " bank free after release");
+}
+
+void RunEdwardsFaults(Harness& h, const Curve& c) {
+  EdMath ed(c);
+  EdPoint pt = ed.RandomPoint();
+  BnPtr d = RandomBelow(c.n.get());
+  Job ecdh = EdwardsSecretJob(c, kOpEcdh, d.get(), pt.first.get(), pt.second.get());
+  Job load = EdwardsSecretJob(c, kOpKeyLoad, d.get(), nullptr, nullptr);
+  load.flags = 0x6;
+  load.slot = 7;
+  BnPtr secret = RandomBelow(c.n.get());
+  Job verify = EddsaJob(c, SignEdwards(c, secret.get(), nullptr, nullptr), true);
+  // The cofactor ladder runs from about cycle 400 and the main ladder from about 4,000
+  EdwardsFault(h, "edwards25519 ECDH, controller parity flip in the cofactor ladder", ecdh, 0,
+               900, false);
+  EdwardsFault(h, "edwards25519 ECDH, sequencer parity flip in the ladder", ecdh, 1, 30000,
+               false);
+  EdwardsFault(h, "edwards25519 key load, check unit parity flip in the ladder", load, 2, 20000,
+               false);
+  EdwardsFault(h, "edwards25519 key load, entropy failure in the ladder", load, 0, 15000, true);
+  EdwardsFault(h, "edwards25519 EdDSA, sequencer parity flip in the joint multiplication",
+               verify, 1, 10000, false);
+  EddsaCase(h, c, "edwards25519 EdDSA after the faults",
+            SignEdwards(c, secret.get(), nullptr, nullptr));
+}
+
 void RunEd25519Secret(Harness& h, const Curve& c) {
   std::map<int, uint64_t> cycles;
   RunEdwardsSecretCommon(h, c, "edwards25519", &cycles);
   RunEd25519Keys(h, c, &cycles);
+  RunEdwardsFaults(h, c);
   for (const auto& [op, count] : cycles) {
     printf("edwards25519 operation 0x%02x, dispatch to done: %llu cycles\n", op,
            (unsigned long long)count);
