@@ -1940,8 +1940,7 @@ void RunEdwardsSecretCommon(Harness& h, const Curve& c, const std::string& name,
   BN_add_word(bad.get(), 1);
   EdwardsCase(h, c, name + " kP, P off the curve", kOpPointMul, random_k.get(), px, bad.get(),
               cycles);
-  BN_add(bad.get(), py, c.p.get());
-  EdwardsCase(h, c, name + " kP, Py + p", kOpPointMul, random_k.get(), px, bad.get(), cycles);
+  EdwardsCase(h, c, name + " kP, Py = p", kOpPointMul, random_k.get(), px, c.p.get(), cycles);
   EdPoint id = ed.Identity();
   EdwardsCase(h, c, name + " kP, P the identity", kOpPointMul, random_k.get(), id.first.get(),
               id.second.get(), cycles);
@@ -2216,6 +2215,10 @@ void RunEd25519Verify(Harness& h, const Curve& c, uint64_t* cycles) {
       bad.r = ed.Point(sig.r.first.get(), sig.r.second.get());
       BN_add(bad.a.first.get(), sig.a.first.get(), c.p.get());
       EddsaCase(h, c, tag + ", Ax + p", bad);
+      bad.a = ed.Point(sig.a.first.get(), sig.a.second.get());
+      BN_copy(bad.r.first.get(), c.p.get());
+      EddsaCase(h, c, tag + ", Rx = p", bad);
+      bad.r = ed.Point(sig.r.first.get(), sig.r.second.get());
       bad.a = ed.Add(sig.a, ed.Point(c.gx.get(), c.gy.get()));
       EddsaCase(h, c, tag + ", other A", bad);
     }
