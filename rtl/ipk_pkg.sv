@@ -138,6 +138,7 @@ package ipk_pkg;
     degree_t     k2;
     degree_t     k3;
     logic        pentanomial;
+    logic        edwards;
   } curve_mode_t;
 
   typedef struct packed {
@@ -388,13 +389,15 @@ package ipk_pkg;
     logic [CallFlagBits-1:0] flags;
   } seq_call_t;
 
-  // Scalar register access, answered one cycle after the request
+  // Scalar register access, answered one cycle after the request. ExponentHalfP reads the
+  // windows of (p - 3) / 2 for Euler's criterion.
   typedef enum logic [2:0] {
-    ScalarBit    = 3'd0,
-    ScalarLadder = 3'd1,
-    PublicPair   = 3'd2,
-    ExponentP    = 3'd3,
-    ExponentN    = 3'd4
+    ScalarBit     = 3'd0,
+    ScalarLadder  = 3'd1,
+    PublicPair    = 3'd2,
+    ExponentP     = 3'd3,
+    ExponentN     = 3'd4,
+    ExponentHalfP = 3'd5
   } scalar_mode_e;
 
   typedef struct packed {

@@ -1,4 +1,5 @@
-/* Curve ROM generator: curve_rom OUTPUT.sv, parameters from OpenSSL's built-in curves */
+/* Curve ROM generator: curve_rom OUTPUT.sv, parameters from OpenSSL's built-in curves and, for
+   edwards25519, from its defining formulas */
 #include <openssl/bn.h>
 #include <openssl/ec.h>
 #include <openssl/objects.h>
@@ -8,16 +9,15 @@
 
 #define MAX_WORDS 9
 
+/* A curve without an OpenSSL name is a twisted Edwards curve built by edwards25519() */
 struct rom_curve {
   const char *id;
   const char *name;
 };
 
 static const struct rom_curve curves[] = {
-    {"CurveP256", "prime256v1"},
-    {"CurveP224", "secp224r1"},
-    {"CurveB233", "sect233r1"},
-    {"CurveB283", "sect283r1"},
+    {"CurveP256", "prime256v1"}, {"CurveP224", "secp224r1"}, {"CurveB233", "sect233r1"},
+    {"CurveB283", "sect283r1"},  {"CurveEd25519", NULL},
 };
 
 enum { ItemCount = 18 };
@@ -68,6 +68,55 @@ static BIGNUM *neg_inverse(const BIGNUM *m, BN_CTX *ctx) {
   return out;
 }
 
+/* edwards25519 of RFC 8032, section 5.1: p = 2^255 - 19, a = -1, d = -121665 / 121666,
+   the base point with y = 4 / 5 and x even, n = 2^252 + 27742317777372353535851937790883648493
+   and h = 8 */
+static void edwards25519(BIGNUM *p, BIGNUM *a, BIGNUM *d, BIGNUM *gx, BIGNUM *gy, BIGNUM *n,
+                         BIGNUM *h, BN_CTX *ctx) {
+  BIGNUM *t = fresh();
+  BIGNUM *u = fresh();
+  BIGNUM *one = fresh();
+  BN_one(one);
+
+  BN_zero(p);
+  BN_set_bit(p, 255);
+  BN_sub_word(p, 19);
+  BN_sub(a, p, one);
+
+  BN_set_word(t, 121666);
+  if (!BN_mod_inverse(t, t, p, ctx)) fail("121666 not invertible");
+  BN_set_word(u, 121665);
+  BN_mod_mul(d, u, t, p, ctx);
+  BN_sub(d, p, d);
+
+  BN_set_word(t, 5);
+  if (!BN_mod_inverse(t, t, p, ctx)) fail("5 not invertible");
+  BN_set_word(u, 4);
+  BN_mod_mul(gy, u, t, p, ctx);
+
+  /* x^2 = (y^2 - 1) / (d y^2 + 1) on a x^2 + y^2 = 1 + d x^2 y^2 with a = -1 */
+  BN_mod_sqr(t, gy, p, ctx);
+  BN_mod_mul(u, d, t, p, ctx);
+  BN_mod_add(u, u, one, p, ctx);
+  BN_mod_sub(t, t, one, p, ctx);
+  if (!BN_mod_inverse(u, u, p, ctx)) fail("d y^2 + 1 not invertible");
+  BN_mod_mul(t, t, u, p, ctx);
+  if (!BN_mod_sqrt(gx, t, p, ctx)) fail("no x for the base point");
+  BN_mod_sqr(u, gx, p, ctx);
+  if (BN_cmp(u, t) != 0) fail("square root check failed");
+  if (BN_is_odd(gx)) BN_sub(gx, p, gx);
+
+  BN_zero(n);
+  BN_set_bit(n, 252);
+  if (!BN_dec2bn(&t, "27742317777372353535851937790883648493")) fail("bad order constant");
+  BN_add(n, n, t);
+  BN_set_word(h, 8);
+
+  BN_free(t);
+  BN_free(u);
+  BN_free(one);
+}
+
 static void emit_words(FILE *out, const char *curve, const char *item, const BIGNUM *value) {
   unsigned char bytes[MAX_WORDS * 8];
   if (!value) return;
@@ -96,17 +145,28 @@ int main(int argc, char **argv) {
   memset(items, 0, sizeof items);
 
   for (size_t c = 0; c < count; c++) {
-    int nid = OBJ_sn2nid(curves[c].name);
-    EC_GROUP *group = nid == NID_undef ? NULL : EC_GROUP_new_by_curve_name(nid);
-    if (!group) fail("curve missing from OpenSSL");
     BIGNUM *p = fresh(), *a = fresh(), *b = fresh(), *gx = fresh(), *gy = fresh();
-    BIGNUM *n = BN_dup(EC_GROUP_get0_order(group));
-    BIGNUM *h = BN_dup(EC_GROUP_get0_cofactor(group));
-    if (!EC_GROUP_get_curve(group, p, a, b, ctx)) fail("no curve parameters");
-    if (!EC_POINT_get_affine_coordinates(group, EC_GROUP_get0_generator(group), gx, gy, ctx)) {
-      fail("no generator");
+    BIGNUM *n, *h;
+    int binary = 0;
+    int edwards = curves[c].name == NULL;
+    EC_GROUP *group = NULL;
+    if (edwards) {
+      /* b holds d, as in the table layout */
+      n = fresh();
+      h = fresh();
+      edwards25519(p, a, b, gx, gy, n, h, ctx);
+    } else {
+      int nid = OBJ_sn2nid(curves[c].name);
+      group = nid == NID_undef ? NULL : EC_GROUP_new_by_curve_name(nid);
+      if (!group) fail("curve missing from OpenSSL");
+      n = BN_dup(EC_GROUP_get0_order(group));
+      h = BN_dup(EC_GROUP_get0_cofactor(group));
+      if (!EC_GROUP_get_curve(group, p, a, b, ctx)) fail("no curve parameters");
+      if (!EC_POINT_get_affine_coordinates(group, EC_GROUP_get0_generator(group), gx, gy, ctx)) {
+        fail("no generator");
+      }
+      binary = EC_GROUP_get_field_type(group) == NID_X9_62_characteristic_two_field;
     }
-    int binary = EC_GROUP_get_field_type(group) == NID_X9_62_characteristic_two_field;
     int words_n = (BN_num_bits(n) + 63) / 64;
     int words_p;
     int m = 0, k1 = 0, k2 = 0, k3 = 0, penta = 0;
@@ -145,10 +205,11 @@ int main(int argc, char **argv) {
     item[16] = neg_inverse(n, ctx);
     item[17] = rn;
     if (!binary) {
+      /* Register r3 holds 3 b R on a short-Weierstrass curve and 2 d R on an Edwards curve */
       BIGNUM *rp = power_mod(words_p, p, ctx);
       BIGNUM *three = fresh();
       BIGNUM *b3 = fresh();
-      BN_set_word(three, 3);
+      BN_set_word(three, edwards ? 2 : 3);
       BN_mod_mul(b3, b, three, p, ctx);
       item[7] = rp;
       item[8] = mont(rp, rp, p, ctx);
@@ -172,7 +233,8 @@ int main(int argc, char **argv) {
       item[14] = BN_dup(gy);
     }
 
-    unsigned long long header = (unsigned long long)binary | (unsigned long long)penta << 4 |
+    unsigned long long field = edwards ? 2 : binary;
+    unsigned long long header = field | (unsigned long long)penta << 4 |
                                 (unsigned long long)words_p << 8 |
                                 (unsigned long long)words_n << 12 |
                                 (unsigned long long)m << 16 | (unsigned long long)k1 << 28 |
@@ -187,14 +249,17 @@ int main(int argc, char **argv) {
              "        mode_o.k2 = 10'd%d;\n"
              "        mode_o.k3 = 10'd%d;\n"
              "        mode_o.pentanomial = 1'b%d;\n"
+             "        mode_o.edwards = 1'b%d;\n"
              "        header_o = 64'h%016llx;\n"
              "      end\n",
              curves[c].id, binary ? "FieldBinaryFast" : "FieldPrime", words_p, words_n, m, k1,
-             k2, k3, penta, header);
+             k2, k3, penta, edwards, header);
     EC_GROUP_free(group);
   }
 
-  fprintf(out, "// Generated by scripts/curve_rom.c from OpenSSL's built-in curves, do not edit\n");
+  fprintf(out,
+          "// Generated by scripts/curve_rom.c from OpenSSL and the edwards25519 formulas, "
+          "do not edit\n");
   fprintf(out, "module ipk_curve_rom\n  import ipk_pkg::*;\n(\n");
   fprintf(out, "    input  curve_id_e   curve_i,\n");
   fprintf(out, "    input  curve_item_e item_i,\n");

@@ -56,7 +56,8 @@ module tb_alu
           k1: mode_k1_i,
           k2: mode_k2_i,
           k3: mode_k3_i,
-          pentanomial: mode_pentanomial_i
+          pentanomial: mode_pentanomial_i,
+          edwards: 1'b0
       };
 
   assign cfg = '{

@@ -172,15 +172,15 @@ class Harness {
 
   void Configure(const Field &field, FieldMode mode, uint64_t seed) {
     uint64_t word = 0;
-    // curve_mode_t: field_mode, words_p, words_n, m, k1, k2, k3, pentanomial
-    word |= static_cast<uint64_t>(mode) << 49;
-    word |= static_cast<uint64_t>(field.words_p) << 45;
-    word |= static_cast<uint64_t>(field.words_n) << 41;
-    word |= static_cast<uint64_t>(field.m) << 31;
-    word |= static_cast<uint64_t>(field.pentanomial ? field.k1 : 0) << 21;
-    word |= static_cast<uint64_t>(field.pentanomial ? field.k2 : 0) << 11;
-    word |= static_cast<uint64_t>(field.k3) << 1;
-    word |= field.pentanomial ? 1 : 0;
+    // curve_mode_t: field_mode, words_p, words_n, m, k1, k2, k3, pentanomial, edwards (0 here)
+    word |= static_cast<uint64_t>(mode) << 50;
+    word |= static_cast<uint64_t>(field.words_p) << 46;
+    word |= static_cast<uint64_t>(field.words_n) << 42;
+    word |= static_cast<uint64_t>(field.m) << 32;
+    word |= static_cast<uint64_t>(field.pentanomial ? field.k1 : 0) << 22;
+    word |= static_cast<uint64_t>(field.pentanomial ? field.k2 : 0) << 12;
+    word |= static_cast<uint64_t>(field.k3) << 2;
+    word |= field.pentanomial ? 2 : 0;
     CfgWrite(kCfgMode, 0, word);
     if (mode == mulref::kPrime) {
       Words p = mulref::ToWords(field.p, field.words_p);

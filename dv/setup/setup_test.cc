@@ -1,4 +1,5 @@
-// Curve set-up test: staged tables from OpenSSL's curves, constants checked against BIGNUM
+// Curve set-up test: staged tables from OpenSSL's curves and from twisted Edwards curves built
+// with BIGNUM, constants checked against BIGNUM
 #include <openssl/bn.h>
 #include <openssl/ec.h>
 #include <openssl/err.h>
@@ -7,6 +8,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <memory>
 #include <string>
@@ -22,7 +24,8 @@ constexpr int kCurveAddr = 4;
 constexpr int kTimeout = 400000;
 constexpr uint64_t kSeed = 0x0123456789abcdefull;
 
-enum CurveId { kLoaded = 0, kP256 = 1, kP224 = 2, kB233 = 3, kB283 = 4 };
+enum CurveId { kLoaded = 0, kP256 = 1, kP224 = 2, kB233 = 3, kB283 = 4, kEd25519 = 5 };
+enum ScalarMode { kExponentP = 3, kExponentN = 4, kExponentHalfP = 5 };
 enum FieldMode { kPrime = 0, kBinaryFast = 1, kBinaryMont = 2 };
 enum Register { kOneP = 0, kA = 1, kB = 2, kB3 = 3, kR2P = 4, kR2N = 5, kGx = 11, kGy = 31 };
 
@@ -73,6 +76,7 @@ struct Curve {
   std::string name;
   int id = kLoaded;
   bool binary = false;
+  bool edwards = false;
   bool pentanomial = false;
   int m = 0, k1 = 0, k2 = 0, k3 = 0;
   int words_p = 0, words_n = 0;
@@ -120,8 +124,78 @@ Curve named_curve(const char *name, int id) {
   return curve;
 }
 
+// Twisted Edwards curve a x^2 + y^2 = 1 + d x^2 y^2 over the prime field of an OpenSSL curve, with
+// that curve's n and h as the table's order and cofactor. Set-up does not check that n is the
+// order of G, so any odd n serves. G is the point with the smallest y from 2 up that has an x.
+Curve edwards_curve(const std::string &name, const char *field_curve, const BIGNUM *a,
+                    const BIGNUM *d) {
+  Curve curve = named_curve(field_curve, kLoaded);
+  curve.name = name;
+  curve.edwards = true;
+  BN_copy(curve.a.get(), a);
+  BN_copy(curve.b.get(), d);
+  const BIGNUM *p = curve.p.get();
+  Bn y2 = bn(), numerator = bn(), denominator = bn(), x2 = bn();
+  for (unsigned long y = 2;; y++) {
+    BN_set_word(curve.gy.get(), y);
+    BN_mod_sqr(y2.get(), curve.gy.get(), p, ctx);
+    BN_mod_sub(numerator.get(), BN_value_one(), y2.get(), p, ctx);
+    BN_mod_mul(denominator.get(), d, y2.get(), p, ctx);
+    BN_mod_sub(denominator.get(), a, denominator.get(), p, ctx);
+    if (BN_is_zero(denominator.get()) || !BN_mod_inverse(denominator.get(), denominator.get(), p, ctx)) {
+      ERR_clear_error();
+      continue;
+    }
+    BN_mod_mul(x2.get(), numerator.get(), denominator.get(), p, ctx);
+    if (BN_kronecker(x2.get(), p, ctx) == 1 && BN_mod_sqrt(curve.gx.get(), x2.get(), p, ctx)) break;
+    ERR_clear_error();
+  }
+  return curve;
+}
+
+// edwards25519 from its defining formulas: p = 2^255 - 19, a = -1, d = -121665 / 121666,
+// y = 4 / 5 with x even, n = 2^252 + 27742317777372353535851937790883648493, h = 8
+Curve edwards25519(int id) {
+  Curve curve;
+  curve.name = id == kLoaded ? "loaded edwards25519" : "edwards25519";
+  curve.id = id;
+  curve.edwards = true;
+  BIGNUM *p = curve.p.get();
+  BN_zero(p);
+  BN_set_bit(p, 255);
+  BN_sub_word(p, 19);
+  BN_sub(curve.a.get(), p, BN_value_one());
+  Bn t = bn(), u = bn();
+  BN_set_word(t.get(), 121666);
+  BN_mod_inverse(t.get(), t.get(), p, ctx);
+  BN_set_word(u.get(), 121665);
+  BN_mod_mul(curve.b.get(), u.get(), t.get(), p, ctx);
+  BN_sub(curve.b.get(), p, curve.b.get());
+  BN_set_word(t.get(), 5);
+  BN_mod_inverse(t.get(), t.get(), p, ctx);
+  BN_set_word(u.get(), 4);
+  BN_mod_mul(curve.gy.get(), u.get(), t.get(), p, ctx);
+  // x^2 = (y^2 - 1) / (d y^2 + 1)
+  BN_mod_sqr(t.get(), curve.gy.get(), p, ctx);
+  BN_mod_mul(u.get(), curve.b.get(), t.get(), p, ctx);
+  BN_mod_add(u.get(), u.get(), BN_value_one(), p, ctx);
+  BN_mod_sub(t.get(), t.get(), BN_value_one(), p, ctx);
+  BN_mod_inverse(u.get(), u.get(), p, ctx);
+  BN_mod_mul(t.get(), t.get(), u.get(), p, ctx);
+  BN_mod_sqrt(curve.gx.get(), t.get(), p, ctx);
+  if (BN_is_odd(curve.gx.get())) BN_sub(curve.gx.get(), p, curve.gx.get());
+  BIGNUM *n = curve.n.get();
+  BN_dec2bn(&n, "27742317777372353535851937790883648493");
+  Bn top_bit = power_of_two(252);
+  BN_add(n, n, top_bit.get());
+  BN_set_word(curve.h.get(), 8);
+  curve.words_p = 4;
+  curve.words_n = 4;
+  return curve;
+}
+
 uint64_t header_of(const Curve &curve) {
-  return uint64_t(curve.binary) | uint64_t(curve.pentanomial) << 4 |
+  return (curve.edwards ? 2 : uint64_t(curve.binary)) | uint64_t(curve.pentanomial) << 4 |
          uint64_t(curve.words_p) << 8 | uint64_t(curve.words_n) << 12 |
          uint64_t(curve.m) << 16 | uint64_t(curve.k1) << 28 | uint64_t(curve.k2) << 40 |
          uint64_t(curve.k3) << 52;
@@ -195,14 +269,19 @@ struct Job {
 // Staged table reads of a set-up that passes. The multiplier takes p (prime field only) and n
 // from the table. A loaded curve then has a, b, Gx and Gy read once each, n with its cofactor
 // word, and on a prime field p as the modulus, b three more times for 3 b = b + b + b and p
-// again over max(wp, wn) words for the compare bound.
+// again over max(wp, wn) words for the compare bound. An Edwards curve reads d once more for
+// the a != d rule and twice for 2 d, and has no compare bound.
 int expected_reads(const Curve &curve) {
   int wp = curve.words_p;
   int wn = curve.words_n;
   int config = (curve.binary ? 0 : wp) + wn;
   if (curve.id != kLoaded) return config;
   int derive = 4 * wp + wn + 1;
-  if (!curve.binary) derive += wp + 3 * wp + std::max(wp, wn);
+  if (curve.edwards) {
+    derive += wp + wp + 2 * wp;
+  } else if (!curve.binary) {
+    derive += wp + 3 * wp + std::max(wp, wn);
+  }
   return config + derive;
 }
 
@@ -323,7 +402,14 @@ void check_setup(const Curve &curve, const Job &job) {
   check(!top->mismatch_o && !top->invalid_o, curve.name + " table accepted");
   check(!top->parity_error_o, curve.name + " no parity error");
   check(top->field_mode_o == curve.mode(), curve.name + " field mode");
-  if (curve.id == kLoaded && !curve.binary) {
+  check(top->mul_edwards_o == curve.edwards, curve.name + " Edwards bit of the mode");
+  if (curve.id == kLoaded && curve.edwards) {
+    // Call flag 0 picks the a = -1 formulas on an Edwards curve
+    Bn minus_1 = bn_copy(curve.p.get());
+    BN_sub_word(minus_1.get(), 1);
+    check(top->a_minus_3_o == (BN_cmp(minus_1.get(), curve.a.get()) == 0),
+          curve.name + " a = p - 1 flag");
+  } else if (curve.id == kLoaded && !curve.binary) {
     Bn minus_3 = bn_copy(curve.p.get());
     BN_sub_word(minus_3.get(), 3);
     check(top->a_minus_3_o == (BN_cmp(minus_3.get(), curve.a.get()) == 0),
@@ -353,9 +439,13 @@ void check_setup(const Curve &curve, const Job &job) {
   Bn r2p = field.form(field.form(one.get()).get());
   check_register(curve, kR2P, r2p.get(), "R^2");
   check_register(curve, kA, field.form(curve.a.get()).get(), "a");
-  check_register(curve, kB, field.form(curve.b.get()).get(), "b");
+  check_register(curve, kB, field.form(curve.b.get()).get(), curve.edwards ? "d" : "b");
   if (curve.binary) {
     check_register(curve, kB3, zero.get(), "unused");
+  } else if (curve.edwards) {
+    Bn d2 = bn();
+    BN_mod_add(d2.get(), curve.b.get(), curve.b.get(), curve.p.get(), ctx);
+    check_register(curve, kB3, field.form(d2.get()).get(), "2 d");
   } else {
     Bn b3 = bn();
     BN_mod_add(b3.get(), curve.b.get(), curve.b.get(), curve.p.get(), ctx);
@@ -377,10 +467,16 @@ void check_setup(const Curve &curve, const Job &job) {
     BN_copy(exponent.get(), curve.p.get());
   }
   BN_sub_word(exponent.get(), 2);
-  check_windows(curve, 3, exponent.get(), curve.binary ? "2^m - 2" : "p - 2");
+  check_windows(curve, kExponentP, exponent.get(), curve.binary ? "2^m - 2" : "p - 2");
+  if (!curve.binary) {
+    BN_copy(exponent.get(), curve.p.get());
+    BN_sub_word(exponent.get(), 3);
+    BN_rshift1(exponent.get(), exponent.get());
+    check_windows(curve, kExponentHalfP, exponent.get(), "(p - 3) / 2");
+  }
   BN_copy(exponent.get(), curve.n.get());
   BN_sub_word(exponent.get(), 2);
-  check_windows(curve, 4, exponent.get(), "n - 2");
+  check_windows(curve, kExponentN, exponent.get(), "n - 2");
 
   // Multiplier moduli and inverses
   Bn modulus = read_element(false);
@@ -427,6 +523,12 @@ void rom_curves() {
     Job job = run(curve, table_of(curve), curve.words_p, curve.words_n);
     check_setup(curve, job);
   }
+  Curve ed25519 = edwards25519(kEd25519);
+  check_setup(ed25519, run(ed25519, table_of(ed25519), ed25519.words_p, ed25519.words_n));
+  std::vector<uint64_t> ed_table = table_of(ed25519);
+  ed_table[1] ^= 1ull << 5;
+  Job ed_job = run(ed25519, ed_table, ed25519.words_p, ed25519.words_n);
+  check(ed_job.done && top->mismatch_o, "edwards25519 staged p differing from the ROM");
 
   // A staged n that differs from the ROM in one bit
   for (const auto &[name, id] : {names[0], names[2]}) {
@@ -487,6 +589,38 @@ Curve montgomery_curve() {
   return curve;
 }
 
+// The least nonsquare from 2 up, for d
+Bn nonsquare(const BIGNUM *p) {
+  Bn d = bn();
+  for (unsigned long value = 2; value < 1000; value++) {
+    BN_set_word(d.get(), value);
+    if (BN_kronecker(d.get(), p, ctx) == -1) break;
+  }
+  return d;
+}
+
+std::vector<Curve> edwards_tables() {
+  struct Plan {
+    const char *field_curve;
+    long a;
+  };
+  // P-224's p is 1 mod 4, so -1 is a square there. a = -3 on P-256 is not the a = -1 form.
+  const Plan plans[] = {{"secp128r1", 4}, {"secp224r1", -1}, {"prime256v1", -3},
+                        {"secp384r1", 1}, {"secp521r1", 9}};
+  std::vector<Curve> curves;
+  for (const Plan &plan : plans) {
+    Curve field = named_curve(plan.field_curve, kLoaded);
+    Bn a = bn();
+    BN_set_word(a.get(), std::labs(plan.a));
+    if (plan.a < 0) BN_sub(a.get(), field.p.get(), a.get());
+    Bn d = nonsquare(field.p.get());
+    curves.push_back(edwards_curve(std::string("Edwards over ") + plan.field_curve + " a " +
+                                       std::to_string(plan.a),
+                                   plan.field_curve, a.get(), d.get()));
+  }
+  return curves;
+}
+
 void loaded_curves() {
   const char *names[] = {"secp128r1", "secp128r2", "sect131r1", "sect163k1", "sect233k1", "prime256v1",
                          "secp384r1", "secp521r1", "sect571r1"};
@@ -515,6 +649,19 @@ void loaded_curves() {
   Job job_2g = run(second, table_of(second), second.words_p, second.words_n);
   check_setup(second, job_2g);
   check(job_g.cycles == job_2g.cycles, "secp384r1 set-up length independent of G");
+
+  // a = 0 is an ordinary short-Weierstrass curve
+  Curve koblitz = named_curve("secp256k1", kLoaded);
+  koblitz.name = "loaded secp256k1";
+  check_setup(koblitz, run(koblitz, table_of(koblitz), koblitz.words_p, koblitz.words_n));
+
+  // Twisted Edwards tables from 2 to 9 words, with a of -1, 1, -3 and a general square
+  Curve loaded_25519 = edwards25519(kLoaded);
+  check_setup(loaded_25519,
+              run(loaded_25519, table_of(loaded_25519), loaded_25519.words_p, loaded_25519.words_n));
+  for (const Curve &curve : edwards_tables()) {
+    check_setup(curve, run(curve, table_of(curve), curve.words_p, curve.words_n));
+  }
 }
 
 // Tables that break one acceptance rule each
@@ -567,6 +714,61 @@ void rejected_tables() {
     entry.edit(curve, table);
     Job job = run(curve, table, curve.words_p, curve.words_n);
     check(job.done && top->invalid_o, std::string(entry.curve) + " rejected for " + entry.what);
+  }
+
+  // Edwards rules: prime rules with d in place of b, a nonzero and not d
+  struct EdwardsCase {
+    const char *what;
+    void (*edit)(const Curve &, std::vector<uint64_t> &);
+  };
+  const EdwardsCase edwards_cases[] = {
+      {"a zero",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         for (int w = 0; w < c.words_p; w++) t[1 + c.words_p + w] = 0;
+       }},
+      {"d zero",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         for (int w = 0; w < c.words_p; w++) t[1 + 2 * c.words_p + w] = 0;
+       }},
+      {"a equal to d",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         for (int w = 0; w < c.words_p; w++) t[1 + c.words_p + w] = t[1 + 2 * c.words_p + w];
+       }},
+      {"d equal to p",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         for (int w = 0; w < c.words_p; w++) t[1 + 2 * c.words_p + w] = t[1 + w];
+       }},
+      {"a equal to p",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         for (int w = 0; w < c.words_p; w++) t[1 + c.words_p + w] = t[1 + w];
+       }},
+      {"Gx equal to p",
+       [](const Curve &c, std::vector<uint64_t> &t) {
+         for (int w = 0; w < c.words_p; w++) t[1 + 3 * c.words_p + w] = t[1 + w];
+       }},
+      {"even p", [](const Curve &, std::vector<uint64_t> &t) { t[1] ^= 1; }},
+      {"PENTA set", [](const Curve &, std::vector<uint64_t> &t) { t[0] |= 1ull << 4; }},
+      {"K3 set", [](const Curve &, std::vector<uint64_t> &t) { t[0] |= 1ull << 52; }},
+      {"FIELD 3", [](const Curve &, std::vector<uint64_t> &t) { t[0] |= 1; }},
+  };
+  std::vector<Curve> edwards = edwards_tables();
+  edwards.push_back(edwards25519(kLoaded));
+  for (const EdwardsCase &entry : edwards_cases) {
+    for (const Curve *curve : {&edwards.front(), &edwards.back()}) {
+      std::vector<uint64_t> table = table_of(*curve);
+      entry.edit(*curve, table);
+      Job job = run(*curve, table, curve->words_p, curve->words_n);
+      check(job.done && top->invalid_o, curve->name + " rejected for " + entry.what);
+    }
+  }
+
+  // a equal to d in its low word only is accepted
+  {
+    const Curve &curve = edwards.back();
+    std::vector<uint64_t> table = table_of(curve);
+    table[1 + curve.words_p] = table[1 + 2 * curve.words_p];
+    Job job = run(curve, table, curve.words_p, curve.words_n);
+    check(job.done && !top->invalid_o, curve.name + " accepted with a and d equal in word 0 only");
   }
 
   // Size word and header disagree on the word count

@@ -46,6 +46,7 @@ module tb_setup
     output word_t       order_inverse_o,
     output word_t       poly_inverse_o,
     output logic        mul_busy_o,
+    output logic        mul_edwards_o,
     output logic        seed_seen_o,
     output word_t       seed_o,
 
@@ -206,6 +207,7 @@ module tb_setup
   assign order_inverse_o = derived.order_inverse;
   assign poly_inverse_o = derived.poly_inverse;
   assign mul_busy_o = mul_busy;
+  assign mul_edwards_o = mul_mode.edwards;
 
   logic unused_mul;
   assign unused_mul = ^{mul_mode, derived.digits, derived.fold_chunks, derived.fold_wait};
@@ -254,7 +256,7 @@ module tb_setup
   logic unused_alu;
   assign unused_alu = ^{alu_mod_p, alu_mod_n, alu_chunks_p, alu_chunks_n, alu_chunks_min};
 
-  // Scalar register, for the exponents p - 2 (or 2^m - 2) and n - 2
+  // Scalar register, for the exponents p - 2 (or 2^m - 2), (p - 3) / 2 and n - 2
   logic scalar_rand_ready;
   logic scalar_blind_busy;
   loop_count_t scalar_slots;

@@ -126,6 +126,11 @@ module ipk_alu_setup
 
   assign busy_o = decoding;
 
+  // The curve form does not change the ALU
+  logic unused_mode;
+
+  assign unused_mode = mode.edwards;
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    cfg_valid_i && (cfg_i.sel inside {CfgModP, CfgModN}) |-> cfg_i.index < word_count_t'(Words))

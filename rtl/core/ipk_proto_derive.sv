@@ -4,7 +4,8 @@
 // Y stays in [-M, M) with a separate sign, so a doubling subtracts M when Y is not negative and
 // adds it otherwise, and only the pass that writes Y into the register file makes it canonical.
 // On a binary field a doubling is a shift by x, folded by the polynomial when bit m - 1 was set.
-// The body rules of the table are checked while it is read.
+// The body rules of the table are checked while it is read. An Edwards table has d in place of
+// b, and its r3 gets 2 d R where a short-Weierstrass curve has 3 b R.
 module ipk_proto_derive
   import ipk_pkg::*;
 (
@@ -58,6 +59,7 @@ module ipk_proto_derive
     DeriveAdd,
     DeriveDouble,
     DeriveEmit,
+    DeriveMatch,
     DeriveEnd
   } derive_op_e;
 
@@ -72,12 +74,20 @@ module ipk_proto_derive
     ItemZero
   } table_item_e;
 
+  // Curve forms a step runs on
+  typedef enum logic [1:0] {
+    FormAny,
+    FormPrime,
+    FormWeierstrass,
+    FormEdwards
+  } step_form_e;
+
   typedef struct packed {
     derive_op_e  op;
     table_item_e item;
     rf_addr_t    target;
     logic        order;
-    logic        prime_only;
+    step_form_e  form;
   } derive_step_t;
 
   // Engine state, covered by one parity bit
@@ -95,17 +105,20 @@ module ipk_proto_derive
     logic        shift;
     logic        nonzero;
     logic        all_ones;
+    logic        same;
   } derive_t;
 
   derive_t derive_q, derive_d;
   logic derive_parity_q;
 
   logic binary;
+  logic edwards;
   logic montgomery;
   word_count_t words_p;
   word_count_t words_n;
 
   assign binary = (mode_i.field_mode != FieldPrime);
+  assign edwards = mode_i.edwards;
   assign montgomery = (mode_i.field_mode != FieldBinaryFast);
   assign words_p = mode_i.words_p;
   assign words_n = mode_i.words_n;
@@ -124,38 +137,40 @@ module ipk_proto_derive
 
   function automatic derive_step_t program_step(program_t pc);
     derive_step_t s;
-    s = '{op: DeriveEnd, item: ItemOne, target: '0, order: 1'b0, prime_only: 1'b0};
+    s = '{op: DeriveEnd, item: ItemOne, target: '0, order: 1'b0, form: FormAny};
     unique case (pc)
-      5'd0: s = '{DeriveModulus, ItemP, '0, 1'b0, 1'b0};
-      5'd1: s = '{DeriveLoad, ItemOne, '0, 1'b0, 1'b0};
-      5'd2: s = '{DeriveDouble, ItemOne, '0, 1'b0, 1'b0};
-      5'd3: s = '{DeriveEmit, ItemOne, RegOneP, 1'b0, 1'b0};
-      5'd4: s = '{DeriveDouble, ItemOne, '0, 1'b0, 1'b0};
-      5'd5: s = '{DeriveEmit, ItemOne, RegR2P, 1'b0, 1'b0};
-      5'd6: s = '{DeriveLoad, ItemA, '0, 1'b0, 1'b0};
-      5'd7: s = '{DeriveDouble, ItemA, '0, 1'b0, 1'b0};
-      5'd8: s = '{DeriveEmit, ItemA, RegA, 1'b0, 1'b0};
-      5'd9: s = '{DeriveLoad, ItemB, '0, 1'b0, 1'b0};
-      5'd10: s = '{DeriveDouble, ItemB, '0, 1'b0, 1'b0};
-      5'd11: s = '{DeriveEmit, ItemB, RegB, 1'b0, 1'b0};
-      5'd12: s = '{DeriveLoad, ItemB, '0, 1'b0, 1'b1};
-      5'd13: s = '{DeriveAdd, ItemB, '0, 1'b0, 1'b1};
-      5'd14: s = '{DeriveAdd, ItemB, '0, 1'b0, 1'b1};
-      5'd15: s = '{DeriveDouble, ItemB, '0, 1'b0, 1'b1};
-      5'd16: s = '{DeriveEmit, ItemB, RegB3, 1'b0, 1'b1};
-      5'd17: s = '{DeriveLoad, ItemGx, '0, 1'b0, 1'b0};
-      5'd18: s = '{DeriveDouble, ItemGx, '0, 1'b0, 1'b0};
-      5'd19: s = '{DeriveEmit, ItemGx, RegZ2, 1'b0, 1'b0};
-      5'd20: s = '{DeriveLoad, ItemGy, '0, 1'b0, 1'b0};
-      5'd21: s = '{DeriveDouble, ItemGy, '0, 1'b0, 1'b0};
-      5'd22: s = '{DeriveEmit, ItemGy, RegS3, 1'b0, 1'b0};
-      5'd23: s = '{DeriveModulus, ItemN, '0, 1'b1, 1'b0};
-      5'd24: s = '{DeriveLoad, ItemOne, '0, 1'b1, 1'b0};
-      5'd25: s = '{DeriveDouble, ItemOne, '0, 1'b1, 1'b0};
-      5'd26: s = '{DeriveEmit, ItemOne, RegR2N, 1'b1, 1'b0};
-      // Compare bound, p minus up to seven n
-      5'd27: s = '{DeriveLoad, ItemP, '0, 1'b1, 1'b1};
-      5'd28: s = '{DeriveAdd, ItemZero, '0, 1'b1, 1'b1};
+      5'd0: s = '{DeriveModulus, ItemP, '0, 1'b0, FormAny};
+      5'd1: s = '{DeriveLoad, ItemOne, '0, 1'b0, FormAny};
+      5'd2: s = '{DeriveDouble, ItemOne, '0, 1'b0, FormAny};
+      5'd3: s = '{DeriveEmit, ItemOne, RegOneP, 1'b0, FormAny};
+      5'd4: s = '{DeriveDouble, ItemOne, '0, 1'b0, FormAny};
+      5'd5: s = '{DeriveEmit, ItemOne, RegR2P, 1'b0, FormAny};
+      5'd6: s = '{DeriveLoad, ItemA, '0, 1'b0, FormAny};
+      5'd7: s = '{DeriveMatch, ItemB, '0, 1'b0, FormEdwards};
+      5'd8: s = '{DeriveDouble, ItemA, '0, 1'b0, FormAny};
+      5'd9: s = '{DeriveEmit, ItemA, RegA, 1'b0, FormAny};
+      5'd10: s = '{DeriveLoad, ItemB, '0, 1'b0, FormAny};
+      5'd11: s = '{DeriveDouble, ItemB, '0, 1'b0, FormAny};
+      5'd12: s = '{DeriveEmit, ItemB, RegB, 1'b0, FormAny};
+      // 3 b R, or 2 d R on an Edwards curve
+      5'd13: s = '{DeriveLoad, ItemB, '0, 1'b0, FormPrime};
+      5'd14: s = '{DeriveAdd, ItemB, '0, 1'b0, FormPrime};
+      5'd15: s = '{DeriveAdd, ItemB, '0, 1'b0, FormWeierstrass};
+      5'd16: s = '{DeriveDouble, ItemB, '0, 1'b0, FormPrime};
+      5'd17: s = '{DeriveEmit, ItemB, RegB3, 1'b0, FormPrime};
+      5'd18: s = '{DeriveLoad, ItemGx, '0, 1'b0, FormAny};
+      5'd19: s = '{DeriveDouble, ItemGx, '0, 1'b0, FormAny};
+      5'd20: s = '{DeriveEmit, ItemGx, RegZ2, 1'b0, FormAny};
+      5'd21: s = '{DeriveLoad, ItemGy, '0, 1'b0, FormAny};
+      5'd22: s = '{DeriveDouble, ItemGy, '0, 1'b0, FormAny};
+      5'd23: s = '{DeriveEmit, ItemGy, RegS3, 1'b0, FormAny};
+      5'd24: s = '{DeriveModulus, ItemN, '0, 1'b1, FormAny};
+      5'd25: s = '{DeriveLoad, ItemOne, '0, 1'b1, FormAny};
+      5'd26: s = '{DeriveDouble, ItemOne, '0, 1'b1, FormAny};
+      5'd27: s = '{DeriveEmit, ItemOne, RegR2N, 1'b1, FormAny};
+      // Compare bound of the ECDSA verification, p minus up to seven n
+      5'd28: s = '{DeriveLoad, ItemP, '0, 1'b1, FormWeierstrass};
+      5'd29: s = '{DeriveAdd, ItemZero, '0, 1'b1, FormWeierstrass};
       default: ;
     endcase
     return s;
@@ -166,9 +181,17 @@ module ipk_proto_derive
   // A fast binary field has no Montgomery factor, so its doublings and 3 b are skipped. The
   // order's load reads its staged words and one more, the cofactor, and the words up to the
   // units' count of n stay zero. The compare bound runs over the wider of p and n.
-  assign derive_skip = (step.prime_only && binary) ||
-      (!step.order && step.op == DeriveDouble && !montgomery);
-  assign derive_ram = (step.op inside {DeriveLoad, DeriveAdd} &&
+  always_comb begin
+    unique case (step.form)
+      FormPrime: derive_skip = binary;
+      FormWeierstrass: derive_skip = binary || edwards;
+      FormEdwards: derive_skip = !edwards;
+      default: derive_skip = 1'b0;
+    endcase
+    derive_skip |= !step.order && step.op == DeriveDouble && !montgomery;
+  end
+
+  assign derive_ram = (step.op inside {DeriveLoad, DeriveAdd, DeriveMatch} &&
                        !(step.item inside {ItemOne, ItemZero})) ||
       (step.op == DeriveModulus && !(binary && !step.order));
   assign derive_words_extra = (step.op == DeriveModulus) && step.order;
@@ -293,7 +316,7 @@ module ipk_proto_derive
         subtract = !derive_q.sign;
         add_modulus = derive_q.sign;
       end
-      DeriveEmit: begin
+      DeriveEmit, DeriveMatch: begin
         operand_a = value_word;
         high_a = derive_q.sign;
         add_modulus = derive_q.sign;
@@ -314,20 +337,26 @@ module ipk_proto_derive
 
   // Body rules. A prime p is odd, has its top word nonzero and at least 128 bits. a, b, Gx and
   // Gy are below p or of degree below m, b is nonzero. n is odd with its top word nonzero, and h
-  // is nonzero.
+  // is nonzero. An Edwards curve also needs a nonzero and a not equal to d, which the match
+  // step tests on the canonical a against the words of d.
   logic load_fail;
   logic modulus_fail;
+  logic match_fail;
+  logic same_next;
+
+  assign same_next  = ((word == '0) || derive_q.same) && (result_word == input_word);
+  assign match_fail = (step.op == DeriveMatch) && last_word && same_next;
 
   always_comb begin
     load_fail = 1'b0;
     modulus_fail = 1'b0;
-    if (step.op == DeriveLoad && step.item != ItemOne && !step.prime_only) begin
+    if (step.op == DeriveLoad && step.item != ItemOne && step.form == FormAny) begin
       if (carryless) begin
         load_fail = word_valid && ((input_word & high_mask) != '0);
       end else begin
         load_fail = last_word && !sign_next;
       end
-      if (step.item == ItemB) begin
+      if (step.item == ItemB || (step.item == ItemA && edwards)) begin
         load_fail = load_fail || (last_word && !derive_q.nonzero && input_word == '0);
       end
     end
@@ -367,6 +396,12 @@ module ipk_proto_derive
     end
   end
 
+  // a - p ends in this word when a is -3, or -1 on an Edwards curve, whose flag then picks the
+  // a = -1 formulas
+  word_t low_word;
+
+  assign low_word = edwards ? 64'hffff_ffff_ffff_ffff : 64'hffff_ffff_ffff_fffd;
+
   // Sequence
   always_comb begin
     derive_d = derive_q;
@@ -388,8 +423,9 @@ module ipk_proto_derive
         derive_d.carry = word_sum[WordBits+1:WordBits];
         derive_d.shift = value_word[WordBits-1];
         derive_d.nonzero = derive_q.nonzero || (input_word != '0);
-        derive_d.all_ones = (word == '0) ? (result_word == 64'hffff_ffff_ffff_fffd) :
+        derive_d.all_ones = (word == '0) ? (result_word == low_word) :
             (derive_q.all_ones && result_word == '1);
+        derive_d.same = same_next;
         if (carryless && word == top_word && step.op inside {DeriveLoad, DeriveDouble}) begin
           derive_d.sign = result_word[top_bit];
         end
@@ -407,7 +443,7 @@ module ipk_proto_derive
       if (last_word && step.op == DeriveLoad && step.item == ItemA && !binary) begin
         derive_d.a_minus_3 = sign_next && derive_d.all_ones;
       end
-      if (load_fail || modulus_fail) begin
+      if (load_fail || modulus_fail || match_fail) begin
         derive_d.invalid = 1'b1;
         derive_d.running = 1'b0;
         derive_d.done = 1'b1;

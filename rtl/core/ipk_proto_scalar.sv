@@ -6,7 +6,8 @@
 // and subtracts X with carries in shares, leaving k + t h n in shares, while two more shared
 // chains in the same pass test k against n and zero. Each bit of the pass takes two cycles so
 // that every masked AND registers its cross-domain terms. Verification keeps u1 and u2 in the
-// banks.
+// banks. The exponent registers hold p - 2 and n - 2 for Fermat inversions, and p - 2 shifted
+// right by one gives (p - 3) / 2 for Euler's criterion on an Edwards curve.
 module ipk_proto_scalar
   import ipk_pkg::*;
 #(
@@ -360,7 +361,7 @@ module ipk_proto_scalar
 
   assign cfg_mode = curve_mode_t'(cfg_i.data[$bits(curve_mode_t)-1:0]);
   assign unused_mode = ^{cfg_mode.field_mode, cfg_mode.words_p, cfg_mode.m, cfg_mode.k1,
-                         cfg_mode.k2, cfg_mode.k3, cfg_mode.pentanomial};
+                         cfg_mode.k2, cfg_mode.k3, cfg_mode.pentanomial, cfg_mode.edwards};
 
   always_comb begin
     ctrl_d = ctrl_q;
@@ -734,14 +735,22 @@ module ipk_proto_scalar
   logic [LoopBits-1:0] index_next;
   logic next_valid;
   logic window_valid;
+  logic [WindowBits:0] window_wide;
   logic [WindowBits-1:0] window_p;
+  logic [WindowBits-1:0] window_half;
   logic [WindowBits-1:0] window_n;
+  logic [ExponentBits:0] exponent_p_wide;
 
   assign index = scalar_req_i.index;
   assign index_next = index + 1'b1;
   assign next_valid = (index != '1);
   assign window_valid = (32'(index) < WindowCount);
-  assign window_p = window_valid ? exponent_p_q[index*WindowBits+:WindowBits] : '0;
+
+  // One bit past the window, zero above the top word, gives the window of (p - 2) >> 1 as well
+  assign exponent_p_wide = {1'b0, exponent_p_q};
+  assign window_wide = window_valid ? exponent_p_wide[index*WindowBits+:WindowBits+1] : '0;
+  assign window_p = window_wide[WindowBits-1:0];
+  assign window_half = window_wide[WindowBits:1];
   assign window_n = window_valid ? exponent_n_q[index*WindowBits+:WindowBits] : '0;
 
   always_comb begin
@@ -763,6 +772,9 @@ module ipk_proto_scalar
       end
       ExponentN: begin
         rsp_d.public_bits = window_n;
+      end
+      ExponentHalfP: begin
+        rsp_d.public_bits = window_half;
       end
       default: begin
         rsp_d = '0;

@@ -4,7 +4,8 @@
 // have finished their own set-up. A ROM curve's constants are copied from the curve ROM one word
 // a cycle. A loaded curve takes its mode from the staged header, which is checked here, and its
 // constants from ipk_proto_derive. A binary table has no p, so 2^m goes out in its place, which
-// gives the scalar register 2^m - 2 for the field inversion.
+// gives the scalar register 2^m - 2 for the field inversion. A twisted Edwards table (FIELD 2)
+// has the prime layout and runs as a prime curve with the Edwards bit of the mode set.
 module ipk_proto_setup
   import ipk_pkg::*;
 #(
@@ -133,7 +134,7 @@ module ipk_proto_setup
     header_ok = (header_reserved == '0) && (header_wp >= 4'd2) && (32'(header_wp) <= MaxWords) &&
         (header_wn >= 4'd2) && (32'(header_wn) <= MaxWords) && (header_wp == words_p_i) &&
         (header_wn == words_n_i);
-    if (header_field == 4'd0) begin
+    if (header_field == 4'd0 || header_field == 4'd2) begin
       header_ok = header_ok && !header_penta && (header_i[63:16] == '0);
     end else if (header_field == 4'd1) begin
       header_ok = header_ok && (header_m >= 12'(MinFieldBits)) &&
@@ -161,6 +162,7 @@ module ipk_proto_setup
     header_mode = '0;
     header_mode.words_p = header_wp;
     header_mode.words_n = (header_wp > header_wn) ? header_wp : header_wn;
+    header_mode.edwards = header_field == 4'd2;
     if (header_field == 4'd1) begin
       header_mode.field_mode = header_fast ? FieldBinaryFast : FieldBinaryMont;
       header_mode.m = degree_t'(header_m);

@@ -607,7 +607,7 @@ module ipk_seq
   logic unused_inputs;
 
   assign unused_inputs = ^{curve_mode_i.m, curve_mode_i.k1, curve_mode_i.k2, curve_mode_i.k3,
-                           curve_mode_i.pentanomial, ui.parity, ci.parity};
+                           curve_mode_i.pentanomial, curve_mode_i.edwards, ui.parity, ci.parity};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) (host_rd_valid_i || host_wr_valid_i) |-> idle)

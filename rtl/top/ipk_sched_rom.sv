@@ -78,7 +78,7 @@ module ipk_sched_rom
 
   logic unused_mode;
 
-  assign unused_mode = ^{mode.m, mode.k1, mode.k2, mode.k3, mode.pentanomial};
+  assign unused_mode = ^{mode.m, mode.k1, mode.k2, mode.k3, mode.pentanomial, mode.edwards};
 
   assign data_o = (index_i == '0) ? header : (offset > start_h || !rom_valid) ? '0 : rom_word;
 
