@@ -460,9 +460,9 @@ module tb_sched;
   curve_mode_t ref_mode;
   word_t ref_header;
   logic ref_valid;
-  word_t rom_table[5][$];
-  word_count_t ref_words_p[5];
-  word_count_t ref_words_n[5];
+  word_t rom_table[6][$];
+  word_count_t ref_words_p[6];
+  word_count_t ref_words_n[6];
   int unsigned staged_checks;
 
   ipk_curve_rom u_reference_rom (
@@ -485,7 +485,7 @@ module tb_sched;
         CurveItemN,
         CurveItemCofactor
     };
-    for (int curve = 1; curve <= 4; curve++) begin
+    for (int curve = 1; curve <= 5; curve++) begin
       ref_curve = curve_id_e'(curve);
       ref_item  = CurveItemP;
       ref_word  = '0;
@@ -509,9 +509,11 @@ module tb_sched;
     end
   endtask
 
-  // Loaded tables by their second word, and job words by the first operand word
+  // Loaded tables by their second word, job words and operand blocks by the first operand word
   word_t loaded_tables[word_t][$];
   stage_job_word_t job_words[word_t];
+  word_t operand_blocks[word_t][$];
+  int unsigned long_blocks;
 
   task automatic check_staged(int core, logic bank);
     stage_job_word_t  job_word;
@@ -543,6 +545,15 @@ module tb_sched;
       check(job_word == job_words[bank_mem[core][bank][60]], "staged job word");
       check(int'(size_word.digest_words) == (int'(job_word.digest_bits) + 63) / 64,
             "staged digest word count");
+    end
+    if (operand_blocks.exists(bank_mem[core][bank][60])) begin
+      word_t block[$];
+      block = operand_blocks[bank_mem[core][bank][60]];
+      foreach (block[i]) begin
+        check(bank_mem[core][bank][60+i] == block[i], $sformatf(
+              "staged operand word %0d of %0d", i, block.size()));
+      end
+      if (block.size() > 45) long_blocks++;
     end
     staged_checks++;
   endtask
@@ -604,6 +615,7 @@ module tb_sched;
       OpEcdh: return in_slot ? 2 * wp : 2 * wp + wn;
       OpKeyLoad: return wn;
       OpPointMul: return 2 * wp + wn;
+      OpEddsaVerify: return 2 * wn + 4 * wp;
       default: return 0;
     endcase
   endfunction
@@ -1051,11 +1063,15 @@ module tb_sched;
   // One descriptor with its operand block, returning the expectation
   int unsigned operand_cursor[NumContexts];
 
-  task automatic submit(input int ring, input job_op_e op, input curve_id_e curve,
-                        input logic in_slot = 1'b0, input int slot = 0,
-                        input status_e core_result = StatusOk, input status_e forced = StatusOk,
-                        input int bad_range = 0, input logic read_fail = 1'b0,
-                        input logic write_fail = 1'b0, input logic any_status = 1'b0);
+  // A loaded table has the FIELD and the word count given, and the descriptor gets the extra
+  // flag bits, a digest length and a result address where its operation takes none
+  task automatic submit(
+      input int ring, input job_op_e op, input curve_id_e curve, input logic in_slot = 1'b0,
+      input int slot = 0, input status_e core_result = StatusOk, input status_e forced = StatusOk,
+      input int bad_range = 0, input logic read_fail = 1'b0, input logic write_fail = 1'b0,
+      input logic any_status = 1'b0, input int table_field = 0, input int table_words = 6,
+      input logic [7:0] extra_flags = '0, input int extra_digest = 0,
+      input logic extra_result = 1'b0);
     expect_t item;
     int context_id;
     int wp;
@@ -1073,9 +1089,9 @@ module tb_sched;
 
     context_id = ring_cfg[ring].context_id;
     loaded = curve == CurveLoaded && op != OpNop;
-    wp = loaded ? 6 : (curve == CurveB283 ? 5 : 4);
-    wn = loaded ? 6 : (curve == CurveB283 ? 5 : 4);
-    digest_bits = (op == OpEcdsaSign || op == OpEcdsaVerify) ? 1 + $urandom % 576 : 0;
+    wp = loaded ? table_words : (curve == CurveB283 ? 5 : 4);
+    wn = loaded ? table_words : (curve == CurveB283 ? 5 : 4);
+    digest_bits = (op == OpEcdsaSign || op == OpEcdsaVerify) ? 1 + $urandom % 576 : extra_digest;
     wd = (digest_bits + 63) / 64;
     operands = operand_count(op, wp, wn, wd, in_slot);
 
@@ -1084,23 +1100,30 @@ module tb_sched;
     curve_addr  = loaded ? operand_addr + 40'h200 : '0;
     result_addr = operand_addr + 40'h400;
     if (operands == 0) operand_addr = '0;
-    if (result_count(op, wp, wn) == 0) result_addr = '0;
+    if (result_count(op, wp, wn) == 0 && !extra_result) result_addr = '0;
     if (bad_range == 1) operand_addr = data_base(context_id) + 40'h10_0000 - 40'h8;
     if (bad_range == 2) result_addr = data_base(context_id) + 40'h10_0000 - 40'h10;
 
     operand_xor = '0;
-    for (int i = 0; i < operands; i++) begin
-      word_t value;
-      value = {$urandom, $urandom};
-      memory[(operand_addr+axi_addr_t'(8*i))>>3] = value;
-      operand_xor ^= value;
+    begin
+      word_t block[$];
+      for (int i = 0; i < operands; i++) begin
+        word_t value;
+        value = {$urandom, $urandom};
+        memory[(operand_addr+axi_addr_t'(8*i))>>3] = value;
+        operand_xor ^= value;
+        block.push_back(value);
+      end
+      if (operands != 0) operand_blocks[block[0]] = block;
     end
     if (operands != 0 && core_result != StatusOk) core_status[mem_read(operand_addr)] = core_result;
     if (loaded) begin
       word_t table_words[$];
-      memory[curve_addr>>3] = {48'b0, 4'(wn), 4'(wp), 8'h00};
+      // A binary header gets x^(64 wp - 1) + x + 1 so that only its FIELD can fail
+      memory[curve_addr>>3] = {48'b0, 4'(wn), 4'(wp), 4'h0, 4'(table_field)};
+      if (table_field == 1) memory[curve_addr>>3] |= {12'd1, 24'd0, 12'(64 * wp - 1), 16'd0};
       table_words.push_back(mem_read(curve_addr));
-      for (int i = 1; i < 2 + 5 * wp + wn; i++) begin
+      for (int i = 1; i < 2 + (table_field == 1 ? 4 : 5) * wp + wn; i++) begin
         memory[(curve_addr+axi_addr_t'(8*i))>>3] = {$urandom, $urandom};
         table_words.push_back(mem_read(curve_addr + axi_addr_t'(8 * i)));
       end
@@ -1114,9 +1137,9 @@ module tb_sched;
       16'(digest_bits),
       3'b0,
       5'(slot),
-      5'b0,
-      (op == OpKeyGen || op == OpKeyLoad) ? 2'b11 : 2'b00,
-      in_slot,
+      extra_flags[7:3],
+      (op == OpKeyGen || op == OpKeyLoad) ? 2'b11 : extra_flags[2:1],
+      in_slot | extra_flags[0],
       8'(curve),
       8'(op)
     };
@@ -2290,6 +2313,82 @@ module tb_sched;
     wait_idle(40000, "after reset");
     check_records("after reset");
     check_all_seen("after reset");
+
+    $display("phase: Edwards curves, operation against the curve form, EDDSA_VERIFY fields");
+    do_reset();
+    open_window(0);
+    open_window(2);
+    setup_ring(0, 0, 0, 1);
+    setup_ring(1, 2, 0, 1);
+    fetch_enable = 1'b1;
+    long_blocks = 0;
+    dispatch_count = 0;
+    // ECDSA on an Edwards curve and EDDSA_VERIFY on a short-Weierstrass one, ROM and loaded
+    submit(0, OpEcdsaSign, CurveEd25519, .forced(StatusBadDescriptor));
+    submit(0, OpEcdsaVerify, CurveEd25519, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveP256, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveB283, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveLoaded, .forced(StatusBadDescriptor), .table_field(0));
+    submit(0, OpEddsaVerify, CurveLoaded, .forced(StatusBadDescriptor), .table_field(1),
+           .table_words(5));
+    submit(0, OpEcdsaSign, CurveLoaded, .forced(StatusBadDescriptor), .table_field(2));
+    submit(0, OpEcdsaVerify, CurveLoaded, .forced(StatusBadDescriptor), .table_field(2));
+    // A header that breaks a rule ranks before the form
+    submit(0, OpEddsaVerify, CurveLoaded, .forced(StatusCurveInvalid), .table_field(3));
+    submit(0, OpEcdsaVerify, CurveLoaded, .forced(StatusCurveInvalid), .table_field(2),
+           .table_words(1));
+    // EDDSA_VERIFY takes no digest, no result, no slot and no key flag
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_digest(256));
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_digest(1));
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_result(1'b1));
+    submit(0, OpEddsaVerify, CurveEd25519, 1'b1, 0, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveEd25519, 1'b0, 4, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_flags(8'h10));
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_flags(8'h02));
+    // COFACTORED belongs to EDDSA_VERIFY alone
+    submit(0, OpPointMul, CurveEd25519, .forced(StatusBadDescriptor), .extra_flags(8'h08));
+    submit(0, OpEcdh, CurveEd25519, .forced(StatusBadDescriptor), .extra_flags(8'h08));
+    submit(0, OpEcdsaVerify, CurveP256, .forced(StatusBadDescriptor), .extra_flags(8'h08));
+    submit(0, OpPointMul, CurveLoaded, .forced(StatusBadDescriptor), .table_field(2),
+           .extra_flags(8'h08));
+    wait_idle(40000, "Edwards descriptor checks");
+    check_records("Edwards descriptor checks");
+    check_all_seen("Edwards descriptor checks");
+    check(dispatch_count == 0, "no failed Edwards descriptor reached a core");
+
+    // Accepted jobs, with the staged table, job word and whole operand block checked. A
+    // nine-word EDDSA_VERIFY block of 54 words runs on into the result area of the bank.
+    submit(0, OpEddsaVerify, CurveEd25519, .extra_flags(8'h08));
+    submit(0, OpEddsaVerify, CurveEd25519, .core_result(StatusSigInvalid));
+    submit(0, OpEddsaVerify, CurveLoaded, .table_field(2), .table_words(9), .extra_flags(8'h08));
+    submit(0, OpEddsaVerify, CurveLoaded, .table_field(2), .table_words(9));
+    submit(0, OpEddsaVerify, CurveLoaded, .table_field(2), .table_words(2));
+    submit(0, OpPointMul, CurveEd25519);
+    submit(0, OpEcdh, CurveEd25519);
+    submit(0, OpPointMul, CurveLoaded, .table_field(2), .table_words(9));
+    submit(0, OpEcdh, CurveLoaded, .table_field(2), .table_words(3));
+    wait_idle(40000, "Edwards jobs");
+    check_records("Edwards jobs");
+    check_all_seen("Edwards jobs");
+    check(dispatch_count == 9, "every Edwards job reached a core");
+    check(long_blocks == 2, "both 54-word operand blocks staged whole");
+
+    // A slot key of edwards25519 serves edwards25519 jobs only
+    submit(1, OpKeyGen, CurveEd25519, 1'b0, 3);
+    wait_idle(40000, "Edwards key");
+    check(key_meta[3].valid && key_meta[3].curve == CurveEd25519, "slot 3 bound to edwards25519");
+    submit(1, OpEcdh, CurveEd25519, 1'b1, 3);
+    submit(1, OpEcdh, CurveP256, 1'b1, 3, .forced(StatusKeyPolicy));
+    submit(1, OpEcdsaSign, CurveP256, 1'b1, 3, .forced(StatusKeyPolicy));
+    submit(1, OpKeyLoad, CurveEd25519, 1'b0, 4);
+    wait_idle(40000, "Edwards slot");
+    check(key_meta[4].valid && key_meta[4].curve == CurveEd25519, "slot 4 bound to edwards25519");
+    submit(1, OpEcdh, CurveP224, 1'b1, 4, .forced(StatusKeyPolicy));
+    submit(1, OpEcdh, CurveEd25519, 1'b1, 4);
+    submit(1, OpEcdh, CurveLoaded, 1'b1, 4, .forced(StatusKeyPolicy), .table_field(2));
+    wait_idle(40000, "Edwards slot readers");
+    check_records("Edwards slots");
+    check_all_seen("Edwards slots");
 
     check(staged_checks > 50, $sformatf("%0d staged banks checked", staged_checks));
 `ifdef IPK_SCHED_REAL_UNITS

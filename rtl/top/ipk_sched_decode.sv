@@ -1,6 +1,8 @@
 // Descriptor decode of the scheduler front end: the fields of a descriptor, the field
 // check, and the header check of a loaded curve table. Both checks are plain logic on the
-// words in hand, so the front end reads their results in the cycle the words arrive.
+// words in hand, so the front end reads their results in the cycle the words arrive. An
+// operation that does not fit the curve form is part of the field check on a ROM curve and
+// is reported apart from the header rules on a loaded one, because it ranks after them.
 module ipk_sched_decode
   import ipk_pkg::*;
 (
@@ -8,7 +10,7 @@ module ipk_sched_decode
     input  word_t             header_i,
     output job_op_e           opcode_o,
     output logic        [7:0] curve_code_o,
-    output logic        [2:0] flags_o,
+    output logic        [3:0] flags_o,
     output key_slot_t         slot_o,
     output axi_addr_t         operand_addr_o,
     output axi_addr_t         result_addr_o,
@@ -23,7 +25,8 @@ module ipk_sched_decode
     output logic              header_binary_o,
     output word_count_t       header_wp_o,
     output word_count_t       header_wn_o,
-    output logic              header_bad_o
+    output logic              header_bad_o,
+    output logic              header_form_bad_o
 );
 
   localparam int unsigned MaxDigestBits = 576;
@@ -50,6 +53,8 @@ module ipk_sched_decode
   // Field check
   logic op_known;
   logic op_sign_verify;
+  logic op_eddsa;
+  logic curve_edwards;
   logic op_slot_reader;
   logic op_writer;
   logic slot_named;
@@ -60,23 +65,28 @@ module ipk_sched_decode
   word_count_t digest_words;
 
   always_comb begin
-    op_known = desc_i[0][7:0] <= OpPointMul;
+    op_known = desc_i[0][7:0] <= OpEddsaVerify;
     op_sign_verify = opcode == OpEcdsaSign || opcode == OpEcdsaVerify;
+    op_eddsa = opcode == OpEddsaVerify;
     op_slot_reader = (opcode == OpEcdsaSign || opcode == OpEcdh) && flags[0];
     op_writer = opcode == OpKeyGen || opcode == OpKeyLoad;
     slot_named = op_slot_reader || op_writer;
-    curve_known = curve_code <= CurveB283;
+    curve_known = curve_code <= CurveEd25519;
     curve_loaded = curve_code == CurveLoaded;
+    curve_edwards = curve_code == CurveEd25519;
     digest_words = word_count_t'((digest_bits + 16'd63) >> 6);
 
     fields_bad = !op_known || !curve_known;
-    fields_bad |= desc_i[0][63:48] != '0 || flags[7:3] != '0 || slot_byte[7:5] != '0;
+    fields_bad |= desc_i[0][63:48] != '0 || flags[7:4] != '0 || slot_byte[7:5] != '0;
     fields_bad |= desc_i[1][63:32] != '0 || desc_i[5] != '0 || desc_i[6] != '0 || desc_i[7] != '0;
     fields_bad |= operand_addr[63:AxiAddrBits] != '0 || operand_addr[2:0] != '0;
     fields_bad |= result_addr[63:AxiAddrBits] != '0 || result_addr[2:0] != '0;
     fields_bad |= curve_addr[63:AxiAddrBits] != '0 || curve_addr[2:0] != '0;
     if (!(opcode == OpEcdsaSign || opcode == OpEcdh)) begin
       fields_bad |= flags[0];
+    end
+    if (!op_eddsa) begin
+      fields_bad |= flags[3];
     end
     if (op_writer) begin
       fields_bad |= flags[2:1] == '0;
@@ -97,11 +107,16 @@ module ipk_sched_decode
     if (opcode == OpKeyGen || opcode == OpNop) begin
       fields_bad |= operand_addr != '0;
     end
-    if (opcode == OpEcdsaVerify || opcode == OpNop) begin
+    if (opcode == OpEcdsaVerify || op_eddsa || opcode == OpNop) begin
       fields_bad |= result_addr != '0;
     end
     if (opcode == OpNop) begin
       fields_bad |= curve_code != '0;
+    end
+
+    // Operation against the form of a ROM curve
+    if (!curve_loaded) begin
+      fields_bad |= curve_edwards ? op_sign_verify : op_eddsa;
     end
 
     key_policy_bad = curve_loaded && slot_named;
@@ -109,7 +124,9 @@ module ipk_sched_decode
 
   // Loaded curve header check
   word_t header;
+  logic [3:0] header_field;
   logic header_binary;
+  logic header_edwards;
   logic header_penta;
   word_count_t header_wp;
   word_count_t header_wn;
@@ -120,7 +137,9 @@ module ipk_sched_decode
   logic header_bad;
 
   assign header = header_i;
-  assign header_binary = header[0];
+  assign header_field = header[3:0];
+  assign header_binary = header_field == 4'd1;
+  assign header_edwards = header_field == 4'd2;
   assign header_penta = header[4];
   assign header_wp = header[11:8];
   assign header_wn = header[15:12];
@@ -130,7 +149,7 @@ module ipk_sched_decode
   assign header_k3 = header[63:52];
 
   always_comb begin
-    header_bad = header[3:1] != '0 || header[7:5] != '0;
+    header_bad = header_field > 4'd2 || header[7:5] != '0;
     header_bad |= header_wp < 4'd2 || header_wp > 4'd9 || header_wn < 4'd2 || header_wn > 4'd9;
     if (header_binary) begin
       header_bad |= header_m < 12'd128 || header_m > 12'd576;
@@ -149,7 +168,7 @@ module ipk_sched_decode
 
   assign opcode_o = opcode;
   assign curve_code_o = curve_code;
-  assign flags_o = flags[2:0];
+  assign flags_o = flags[3:0];
   assign slot_o = slot_byte[KeySlotBits-1:0];
   assign operand_addr_o = operand_addr[AxiAddrBits-1:0];
   assign result_addr_o = result_addr[AxiAddrBits-1:0];
@@ -165,6 +184,7 @@ module ipk_sched_decode
   assign header_wp_o = header_wp;
   assign header_wn_o = header_wn;
   assign header_bad_o = header_bad;
+  assign header_form_bad_o = header_edwards ? op_sign_verify : op_eddsa;
 
   logic unused_fields;
   assign unused_fields = ^{op_known, curve_known, op_slot_reader, header_penta, header_m, header_k1,

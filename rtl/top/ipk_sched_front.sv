@@ -107,6 +107,7 @@ module ipk_sched_front
   logic curve_binary_q;
   logic loaded_q;
   logic key_in_slot_q;
+  logic cofactored_q;
   dma_words_t table_words;
   dma_words_t operand_words;
   axi_addr_t operand_addr_q;
@@ -122,7 +123,7 @@ module ipk_sched_front
   // Descriptor fields and checks
   job_op_e opcode;
   logic [7:0] curve_code;
-  logic [2:0] flags;
+  logic [3:0] flags;
   key_slot_t slot;
   axi_addr_t operand_addr;
   axi_addr_t result_addr;
@@ -138,28 +139,30 @@ module ipk_sched_front
   word_count_t header_wp;
   word_count_t header_wn;
   logic header_bad;
+  logic header_form_bad;
 
   ipk_sched_decode u_decode (
-      .desc_i          (desc_q),
-      .header_i        (rd_data_i.data),
-      .opcode_o        (opcode),
-      .curve_code_o    (curve_code),
-      .flags_o         (flags),
-      .slot_o          (slot),
-      .operand_addr_o  (operand_addr),
-      .result_addr_o   (result_addr),
-      .curve_addr_o    (curve_addr),
-      .op_sign_verify_o(op_sign_verify),
-      .op_writer_o     (op_writer),
-      .slot_named_o    (slot_named),
-      .curve_loaded_o  (curve_loaded),
-      .fields_bad_o    (fields_bad),
-      .key_policy_bad_o(key_policy_bad),
-      .digest_words_o  (digest_words),
-      .header_binary_o (header_binary),
-      .header_wp_o     (header_wp),
-      .header_wn_o     (header_wn),
-      .header_bad_o    (header_bad)
+      .desc_i           (desc_q),
+      .header_i         (rd_data_i.data),
+      .opcode_o         (opcode),
+      .curve_code_o     (curve_code),
+      .flags_o          (flags),
+      .slot_o           (slot),
+      .operand_addr_o   (operand_addr),
+      .result_addr_o    (result_addr),
+      .curve_addr_o     (curve_addr),
+      .op_sign_verify_o (op_sign_verify),
+      .op_writer_o      (op_writer),
+      .slot_named_o     (slot_named),
+      .curve_loaded_o   (curve_loaded),
+      .fields_bad_o     (fields_bad),
+      .key_policy_bad_o (key_policy_bad),
+      .digest_words_o   (digest_words),
+      .header_binary_o  (header_binary),
+      .header_wp_o      (header_wp),
+      .header_wn_o      (header_wn),
+      .header_bad_o     (header_bad),
+      .header_form_bad_o(header_form_bad)
   );
 
   // Block lengths and window checks
@@ -227,7 +230,7 @@ module ipk_sched_front
     job_word = '0;
     job_word.op = job_q.op;
     job_word.curve = job_q.curve;
-    job_word.flags = {5'b0, job_q.usage, key_in_slot_q};
+    job_word.flags = {4'b0, cofactored_q, job_q.usage, key_in_slot_q};
     job_word.slot = job_q.slot;
     job_word.context_id = job_q.context_id;
     job_word.digest_bits = desc_q[0][47:32];
@@ -400,6 +403,7 @@ module ipk_sched_front
       curve_binary_q <= 1'b0;
       loaded_q <= 1'b0;
       key_in_slot_q <= 1'b0;
+      cofactored_q <= 1'b0;
       operand_addr_q <= '0;
       curve_addr_q <= '0;
     end else begin
@@ -472,6 +476,7 @@ module ipk_sched_front
           job_q.words_n <= curve_loaded ? '0 : rom_words_n_i;
           job_q.digest_words <= op_sign_verify ? digest_words : '0;
           key_in_slot_q <= flags[0];
+          cofactored_q <= flags[3];
           loaded_q <= curve_loaded && opcode != OpNop;
           curve_binary_q <= curve_code == CurveB233 || curve_code == CurveB283;
           operand_addr_q <= operand_addr;
@@ -516,6 +521,8 @@ module ipk_sched_front
               job_q.err_addr <= rd_data_i.error_addr;
             end else if (header_bad) begin
               job_q.status <= StatusCurveInvalid;
+            end else if (header_form_bad) begin
+              job_q.status <= StatusBadDescriptor;
             end
             job_q.words_p  <= header_wp;
             job_q.words_n  <= header_wn;

@@ -86,6 +86,7 @@ module ipk_sched_range
         operand_words = (wp << 1) + wn;
         result_words  = wp << 1;
       end
+      OpEddsaVerify: operand_words = (wn << 1) + (wp << 2);
       default: begin
       end
     endcase
@@ -138,12 +139,14 @@ module ipk_sched_range
   assign unused_fields = ^{job_i, cfg_i};
 
 `ifndef SYNTHESIS
-  // A job with word counts in range fits the bank layout
+  // A job with word counts in range fits the bank layout. An EdDSA verification has no result,
+  // so its operand block may run on into the result area.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_i && job_i.status == StatusOk && job_i.words_p <= word_count_t'(MaxWords) &&
       job_i.words_n <= word_count_t'(MaxWords) && job_i.digest_words <= word_count_t'(MaxWords)
       |=> table_words_q <= dma_words_t'(StageCurveWords) &&
-      operand_words_q <= dma_words_t'(StageOperandWords) &&
+      operand_words_q <= dma_words_t'(StageOperandWords + StageResultWords) &&
+      (operand_words_q <= dma_words_t'(StageOperandWords) || result_words_q == '0) &&
       result_words_q <= dma_words_t'(StageResultWords))
   else $error("block lengths past the bank layout");
 `endif
