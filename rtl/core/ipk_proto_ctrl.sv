@@ -367,7 +367,7 @@ module ipk_proto_ctrl
             ctrl_o.op = job_word.op;
             ctrl_o.curve = job_word.curve;
             ctrl_o.digest_bits = job_word.digest_bits;
-            ctrl_o.a_minus_3 = (job_word.curve == CurveP256) || (job_word.curve == CurveP224);
+            ctrl_o.a_minus_3 = job_word.curve inside {CurveP256, CurveP224, CurveEd25519};
             ctrl_o.secret = job_word.op inside {OpEcdsaSign, OpEcdh, OpKeyGen, OpKeyLoad,
                                                 OpPointMul};
             ctrl_o.key_in_slot = job_word.flags[0] && (job_word.op inside {OpEcdsaSign, OpEcdh});
