@@ -64,6 +64,25 @@ which takes this path. The bit lengths of p (m on a binary curve) and n are
 kept for the routine bounds: ceil(bitlen(n) / 4) windows of n - 2 for an
 inversion mod n, and bitlen(n) bits for the joint multiplication.
 
+The microcode reads the exponents as public 4-bit windows, one a request and
+answered one cycle later, with window 0 at the least significant bits. Windows
+at and above the top word of the register read zero, so leading zero windows
+only square the accumulator.
+
+.. csv-table:: Exponent modes of the scalar register (ipk_pkg::scalar_mode_e)
+   :header: "Mode", "Window i holds", "Read by"
+   :widths: 14, 40, 20
+
+   "ExponentP", "bits 4 i + 3 to 4 i of p - 2 (2^m - 2 on a binary field)", "``RtInvP``"
+   "ExponentN", "bits 4 i + 3 to 4 i of n - 2", "``RtInvN``"
+   "ExponentHalfP", "bits 4 i + 4 to 4 i + 1 of p - 2, which are bits 4 i + 3 to 4 i of (p - 3) / 2", "``RtEulerE``"
+
+ExponentHalfP serves Euler's criterion on a loaded Edwards curve. p is odd, so
+(p - 2) >> 1 is (p - 3) / 2 and needs no register of its own. ``RtEulerE`` runs
+the same window loop as ``RtInvP`` with the bound of p, ceil(bitlen(p) / 4)
+windows, and then multiplies once more by its input, which gives x^((p - 1) / 2).
+The mode has a meaning on prime and Edwards curves only.
+
 The seed input is sampled while the seed goes out, so ipk_proto must hold the
 job's seed from the start of set-up. A verification uses a fixed public seed
 because the multiplier never runs in secret mode during one.
@@ -74,27 +93,39 @@ field, with R = x^(64 wp) on a binary field in carry-less Montgomery mode, and
 plain on the binary fast path, which has no Montgomery factor.
 
 .. csv-table:: Registers written at set-up
-   :header: "Register", "Prime", "Binary, fast path", "Binary, Montgomery mode"
-   :widths: 12, 20, 20, 20
+   :header: "Register", "Prime", "Twisted Edwards", "Binary, fast path", "Binary, Montgomery mode"
+   :widths: 12, 16, 16, 16, 16
 
-   "r0", "R mod p", "1", "R mod f"
-   "r1", "a R mod p", "a", "a R mod f"
-   "r2", "b R mod p", "b", "b R mod f"
-   "r3", "3 b R mod p", "0", "0"
-   "r4", "R^2 mod p", "1", "R^2 mod f"
-   "r5", "R^2 mod n", "R^2 mod n", "R^2 mod n"
-   "r11 (z2)", "Gx R mod p", "Gx", "Gx R mod f"
-   "r31 (s3)", "Gy R mod p", "Gy", "Gy R mod f"
+   "r0", "R mod p", "R mod p", "1", "R mod f"
+   "r1", "a R mod p", "a R mod p", "a", "a R mod f"
+   "r2", "b R mod p", "d R mod p", "b", "b R mod f"
+   "r3", "3 b R mod p", "2 d R mod p", "0", "0"
+   "r4", "R^2 mod p", "R^2 mod p", "1", "R^2 mod f"
+   "r5", "R^2 mod n", "R^2 mod n", "R^2 mod n", "R^2 mod n"
+   "r11 (z2)", "Gx R mod p", "Gx R mod p", "Gx", "Gx R mod f"
+   "r31 (s3)", "Gy R mod p", "Gy R mod p", "Gy", "Gy R mod f"
 
 G is parked in z2 and s3 because the inversion inside ``RtVerifyScalars``
 builds its window table in r12 to r27, which include gx and gy. No binary
-routine reads r3.
+routine reads r3. An Edwards curve is a prime curve to the units: its mode has
+FieldPrime and the ``edwards`` bit of ``curve_mode_t`` set, and its table has
+the prime layout with d in place of b. The Edwards formulas take 2 d in their
+addition where the short-Weierstrass ones take 3 b.
 
 A ROM curve takes its constants from the curve ROM, one word a cycle, and its
 mode from the ROM as well. The ROM's words of p and n are compared with the
 staged ones while they pass, and the staged header with the ROM's header. A
 header that differs gives CURVE_INVALID and a word of p or n that differs gives
-FAULT, because ipk_sched builds a ROM curve's table from the same ROM.
+FAULT, because ipk_sched builds a ROM curve's table from the same ROM. The ROM
+curves are P-256, P-224, B-233, B-283 and edwards25519 (header 0x4402, FIELD 2).
+``scripts/curve_rom.c`` takes the first four from OpenSSL's built-in curves and
+derives edwards25519 from its defining formulas, because OpenSSL has no curve
+group for it. ``make test-curve-rom`` checks every ROM item against ``openssl
+ecparam`` or, for edwards25519, against the parameters that the interface
+specification gives, and it checks edwards25519 against OpenSSL's own results:
+the Ed25519 and X25519 public keys that OpenSSL derives from four fixed private
+keys, and four OpenSSL Ed25519 signatures, which must satisfy S G = R + k A on
+the ROM's curve with k reduced mod the ROM's n.
 
 A loaded curve takes its mode from the staged header. The binary field mode is
 chosen from the polynomial alone: the fast path when m - K3 >= 64 and
@@ -116,6 +147,18 @@ with its top word nonzero, h nonzero), and the header rules before the bus is
 written. A table that breaks a rule ends set-up at once with CURVE_INVALID, so
 no step runs. While a is read, the engine notes whether a = p - 3, which selects
 the shorter point formulas (call flag 0) for a loaded prime curve.
+
+A loaded Edwards table (FIELD 2) runs the same program with d in place of b.
+Its extra rules are checked on the way: a nonzero when a is loaded, and a not
+equal to d in a pass right after that load, which compares a, made canonical
+the way the write pass does it, with the staged words of d. r3 gets 2 d, that
+is d + d before the doublings. Call flag 0 means a = p - 1 on an Edwards curve,
+which selects the a = -1 formulas, and the engine sets it when a - p ends in
+all ones. The compare bound belongs to the ECDSA verification, so its passes are
+skipped and the bound is 0. The squareness rules (a a square, d not) need the
+multiplier and are left to ``RtEulerE``, which runs as the first step of every
+Edwards step table on a loaded curve. The ROM curve edwards25519 sets call flag
+0 in the controller, as P-256 and P-224 do.
 
 On a prime curve the engine also counts the compare bound of ``RtCompareX``,
 the number of j from 1 to 7 with j n at most p. It loads p and subtracts n seven
@@ -164,16 +207,20 @@ The set-up length depends on the word counts and the field class only:
    :header: "Curve", "Class", "wp, wn", "Cycles"
    :widths: 18, 22, 10, 10
 
-   "P-256, P-224, B-233 (ROM)", "ROM copy", "4, 4", "84"
+   "P-256, P-224, B-233, edwards25519 (ROM)", "ROM copy", "4, 4", "84"
    "B-283 (ROM)", "ROM copy", "5, 5", "88"
-   "secp128r1, secp128r2", "prime", "2, 2", "2,386"
-   "prime256v1", "prime", "4, 4", "9,360"
-   "secp384r1", "prime", "6, 6", "20,942"
-   "secp521r1", "prime", "9, 9", "46,955"
-   "sect131r1, sect163k1", "binary, fast path", "3, 3", "1,235"
-   "sect233k1", "binary, fast path", "4, 4", "2,149"
-   "sect571r1", "binary, fast path", "9, 9", "10,559"
-   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "8,287"
+   "secp128r1, secp128r2", "prime", "2, 2", "2,387"
+   "prime256v1, secp256k1", "prime", "4, 4", "9,361"
+   "secp384r1", "prime", "6, 6", "20,943"
+   "secp521r1", "prime", "9, 9", "46,956"
+   "sect131r1, sect163k1", "binary, fast path", "3, 3", "1,236"
+   "sect233k1", "binary, fast path", "4, 4", "2,150"
+   "sect571r1", "binary, fast path", "9, 9", "10,560"
+   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "8,288"
+   "Edwards on the p of secp128r1", "Edwards", "2, 2", "2,372"
+   "edwards25519, Edwards on the p of P-224 or P-256", "Edwards", "4, 4", "9,330"
+   "Edwards on the p of secp384r1", "Edwards", "6, 6", "20,896"
+   "Edwards on the p of secp521r1", "Edwards", "9, 9", "46,885"
 
 That is about 448 wp^2 + 128 wn^2 cycles on a prime curve, 384 wp^2 +
 128 wn^2 in Montgomery mode and 128 wn^2 on the fast path, plus the table reads
@@ -181,12 +228,22 @@ and register writes, with max(wp, wn) in place of wn when wp > wn.
 
 ``make test-setup`` runs set-up with the real multiplier, ALU and scalar
 register set-up on every ROM curve and on loaded secp128r1, secp128r2,
-sect131r1, sect163k1, sect233k1, prime256v1, secp384r1, secp521r1, sect571r1
-and the x^233 + x^159 + 1 curve above (built in OpenSSL with sect233k1's order
-and cofactor 4). It checks every register, the multiplier's moduli and
-inverses, the squarer controls, the exponents of the scalar register, the bound
-and the a = p - 3 flag against OpenSSL BIGNUM, equal lengths for secp384r1 with
-G and with 2 G, and CURVE_INVALID for tables that break one rule each.
+sect131r1, sect163k1, sect233k1, prime256v1, secp256k1, secp384r1, secp521r1,
+sect571r1 and the x^233 + x^159 + 1 curve above (built in OpenSSL with
+sect233k1's order and cofactor 4). It checks every register, the multiplier's
+moduli and inverses, the squarer controls, the exponents of the scalar register
+in all three modes, the bound and the a = p - 3 flag against OpenSSL BIGNUM,
+equal lengths for secp384r1 with G and with 2 G, and CURVE_INVALID for tables
+that break one rule each. The Edwards tables are edwards25519, from its
+defining formulas, in ROM and loaded, and five tables built on the primes of
+secp128r1, P-224, P-256, secp384r1 and secp521r1 with a = 4, -1, -3, 1 and 9,
+d the least nonsquare and G the point with the least y that has an x. Their n
+and h are the named curve's, which set-up accepts because it never checks that
+n is the order of G. The test checks the Edwards bit on the set-up bus, d R,
+2 d R and the a = p - 1 flag, and CURVE_INVALID for a zero, d zero, a equal to
+d, a or d equal to p, Gx equal to p, an even p and a header with PENTA, K3 or
+FIELD 3, on the two-word table and on edwards25519. A table whose a and d share
+only their low word is accepted.
 ``make test-core-loaded`` runs OpenSSL signatures, valid and with s tampered,
 through a whole core on loaded secp128r1, secp128r2 (with x(R) at least 2 n),
 brainpoolP256r1, prime256v1, secp384r1 and secp521r1, and a table with b = 0 on

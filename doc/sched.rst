@@ -41,6 +41,27 @@ Job flow
    response. Then the ring's completion tail advances and its interrupt pulse
    leaves for ipk_host.
 
+Descriptor checks
+-----------------
+
+``ipk_sched_decode`` checks the descriptor fields in the cycle after the last
+descriptor word arrives, and the header of a loaded curve table in the cycle
+its word arrives, both as plain logic on the words in hand. The rules are those
+of the interface specification. One of them depends on the curve form: ECDSA_SIGN
+and ECDSA_VERIFY need a short-Weierstrass curve and EDDSA_VERIFY needs a twisted
+Edwards curve. On a ROM curve the form follows from the ID (edwards25519 is the
+only Edwards curve in the ROM), so a mismatch is one more BAD_DESCRIPTOR of the
+field check. On a loaded curve the form is the header's FIELD, which is known
+only when the header has been read, so the mismatch gives BAD_DESCRIPTOR after
+the header rules. A loaded header with FIELD 3 and an ECDSA job on it ends with
+CURVE_INVALID, for example.
+
+EDDSA_VERIFY has no digest and no result, so DIGEST_BITS and RESULT_ADDR must
+be zero, and it names no slot and takes no KEY_IN_SLOT. COFACTORED (flag bit 3)
+is allowed on EDDSA_VERIFY only and reaches the core in the flag byte of the
+staged job word. Its operand block of 2 wn + 4 wp words runs past the operand
+area on a nine-word curve (see the staging document).
+
 A job that fails before it holds a bank (bad descriptor, bounds, key policy on
 a loaded curve, a failed descriptor or header read) goes straight to the
 completion writer through the early port. A job whose curve table or operand
@@ -226,7 +247,8 @@ descriptor by index and tag, with the expected status. At every dispatch the
 core model also checks the staged bank: the job word against the descriptor,
 the size word, and the curve table word by word, against memory for a loaded
 curve and against a table that the testbench lays out from its own curve ROM
-instance for a ROM curve. The phases are these:
+instance for a ROM curve, and the whole operand block against the words it
+wrote. The phases are these:
 
 * traffic from two contexts on three rings with four busy cores,
 * strict priority and weighted round-robin fetch order,
@@ -271,7 +293,17 @@ instance for a ROM curve. The phases are these:
 * two key writers of one empty slot waiting at dispatch together, from two
   contexts and from two rings of one context,
 * RING_TAIL written back to RING_HEAD and then behind it,
-* a reset in mid-traffic with new work in the first cycle after it.
+* a reset in mid-traffic with new work in the first cycle after it,
+* twisted Edwards descriptors: ECDSA on edwards25519 and on loaded FIELD 2
+  tables, EDDSA_VERIFY on P-256, B-283 and loaded FIELD 0 and FIELD 1 tables
+  (BAD_DESCRIPTOR, with no job reaching a core), FIELD 3 and WP 1 headers
+  (CURVE_INVALID ranks first), EDDSA_VERIFY with DIGEST_BITS 1 or 256, a
+  RESULT_ADDR, KEY_IN_SLOT, a SLOT, USAGE_SIGN or a reserved flag bit, and
+  COFACTORED on POINT_MUL, ECDH and ECDSA_VERIFY (BAD_DESCRIPTOR); then
+  EDDSA_VERIFY, POINT_MUL and ECDH on edwards25519 and on loaded Edwards tables
+  of 2, 3 and 9 words, the two nine-word EDDSA_VERIFY blocks of 54 words staged
+  whole, and a key generation and a key load on edwards25519 whose slots serve
+  edwards25519 ECDH and end with KEY_POLICY for P-256, P-224 and a loaded curve.
 
 No phase fails a writer after its commit with a reader of its slot dispatched
 behind it. The top-level test-top-key-writer-window does, and fails.

@@ -28,12 +28,13 @@ localparams are in ipk_pkg.
    "1", "StageSizeAddr", "Size word (stage_size_word_t)"
    "2 to 3", "", "Zero"
    "4 to 59", "StageCurveAddr", "Curve table, 56 words at most"
-   "60 to 104", "StageOperandAddr", "Operand block, 45 words at most"
+   "60 to 104", "StageOperandAddr", "Operand block, 45 words at most, 54 for EDDSA_VERIFY (see `Fit`_)"
    "105 to 122", "StageResultAddr", "Result block, 18 words at most"
    "123 to 127", "", "Zero"
 
 The curve table has the memory format of the interface specification (header
-word, then p or nothing, a, b, Gx, Gy, n and h). For a ROM curve ipk_sched
+word, then p or nothing, a, b, Gx, Gy, n and h, with d in place of b on a
+twisted Edwards curve). For a ROM curve ipk_sched
 builds the same table from the curve ROM items, so a core sees a ROM curve and
 a loaded one alike. A core can still take the derived constants of a ROM curve
 (Montgomery constants, R^2 mod p and mod n) straight from the curve ROM by
@@ -49,7 +50,7 @@ ipk_sched copies both without looking at the words.
 
    "7:0", "op", "OPCODE of the descriptor"
    "15:8", "curve", "CURVE of the descriptor"
-   "23:16", "flags", "Flag byte of the descriptor"
+   "23:16", "flags", "Flag byte of the descriptor (KEY_IN_SLOT, USAGE_SIGN, USAGE_ECDH, COFACTORED)"
    "28:24", "slot", "SLOT of the descriptor"
    "31:29", "spare_lo", "Zero"
    "35:32", "context_id", "Context of the ring"
@@ -69,11 +70,20 @@ ipk_sched copies both without looking at the words.
 Fit
 ~~~
 
-The largest job is a verification on a loaded nine-word prime curve. Its table
-is 2 + 5 x 9 + 9 = 56 words and its operands are a nine-word digest, r, s, Qx
-and Qy, 45 words, so with the four header words it uses 105 of the 128 words
-and has no result. The largest result is 18 words (a nine-word signature or
-point). Every other combination of operation and curve is smaller in each area.
+The largest ECDSA job is a verification on a loaded nine-word prime curve. Its
+table is 2 + 5 x 9 + 9 = 56 words and its operands are a nine-word digest, r,
+s, Qx and Qy, 45 words, so with the four header words it uses 105 of the 128
+words and has no result. The largest result is 18 words (a nine-word signature
+or point).
+
+An EdDSA verification on a loaded nine-word Edwards curve has the same 56-word
+table and k, S, Rx, Ry, Ax and Ay as operands, 2 x 9 + 4 x 9 = 54 words. That
+is more than the operand area holds, but the job has no result, so its block
+runs on from word 60 to word 113, across the result area, and the bank has
+words 114 to 127 to spare. ipk_sched stages it as it stages any block, word
+after word from StageOperandAddr. The core reads Ay of a nine-word curve from
+words 105 to 113 and writes no result over them. Every other combination of operation and curve is
+smaller in each area.
 
 .. csv-table:: Largest use of each area (wp = wn = wd = 9)
    :header: "Operation", "Operand words", "Result words"
@@ -85,6 +95,7 @@ point). Every other combination of operation and curve is smaller in each area.
    "KEY_GEN", "0", "18"
    "KEY_LOAD", "9", "18"
    "POINT_MUL", "27", "18"
+   "EDDSA_VERIFY", "54", "0"
 
 A private key that sits in a key slot is never staged. The core reads it from
 ipk_keys. A private scalar from memory (sign, ECDH, key load or point
