@@ -1011,6 +1011,20 @@ test's random words. On B-233 and B-283 about half of all candidates are
 rejected, because n lies just above a power of two. ``make test-core-verify-b233`` measures a B-233 verification at
 50,396 cycles.
 
+``make test-core-secret-ed25519`` measured the Edwards operations on
+edwards25519 from dispatch to done, with the rng port always valid: a point
+multiplication (448 ladder slots) takes 78,496 cycles, ECDH 79,198 and key load
+79,074, for every scalar and point of the test. ECDH spends about 700 cycles
+more than a point multiplication on the cofactor clearing (four ladder slots
+and the identity test). Key generation took 79,100 and 79,112 cycles, because
+its candidates for d are drawn by rejection. ``make test-core-verify-ed25519``
+measured an EdDSA verification of an OpenSSL Ed25519 signature at 37,479 cycles
+with the cofactorless equation and 38,059 with the cofactored one. Its length
+depends on S and k, and the valid signatures of the test take 37,208 to 37,734
+cycles cofactorless. On the loaded two-word curve of ``make
+test-core-edwards-loaded`` (a = 2) a point multiplication takes 43,564 cycles,
+ECDH 44,126 and a verification 22,986.
+
 Tests
 -----
 
@@ -1080,3 +1094,39 @@ masked`_. Last come an entropy failure of three cycles in the middle of a key
 load (ENTROPY_FAIL, no result, no commit, core zeroized) and a point
 multiplication whose random words are held back for 3,000 cycles, which must
 still give the right point and then run its usual length.
+
+``test-core-secret-ed25519``, ``test-core-verify-ed25519`` and
+``test-core-edwards-loaded`` run the Edwards tables on the same harness.
+OpenSSL has no curve group for an Edwards curve, so the expected points come
+from the affine addition law in BIGNUM, and the test takes the edwards25519
+parameters from their defining formulas (RFC 8032, section 5.1). Those are
+checked against OpenSSL through EVP: a key load of s / 8 for the clamped scalar
+s of an Ed25519 seed must return OpenSSL's Ed25519 public key, and ECDH of s / 8
+for an X25519 key with a peer's u, mapped to y = (u - 1) / (u + 1), must give
+OpenSSL's X25519 secret through u = (1 + y) / (1 - y). The secret part runs
+point multiplications with k = 1, n - 1, a random k and a 100-bit k, which must
+take one cycle count, k = 0 and n, P off the curve, Py = p, P at the identity, a
+P of order 8 with k = 8, and a P with a torsion part. ECDH runs with a random
+peer, a peer with a torsion part, peers of order 2, 4 and 8 and the identity
+(POINT_INVALID after the cofactor clearing), d = n and Q off the curve. Every
+ECDH and key load that ends OK must take the cycle count of the first. Two key
+generations must leave d in [1, n - 1] in the slot and return h d G. Parity
+flips in the controller, the sequencer and the check unit during the cofactor
+ladder, the main ladder and a joint multiplication must give FAULT, and an
+entropy failure in a key load ENTROPY_FAIL, each with no result, no commit and a
+zeroized core.
+
+The verification part runs two OpenSSL Ed25519 signatures with both equations,
+as they are and with the message tampered, and on the first one S + 1, S = n,
+k = n, R off the curve, Ax + p, Rx = p and another A. It then signs in the test
+with S = r + k s, once plainly, once with a point of order 8 added to R and once
+added to A. The cofactorless equation must reject both torsion cases and the
+cofactored one accept them. The expected status comes from the BIGNUM law on
+the staged values, and for every cofactorless case with an OpenSSL signature
+OpenSSL's own Ed25519 verdict must agree with it. The loaded part builds
+2 x^2 + y^2 = 1 - 2 x^2 y^2 over p = 8 n - 1 with n and p prime and p of 128
+bits. That is the Montgomery curve v^2 = u^3 + u, which has p + 1 = 8 n points
+for p = 3 mod 4, and a = 2 is a square and d = -2 is not for p = 7 mod 8. The
+test checks n G = identity, runs the secret cases above and three
+verifications, and stages tables with d a square, a = d and a not a square,
+which must end with CURVE_INVALID.
