@@ -63,8 +63,8 @@ Unit tests
    "test-alu-zeroize", "ipk_alu on P-224, B-233, B-283 and sect571r1, zeroize and reset in the middle of traffic", "Every data register clear after zeroize, no result beat of a dropped request, correct results right after", "zeroize and reset with a request cut between beats", "passes"
    "test-chk", "ipk_chk alone", "Every predicate, the signature compare sequence with zero to three pairs, a check that sees no compare, compare flags with no check armed, failures from ipk_proto and faults, the first status sticking", "reset in the middle of a check, a check in the first cycles after it", "passes"
    "test-proto-scalar", "The scalar register of ipk_proto alone", "Exponent windows of p - 2 and n - 2 against the same subtraction in the testbench, secret scalars loaded from two key shares and read bit by bit and in ladder mode, both shares after the masked pass against its steps worked in the testbench, the pass's cycle count and random words, the range verdict, public pairs, the clear, and a watch of every bank, offset and key-share word against k, t h n and k + t h n", "moduli whose low word borrows, scalars 0, 1, n - 1, n and above n", "passes"
-   "test-curve-rom", "The curve ROM generator on libcrypto", "The committed ROM equals a fresh generation, every entry against openssl ecparam, derived constants recomputed independently", "each ROM curve, each item, no stray entries", "passes"
-   "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
+   "test-curve-rom", "The curve ROM generator on libcrypto", "The committed ROM equals a fresh generation, every entry against openssl ecparam or, for edwards25519, the parameters of the interface specification, OpenSSL's Ed25519 and X25519 public keys of four fixed private keys and four OpenSSL Ed25519 signatures on the ROM's curve, derived constants recomputed independently", "each ROM curve, each item, no stray entries", "passes"
+   "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, reset in mid-traffic, every staged operand block word by word, and the Edwards descriptor rules (operation against the curve form on ROM and loaded curves after the header rules, the EDDSA_VERIFY fields, COFACTORED, 54-word operand blocks staged whole, slot keys bound to edwards25519)", "each phase, new work in the first cycle after reset", "passes"
    "test-sched-units", "The test-sched phases with the real ipk_dma in front of an AXI memory model and the real ipk_keys", "As test-sched", "as test-sched", "passes"
    "test-sched-arb", "The ring arbiter with random requests, priorities and weights", "Every grant against a model of the arbitration rules, each ring's share of the grants within one round of its weight over the sum of the weights", "each priority level, every ring of a level always requesting", "passes"
    "test-sched, test-sched-units", "Three more phases of the same bench: a completion write that fails on the first ABORTED record of a ring whose six point multiplications were aborted in flight, two KEY_GEN jobs for one empty slot staged while a sweep holds them at dispatch (contexts 2 and 3, then two rings of context 2), and RING_TAIL set back to RING_HEAD and then written behind it, 29 descriptors around the wrap of a 32-entry ring", "Ring error with ERR_CAUSE 2, ABORTING and BUSY clear with no other record written, RING_HEAD kept, one interrupt and one error capture, then the ring reset; one writer OK and the other KEY_POLICY with the slot holding the OK writer's key and GEN raised by two, or both OK with the second staged before the first was dispatched and dispatched only after the first's commit ended PENDING, and GEN raised by four; nothing fetched with the tail at the head, then the 29 descriptors fetched in index order from RING_HEAD with one record each", "ring error during an abort, two writers waiting together from one and two contexts, a tail behind the head", "passes"
@@ -74,7 +74,7 @@ Unit tests
    "test-core-sign-mask", "One core signing with a known key, a monitor on the multiplier operands", "No product takes d unmasked, and no product pairs r with d unmasked, and the signature verifies in OpenSSL", "slot key and memory key", "passes"
    "test-core-fault", "One core with parity faults forced in sequencer and controller state during every operation", "FAULT, no result in the result area, core state cleared", "fault in each protected register", "plan"
    "test-secret", "The sequencer, register file, multiplier, ALU and scalar register on P-256, P-224, B-233 and B-283, running the blinded ladders and the signing routines", "kP, r and s against OpenSSL and the signatures through ECDSA_do_verify, equal cycle counts across scalars, a multiplier row in every ladder cycle", "k = 1 and n - 1, binary points with an order-two part", "passes"
-   "test-setup", "Curve set-up of one core for every ROM curve and for loaded secp128r1, secp128r2, sect131r1, sect163k1, sect233k1, prime256v1, secp384r1, secp521r1, sect571r1 and x^233 + x^159 + 1, and 15 tables that each break one rule", "Derived constants against OpenSSL BIGNUM, CURVE_INVALID for every broken rule, equal set-up length for two generators", "each acceptance rule, fast path and Montgomery mode, 2 and 9 words", "passes"
+   "test-setup", "Curve set-up of one core for every ROM curve and for loaded secp128r1, secp128r2, sect131r1, sect163k1, sect233k1, prime256v1, secp256k1, secp384r1, secp521r1, sect571r1 and x^233 + x^159 + 1, loaded edwards25519 and five Edwards tables of 2 to 9 words, and the tables that each break one rule", "Derived constants against OpenSSL BIGNUM (2 d R and the a = p - 1 flag on Edwards tables), the three exponent modes, CURVE_INVALID for every broken rule, equal set-up length for two generators", "each acceptance rule of the set-up, fast path and Montgomery mode, Edwards tables, 2 and 9 words", "passes"
    "test-core-loaded", "One core, verifications on loaded secp128r1, secp128r2, brainpoolP256r1, prime256v1, secp384r1 and secp521r1, and a table with b = 0 on each", "Status against ECDSA_do_verify for valid and tampered signatures, CURVE_INVALID", "x(R) at least 2 n on secp128r2, 2 and 9 words", "passes"
    "test-core-loaded-ops-small", "One core, point multiplication, ECDH and signing on loaded secp128r1, secp128r2 and sect163k1", "Results against EC_POINT_mul, signatures through ECDSA_do_verify", "cofactors 1, 2 and 4", "passes"
    "test-core-loaded-ops-b233", "One core, the same operations and verification on loaded sect233k1 and on y^2 + xy = x^3 + 1 over x^233 + x^159 + 1", "As test-core-loaded-ops-small, and valid and tampered verifications against ECDSA_do_verify", "carry-less Montgomery mode with squarings on the multiplier", "passes"
