@@ -64,10 +64,11 @@ Unit tests
    "test-chk", "ipk_chk alone", "Every predicate, the signature compare sequence with zero to three pairs, a check that sees no compare, compare flags with no check armed, failures from ipk_proto and faults, the first status sticking", "reset in the middle of a check, a check in the first cycles after it", "passes"
    "test-proto-scalar", "The scalar register of ipk_proto alone", "Exponent windows of p - 2 and n - 2 against the same subtraction in the testbench, secret scalars loaded from two key shares and read bit by bit and in ladder mode, both shares after the masked pass against its steps worked in the testbench, the pass's cycle count and random words, the range verdict, public pairs, the clear, and a watch of every bank, offset and key-share word against k, t h n and k + t h n", "moduli whose low word borrows, scalars 0, 1, n - 1, n and above n", "passes"
    "test-curve-rom", "The curve ROM generator on libcrypto", "The committed ROM equals a fresh generation, every entry against openssl ecparam or, for edwards25519, the parameters of the interface specification, OpenSSL's Ed25519 and X25519 public keys of four fixed private keys and four OpenSSL Ed25519 signatures on the ROM's curve, derived constants recomputed independently", "each ROM curve, each item, no stray entries", "passes"
-   "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, reset in mid-traffic, every staged operand block word by word, and the Edwards descriptor rules (operation against the curve form on ROM and loaded curves after the header rules, the EDDSA_VERIFY fields, COFACTORED, 54-word operand blocks staged whole, slot keys bound to edwards25519)", "each phase, new work in the first cycle after reset", "passes"
+   "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
    "test-sched-units", "The test-sched phases with the real ipk_dma in front of an AXI memory model and the real ipk_keys", "As test-sched", "as test-sched", "passes"
    "test-sched-arb", "The ring arbiter with random requests, priorities and weights", "Every grant against a model of the arbitration rules, each ring's share of the grants within one round of its weight over the sum of the weights", "each priority level, every ring of a level always requesting", "passes"
    "test-sched, test-sched-units", "Three more phases of the same bench: a completion write that fails on the first ABORTED record of a ring whose six point multiplications were aborted in flight, two KEY_GEN jobs for one empty slot staged while a sweep holds them at dispatch (contexts 2 and 3, then two rings of context 2), and RING_TAIL set back to RING_HEAD and then written behind it, 29 descriptors around the wrap of a 32-entry ring", "Ring error with ERR_CAUSE 2, ABORTING and BUSY clear with no other record written, RING_HEAD kept, one interrupt and one error capture, then the ring reset; one writer OK and the other KEY_POLICY with the slot holding the OK writer's key and GEN raised by two, or both OK with the second staged before the first was dispatched and dispatched only after the first's commit ended PENDING, and GEN raised by four; nothing fetched with the tail at the head, then the 29 descriptors fetched in index order from RING_HEAD with one record each", "ring error during an abort, two writers waiting together from one and two contexts, a tail behind the head", "passes"
+   "test-sched, test-sched-units", "One more phase of the same bench on twisted Edwards descriptors, and a check of every staged operand block word by word in every phase", "BAD_DESCRIPTOR for ECDSA on edwards25519 and on loaded FIELD 2 tables and for EDDSA_VERIFY on P-256, B-283 and loaded FIELD 0 and 1 tables with no job reaching a core, CURVE_INVALID before the form for FIELD 3 and WP 1 headers, BAD_DESCRIPTOR for EDDSA_VERIFY with DIGEST_BITS, RESULT_ADDR, KEY_IN_SLOT, SLOT, USAGE_SIGN or a reserved flag and for COFACTORED on other operations; EDDSA_VERIFY, POINT_MUL and ECDH on edwards25519 and on loaded Edwards tables of 2, 3 and 9 words staged with their job word and whole operand block; slot keys of edwards25519 refused with KEY_POLICY on P-256, P-224 and a loaded curve", "54-word EDDSA_VERIFY operand blocks, COFACTORED in the staged job word", "passes"
    "test-core-p256", "One ipk_core through its staging port, P-256 verifications with digests of 160, 256 and 528 bits", "Status against OpenSSL ECDSA_do_verify, or against the range and curve rules for a Q that OpenSSL cannot hold, register file and scalar register zero after every job, bank released and cleared, one P-256 verification within 80,000 cycles from dispatch to done", "valid and tampered signatures, r and s at 0, n and 2^(64 wn) - 1, a coordinate of p or more, Q off the curve and (0, 0), both sums at infinity", "passes"
    "test-core-p224", "One ipk_core, P-224 verifications with digests of 256 and 384 bits, then fault, kill, back-to-back and reset cases, and last kills aimed at the done of a P-224 verification and of a B-233 point multiplication. For the aimed kills a run without a kill gives the cycle in which the done is first presented, and the same job with the same random words is replayed with an ABORTED kill in each cycle from three before that cycle to one after it", "Verification status as in test-core-p256, FAULT with no result and a zeroized core for parity flips in ipk_proto, ipk_seq and ipk_chk, kill of the running and of a queued job, the next job started right after a done, stage write held off in the first cycle after reset, FAULT for a staged p or n that differs from the ROM, BAD_DESCRIPTOR for an operation not built. For the aimed kills the done stays in the cycle of the run without a kill, a kill taken before the done is presented gives ABORTED and no result words, a kill taken in the cycle of the done or after it is ignored and the done keeps OK and its result (equal to OpenSSL for the point multiplication), exactly one done in the 200 cycles after the first, a zeroized and idle core, and the next job of the bank ending OK", "flips during set-up, the inversion and the joint multiplication, a bank-state parity flip while idle, reset during the joint multiplication, a kill in the last cycle of the finish phase", "passes (261 passed, 0 failed)"
    "test-core-worst", "One ipk_core, a P-256 verification with e = r = 2^255 - 1 and s = 1, so the joint multiplication adds in 255 of 256 slots", "Status against OpenSSL, cycles from dispatch to done within 80,000", "worst-case joint multiplication", "passes"
