@@ -50,61 +50,62 @@
     end
 
 ; first point (x1, y1, z1, et1) += second point (x2 = Y - X, y2 = Y + X, z2, et2 = 2 d T).
-; ed_add_mixed takes Z2 = 1 and ignores z2. x2 and y2 are clobbered when a is not -1.
+; ed_add_mixed takes Z2 = 1 and ignores z2. x2 and y2 are clobbered when a is not -1. Z comes
+; out first and T last, because the doubling that follows needs Z first and T not at all.
 ed_add_mixed:
     mov     t3, z1
     jmp     ed_add_body
 ed_add:
     mul     t3, z1, z2
 ed_add_body:
+    mul     t2, et1, et2
     sub     t0, y1, x1
     add     t1, y1, x1
-    mul     t2, et1, et2
     mul     t0, t0, x2
     mul     t1, t1, y2
+    add     t3, t3, t3
+    sub     t4, t3, t2
+    add     t3, t3, t2
+    mul     z1, t4, t3
     jmp.noflag 0, ed_add_general
-    add     t4, t1, t0
+    add     t2, t1, t0
 ed_add_tail:
     sub     t0, t1, t0
-    add     t3, t3, t3
-    sub     t1, t3, t2
-    add     t3, t3, t2
-    mul     x1, t0, t1
-    mul     y1, t3, t4
-    mul     z1, t1, t3
-    mul     et1, t0, t4
+    mul     x1, t0, t4
+    mul     y1, t3, t2
+    mul     et1, t0, t2
     ret
 
     ; 2 H = 2 B - 2 a A, with 2 A = X1 (y2 + x2) - X1 (y2 - x2)
 ed_add_general:
     mul     y2, x1, y2
     mul     x2, x1, x2
-    add     t4, t1, t0
+    add     t2, t1, t0
     sub     y2, y2, x2
     mul     x2, a_m, y2
     add     y2, y2, x2
-    sub     t4, t4, y2
+    sub     t2, t2, y2
     jmp     ed_add_tail
 
 ; first point = 2 first point, from (x1, y1, z1), with et1 written. F and H come out negated,
-; which scales the result by -1.
+; which scales the result by -1. Z and T come out first for the addition that follows.
 ed_dbl:
-    add     t0, x1, y1
+    mul     t3, z1, z1
     mul     t1, x1, x1
     mul     t2, y1, y1
-    mul     t3, z1, z1
+    add     t0, x1, y1
     mul     t0, t0, t0
     jmp.noflag 0, ed_dbl_general
     add     t4, t1, t2
-    sub     t0, t0, t4
     sub     t1, t2, t1
-ed_dbl_tail:
     add     t3, t3, t3
     sub     t3, t3, t1
+    mul     z1, t3, t1
+    sub     t0, t0, t4
+ed_dbl_tail:
+    mul     et1, t0, t4
     mul     x1, t0, t3
     mul     y1, t1, t4
-    mul     z1, t3, t1
-    mul     et1, t0, t4
     ret
 
 ed_dbl_general:
@@ -113,6 +114,9 @@ ed_dbl_general:
     sub     t0, t0, t1
     add     t1, t2, t4
     sub     t4, t2, t4
+    add     t3, t3, t3
+    sub     t3, t3, t1
+    mul     z1, t3, t1
     jmp     ed_dbl_tail
 
 ; Montgomery ladder with the prime ladder's structure: the last sum L and the last double D
@@ -121,6 +125,10 @@ ed_dbl_general:
 ; z1 with lambda in z2, and the ladder starts from L = (lambda X Z : lambda Y Z : lambda Z^2 :
 ; lambda X Y) and D = (0 : lambda : lambda : 0). s0, s1 and s3 are kept.
 .routine RtLadderEdwards
+    call    edwards_ladder
+    end
+
+edwards_ladder:
     mul     add_u1, x1, z2
     mul     add_v1, y1, z2
     mul     add_c, z1, z2
@@ -135,53 +143,55 @@ ed_dbl_general:
     scal    ladder
     setc    c0, bound-1
 edwards_slot:
-    ldi     pick_x, 0
     ldi     pick_z, 0
+    ldi     pick_x, 0
     ldi     pick_y, 0
+    ; Every read of a select result is separated from the reads of its inputs by one
+    ; instruction that reads other registers on both ports, so that neither read port
+    ; flips no bits for one of the bit values
+    mul     add_d, sum_z, dbl_z
+    sel     pick_z, dbl_z, sum_z
+    mul     add_c, sum_t, dbl_t
+    mul     pick_z, pick_z, pick_z
+    sel     pick_x, dbl_x, sum_x
+    sel     pick_y, dbl_y, sum_y
+    mul     y1, pick_x, pick_x
+    add     dbl_w, pick_x, pick_y
+    mul     pick_y, pick_y, pick_y
+    mul     add_c, d2_m, add_c
     sub     add_u1, sum_y, sum_x
     add     add_v1, sum_y, sum_x
     sub     add_u2, dbl_y, dbl_x
     add     add_v2, dbl_y, dbl_x
-    mul     add_c, sum_t, dbl_t
-    mul     add_d, sum_z, dbl_z
-    ; y is picked last and z is read first, so that neither read port goes from a select
-    ; input straight to its result
-    sel     pick_x, dbl_x, sum_x
-    sel     pick_z, dbl_z, sum_z
-    sel     pick_y, dbl_y, sum_y
-    mul     pick_z, pick_z, pick_z
-    add     dbl_w, pick_x, pick_y
-    mul     pick_x, pick_x, pick_x
-    mul     pick_y, pick_y, pick_y
     mul     add_u1, add_u1, add_u2
     mul     add_v1, add_v1, add_v2
     mul     dbl_w, dbl_w, dbl_w
-    mul     add_c, d2_m, add_c
-    jmp.noflag 0, edwards_general_products
-edwards_doubling:
-    ; doubling, a = -1
-    add     dbl_h, pick_x, pick_y
-    sub     dbl_w, dbl_w, dbl_h
-    sub     pick_x, pick_y, pick_x
+    jmp.noflag 0, edwards_general_doubling
+
+    ; doubling, a = -1, with F and H negated and A in y1
+    add     dbl_h, y1, pick_y
+    sub     pick_x, pick_y, y1
 edwards_doubling_tail:
     add     pick_z, pick_z, pick_z
     sub     pick_z, pick_z, pick_x
-    mul     dbl_x, dbl_w, pick_z
-    mul     dbl_y, pick_x, dbl_h
     mul     dbl_z, pick_z, pick_x
-    mul     dbl_t, dbl_w, dbl_h
-    ; sum, a = -1
+    mul     dbl_y, pick_x, dbl_h
+
+    ; sum, 2 F in x1
+    add     add_d, add_d, add_d
+    sub     x1, add_d, add_c
+    add     add_d, add_d, add_c
+    mul     sum_z, x1, add_d
     add     add_h, add_v1, add_u1
     jmp.noflag 0, edwards_general_sum
 edwards_sum_tail:
     sub     add_u1, add_v1, add_u1
-    add     add_d, add_d, add_d
-    sub     add_v1, add_d, add_c
-    add     add_d, add_d, add_c
-    mul     sum_x, add_u1, add_v1
-    mul     sum_y, add_d, add_h
-    mul     sum_z, add_v1, add_d
     mul     sum_t, add_u1, add_h
+    sub     dbl_w, dbl_w, dbl_h
+    mul     dbl_x, dbl_w, pick_z
+    mul     dbl_t, dbl_w, dbl_h
+    mul     sum_x, add_u1, x1
+    mul     sum_y, add_d, add_h
     loop    c0, edwards_slot
 
     ; the sum when k_0 is set
@@ -192,14 +202,16 @@ edwards_sum_tail:
     sel     x1, dbl_x, sum_x
     sel     y1, dbl_y, sum_y
     sel     z1, dbl_z, sum_z
-    end
+    ret
 
-edwards_general_products:
-    mul     dbl_h, a_m, pick_x
+    ; a D = a A by a product, 2 A = X1 (y2 + x2) - X1 (y2 - x2) for the sum. dbl_w is left at
+    ; S - A - D, so that the shared step S - H' gives E.
+edwards_general_doubling:
+    mul     dbl_h, a_m, y1
     mul     add_v2, sum_x, add_v2
     mul     add_u2, sum_x, add_u2
-    add     pick_x, pick_x, pick_y
-    sub     dbl_w, dbl_w, pick_x
+    sub     dbl_w, dbl_w, y1
+    sub     dbl_w, dbl_w, dbl_h
     add     pick_x, pick_y, dbl_h
     sub     dbl_h, pick_y, dbl_h
     jmp     edwards_doubling_tail
@@ -293,8 +305,8 @@ joint_next_e:
 
 ; Verification compare of the joint result in x1, y1, z1 with R, affine in s0, s1. Without
 ; flag 1 the compares are X with Rx Z and Y with Ry Z. With flag 1 the routine forms P - R,
-; multiplies it by h from u1 of the public pair (call bound bitlen(h)), and compares X with
-; itself (a_zero when X is 0) and Y with Z.
+; multiplies it by h on the ladder (scalar register loaded with h and 0, call bound bitlen(h)),
+; and compares X with itself (a_zero when X is 0) and Y with Z.
 .routine RtCompareE
     jmp.flag 1, compare_cofactored
     mul     t0, s0, z1
@@ -315,25 +327,8 @@ compare_cofactored:
     ldi     t4, 0
     sub     et2, t4, t5
     call    ed_add_mixed
-    sub     w_minus, y1, x1
-    add     w_plus, y1, x1
-    mov     z2, z1
-    mul     w_kt, d2_m, et1
-    ldi     x1, 0
-    mov     y1, one_p
-    mov     z1, one_p
-    ldi     et1, 0
-    scal    pair
-    setc    c0, bound-1
-cofactor_bit:
-    call    ed_dbl
-    jmp.pair 0, cofactor_next
-    mov     x2, w_minus
-    mov     y2, w_plus
-    mov     et2, w_kt
-    call    ed_add
-cofactor_next:
-    loop    c0, cofactor_bit
+    mov     z2, one_p
+    call    edwards_ladder
     cmp     x1, x1
     cmp     y1, z1
     end

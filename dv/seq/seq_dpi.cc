@@ -107,7 +107,7 @@ struct EdwardsCurve {
 EdwardsCurve g_ed;
 bool g_check_edwards = false;
 bool g_check_t = false;
-Bn g_next_u1, g_next_u2;
+Bn g_next_share0, g_next_share1;
 bool g_next_scalar = false;
 
 // Vector conversion, 32-bit little-endian limbs
@@ -735,8 +735,8 @@ int ed_case(const std::string& k) {
         ed_torsion_point(8, tx, ty);
         ed_add_affine(rx, ry, tx, ty, r_x, r_y);
         g_flags |= 2;
-        g_next_u1 = g_ed.h;
-        BN_zero(g_next_u2.b);
+        g_next_share0 = g_ed.h;
+        BN_zero(g_next_share1.b);
         g_next_scalar = true;
         g_next_bound = BN_num_bits(g_ed.h.b);
       }
@@ -776,7 +776,8 @@ int ed_case(const std::string& k) {
     g_expect_valid = v == "" || (cofactored && v == "_t8");
     if (cofactored) {
       g_flags |= 2;
-      g_u1 = g_ed.h;
+      g_scalar_share0 = g_ed.h;
+      BN_zero(g_scalar_share1.b);
       g_bound = BN_num_bits(g_ed.h.b);
     }
     g_routine = 24;
@@ -1470,8 +1471,8 @@ void tb_reshare(int seed) {
 int tb_next_call(int* bound) {
   *bound = g_next_bound;
   if (g_next_scalar) {
-    g_u1 = g_next_u1;
-    g_u2 = g_next_u2;
+    g_scalar_share0 = g_next_share0;
+    g_scalar_share1 = g_next_share1;
   }
   return g_next_routine;
 }

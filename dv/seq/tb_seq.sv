@@ -1032,6 +1032,34 @@ module tb_seq;
 
 `ifdef SEQ_SLOT
   `include "tb_seq_slot.svh"
+`elsif SEQ_EDWARDS
+  `include "tb_seq_slot.svh"
+
+  // Slot figures and the cycle log of one slot of a secret Edwards ladder
+  task automatic measure_edwards(input string curve_name, input string kind);
+    bit finished;
+    int errors;
+    int slots;
+    int secret;
+    int flags;
+    set_curve(curve_name);
+    slot_log = 1'b1;
+    run_case(kind, finished);
+    slot_log = 1'b0;
+    tb_call_params(secret, slots, flags);
+    collect();
+    errors = tb_check();
+    check(finished && errors == 0 && slot_count == slots, $sformatf(
+          "%s on %s result, %0d slots of %0d", kind, curve_name, slot_count, slots));
+    $display("%s on %s: %0d cycles for %0d slots, %0.2f cycles a slot", kind, curve_name,
+             trace_cycles, slots, real'(trace_cycles) / real'(slots));
+    $display("%s loop: %0d cycles, slots of %0d to %0d cycles, %0d before and %0d after it", kind,
+             slot_last - slot_first, slot_shortest, slot_longest, slot_first,
+             trace_cycles - slot_last);
+    $display("%s rows: %0d cycles without a row, %0d dummy rows (%0d in the loop), %0d real rows",
+             kind, idle_row_cycles, dummy_row_cycles, loop_dummy_last - loop_dummy_first,
+             trace_cycles - idle_row_cycles - dummy_row_cycles);
+  endtask
 `endif
 
   initial begin
@@ -1071,6 +1099,8 @@ module tb_seq;
 `elsif SEQ_EDWARDS
     secret_idle_rows = 0;
     secret_dummy_rows = 0;
+    slot_log = 1'b0;
+    measure_edwards("edwards25519", "eladder_blind");
     foreach (edwards_cases[i]) begin
       test_case("edwards25519", edwards_cases[i]);
       test_case("edwards_a2_2w", edwards_cases[i]);

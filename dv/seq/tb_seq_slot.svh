@@ -27,9 +27,10 @@ assign slot_end = dut.can_act && dut.is_ctrl && dut.ci.sel == 0
 
 // Cycle log of one steady-state slot (the tenth), for the slot schedule in the documentation
 localparam int LoggedSlot = 10;
+bit slot_log = 1'b1;
 
 always @(posedge clk) begin
-  if (rst_n && busy && slot_count == LoggedSlot) begin
+  if (rst_n && busy && slot_log && slot_count == LoggedSlot) begin
     $display("slot cycle %2d: %-6s %-22s %-16s %s", ladder_cycle - slot_start,
              (dut.beat_go || (dut.can_act && dut.is_ctrl)) ? $sformatf("pc %0d", dut.pc_q - 1)
              : "", (mul_req_valid && mul_req_ready) ? $sformatf("product r%0d issued", mul_req.dst)

@@ -66,7 +66,7 @@ EDWARDS_BUILD := $(BUILD)/seq_edwards
 test-seq-edwards:
 	@mkdir -p $(EDWARDS_BUILD) $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
-	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 3 -Irtl --x-initial unique $(COVERAGE_FLAGS) \
+	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 3 -Irtl -Idv/seq --x-initial unique $(COVERAGE_FLAGS) \
 	  -DSEQ_REAL_UNITS -DSEQ_EDWARDS -Mdir $(EDWARDS_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" $(call sim_opt,-O1) -LDFLAGS -lcrypto \
 	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
