@@ -458,6 +458,57 @@ module tb_seq;
     end
   end
 
+  // Read-port rule of the ladders: neither read port reads a select result right after one of
+  // the select's inputs, or an input right after the result, while the result is in its register
+  logic sel_live[Registers];
+  rf_addr_t sel_input_a[Registers];
+  rf_addr_t sel_input_b[Registers];
+  rf_addr_t port_last[2];
+  logic port_seen[2];
+  int port_rule_errors;
+
+  function automatic bit port_pair_leaks(rf_addr_t previous, rf_addr_t current);
+    if (previous == current) return 1'b0;
+    if (sel_live[current] && (previous == sel_input_a[current] || previous == sel_input_b[current]))
+      return 1'b1;
+    if (sel_live[previous] && (current == sel_input_a[previous] || current == sel_input_b[previous]))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (call_valid && call_ready) begin
+      for (int r = 0; r < Registers; r++) sel_live[r] = 1'b0;
+      port_seen = '{1'b0, 1'b0};
+    end else if (rst_n && busy) begin
+      rf_addr_t current[2];
+      logic valid[2];
+      current = '{rd0.addr, rd1.addr};
+      valid = '{rd0_valid, rd1_valid};
+      for (int p = 0; p < 2; p++) begin
+        if (valid[p]) begin
+          if (port_seen[p] && port_pair_leaks(port_last[p], current[p]) && port_rule_errors < 5) begin
+            $display("port %0d reads r%0d after r%0d, a select and its input", p, current[p],
+                     port_last[p]);
+          end
+          if (port_seen[p] && port_pair_leaks(port_last[p], current[p])) port_rule_errors++;
+          port_last[p] = current[p];
+          port_seen[p] = 1'b1;
+        end
+      end
+      if (dut.beat_go && dut.has_dst) begin
+        for (int r = 0; r < Registers; r++) begin
+          if (sel_live[r] && (sel_input_a[r] == dut.ui.dst || sel_input_b[r] == dut.ui.dst)) begin
+            sel_live[r] = 1'b0;
+          end
+        end
+        sel_live[dut.ui.dst] = dut.ui.opcode.name() == "OpcSel";
+        sel_input_a[dut.ui.dst] = dut.ui.a;
+        sel_input_b[dut.ui.dst] = dut.ui.b;
+      end
+    end
+  end
+
   // Control trace hash over every cycle of a call, and of the first call of a chained case
   longint unsigned trace_hash;
   longint trace_cycles;
@@ -1099,6 +1150,7 @@ module tb_seq;
 `elsif SEQ_EDWARDS
     secret_idle_rows = 0;
     secret_dummy_rows = 0;
+    port_rule_errors = 0;
     slot_log = 1'b0;
     measure_edwards("edwards25519", "eladder_blind");
     foreach (edwards_cases[i]) begin
@@ -1116,6 +1168,8 @@ module tb_seq;
     check(secret_idle_rows == 0, $sformatf(
           "a multiplier row in every cycle of a secret call (%0d idle, %0d dummy)",
           secret_idle_rows, secret_dummy_rows));
+    check(port_rule_errors == 0, $sformatf(
+          "no read port goes between a select input and its result (%0d)", port_rule_errors));
 `elsif SEQ_REAL_UNITS
     // A shorter list on the real units, which simulate far slower than the models
     foreach (basic_cases[i]) begin
