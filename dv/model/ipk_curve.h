@@ -38,15 +38,25 @@ class Curve {
   static std::shared_ptr<Curve> from_parameters(bool binary, const Bn& field, const Bn& a, const Bn& b,
                                                 const Affine& generator, const Bn& order, const Bn& cofactor);
 
+  // Twisted Edwards curve a x^2 + y^2 = 1 + d x^2 y^2 over GF(p), d held in place of b.
+  // OpenSSL has no group for it, so its arithmetic is done here.
+  static std::shared_ptr<Curve> edwards(const std::string& name, const Bn& p, const Bn& a, const Bn& d,
+                                        const Affine& generator, const Bn& order, const Bn& cofactor);
+
+  // edwards25519 from the formulas of RFC 8032, section 5.1
+  static const Curve& edwards25519();
+
   const std::string& name() const { return name_; }
   int nid() const { return nid_; }
   bool binary() const { return binary_; }
+  bool edwards() const { return edwards_; }
   EC_GROUP* group() const { return group_.get(); }
 
   // Prime p, or the reduction polynomial as an integer
   const Bn& field() const { return field_; }
   const Bn& a() const { return a_; }
   const Bn& b() const { return b_; }
+  const Bn& d() const { return b_; }
   const Bn& order() const { return order_; }
   const Bn& cofactor() const { return cofactor_; }
   const Affine& generator() const { return generator_; }
@@ -78,13 +88,23 @@ class Curve {
   // Binary curves: the point (0, sqrt(b)) of order two; false on a prime curve
   bool order_two_point(Affine& point) const;
 
+  // Infinity, or (0, 1) on an Edwards curve
+  Affine identity() const;
+  bool is_identity(const Affine& point) const;
+  Affine negate(const Affine& point) const;
+
+  // Edwards: the point with this y whose x has the given parity; false when there is none
+  bool edwards_point(const Bn& y, bool odd_x, Affine& point) const;
+
  private:
   Curve() = default;
   void fill_from_group(EC_GROUP* group);
+  Affine edwards_mul(const Bn& scalar, const Affine& point) const;
 
   std::string name_;
   int nid_ = 0;
   bool binary_ = false;
+  bool edwards_ = false;
   std::shared_ptr<EC_GROUP> group_;
   Bn field_;
   Bn a_;

@@ -10,10 +10,15 @@ std::shared_ptr<const Curve> rom_curve_shared(uint8_t id) {
   static std::map<uint8_t, std::shared_ptr<const Curve>> cache;
   static const std::map<uint8_t, const char*> names = {
       {kCurveP256, "prime256v1"}, {kCurveP224, "secp224r1"}, {kCurveB233, "sect233r1"}, {kCurveB283, "sect283r1"}};
+  auto& entry = cache[id];
+  if (entry) return entry;
+  if (id == kCurveEd25519) {
+    entry = std::make_shared<const Curve>(Curve::edwards25519());
+    return entry;
+  }
   auto name = names.find(id);
   if (name == names.end()) return nullptr;
-  auto& entry = cache[id];
-  if (!entry) entry = std::make_shared<const Curve>(Curve::named(name->second));
+  entry = std::make_shared<const Curve>(Curve::named(name->second));
   return entry;
 }
 
@@ -45,6 +50,7 @@ bool below_field(bool binary, int degree, const Bn& field_value, const Bn& value
 
 struct Shape {
   bool binary = false;
+  bool edwards = false;
   int wp = 0;
   int wn = 0;
   int degree = 0;
@@ -62,20 +68,25 @@ Status fail(Prediction& prediction, Status status) {
 
 bool descriptor_fields_ok(const Descriptor& d) {
   Op op = static_cast<Op>(d.opcode);
-  if (d.opcode > static_cast<uint8_t>(Op::kPointMul)) return false;
-  if ((d.flags & 0xf8) || (d.slot & 0xe0) || d.reserved_bytes_6_7 || d.reserved_bytes_12_15) return false;
+  if (d.opcode > static_cast<uint8_t>(Op::kEddsaVerify)) return false;
+  if ((d.flags & 0xf0) || (d.slot & 0xe0) || d.reserved_bytes_6_7 || d.reserved_bytes_12_15) return false;
   for (uint64_t word : d.reserved_words) {
     if (word) return false;
   }
   if (d.operand_high || d.result_high || d.curve_high) return false;
 
   if (op == Op::kNop) {
-    bool curve_ok = spec::kNopNeedsCurveZero ? d.curve == 0 : d.curve <= kCurveB283;
+    bool curve_ok = spec::kNopNeedsCurveZero ? d.curve == 0 : d.curve <= kLastCurve;
     return curve_ok && !d.flags && !d.slot && !d.digest_bits && !d.operand_addr && !d.result_addr && !d.curve_addr;
   }
-  if (d.curve > kCurveB283) return false;
+  if (d.curve > kLastCurve) return false;
 
-  bool signs = op == Op::kSign || op == Op::kVerify;
+  // The operation against the form of a ROM curve; a loaded curve's form waits for its header
+  bool ecdsa = op == Op::kSign || op == Op::kVerify;
+  if (d.curve != kCurveLoaded && (rom_curve_shared(d.curve)->edwards() ? ecdsa : op == Op::kEddsaVerify)) return false;
+  if ((d.flags & Descriptor::kCofactored) && op != Op::kEddsaVerify) return false;
+
+  bool signs = ecdsa;
   bool reads_slot = op == Op::kSign || op == Op::kEcdh;
   bool writes_slot = op == Op::kKeyGen || op == Op::kKeyLoad;
   bool key_in_slot = d.flags & Descriptor::kKeyInSlot;
@@ -87,7 +98,7 @@ bool descriptor_fields_ok(const Descriptor& d) {
   if (signs ? (d.digest_bits < 1 || d.digest_bits > 576) : d.digest_bits != 0) return false;
 
   bool has_operand = op != Op::kKeyGen;
-  bool has_result = op != Op::kVerify;
+  bool has_result = op != Op::kVerify && op != Op::kEddsaVerify;
   bool has_table = d.curve == kCurveLoaded;
   if (!has_operand && d.operand_addr) return false;
   if (!has_result && d.result_addr) return false;
@@ -106,9 +117,10 @@ bool header_ok(uint64_t header, Shape& shape) {
   int k1 = static_cast<int>(field(header, 28, 0xfff0000000ull));
   int k2 = static_cast<int>(field(header, 40, 0xfff0000000000ull));
   int k3 = static_cast<int>(field(header, 52, 0xfff0000000000000ull));
-  if (field_type > 1 || (header & 0xe0)) return false;
+  if (field_type > 2 || (header & 0xe0)) return false;
   if (shape.wp < 2 || shape.wp > 9 || shape.wn < 2 || shape.wn > 9) return false;
   shape.binary = field_type == 1;
+  shape.edwards = field_type == 2;
   shape.degree = m;
   if (!shape.binary) return !penta && !m && !k1 && !k2 && !k3;
   if (m < 128 || m > 576 || shape.wp != words_for_bits(m)) return false;
@@ -157,6 +169,25 @@ bool body_ok(const MemoryView& memory, uint64_t address, uint64_t header, Shape&
   }
   if (b.is_zero() || !BN_is_odd(n.get()) || shape.wn != words_for_bits(n.bits()) || h.is_zero()) return false;
 
+  // Edwards, with d in b's place: a nonzero and not d, a a square and d not by Euler's criterion
+  if (shape.edwards) {
+    if (a.is_zero() || a == b) return false;
+    BnCtx ctx;
+    Bn half = bn_rshift(bn_sub(p, Bn(1)), 1);
+    Bn a_power;
+    Bn d_power;
+    BN_mod_exp(a_power.get(), a.get(), half.get(), p.get(), ctx.get());
+    BN_mod_exp(d_power.get(), b.get(), half.get(), p.get(), ctx.get());
+    if (!a_power.is_one() || d_power != bn_sub(p, Bn(1))) return false;
+
+    // Results have a meaning only over a prime field with G of order n on the curve
+    std::shared_ptr<Curve> curve = Curve::edwards("loaded", p, a, b, g, n, h);
+    predictable = BN_check_prime(p.get(), ctx.get(), nullptr) == 1 && curve->on_curve(g) &&
+                  curve->is_identity(curve->mul(n, g));
+    if (predictable) shape.curve = curve;
+    return true;
+  }
+
   // A table that OpenSSL cannot form a group from gives results without meaning
   std::shared_ptr<Curve> curve = Curve::from_parameters(shape.binary, p, a, b, g, n, h);
   predictable = curve && curve->on_curve(g);
@@ -173,6 +204,7 @@ uint64_t operand_words(const Descriptor& d, const Shape& shape) {
     case Op::kEcdh: return 2 * shape.wp + (in_slot ? 0 : shape.wn);
     case Op::kKeyLoad: return shape.wn;
     case Op::kPointMul: return 2 * shape.wp + shape.wn;
+    case Op::kEddsaVerify: return 2 * shape.wn + 4 * shape.wp;
     default: return 0;
   }
 }
@@ -284,6 +316,7 @@ int table_words(bool binary, int wp, int wn) { return binary ? 2 + 4 * wp + wn :
 
 std::vector<uint64_t> encode_curve_table(const Curve& curve, int wp, int wn) {
   uint64_t header = uint64_t(wp) << 8 | uint64_t(wn) << 12;
+  if (curve.edwards()) header |= 2;
   if (curve.binary()) {
     const std::vector<int>& poly = curve.polynomial();
     header |= 1 | uint64_t(curve.degree()) << 16 | uint64_t(poly[1]) << 52;
@@ -360,9 +393,17 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
       fail(prediction, Status::kCurveInvalid);
       return prediction;
     }
+
+    // The operation against the form of the loaded curve
+    bool ecdsa = op == Op::kSign || op == Op::kVerify;
+    if (shape.edwards ? ecdsa : op == Op::kEddsaVerify) {
+      fail(prediction, Status::kBadDescriptor);
+      return prediction;
+    }
   } else {
     shape.curve = rom_curve_shared(d.curve);
     shape.binary = shape.curve->binary();
+    shape.edwards = shape.curve->edwards();
     shape.degree = shape.curve->degree();
     shape.wp = shape.curve->field_words();
     shape.wn = shape.curve->order_words();
@@ -467,6 +508,9 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
     case Op::kEcdh: {
       Affine peer = read_point(memory, at, wp);
       Status point_status = check_input_point(curve, peer);
+      if (point_status == Status::kOk && curve.edwards() && curve.is_identity(curve.mul(curve.cofactor(), peer))) {
+        point_status = Status::kPointInvalid;
+      }
       if (point_status != Status::kOk) {
         fail(prediction, point_status);
         return prediction;
@@ -477,14 +521,14 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
         if (slot->d_known) {
           key = slot->d;
         } else if (slot->q_known && setting.peer_logs && setting.peer_logs->count(peer.x.hex())) {
-          // x(d t G) = x(t Q) for a peer t G
+          // x(d t G) = x(t Q) for a peer t G, and on an Edwards curve y(h d t G) = y(t Q)
           Affine shared = curve.mul(setting.peer_logs->at(peer.x.hex()), slot->q);
-          if (shared.infinity) {
+          if (curve.is_identity(shared)) {
             fail(prediction, Status::kPointInvalid);
             return prediction;
           }
           prediction.check = ResultCheck::kExact;
-          append(prediction.result, shared.x, wp);
+          append(prediction.result, curve.edwards() ? shared.y : shared.x, wp);
           break;
         } else {
           key_known = false;
@@ -513,12 +557,15 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
 
     case Op::kKeyLoad: {
       Bn key = read_number(memory, at, wn);
-      if (key.is_zero() || key >= curve.order()) {
-        fail(prediction, Status::kScalarInvalid);
+      Outcome outcome = predict_key_load(curve, key);
+      if (outcome.status != Status::kOk) {
+        fail(prediction, outcome.status);
         writer_failed();
         return prediction;
       }
-      Affine q = curve.mul_generator(key);
+      Affine q;
+      q.x = outcome.result[0];
+      q.y = outcome.result[1];
       prediction.check = ResultCheck::kExact;
       append(prediction.result, q.x, wp);
       append(prediction.result, q.y, wp);
@@ -541,6 +588,17 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
       append(prediction.result, outcome.result[0], wp);
       append(prediction.result, outcome.result[1], wp);
       break;
+    }
+
+    case Op::kEddsaVerify: {
+      Bn k = read_number(memory, at, wn);
+      Bn s = read_number(memory, at + 8 * wn, wn);
+      Affine r = read_point(memory, at + 16 * wn, wp);
+      Affine a = read_point(memory, at + 8 * (2 * wn + 2 * wp), wp);
+      Outcome outcome = predict_eddsa_verify(curve, k, s, r, a, d.flags & Descriptor::kCofactored);
+      prediction.status = outcome.status;
+      prediction.result_words = 0;
+      return prediction;
     }
 
     case Op::kNop: break;

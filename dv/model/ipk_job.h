@@ -19,11 +19,28 @@ constexpr int kAddressBits = 40;
 constexpr uint64_t kAddressSpan = uint64_t(1) << kAddressBits;
 constexpr int kKeySlots = 32;
 
-enum class Op : uint8_t { kNop = 0, kSign = 1, kVerify = 2, kEcdh = 3, kKeyGen = 4, kKeyLoad = 5, kPointMul = 6 };
+enum class Op : uint8_t {
+  kNop = 0,
+  kSign = 1,
+  kVerify = 2,
+  kEcdh = 3,
+  kKeyGen = 4,
+  kKeyLoad = 5,
+  kPointMul = 6,
+  kEddsaVerify = 7
+};
 
-enum CurveId : uint8_t { kCurveLoaded = 0, kCurveP256 = 1, kCurveP224 = 2, kCurveB233 = 3, kCurveB283 = 4 };
+enum CurveId : uint8_t {
+  kCurveLoaded = 0,
+  kCurveP256 = 1,
+  kCurveP224 = 2,
+  kCurveB233 = 3,
+  kCurveB283 = 4,
+  kCurveEd25519 = 5
+};
+constexpr uint8_t kLastCurve = kCurveEd25519;
 
-// OpenSSL curve behind a ROM curve ID, or nullptr
+// Curve behind a ROM curve ID (OpenSSL's, or edwards25519 from its formulas), or nullptr
 const Curve* rom_curve(uint8_t id);
 
 // Context address window [base, limit)
@@ -70,6 +87,7 @@ struct Descriptor {
   static constexpr uint8_t kKeyInSlot = 0x01;
   static constexpr uint8_t kUsageSign = 0x02;
   static constexpr uint8_t kUsageEcdh = 0x04;
+  static constexpr uint8_t kCofactored = 0x08;
 
   std::array<uint64_t, 8> encode() const;
   static Descriptor decode(const std::array<uint64_t, 8>& words);

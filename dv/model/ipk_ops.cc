@@ -34,6 +34,7 @@ Bn truncate_digest(const Curve& curve, const Bn& digest, int digest_bits) {
 }
 
 Status check_input_point(const Curve& curve, const Affine& point) {
+  // The Edwards identity (0, 1) is an ordinary point
   if (point.infinity) return Status::kPointInvalid;
   if (!curve.coordinate_in_range(point.x) || !curve.coordinate_in_range(point.y)) return Status::kPointInvalid;
   if (!curve.on_curve(point)) return Status::kPointInvalid;
@@ -78,9 +79,9 @@ static Outcome predict_multiply(const Curve& curve, const Bn& scalar, const Affi
     return outcome;
   }
 
-  // Only a small-order input reaches infinity
+  // Only a small-order input reaches infinity, or the identity on an Edwards curve
   Affine product = curve.mul(scalar, point);
-  if (product.infinity) {
+  if (curve.is_identity(product)) {
     outcome.status = Status::kPointInvalid;
     return outcome;
   }
@@ -94,7 +95,65 @@ Outcome predict_point_mul(const Curve& curve, const Bn& scalar, const Affine& po
 }
 
 Outcome predict_ecdh(const Curve& curve, const Bn& private_key, const Affine& peer) {
-  return predict_multiply(curve, private_key, peer, true);
+  if (!curve.edwards()) return predict_multiply(curve, private_key, peer, true);
+
+  // The cofactor is cleared on the public peer before the key is looked at, and y is released
+  Outcome outcome;
+  outcome.status = check_input_point(curve, peer);
+  if (outcome.status != Status::kOk) return outcome;
+  Affine cleared = curve.mul(curve.cofactor(), peer);
+  if (curve.is_identity(cleared)) {
+    outcome.status = Status::kPointInvalid;
+    return outcome;
+  }
+  if (!scalar_in_range(curve, private_key)) {
+    outcome.status = Status::kScalarInvalid;
+    return outcome;
+  }
+  Affine shared = curve.mul(private_key, cleared);
+  if (curve.is_identity(shared)) {
+    outcome.status = Status::kPointInvalid;
+    return outcome;
+  }
+  outcome.result.push_back(shared.y);
+  return outcome;
+}
+
+Outcome predict_key_load(const Curve& curve, const Bn& private_key) {
+  Outcome outcome;
+  if (!scalar_in_range(curve, private_key)) {
+    outcome.status = Status::kScalarInvalid;
+    return outcome;
+  }
+  Affine q = curve.edwards() ? curve.mul(private_key, curve.mul_generator(curve.cofactor()))
+                             : curve.mul_generator(private_key);
+  outcome.result.push_back(q.x);
+  outcome.result.push_back(q.y);
+  return outcome;
+}
+
+Outcome predict_eddsa_verify(const Curve& curve, const Bn& k, const Bn& s, const Affine& r, const Affine& a,
+                             bool cofactored) {
+  Outcome outcome;
+  outcome.status = check_input_point(curve, a);
+  if (outcome.status != Status::kOk) return outcome;
+  const Bn& n = curve.order();
+  bool scalars_ok = !BN_is_negative(k.get()) && !BN_is_negative(s.get()) && k < n && s < n;
+  if (!scalars_ok || check_input_point(curve, r) != Status::kOk) {
+    outcome.status = Status::kSigInvalid;
+    return outcome;
+  }
+
+  // P = S G + k (-A), since n - k is not -k on a point with a torsion part
+  Affine p = curve.joint(s, k, curve.negate(a));
+  bool valid;
+  if (cofactored) {
+    valid = curve.is_identity(curve.mul(curve.cofactor(), curve.add(p, curve.negate(r))));
+  } else {
+    valid = p.x == r.x && p.y == r.y;
+  }
+  outcome.status = valid ? Status::kOk : Status::kSigInvalid;
+  return outcome;
 }
 
 int blinding_words(const Curve& curve) { return (curve.order_words() + 1) / 2 + 1; }
@@ -185,6 +244,7 @@ bool signature_valid(const Curve& curve, const Bn& digest, int digest_bits, cons
 
 bool public_key_valid(const Curve& curve, const Affine& q) {
   if (check_input_point(curve, q) != Status::kOk) return false;
+  if (curve.edwards()) return !curve.is_identity(q) && curve.is_identity(curve.mul(curve.order(), q));
   PointPtr point = curve.to_point(q);
   PointPtr check(EC_POINT_new(curve.group()));
   BnCtx ctx;

@@ -25,7 +25,15 @@ Status check_input_point(const Curve& curve, const Affine& point);
 
 Outcome predict_verify(const Curve& curve, const Bn& digest, int digest_bits, const Bn& r, const Bn& s, const Affine& q);
 Outcome predict_point_mul(const Curve& curve, const Bn& scalar, const Affine& point);
+// On an Edwards curve h Q at the identity fails before the key is checked, and y of h d Q is released
 Outcome predict_ecdh(const Curve& curve, const Bn& private_key, const Affine& peer);
+
+// d G, or h d G on an Edwards curve
+Outcome predict_key_load(const Curve& curve, const Bn& private_key);
+
+// S G - k A against R, or h (S G - k A - R) against the identity when cofactored
+Outcome predict_eddsa_verify(const Curve& curve, const Bn& k, const Bn& s, const Affine& r, const Affine& a,
+                             bool cofactored);
 
 // Blinding factor t of rw = ceil(wn / 2) + 1 words, and the ladder length bitlen(h n) + 64 rw
 int blinding_words(const Curve& curve);

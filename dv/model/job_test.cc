@@ -233,9 +233,10 @@ void test_descriptor_checks(Checker& checker) {
     void (*bend)(Descriptor&);
   };
   std::vector<Case> bad = {
-      {"opcode 7", [](Descriptor& x) { x.opcode = 7; }},
-      {"curve 5", [](Descriptor& x) { x.curve = 5; }},
-      {"flag bit 3", [](Descriptor& x) { x.flags = 0x08; }},
+      {"opcode 8", [](Descriptor& x) { x.opcode = 8; }},
+      {"curve 6", [](Descriptor& x) { x.curve = 6; }},
+      {"flag bit 4", [](Descriptor& x) { x.flags = 0x10; }},
+      {"COFACTORED on ECDSA_VERIFY", [](Descriptor& x) { x.flags = IPK_DESC_FLAG_COFACTORED; }},
       {"KEY_IN_SLOT on verify", [](Descriptor& x) { x.flags = IPK_DESC_FLAG_KEY_IN_SLOT; }},
       {"USAGE_SIGN on verify", [](Descriptor& x) { x.flags = IPK_DESC_FLAG_USAGE_SIGN; }},
       {"SLOT on verify", [](Descriptor& x) { x.slot = 1; }},

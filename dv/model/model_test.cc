@@ -595,6 +595,7 @@ void test_sign_draws(Checker& checker) {
 }  // namespace
 
 void test_jobs(Checker& checker);
+void test_edwards(Checker& checker);
 
 int main() {
   Checker checker;
@@ -607,6 +608,7 @@ int main() {
     test_blinding(checker);
     test_sign_draws(checker);
     test_jobs(checker);
+    test_edwards(checker);
   } catch (const TestAbort& stop) {
     std::printf("FAIL test stopped: %s\n%d passed, %d failed\n", stop.reason.c_str(), stop.passed, stop.failed);
     return 1;

@@ -4,7 +4,7 @@ MODEL_DIR := $(BUILD)/model
 # mutant copy of a top-level row compiles again
 MODEL_CXX ?= $(strip $(OBJCACHE) g++)
 MODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Wno-deprecated-declarations -Idv/model -Iinclude
-MODEL_SOURCES := dv/model/ipk_curve.cc dv/model/ipk_ops.cc dv/model/ipk_job.cc
+MODEL_SOURCES := dv/model/ipk_curve.cc dv/model/ipk_ops.cc dv/model/ipk_job.cc dv/model/ipk_eddsa.cc
 MODEL_HEADERS := $(wildcard dv/model/*.h) include/ipk_regs.h
 MODEL_OBJECTS := $(patsubst dv/model/%.cc,$(MODEL_DIR)/%.o,$(MODEL_SOURCES))
 MODEL_LIB := $(MODEL_DIR)/libipk_model.a
@@ -19,8 +19,10 @@ $(MODEL_LIB): $(MODEL_OBJECTS)
 	rm -f $@
 	ar rcs $@ $^
 
-$(MODEL_DIR)/model_test: dv/model/model_test.cc dv/model/job_test.cc $(MODEL_LIB) $(MODEL_HEADERS)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) dv/model/model_test.cc dv/model/job_test.cc $(MODEL_LIB) -lcrypto -o $@
+MODEL_TEST_SOURCES := dv/model/model_test.cc dv/model/job_test.cc dv/model/edwards_test.cc
+
+$(MODEL_DIR)/model_test: $(MODEL_TEST_SOURCES) $(MODEL_LIB) $(MODEL_HEADERS) dv/top/curve_builders.h
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(MODEL_TEST_SOURCES) $(MODEL_LIB) -lcrypto -o $@
 
 test-model: $(MODEL_DIR)/model_test
 	@mkdir -p $(BUILD)/results

@@ -270,5 +270,47 @@ inline std::shared_ptr<Curve> supersingular_short_order(int field_bits, int orde
   return nullptr;
 }
 
+// The supersingular y^2 = x^3 + x over a prime p = 7 mod 8 has p + 1 points, and its twisted
+// Edwards form has a = 2 and d = -2, with a a square and d not. With p = 8 n - 1 for a prime n
+// of field_bits - 3 bits, the count gives n and h = 8 with no parameter typed in.
+inline std::shared_ptr<Curve> edwards_supersingular(int field_bits, Random& random) {
+  for (int attempt = 0; attempt < 1000000; ++attempt) {
+    Bn n = random.bits(field_bits - 3);
+    BN_set_bit(n.get(), field_bits - 4);
+    BN_set_bit(n.get(), 0);
+    if (!probably_prime(n)) continue;
+    Bn p = bn_sub(product(n, Bn(8)), Bn(1));
+    if (p.bits() != field_bits || !probably_prime(p)) continue;
+    std::shared_ptr<Curve> shape = Curve::edwards("supersingular", p, Bn(2), bn_sub(p, Bn(2)), Affine(), n, Bn(8));
+    for (int tries = 0; tries < 256; ++tries) {
+      Affine point;
+      if (!shape->edwards_point(bn_mod(random.bits(field_bits), p), tries & 1, point)) continue;
+      Affine g = shape->mul(Bn(8), point);
+      if (shape->is_identity(g) || !shape->is_identity(shape->mul(n, g))) continue;
+      return Curve::edwards("supersingular", p, Bn(2), bn_sub(p, Bn(2)), g, n, Bn(8));
+    }
+  }
+  return nullptr;
+}
+
+// A point of exactly the given order (1, 2, 4 or 8, dividing h) from n times random points
+inline bool edwards_torsion(const Curve& curve, int order, Random& random, Affine& torsion) {
+  for (int tries = 0; tries < 512; ++tries) {
+    Affine point;
+    if (!curve.edwards_point(bn_mod(random.bits(curve.degree()), curve.field()), tries & 1, point)) continue;
+    Affine t = curve.mul(curve.order(), point);
+    t = curve.mul(bn_rshift(curve.cofactor(), order == 1 ? 0 : BN_num_bits(Bn(order).get()) - 1), t);
+    if (order == 1 && curve.is_identity(t)) {
+      torsion = t;
+      return true;
+    }
+    if (curve.is_identity(t) || !curve.is_identity(curve.mul(Bn(order), t))) continue;
+    if (order > 1 && curve.is_identity(curve.mul(Bn(order / 2), t))) continue;
+    torsion = t;
+    return true;
+  }
+  return false;
+}
+
 }  // namespace builders
 }  // namespace ipk

@@ -311,7 +311,7 @@ class Engine {
           auto log = peer_logs.find(peer_x.hex());
           if (log != peer_logs.end()) {
             Affine shared = prediction.curve->mul(log->second, slots[d.slot].q);
-            prediction.result = shared.x.words(wp);
+            prediction.result = (prediction.curve->edwards() ? shared.y : shared.x).words(wp);
             prediction.check = ResultCheck::kExact;
           }
         }
