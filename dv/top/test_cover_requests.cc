@@ -19,10 +19,10 @@ int test_cover_ring(int argc, char** argv, const Options& options) {
   // Each descriptor breaks exactly one field rule
   std::vector<std::pair<std::string, Descriptor>> broken;
   Descriptor d = bench.nop();
-  d.opcode = IPK_OP_POINT_MUL + 1;
-  broken.push_back({"opcode past POINT_MUL", d});
+  d.opcode = IPK_OP_EDDSA_VERIFY + 1;
+  broken.push_back({"opcode past EDDSA_VERIFY", d});
   d = bench.point_mul(0, kCurveP256, peer, key);
-  d.curve = kCurveB283 + 1;
+  d.curve = kLastCurve + 1;
   broken.push_back({"unknown curve", d});
   d = bench.nop();
   d.reserved_bytes_6_7 = 1;
