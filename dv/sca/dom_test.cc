@@ -1,5 +1,5 @@
 // Difference-of-means test of "SCA Resistant Implementation of the Montgomery kP-Algorithm",
-// section 4.2, run on the activity trace of a point multiplication on each ROM curve
+// section 4.2, run on the activity trace of a point multiplication on each ROM curve, edwards25519 included
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
@@ -148,10 +148,11 @@ int test_dom(int argc, char** argv, const Options& options) {
 
   std::set<std::string> curves;
   std::string list = path_option(argc, argv, "+curves=");
-  for (const char* name : {"p256", "p224", "b233", "b283"}) {
+  for (const char* name : {"p256", "p224", "b233", "b283", "ed25519"}) {
     if (list.empty() || list.find(name) != std::string::npos) curves.insert(name);
   }
-  const std::pair<const char*, uint8_t> kCurves[] = {{"p256", kCurveP256}, {"p224", kCurveP224}, {"b233", kCurveB233}, {"b283", kCurveB283}};
+  const std::pair<const char*, uint8_t> kCurves[] = {
+      {"p256", kCurveP256}, {"p224", kCurveP224}, {"b233", kCurveB233}, {"b283", kCurveB283}, {"ed25519", kCurveEd25519}};
 
   for (const auto& [name, id] : kCurves) {
     if (!curves.count(name)) continue;

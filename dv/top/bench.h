@@ -264,7 +264,7 @@ class TopBench {
     return d;
   }
 
-  // Curve table of an OpenSSL curve placed in a context's window
+  // Curve table of an OpenSSL or Edwards curve placed in a context's window
   uint64_t place_table(int context, const Curve& c) {
     std::vector<uint64_t> table = encode_curve_table(c, c.field_words(), c.order_words());
     uint64_t at = engine.allocate(context, table.size());
@@ -342,6 +342,28 @@ class TopBench {
     d.tag = next_tag++;
     d.operand_addr = at;
     d.result_addr = engine.allocate(context, 2 * wn);
+    return d;
+  }
+
+  // EdDSA verification on a ROM curve, or on the loaded curve c at table when id is 0
+  Descriptor eddsa_verify(int context, const Curve& c, uint8_t id, uint64_t table, const Bn& k, const Bn& s,
+                          const Affine& r, const Affine& a, bool cofactored) {
+    int wp = c.field_words();
+    int wn = c.order_words();
+    uint64_t at = engine.allocate(context, 2 * wn + 4 * wp);
+    put_wide(at, k, wn);
+    put_wide(at + 8 * wn, s, wn);
+    put_wide(at + 16 * wn, r.x, wp);
+    put_wide(at + 8 * (2 * wn + wp), r.y, wp);
+    put_wide(at + 8 * (2 * wn + 2 * wp), a.x, wp);
+    put_wide(at + 8 * (2 * wn + 3 * wp), a.y, wp);
+    Descriptor d;
+    d.opcode = IPK_OP_EDDSA_VERIFY;
+    d.curve = id;
+    if (id == kCurveLoaded) d.curve_addr = table;
+    d.flags = cofactored ? IPK_DESC_FLAG_COFACTORED : 0;
+    d.tag = next_tag++;
+    d.operand_addr = at;
     return d;
   }
 

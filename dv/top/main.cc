@@ -65,6 +65,16 @@ int test_key_writer_window(int argc, char** argv, const Options& options);
 int test_fault_record(int argc, char** argv, const Options& options);
 int test_cover_points(int argc, char** argv, const Options& options);
 int test_binary_full_words(int argc, char** argv, const Options& options);
+int test_edwards_kp(int argc, char** argv, const Options& options);
+int test_edwards_ecdh(int argc, char** argv, const Options& options);
+int test_edwards_keys(int argc, char** argv, const Options& options);
+int test_edwards_eddsa(int argc, char** argv, const Options& options);
+int test_edwards_rules(int argc, char** argv, const Options& options);
+int test_edwards_loaded(int argc, char** argv, const Options& options);
+int test_edwards_loaded_nine(int argc, char** argv, const Options& options);
+int test_edwards_curve_change(int argc, char** argv, const Options& options);
+int test_edwards_abort(int argc, char** argv, const Options& options);
+int test_edwards_entropy(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -134,6 +144,16 @@ int main(int argc, char** argv) {
       {"fault-record", ipk::test_fault_record},
       {"cover-points", ipk::test_cover_points},
       {"binary-full-words", ipk::test_binary_full_words},
+      {"edwards-kp", ipk::test_edwards_kp},
+      {"edwards-ecdh", ipk::test_edwards_ecdh},
+      {"edwards-keys", ipk::test_edwards_keys},
+      {"edwards-eddsa", ipk::test_edwards_eddsa},
+      {"edwards-rules", ipk::test_edwards_rules},
+      {"edwards-loaded", ipk::test_edwards_loaded},
+      {"edwards-loaded-nine", ipk::test_edwards_loaded_nine},
+      {"edwards-curve-change", ipk::test_edwards_curve_change},
+      {"edwards-abort", ipk::test_edwards_abort},
+      {"edwards-entropy", ipk::test_edwards_entropy},
   };
 
 #ifdef IPK_TRACE_BUILD

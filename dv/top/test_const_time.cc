@@ -68,8 +68,13 @@ struct CurveChoice {
   uint8_t id;
 };
 
-const CurveChoice kCurves[] = {{"p256", kCurveP256}, {"p224", kCurveP224}, {"b233", kCurveB233}, {"b283", kCurveB283}};
-const char* const kOperations[] = {"kp", "ecdh", "keygen", "sign"};
+const CurveChoice kCurves[] = {{"p256", kCurveP256},
+                               {"p224", kCurveP224},
+                               {"b233", kCurveB233},
+                               {"b283", kCurveB283},
+                               {"ed25519", kCurveEd25519}};
+// Signing on the Weierstrass curves, key load in its place on edwards25519
+const char* const kOperations[] = {"kp", "ecdh", "keygen", "sign", "keyload"};
 
 std::set<std::string> list_option(int argc, char** argv, const char* prefix) {
   std::set<std::string> chosen;
@@ -143,6 +148,7 @@ int test_const_time(int argc, char** argv, const Options& options) {
 
     for (const char* operation : kOperations) {
       if (!operations.empty() && !operations.count(operation)) continue;
+      if (!std::strcmp(operation, curve.edwards() ? "sign" : "keyload")) continue;
       std::string what = std::string(operation) + " on " + curve.name();
       std::vector<Bn> scalars = scalar_list(random, n, runs);
       // Core times by place in the batch too, because the four jobs of a batch share the entropy source
@@ -178,6 +184,7 @@ int test_const_time(int argc, char** argv, const Options& options) {
           if (!std::strcmp(operation, "kp")) job = bench.point_mul(0, choice.id, point, k);
           if (!std::strcmp(operation, "ecdh")) job = bench.ecdh(0, choice.id, point, k);
           if (!std::strcmp(operation, "keygen")) job = bench.key_gen(0, choice.id, slot, IPK_DESC_FLAG_USAGE_SIGN);
+          if (!std::strcmp(operation, "keyload")) job = bench.key_load(0, choice.id, slot, k, IPK_DESC_FLAG_USAGE_ECDH);
           if (!std::strcmp(operation, "sign")) {
             int bits = bench.digest_bits(choice.id);
             job = bench.sign(0, choice.id, random.bits(bits), bits, k);

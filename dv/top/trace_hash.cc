@@ -72,7 +72,8 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
   // Curves named by +curves=, B-233 when none is named
   std::string list = path_option(argc, argv, "+curves=");
   if (list.empty()) list = "b233";
-  const std::pair<const char*, uint8_t> kCurves[] = {{"p256", kCurveP256}, {"p224", kCurveP224}, {"b233", kCurveB233}, {"b283", kCurveB283}};
+  const std::pair<const char*, uint8_t> kCurves[] = {
+      {"p256", kCurveP256}, {"p224", kCurveP224}, {"b233", kCurveB233}, {"b283", kCurveB283}, {"ed25519", kCurveEd25519}};
   for (const auto& [name, id] : kCurves) {
     if (list.find(name) == std::string::npos) continue;
     std::string count = path_option(argc, argv, (std::string("+runs_") + name + "=").c_str());

@@ -124,17 +124,35 @@ TOP_TESTS += test-top-binary-full-words:binary-full-words:168
 TOP_TESTS += test-top-binary-full-words-wide:binary-full-words:169
 TOP_ARGS_test-top-binary-full-words-wide := +degrees=320:384:448:512:576
 
+# Twisted Edwards curves: edwards25519 point multiplication, ECDH, keys and EdDSA verification
+# against OpenSSL's X25519, Ed25519 and Ed448, loaded Edwards curves, descriptor and table errors,
+# and curve changes, aborts and entropy failures with Edwards jobs
+TOP_TESTS += test-top-edwards-kp:edwards-kp:180 test-top-edwards-ecdh:edwards-ecdh:181
+TOP_TESTS += test-top-edwards-keys:edwards-keys:182 test-top-edwards-eddsa:edwards-eddsa:183
+TOP_TESTS += test-top-edwards-rules:edwards-rules:184 test-top-edwards-loaded:edwards-loaded:185
+TOP_TESTS += test-top-edwards-curve-change:edwards-curve-change:186 test-top-edwards-abort:edwards-abort:187
+TOP_TESTS += test-top-edwards-entropy:edwards-entropy:188
+TOP_ARGS_test-top-edwards-curve-change := +jobs=4
+# make signoff: Ed448 with four keys, the nine-word curve (a ladder of 960 slots), a longer burst
+TOP_TESTS += test-top-edwards-eddsa-full:edwards-eddsa:189 test-top-edwards-loaded-nine:edwards-loaded-nine:190
+TOP_TESTS += test-top-edwards-curve-change-full:edwards-curve-change:191
+TOP_ARGS_test-top-edwards-eddsa-full := +jobs=4
+TOP_ARGS_test-top-edwards-curve-change-full := +jobs=16
+
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
 # operation, so that make -j runs them side by side. make test runs the hash over 64 scalars on
 # B-233 and the -short ones, with fewer scalars, on P-256 and B-233 (one prime and one binary
 # ladder); make signoff runs the full counts on every ROM curve.
-SCA_CURVES := p256 p224 b283 b233
+# edwards25519 has no signing and times its key load instead.
+SCA_CURVES := p256 p224 b283 b233 ed25519
 SCA_OPERATIONS := kp ecdh keygen sign
+SCA_OPERATIONS_ed25519 := kp ecdh keygen keyload
+sca_operations = $(or $(SCA_OPERATIONS_$(1)),$(SCA_OPERATIONS))
 SCA_HASH_FULL := $(addprefix test-top-trace-hash-,$(SCA_CURVES))
-SCA_HASH_SHORT := test-top-trace-hash-p256-short
-SCA_TIME_FULL := $(foreach c,$(SCA_CURVES),$(addprefix test-top-const-time-$(c)-,$(SCA_OPERATIONS)))
-SCA_TIME_SHORT := test-top-const-time-p256-short test-top-const-time-b233-short
+SCA_HASH_SHORT := test-top-trace-hash-p256-short test-top-trace-hash-ed25519-short
+SCA_TIME_FULL := $(foreach c,$(SCA_CURVES),$(addprefix test-top-const-time-$(c)-,$(call sca_operations,$(c))))
+SCA_TIME_SHORT := test-top-const-time-p256-short test-top-const-time-b233-short test-top-const-time-ed25519-short
 SCA_TESTS := test-top-trace-hash-b233 $(SCA_HASH_SHORT) $(SCA_TIME_SHORT) test-top-dom
 SCA_SIGNOFF := $(filter-out test-top-trace-hash-b233,$(SCA_HASH_FULL)) $(SCA_TIME_FULL)
 
@@ -152,6 +170,7 @@ TOP_LONG += test-top-verify-cofactor test-top-sign-redraw test-top-random-mix-fu
 TOP_LONG += test-top-cover-words
 # Ten binary ladders of five to nine words (degree 320 to 576)
 TOP_LONG += test-top-binary-full-words-wide
+TOP_LONG += test-top-edwards-eddsa-full test-top-edwards-loaded-nine test-top-edwards-curve-change-full
 TOP_SIGNOFF := $(TOP_LONG) $(SCA_SIGNOFF)
 TOP_SIM := $(TOP_BUILD)/Vipk_top_tests
 # Cover points, bound into this model only, and no counters in the four cores (dv/cover/top.vlt)
@@ -166,7 +185,7 @@ TOP_TRACE_SOURCES := $(TOP_SOURCES) dv/top/trace_hash.cc dv/top/activity_trace.c
 
 # Each runs its four curves at full counts
 test-top-trace-hash test-top-const-time: %: $(addprefix %-,$(SCA_CURVES))
-$(foreach c,$(SCA_CURVES),$(eval test-top-const-time-$(c): $(addprefix test-top-const-time-$(c)-,$(SCA_OPERATIONS))))
+$(foreach c,$(SCA_CURVES),$(eval test-top-const-time-$(c): $(addprefix test-top-const-time-$(c)-,$(call sca_operations,$(c)))))
 
 ifneq ($(wildcard rtl/ipk_top.f),)
 TESTS += $(filter-out $(TOP_SIGNOFF),$(TOP_TEST_TARGETS))
@@ -219,7 +238,7 @@ $(TOP_TRACE_SIM): rtl/ipk_top.f $(TOP_RTL) $(TOP_TRACE_SOURCES) $(TOP_HEADERS) $
 SCA_HASH_RUNS := 64
 SCA_HASH_SHORT_RUNS := 8
 SCA_TIME_RUNS := 72
-SCA_TIME_SHORT_RUNS := p256:8 p224:8 b283:8 b233:8
+SCA_TIME_SHORT_RUNS := p256:8 p224:8 b283:8 b233:8 ed25519:8
 
 define sca_curve_rules
 test-top-trace-hash-$(1): $(TOP_TRACE_SIM) $(SCA_CONTROL)
@@ -230,7 +249,7 @@ test-top-trace-hash-$(1)-short: $(TOP_TRACE_SIM) $(SCA_CONTROL)
 	$$(call run_top_test,$$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=$(1) +runs_$(1)=$(SCA_HASH_SHORT_RUNS) \
 	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
 
-$(addprefix test-top-const-time-$(1)-,$(SCA_OPERATIONS)): test-top-const-time-$(1)-%: $(TOP_SIM)
+$(addprefix test-top-const-time-$(1)-,$(call sca_operations,$(1))): test-top-const-time-$(1)-%: $(TOP_SIM)
 	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=140 +curves=$(1) +operations=$$* \
 	  +runs_$(1)=$(SCA_TIME_RUNS) +verilator+rand+reset+2 $$(call coverage_file,$$@))
 
