@@ -132,7 +132,7 @@ int test_op_errors(int argc, char** argv, const Options& options) {
   d.result_addr += 4;
   expect(engine.submit(0, d), Status::kBadDescriptor);
   d = bench.point_mul(0, kCurveP256, peer, key);
-  d.curve = 5;
+  d.curve = kLastCurve + 1;
   expect(engine.submit(0, d), Status::kBadDescriptor);
 
   // Key rules: a loaded curve never meets a slot, and an empty slot has no key
