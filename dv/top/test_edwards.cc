@@ -107,6 +107,15 @@ int test_edwards_ecdh(int argc, char** argv, const Options& options) {
     exchange(i, mine, x25519_peer(peer_u, i), peer_u, -1);
   }
 
+  // Edge keys on a peer with a torsion part, against the model
+  Affine t4;
+  checker.check(builders::edwards_torsion(curve, 4, bench.random, t4), "a point of order 4");
+  Affine mixed_peer = curve.add(curve.mul_generator(bench.random.nonzero_below(n)), t4);
+  engine.submit(0, bench.ecdh(0, kCurveEd25519, mixed_peer, Bn(1)));
+  engine.submit(1, bench.ecdh(1, kCurveEd25519, mixed_peer, bn_sub(n, Bn(1))));
+  int key_n = engine.submit(0, bench.ecdh(0, kCurveEd25519, mixed_peer, n));
+  checker.check(engine.jobs[key_n].prediction.status == Status::kScalarInvalid, "model: ECDH with d = n is SCALAR_INVALID");
+
   // A slot loaded with s / 8 of an X25519 key
   Bytes slot_key = random_bytes(bench.random, 32);
   int load = engine.submit(0, bench.key_load(0, kCurveEd25519, 6, bn_rshift(x25519_scalar(slot_key), 3), IPK_DESC_FLAG_USAGE_ECDH));
