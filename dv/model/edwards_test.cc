@@ -125,6 +125,13 @@ void test_edwards25519(Checker& checker, Random& random) {
     checker.check(derived && shared.status == Status::kOk && little_endian(montgomery_u(shared.result[0]), 32) == secret,
                   "edwards25519: ECDH with Q1 + T of order " + std::to_string(order) + " matches X25519");
   }
+  // A generated key is checked as a point of order n
+  Affine key = curve.mul(random.nonzero_below(curve.order()), curve.mul_generator(Bn(8)));
+  Affine t2;
+  builders::edwards_torsion(curve, 2, random, t2);
+  checker.check(public_key_valid(curve, key) && !public_key_valid(curve, curve.add(key, t2)) &&
+                    !public_key_valid(curve, curve.identity()),
+                "edwards25519: KEY_GEN results are checked as points of order n other than the identity");
   checker.check(predict_point_mul(curve, Bn(1), curve.identity()).status == Status::kPointInvalid,
                 "edwards25519: 1 times the identity is POINT_INVALID");
   checker.check(predict_point_mul(curve, curve.order(), curve.generator()).status == Status::kScalarInvalid,
