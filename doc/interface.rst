@@ -753,8 +753,8 @@ and the slot's key and metadata stay as they were.
 
 A writer is waiting at dispatch from the time it is staged and every earlier job
 of its ring has been dispatched or has ended. From then on no reader of its slot
-is dispatched, from any ring, until the writer has been dispatched or has ended,
-apart from one reader whose dispatch had already begun. The writer's wait for
+is dispatched, from any ring, until the writer has finished as `Readers`_
+gives, apart from one reader whose dispatch had already begun. The writer's wait for
 readers therefore lasts at most until the readers dispatched before it started
 waiting, and that one, have finished. For example, with signing
 jobs on slot 3 arriving from rings 1 and 2 in a steady stream and a KEY_GEN for
@@ -777,26 +777,33 @@ waits for the earlier one's dispatch.
 Readers
 ~~~~~~~
 
-A reader (ECDSA_SIGN or ECDH with KEY_IN_SLOT) waits in the scheduler while its
-slot is PENDING, whatever the owner, and while a writer of its slot is waiting at
-dispatch (`Writers`_). At dispatch the slot must be VALID, its
+A reader (ECDSA_SIGN or ECDH with KEY_IN_SLOT) waits in the scheduler while a
+writer of its slot is waiting at dispatch (`Writers`_) and from then until that
+writer has finished, that is until the writer's result and completion record
+are written, or until it is dropped without a record by a ring reset or ring
+error. This holds for readers from every ring, whatever their context, and a
+reader also waits while its slot is PENDING. The slot becomes VALID at the
+writer's commit, before the write of Q, and a failed write of Q still wipes it,
+so no reader is dispatched between the commit and the writer's completion
+record. A writer that ends with KEY_POLICY without reserving the slot (its
+OWNER is another context) holds readers only until it ends.
+
+At dispatch the slot must be VALID, its
 OWNER must be the ring's context, its CURVE must equal the descriptor's CURVE,
 and USAGE_SIGN must be set for ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise the
 job ends with KEY_POLICY. The job records GEN at dispatch. The core reads the
 key at job start, and ECDSA_SIGN reads it again after the point multiplication
 of its nonce. GEN is compared at the end of each read, and any change since
-dispatch ends the job with KEY_POLICY. A reader therefore uses the key that was
-valid when it was dispatched, or it fails. Two readers of one slot do not
-interact.
+dispatch ends the job with KEY_POLICY. A reader therefore uses a key whose
+writer has ended OK and that was valid when the reader was dispatched, or it
+fails. Two readers of one slot do not interact.
 
-A reader also waits until every writer of its slot that was dispatched
-before it has finished, that is until the writer's result and completion
-record are written or it has failed and wiped the slot. The key a writer
-commits is therefore used only once the writer has ended OK. The present
-design does not meet this rule. It holds a reader only until the writer's
-commit, so an ECDH can end OK with a key that its writer then wipes after a
-failed write of Q (``test-top-key-writer-window`` fails, and
-dv/known_issues.txt lists it).
+For example, a KEY_GEN for slot 6 runs from ring 0 with an ECDH on slot 6
+staged behind it and a signing job on slot 6 fetched from ring 1 of the same
+context. If the write of Q gets SLVERR, the KEY_GEN ends BUS_ERROR and its slot
+is wiped before its completion record, and both readers then end KEY_POLICY
+without running. If the write of Q succeeds, both readers run with the new key
+after the KEY_GEN's completion record.
 
 Zeroize
 ~~~~~~~
@@ -960,10 +967,10 @@ This section collects every case where requests meet on one resource.
    "Jobs of one ring", "Dispatched in ring order. Completion order is free. Records appear in completion order and carry INDEX and TAG."
    "Abort against a running job", "ABORTED with nothing written if the abort comes before the job's status is final, otherwise the job's own status and result. Which one a job near the boundary gets is free."
    "Abort against a result write", "The write and its completion finish with OK."
-   "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation finishes. It then signs with the new key, or ends KEY_POLICY if the key generation failed. A zeroize of the slot in between ends the sign job as `Zeroize`_ gives."
+   "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation has finished, that is until its completion record is written (`Readers`_). It then signs with the new key, or ends KEY_POLICY if the key generation failed. A zeroize of the slot in between ends the sign job as `Zeroize`_ gives."
    "Two writers of one slot waiting at dispatch", "Which reserves the slot first is free. The other is checked against the slot as the first leaves it: from another context it ends KEY_POLICY while the first holds the slot, from the same context it waits until the first has committed or failed and then replaces the key (`Writers`_)."
    "Zeroize in the cycle of a writer's commit", "The commit comes first, then the zeroize. The writer ends KEY_POLICY with no Q, and the slot is empty with GEN two above its PENDING value (`Zeroize`_)."
-   "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits until the writer has finished and then uses the new key, or ends KEY_POLICY if the writer failed. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
+   "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits until the writer has finished (`Readers`_) and then uses the new key, or ends KEY_POLICY if the writer failed. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
    "Zeroize against slot use", "Metadata is cleared the cycle after the command. Jobs of a cleared slot end or wait as `Zeroize`_ gives, and no job is dispatched on the slot until the sweep ends."
    "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
    "CTRL.ENABLE cleared against jobs in flight", "Fetching stops on every ring. Fetched jobs continue and produce their records, as after a ring's ENABLE is cleared."

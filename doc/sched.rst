@@ -118,11 +118,9 @@ Key slots
 
 The dispatcher applies the slot rules of the interface specification at
 dispatch, using the metadata that ipk_keys shows. A job naming a slot waits
-while a sweep runs. A reader waits while its slot is pending and then needs a
-valid slot of its own context, curve and usage. Nothing holds a reader after a
-writer's commit, so a reader can be dispatched while that writer is still
-finishing. The interface specification asks the reader to wait until the
-writer has finished, so this is a known issue (test-top-key-writer-window). A writer waits while its own
+while a sweep runs. A reader waits while its slot is pending or a writer of
+the slot holds it back (below), and then needs a valid slot of its own context,
+curve and usage. A writer waits while its own
 context has the slot pending or a reader of the slot that a pipe holds or a
 core runs is not yet done, ends with KEY_POLICY if another context owns it, and
 otherwise asks ipk_keys to reserve the slot. ipk_keys repeats the owner check
@@ -138,11 +136,26 @@ finishes its dispatch. Of the readers, the writer then waits only for those
 already taken or dispatched, and a steady stream of signing jobs from other rings cannot
 starve it.
 
-We only let a writer at the head of its ring hold readers back, because a reader
-ahead of it in its own ring has to be dispatched first. With that rule the waits
-cannot form a cycle. A held reader waits for the writer, and the writer waits
-only for dispatched jobs (running readers, or another writer that made the slot
-pending), which finish without waiting for anything staged. A held reader keeps
+The hold lasts until the writer's entry is retired. A writer that a pipe or the
+reservation pipe holds, one that is dispatched, and one that reserved its slot
+and is DONE or WRITING all hold back every reader of the slot, whatever its ring
+or context. ipk_sched gives the dispatcher the DONE and WRITING states of every
+entry for this. We need the last two states, because the slot becomes valid at
+the writer's commit, shortly before its done, while the completion writer can
+still fail the write of Q and wipe the slot. The reader then sees the wiped slot
+and ends with KEY_POLICY, and after a writer that ended OK it runs with the new
+key. A writer that never got its reservation (slot rules or a denied grant)
+holds readers only while it waits at the head of its ring. An assertion at the
+end of ``ipk_sched_dispatch`` checks that no reader is dispatched while a writer
+of its slot is held, running or ending after its reservation.
+
+We only let a staged writer hold readers back once it is at the head of its
+ring, because a reader ahead of it in its own ring has to be dispatched first.
+With that rule the waits cannot form a cycle. A held reader waits for the
+writer, and the writer waits only for dispatched jobs (running readers, or
+another writer that made the slot pending), which finish without waiting for
+anything staged. The completion writer drains DONE entries without regard to
+staged jobs, so a writer that has left the core always reaches its retire. A held reader keeps
 its bank, but the other bank of that core stays usable, and a writer staged on
 the same core is dispatched to it as usual.
 
@@ -241,6 +254,10 @@ instance for a ROM curve. The phases are these:
   rings (every reader staged after the writer must be dispatched after it,
   every reader dispatched before it must be done first, and the writer must be
   dispatched within 64 cycles of the last of those finishing),
+* a key generation with an ECDH on its slot staged behind it in its ring and a
+  signature fetched from another ring of its context once the slot is pending,
+  with the write of Q answered OK and then with an error (the readers end OK
+  and then KEY_POLICY, and their records come after the writer's),
 * a zeroize during a running signature,
 * a zeroize of one slot and then of all slots, with a key generation and a
   signature staged behind a running signature on that slot (the signatures end
@@ -273,16 +290,17 @@ instance for a ROM curve. The phases are these:
 * RING_TAIL written back to RING_HEAD and then behind it,
 * a reset in mid-traffic with new work in the first cycle after it.
 
-No phase fails a writer after its commit with a reader of its slot dispatched
-behind it. The top-level test-top-key-writer-window does, and fails.
+In every phase a monitor checks that no reader of a slot is dispatched between
+the dispatch of a writer of that slot and the retire of the writer's entry.
 
 ``make test-sched-units`` runs the same phases with the real ipk_dma in front
 of an AXI memory model and the real ipk_keys, whose slots the core model reads,
-writes, commits and wipes through the key store's core ports. Unlike ipk_core,
-the core model wipes the slot of a writer that fails on it.
+writes and commits through the key store's core ports. Like ipk_core, the core
+model leaves the slot of a writer that fails on it pending for the completion
+writer's wipe.
 
-``make formal-sched`` proves the dispatcher's ownership, bound, ring-order and
-record properties without a bound on a harness with two cores (see the formal
+``make formal-sched`` proves the dispatcher's ownership, bound, ring-order,
+reader-behind-writer and record properties without a bound on a harness with two cores (see the formal
 document), and the same properties run as assertions in every simulation.
 
 CI runs these targets in ``make test`` and ``make formal``, and all of them

@@ -639,28 +639,23 @@ module tb_sched;
       status = StatusKeyPolicy;
       words  = 0;
     end
-    // A writer stores its key and commits it, or wipes the slot, before it reports done
-    if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
-      if (status == StatusOk) begin
-        for (int word = 0; word < KeyWords; word++) begin
-          key_todo[core].push_back(key_request(KeyWrite, job_word, size_word, word));
-        end
-        key_todo[core].push_back(key_request(KeyCommit, job_word, size_word, 0));
-      end else begin
-        key_todo[core].push_back(key_request(KeyWipe, job_word, size_word, 0));
+    // A writer stores its key and commits it before it reports done. A failed one leaves the
+    // slot pending for the scheduler's wipe.
+    if ((job_word.op == OpKeyGen || job_word.op == OpKeyLoad) && status == StatusOk) begin
+      for (int word = 0; word < KeyWords; word++) begin
+        key_todo[core].push_back(key_request(KeyWrite, job_word, size_word, word));
       end
+      key_todo[core].push_back(key_request(KeyCommit, job_word, size_word, 0));
     end
     bank_state[core][bank] = BankDone;
     hold_done[core] = 1'b1;
     done_data[core] = '{bank: bank, status: status, result_words: result_words_t'(words)};
 `else
-    if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
-      if (key_meta[job_word.slot].pending) begin
-        key_meta[job_word.slot].pending <= 1'b0;
-        key_meta[job_word.slot].valid <= status == StatusOk;
-        key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
-        if (status != StatusOk) writer_live[job_word.slot] = 1'b0;
-      end
+    if ((job_word.op == OpKeyGen || job_word.op == OpKeyLoad) && status == StatusOk &&
+        key_meta[job_word.slot].pending) begin
+      key_meta[job_word.slot].pending <= 1'b0;
+      key_meta[job_word.slot].valid <= 1'b1;
+      key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
     end
     bank_state[core][bank] = BankDone;
     done_pending[core] = 1'b1;
@@ -773,23 +768,8 @@ module tb_sched;
           logic bank;
           bank = kill[core].bank;
           if (bank_state[core][bank] == BankQueued || bank_state[core][bank] == BankRunning) begin
-            stage_job_word_t job_word;
-            job_word = bank_mem[core][bank][0];
             if (queued_valid[core] && queued_bank[core] == bank) queued_valid[core] = 1'b0;
             if (running_valid[core] && running_bank[core] == bank) running_valid[core] = 1'b0;
-`ifdef IPK_SCHED_REAL_UNITS
-            if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
-              key_todo[core].push_back(key_request(KeyWipe, job_word, bank_mem[core][bank][1], 0));
-            end
-`else
-            if ((job_word.op == OpKeyGen || job_word.op == OpKeyLoad) &&
-                key_meta[job_word.slot].pending) begin
-              key_meta[job_word.slot].pending <= 1'b0;
-              key_meta[job_word.slot].valid <= 1'b0;
-              key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
-              writer_live[job_word.slot] = 1'b0;
-            end
-`endif
             check(!done_pending[core], "kill with a done already waiting");
             bank_state[core][bank] = BankDone;
             done_pending[core] = 1'b1;
@@ -1330,6 +1310,48 @@ module tb_sched;
     end
   end
 
+  // Writers of each slot from their dispatch until the completion writer retires their entry.
+  // No reader of the slot may be dispatched meanwhile, whatever its ring or context.
+  logic [2*NumCores-1:0] writer_open;
+  key_slot_t writer_open_slot[2*NumCores];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writer_open = '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (dispatch_valid[core] && dispatch_ready[core]) begin
+          stage_job_word_t job_word;
+          job_word = bank_mem[core][dispatch[core].bank][0];
+          if ((job_word.op == OpEcdsaSign || job_word.op == OpEcdh) && job_word.flags[0]) begin
+            for (int entry = 0; entry < 2 * NumCores; entry++) begin
+              check(!(writer_open[entry] && writer_open_slot[entry] == job_word.slot), $sformatf(
+                    "reader of slot %0d dispatched before its writer's completion", job_word.slot));
+            end
+          end
+        end
+      end
+      if (dut.comp_retire_entry_valid) writer_open[dut.comp_retire_entry] = 1'b0;
+      for (int core = 0; core < NumCores; core++) begin
+        if (dispatch_valid[core] && dispatch_ready[core]) begin
+          stage_job_word_t job_word;
+          job_word = bank_mem[core][dispatch[core].bank][0];
+          if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
+            writer_open[2*core+int'(dispatch[core].bank)] = 1'b1;
+            writer_open_slot[2*core+int'(dispatch[core].bank)] = job_word.slot;
+          end
+        end
+      end
+    end
+  end
+
+  // Cycle of each completion record, by tag
+  int unsigned record_cycle[logic [31:0]];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.comp_record_done) record_cycle[dut.u_comp.job_q.tag] = cycle_count;
+  end
+
   // Staging, dispatch and done times of the writer and readers of one slot
   typedef struct {
     logic        active;
@@ -1419,6 +1441,7 @@ module tb_sched;
         curve: CurveLoaded,
         generation: key_meta[slot].generation + 1'b1
     };
+    writer_live[slot] = 1'b0;
   endtask
 `endif
 
@@ -1851,6 +1874,49 @@ module tb_sched;
           writer.staged, writer.dispatched, earlier, last_done, later);
     end
     stream_slot = -1;
+    min_run = 10;
+    max_run = 150;
+
+    $display("phase: readers behind a key generation, whose Q write succeeds and then fails");
+    min_run = 400;
+    max_run = 200;
+    for (int round = 0; round < 2; round++) begin
+      logic [31:0] writer_tag;
+      logic [31:0] same_ring_tag;
+      logic [31:0] other_ring_tag;
+      status_e reader_status;
+      int waited;
+      reader_status = round == 0 ? StatusOk : StatusKeyPolicy;
+      writer_tag = next_tag;
+      submit(8, OpKeyGen, CurveP256, 1'b0, 7, StatusOk, StatusOk, 0, 1'b0, 1'(round));
+      same_ring_tag = next_tag;
+      submit(8, OpEcdh, CurveP256, 1'b1, 7, StatusOk, reader_status);
+      waited = 0;
+      while (!key_meta[7].pending && waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(key_meta[7].pending, $sformatf("round %0d: slot 7 pending for the writer", round));
+      other_ring_tag = next_tag;
+      submit(12, OpEcdsaSign, CurveP256, 1'b1, 7, StatusOk, reader_status);
+      wait_idle(40000, "readers behind a writer");
+      check_records("readers behind a writer");
+      check_all_seen("readers behind a writer");
+      check(key_meta[7].valid == (round == 0), $sformatf(
+            "round %0d: slot 7 valid only after a writer that ended OK", round));
+      check(record_cycle.exists(writer_tag) && record_cycle.exists(same_ring_tag
+            ) && record_cycle.exists(other_ring_tag), "records of the writer and its readers");
+      check(
+          record_cycle[same_ring_tag] > record_cycle[writer_tag] &&
+              record_cycle[other_ring_tag] > record_cycle[writer_tag],
+          $sformatf(
+          "round %0d: readers' records at %0d and %0d after the writer's at %0d",
+          round,
+          record_cycle[same_ring_tag],
+          record_cycle[other_ring_tag],
+          record_cycle[writer_tag]
+          ));
+    end
     min_run = 10;
     max_run = 150;
 

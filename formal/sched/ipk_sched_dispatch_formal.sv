@@ -11,6 +11,7 @@ module ipk_sched_dispatch_formal
     input logic            [1:0]      stage_entry_i,
     input logic            [3:0]      end_request_i,
     input logic            [3:0]      done_i,
+    input logic            [3:0]      retire_i,
     input logic            [3:0]      kill_request_i,
     input logic            [3:0]      discard_request_i,
     input logic            [3:0]      zeroize_i,
@@ -59,9 +60,11 @@ module ipk_sched_dispatch_formal
 
   always_comb assume (rst_ni == started_q);
 
-  // Abstract job table: empty, staged or dispatched, with fixed job fields while not empty
+  // Abstract job table: empty, staged, dispatched or ending (done or writing its completion),
+  // with fixed job fields while not empty
   logic [Entries-1:0] staged_q;
   logic [Entries-1:0] dispatched_q;
+  logic [Entries-1:0] ending_q;
   logic [Entries-1:0] kill_q;
   logic [Entries-1:0] discard_q;
   logic [Entries-1:0][Entries-1:0] older_q;
@@ -99,6 +102,7 @@ module ipk_sched_dispatch_formal
       .rst_ni                (rst_ni),
       .entry_staged_i        (staged_q),
       .entry_dispatched_i    (dispatched_q),
+      .entry_ending_i        (ending_q),
       .entry_job_i           (job_q),
       .entry_discard_i       (discard_q),
       .entry_kill_i          (kill_q),
@@ -147,18 +151,20 @@ module ipk_sched_dispatch_formal
   end
 
   // Table updates. A staged entry the dispatcher does not hold is ended in place by an abort,
-  // discard or zeroize; one it holds is marked for a kill or discard instead.
+  // discard or zeroize; one it holds is marked for a kill or discard instead. An ended entry
+  // stays until its completion is retired.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       staged_q <= '0;
       dispatched_q <= '0;
+      ending_q <= '0;
       kill_q <= '0;
       discard_q <= '0;
       older_q <= '0;
       job_q <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
-        if (!staged_q[entry] && !dispatched_q[entry] && stage_new_i &&
+        if (!staged_q[entry] && !dispatched_q[entry] && !ending_q[entry] && stage_new_i &&
             stage_entry_i == 2'(entry)) begin
           sched_job_t job;
           job = '0;
@@ -188,14 +194,23 @@ module ipk_sched_dispatch_formal
             if (discard_request_i[entry]) discard_q[entry] <= 1'b1;
           end else if (end_request_i[entry]) begin
             staged_q[entry] <= 1'b0;
+            ending_q[entry] <= 1'b1;
           end
-          if (key_fail[entry] || finish[entry]) staged_q[entry] <= 1'b0;
+          if (key_fail[entry] || finish[entry]) begin
+            staged_q[entry] <= 1'b0;
+            ending_q[entry] <= 1'b1;
+          end
           if (dispatched[entry]) begin
             staged_q[entry] <= 1'b0;
+            ending_q[entry] <= 1'b0;
             dispatched_q[entry] <= 1'b1;
           end
         end
-        if (dispatched_q[entry] && done_i[entry]) dispatched_q[entry] <= 1'b0;
+        if (dispatched_q[entry] && done_i[entry]) begin
+          dispatched_q[entry] <= 1'b0;
+          ending_q[entry] <= 1'b1;
+        end
+        if (ending_q[entry] && retire_i[entry]) ending_q[entry] <= 1'b0;
         if (reserved[entry]) job_q[entry].reserved <= 1'b1;
       end
     end
@@ -232,6 +247,7 @@ module ipk_sched_dispatch_formal
       end
       for (int other = 0; other < Entries; other++) begin
         logic other_head;
+        logic other_live;
         other_head = 1'b1;
         for (int third = 0; third < Entries; third++) begin
           if (third != other && staged_q[third] && job_q[third].ring == job_q[other].ring &&
@@ -240,8 +256,11 @@ module ipk_sched_dispatch_formal
           end
         end
         if (other != entry && job_q[other].slot == job.slot && job_q[other].uses_slot) begin
-          if (job_q[other].writer && staged_q[other] && !kill_q[other] && !discard_q[other] &&
-              other_head) begin
+          // A writer at the head of its ring, or one taken, running or ending after its grant
+          other_live = held[other] || dispatched_q[other] ||
+              (ending_q[other] && job_q[other].reserved);
+          if (job_q[other].writer && ((staged_q[other] && !kill_q[other] && !discard_q[other] &&
+              other_head) || other_live)) begin
             writer_ahead = 1'b1;
           end
           if (!job_q[other].writer && (dispatched_q[other] || held[other])) begin
@@ -279,6 +298,53 @@ module ipk_sched_dispatch_formal
       owned_q <= '0;
     end else begin
       owned_q <= held & ~given_back;
+    end
+  end
+
+  // Writers whose reservation the key store has taken, until their completion is retired or
+  // the grant is denied
+  logic [Entries-1:0] writer_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writer_live_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (reserve_taken[entry]) writer_live_q[entry] <= 1'b1;
+        if (key_fail[entry] || (ending_q[entry] && retire_i[entry])) begin
+          writer_live_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Readers that waited behind such a writer, for the cover
+  logic [Entries-1:0] reader_waited_q;
+  logic [Entries-1:0] writer_over;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      writer_over[entry] = 1'b0;
+      for (int other = 0; other < Entries; other++) begin
+        if (other != entry && writer_live_q[other] && job_q[other].uses_slot &&
+            job_q[other].writer && job_q[other].slot == job_q[entry].slot) begin
+          writer_over[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reader_waited_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (!staged_q[entry]) begin
+          reader_waited_q[entry] <= 1'b0;
+        end else if (writer_over[entry] && job_q[entry].uses_slot && !job_q[entry].writer) begin
+          reader_waited_q[entry] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -349,6 +415,11 @@ module ipk_sched_dispatch_formal
         // Ring order
         if (dispatched[entry]) assert (head[entry]);
 
+        // No reader of a slot is dispatched while a writer of that slot holds its reservation
+        if (dispatched[entry] && job_q[entry].uses_slot && !job_q[entry].writer) begin
+          assert (!writer_over[entry]);
+        end
+
         // Bound while the core is ready
         if (job_q[entry].uses_slot && job_q[entry].writer) begin
           assert (wait_q[entry] < 4'(WriterBound));
@@ -360,7 +431,8 @@ module ipk_sched_dispatch_formal
   end
 
   // The properties are not vacuous: jobs and writers reach their core, a wait reaches the
-  // last cycle of the bound, a writer's reservation waits behind a zeroize
+  // last cycle of the bound, a writer's reservation waits behind a zeroize, and a reader that
+  // waited behind a writer goes once the writer is retired
   always_comb begin
     if (rst_ni) begin
       cover (dispatched[0] && job_q[0].uses_slot && job_q[0].writer);
@@ -368,6 +440,7 @@ module ipk_sched_dispatch_formal
       cover (dispatched[1] && wait_q[1] == 4'(DispatchBound - 1));
       cover (dispatched[2] && wait_q[2] == 4'(WriterBound - 1));
       cover (reserve_taken[0] && zeroize_i[0]);
+      cover (dispatched[3] && reader_waited_q[3]);
     end
   end
 

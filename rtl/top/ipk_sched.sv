@@ -415,11 +415,13 @@ module ipk_sched
   logic [NumEntries-1:0] ds_dispatched;
   logic [NumEntries-1:0] entry_staged;
   logic [NumEntries-1:0] entry_dispatched;
+  logic [NumEntries-1:0] entry_ending;
 
   always_comb begin
     for (int entry = 0; entry < NumEntries; entry++) begin
       entry_staged[entry] = entry_state_q[entry] == EnStaged;
       entry_dispatched[entry] = entry_state_q[entry] == EnDispatched;
+      entry_ending[entry] = entry_state_q[entry] == EnDone || entry_state_q[entry] == EnWriting;
     end
   end
 
@@ -435,6 +437,7 @@ module ipk_sched
       .rst_ni                (rst_ni),
       .entry_staged_i        (entry_staged),
       .entry_dispatched_i    (entry_dispatched),
+      .entry_ending_i        (entry_ending),
       .entry_job_i           (entry_job_q),
       .entry_discard_i       (entry_discard_q),
       .entry_kill_i          (entry_kill_q),

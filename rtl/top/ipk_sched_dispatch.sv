@@ -3,7 +3,8 @@
 // core, which writes the size word into the bank and sends dispatch. Each core has its own pipe
 // and a writer's slot reservation has a pipe of its own, so a busy core or a reservation waiting
 // for the key store holds back only its own job. From the cycle a writer is staged at the head of
-// its ring no further reader of its slot is taken, and it waits for the readers already taken.
+// its ring until its completion record is written no reader of its slot is taken, and the writer
+// waits for the readers already taken.
 module ipk_sched_dispatch
   import ipk_pkg::*;
 #(
@@ -22,6 +23,7 @@ module ipk_sched_dispatch
     // Job table
     input  logic            [       NumEntries-1:0] entry_staged_i,
     input  logic            [       NumEntries-1:0] entry_dispatched_i,
+    input  logic            [       NumEntries-1:0] entry_ending_i,
     input  job_t            [       NumEntries-1:0] entry_job_i,
     input  logic            [       NumEntries-1:0] entry_discard_i,
     input  logic            [       NumEntries-1:0] entry_kill_i,
@@ -156,7 +158,11 @@ module ipk_sched_dispatch
   // A staged writer at the head of its ring holds back every reader of its slot that has not
   // been taken, so a stream of readers from other rings cannot starve it. Only a writer at the
   // head of its ring counts, because a reader ahead of it in the same ring must still go.
+  // A writer taken by a pipe or the reservation, running, or waiting for its results and
+  // completion record holds them too. The slot is valid from the writer's commit, but the
+  // writer can still fail on its write of Q and wipe the slot.
   logic [NumEntries-1:0] writer_waiting;
+  logic [NumEntries-1:0] writer_live;
   logic [NumEntries-1:0] reader_active;
 
   always_comb begin
@@ -164,6 +170,9 @@ module ipk_sched_dispatch
       writer_waiting[entry] = entry_staged_i[entry] && !entry_discard_i[entry] &&
           !entry_kill_i[entry] && entry_job_i[entry].uses_slot && entry_job_i[entry].writer &&
           !older_waiting[entry];
+      writer_live[entry] = entry_job_i[entry].uses_slot && entry_job_i[entry].writer &&
+          (held[entry] || entry_dispatched_i[entry] ||
+          (entry_ending_i[entry] && entry_job_i[entry].reserved));
       reader_active[entry] = (entry_dispatched_i[entry] || held[entry]) &&
           entry_job_i[entry].uses_slot && !entry_job_i[entry].writer;
     end
@@ -184,7 +193,7 @@ module ipk_sched_dispatch
       reader_ahead = 1'b0;
       for (int other = 0; other < NumEntries; other++) begin
         if (other != entry && entry_job_i[other].slot == entry_job_i[entry].slot) begin
-          writer_ahead |= writer_waiting[other];
+          writer_ahead |= writer_waiting[other] || writer_live[other];
           reader_ahead |= reader_active[other];
         end
       end
@@ -464,6 +473,25 @@ module ipk_sched_dispatch
     assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o[entry] &&
                      entry_job_i[entry].uses_slot && entry_job_i[entry].writer |-> !overlap)
     else $error("writer dispatched while a reader of its slot runs");
+  end
+
+  // No reader of the slot is dispatched from its writer's reservation until its completion
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_reader_checks
+    logic writer_held;
+    always_comb begin
+      writer_held = 1'b0;
+      for (int other = 0; other < NumEntries; other++) begin
+        if (other != entry && entry_job_i[other].uses_slot && entry_job_i[other].writer &&
+            entry_job_i[other].slot == entry_job_i[entry].slot && (held[other] ||
+            entry_dispatched_i[other] || (entry_ending_i[other] && entry_job_i[other].reserved)))
+        begin
+          writer_held = 1'b1;
+        end
+      end
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o[entry] &&
+                     entry_job_i[entry].uses_slot && !entry_job_i[entry].writer |-> !writer_held)
+    else $error("reader dispatched while the writer of its slot is held");
   end
 
   // Dispatch bound. The count runs while the job may go and its core is ready, or while a pipe

@@ -140,13 +140,6 @@ and every limit of a built feature. In short:
   held equal by assumption, and its reach check covers a secret job up to the
   start of its curve set-up. The proof of the bus manager's write side and read
   order is bounded.
-- A reader of a key slot (ECDH or ECDSA_SIGN) is dispatched at its writer's
-  commit, and not once the writer has finished as the interface specification
-  asks. If the writer then fails on its write of Q, an ECDH that has already
-  read the committed key ends OK, and its result is the shared secret of the
-  key that the writer then wipes (`make test-top-key-writer-window` fails). The
-  result is correct for the key it used, so we count this as a wrong status and
-  not as data corruption. A signing job in the same place ends KEY_POLICY.
 
 ### Runs on the released tree
 
