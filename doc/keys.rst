@@ -60,7 +60,7 @@ Every request is checked against the slot's metadata in the cycle it is taken.
    "Reserve", "scheduler", "slot empty, or owned by the same context", "valid 0, pending 1, owner, curve and usage from the request, writer set, generation + 1"
    "Write", "core", "pending, the core is the writer, owner matches, word 0 to 8", "word written"
    "Commit", "core", "pending and the core is the writer", "valid 1, pending 0, generation + 1"
-   "Wipe", "core or scheduler", "the named core is the slot's writer", "metadata cleared, generation + 1, row swept"
+   "Wipe", "scheduler", "the named core is the slot's writer", "metadata cleared, generation + 1, row swept"
    "Read", "core", "valid, not pending, owner, curve and generation match, usage allowed, word 0 to 8", "word returned"
    "Zeroize", "host", "always", "metadata cleared, generation + 1, row swept"
 
@@ -76,9 +76,10 @@ The scheduler wipes the slot of every writer that reserved it and then failed,
 whether or not the key had been committed, for example when a check on the
 core fails, the write of Q fails or the job is discarded. The wipe names the
 writer's core, and it is ignored once the slot has been zeroized or taken by
-another writer. The core port also accepts a wipe from the writer's own core,
-but ipk_core never sends one, so in the block every wipe comes from the
-scheduler.
+another writer. A core has no wipe request. A core whose writer job fails
+simply does not commit, and the slot stays pending until the scheduler's wipe.
+The core request has three operations (read, write and commit), and a request
+with the fourth code of its two-bit field is refused and changes nothing.
 
 A reservation is never refused for a slot that is empty when it is taken, so
 a writer whose reservation waited through a zeroize and its sweep gets the
@@ -152,8 +153,9 @@ the testbench. The model predicts every answer, every grant and the whole
 metadata view in every cycle. Directed sequences cover requests raised in the
 first cycle after reset (they wait for the reset sweep), a key load right
 after the sweep, refusal of another context with the slot unchanged, reads
-and writes of a pending slot, replacement by the same context, wipes by the
-writer and by the scheduler, a zeroize before each of the nine words of a
+and writes of a pending slot, a request with the unused operation code from
+the writer (refused, the slot stays pending), replacement by the same context,
+scheduler wipes of a failed and of a committed writer, a zeroize before each of the nine words of a
 read, zeroize of all slots, and a zeroize merged into the reset sweep. Four
 random core agents, the scheduler and random zeroizes then run for 50,000
 cycles with a reset in the middle.

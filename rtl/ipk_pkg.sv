@@ -274,8 +274,7 @@ package ipk_pkg;
   typedef enum logic [1:0] {
     KeyRead   = 2'd0,
     KeyWrite  = 2'd1,
-    KeyCommit = 2'd2,
-    KeyWipe   = 2'd3
+    KeyCommit = 2'd2
   } key_op_e;
 
   typedef struct packed {

@@ -166,12 +166,7 @@ module tb_ipk_keys;
           model[request.slot].generation++;
         end
       end
-      default: begin
-        if (writer) begin
-          answer.denied = 1'b0;
-          model_clear(int'(request.slot), 1'b1);
-        end
-      end
+      default: ;
     endcase
     return answer;
   endfunction
@@ -328,6 +323,8 @@ module tb_ipk_keys;
     reserve_valid <= 1'b1;
     do @(posedge clk); while (rst_n && !reserve_ready);
     reserve_valid <= 1'b0;
+    // A request raised in this time step by the next caller could lose to the clear
+    @(posedge clk);
     reserve_busy = 1'b0;
   endtask
 
@@ -362,7 +359,8 @@ module tb_ipk_keys;
     return {16'(salt), 8'(slot), 8'(word), 32'hc0de_0000 ^ 32'(salt * 977)};
   endfunction
 
-  // Write a whole key as the writer core, then commit or wipe
+  // Write a whole key as the writer core, then commit it, or fail and have the scheduler
+  // wipe the slot
   task automatic write_key(int unsigned core, int unsigned slot, int unsigned context_id,
                            bit commit, int unsigned salt);
     for (int word = 0; word < 9; word++) begin
@@ -371,8 +369,11 @@ module tb_ipk_keys;
                   ));
       if (!rst_n) return;
     end
-    core_access(core, make_request(
-                commit ? KeyCommit : KeyWipe, slot, 0, context_id, CurveLoaded, '0, '0, '0));
+    if (commit) begin
+      core_access(core, make_request(KeyCommit, slot, 0, context_id, CurveLoaded, '0, '0, '0));
+    end else begin
+      sched_wipe(slot, core);
+    end
   endtask
 
   // Read a whole key with random gaps, as a reader holding the generation seen at dispatch
@@ -505,7 +506,13 @@ module tb_ipk_keys;
     read_key(1, 6, 4, CurveB233, 2'b10, generation, 0);
     core_access(0, make_request(KeyWrite, 6, 0, 4, CurveLoaded, '0, '0, 64'hbad));
     core_access(0, make_request(KeyCommit, 6, 0, 4, CurveLoaded, '0, '0, '0));
-    core_access(0, make_request(KeyWipe, 6, 0, 4, CurveLoaded, '0, '0, '0));
+    // The cores have no wipe, so the fourth op code is refused even from the writer
+    core_access(3, make_request(key_op_e'(2'd3), 6, 0, 4, CurveLoaded, '0, '0, '0));
+    wait_core_answer(3, answer);
+    check(answer.denied && answer.data == '0, "unused op code refused");
+    @(negedge clk);
+    check(meta[6].pending && !meta[6].valid && meta[6].generation == generation,
+          "unused op code leaves the slot pending");
     write_key(3, 6, 4, 1'b1, 2);
     read_key(1, 6, 4, CurveB233, 2'b10, meta[6].generation, 0);
 
@@ -515,7 +522,7 @@ module tb_ipk_keys;
     write_key(2, 6, 4, 1'b1, 3);
     read_key(1, 6, 4, CurveB233, 2'b01, meta[6].generation, 0);
 
-    // A failed writer wipes its slot, the scheduler can wipe for it too
+    // The scheduler wipes the slot of a failed writer, and of one that committed
     reserve_slot(make_reserve(7, 1, CurveP224, 2'b10, 0), granted, generation);
     write_key(0, 7, 1, 1'b0, 4);
     repeat (24) @(posedge clk);

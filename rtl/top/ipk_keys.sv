@@ -1,7 +1,7 @@
 // Key slots: 32 slots in one 512x64 single-port RAM, 16-word row a slot with nine used,
 // and the slot metadata in flip-flops. The scheduler (reserve and wipe) and the four cores
-// (read, write, commit and wipe) share one request slot a cycle, the scheduler first and
-// the cores round-robin after it. A host zeroize needs no grant and clears the metadata
+// (read, write and commit) share one request slot a cycle, the scheduler first and the
+// cores round-robin after it. A host zeroize needs no grant and clears the metadata
 // at the next edge. No request is taken while a sweep of the RAM runs.
 module ipk_keys
   import ipk_pkg::*;
@@ -100,7 +100,6 @@ module ipk_keys
   logic writer_ok;
   logic write_ok;
   logic commit_ok;
-  logic core_wipe_ok;
   logic reserve_ok;
   logic sched_wipe_ok;
 
@@ -121,7 +120,6 @@ module ipk_keys
   assign write_ok = request.op == KeyWrite && writer_ok && request_slot.pending &&
       request_slot.owner == request.context_id && request.word < word_count_t'(KeyWords);
   assign commit_ok = request.op == KeyCommit && writer_ok && request_slot.pending;
-  assign core_wipe_ok = request.op == KeyWipe && writer_ok;
 
   // A slot held by another context is left exactly as it was
   assign reserve_ok = !reserve_i.wipe &&
@@ -136,8 +134,7 @@ module ipk_keys
   always_comb begin
     for (int index = 0; index < Slots; index++) begin
       zeroize_hit[index] = zeroize_valid_i && (zeroize_i.all || zeroize_i.slot == key_slot_t'(index));
-      wipe_hit[index] = (take_core && core_wipe_ok && request.slot == key_slot_t'(index)) ||
-          (take_reserve && sched_wipe_ok && reserve_i.slot == key_slot_t'(index));
+      wipe_hit[index] = take_reserve && sched_wipe_ok && reserve_i.slot == key_slot_t'(index);
     end
   end
 
@@ -281,7 +278,7 @@ module ipk_keys
       if (take_core) begin
         pipe_core   <= core_pick;
         pipe_read   <= read_ok;
-        pipe_denied <= !(read_ok || write_ok || commit_ok || core_wipe_ok);
+        pipe_denied <= !(read_ok || write_ok || commit_ok);
         pipe_stale  <= request.op == KeyRead && read_stale;
       end
 
