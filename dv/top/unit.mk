@@ -117,9 +117,9 @@ TOP_TESTS += test-top-key-writer-window:key-writer-window:171
 # Verifications on loaded c2pnb368w1 and sect409k1 (six and seven binary field words)
 TOP_TESTS += test-top-cover-words:cover-words:164
 # One job for each cover point that the rest of make test leaves to make signoff
-TOP_TESTS += test-top-cover-points:cover-points:167
+TOP_TESTS += test-top-cover-points:cover-points:172
 # Point multiplications and ECDH on binary fields of degree 128, 192 and 256, which fill their words
-TOP_TESTS += test-top-binary-full-words:binary-full-words:168
+TOP_TESTS += test-top-binary-full-words:binary-full-words:173
 # The same on curves of degree 320 to 576, each a ladder of up to about 640 slots
 TOP_TESTS += test-top-binary-full-words-wide:binary-full-words:169
 TOP_ARGS_test-top-binary-full-words-wide := +degrees=320:384:448:512:576
