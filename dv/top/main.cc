@@ -46,6 +46,7 @@ int test_sign_mask(int argc, char** argv, const Options& options);
 int test_ladder_slots(int argc, char** argv, const Options& options);
 int test_sign_order_words(int argc, char** argv, const Options& options);
 int test_sign_field_words(int argc, char** argv, const Options& options);
+int test_mask_field_words(int argc, char** argv, const Options& options);
 int test_loaded_wide(int argc, char** argv, const Options& options);
 int test_loaded_wide_nine(int argc, char** argv, const Options& options);
 int test_sign_top_word(int argc, char** argv, const Options& options);
@@ -115,6 +116,7 @@ int main(int argc, char** argv) {
       {"arbitration", ipk::test_arbitration},
       {"sign-order-words", ipk::test_sign_order_words},
       {"sign-field-words", ipk::test_sign_field_words},
+      {"mask-field-words", ipk::test_mask_field_words},
       {"loaded-wide", ipk::test_loaded_wide},
       {"loaded-wide-nine", ipk::test_loaded_wide_nine},
       {"sign-top-word", ipk::test_sign_top_word},

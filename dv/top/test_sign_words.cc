@@ -1,7 +1,12 @@
 // Signing on loaded curves whose field and group order take different word counts
+#include <algorithm>
+#include <functional>
 #include <memory>
+#include <string>
+#include <utility>
 
 #include "bench.h"
+#include "entropy_script.h"
 
 namespace ipk {
 
@@ -130,7 +135,121 @@ int sign_on_twists(int argc, char** argv, const Options& options, const std::vec
   return bench.finish();
 }
 
+// Words of t and of the masks of the blinded scalar for wu words of n, as the interface
+// specification gives them: t of rw = ceil(wu / 2) + 1 words, then 2 (wu + 1 + rw) + ceil(W / 12)
+// with W = 64 (wu + 1 + rw)
+size_t blinding_mask_words(int wu) {
+  int rw = (wu + 1) / 2 + 1;
+  int width = 64 * (wu + 1 + rw);
+  return static_cast<size_t>(rw + 2 * (wu + 1 + rw) + (width + 11) / 12);
+}
+
+// Random words of a point multiplication or ECDH: the seed, the mask of k (wn words), t and
+// the masks, then lambda by rejection from the named words as the model draws it
+size_t multiply_words(const Curve& curve, int wu, const WordSource& word) {
+  size_t next = 1 + curve.order_words() + blinding_mask_words(wu);
+  int rejected = 0;
+  Bn field_bound = curve.binary() ? Bn(0) : curve.field();
+  Bn lambda = draw_below(word, next, curve.field_words(), curve.degree(), field_bound, 1000, rejected);
+  return lambda.is_zero() ? 0 : next;
+}
+
 }  // namespace
+
+// wp = wn + 1 on the twists of secp160r2 and sect131r2: a signature, a point multiplication and
+// an ECDH with memory keys, each alone from named entropy words. The signature must equal the
+// model's draw from those words and the other two OpenSSL's result, and every job must take
+// as many words as its masks need for max(wp, wn) words of n, which differs from wn words.
+int test_mask_field_words(int argc, char** argv, const Options& options) {
+  TopBench bench(argc, argv, options.seed);
+  auto& h = bench.h;
+  Checker& checker = h.checker;
+  EntropyScript script(options.seed ^ 0x6d61736b73000000ull);
+  script.restart(h);
+  h.reset();
+  bench.standard_setup(1, 1);
+
+  for (const char* name : {"secp160r2", "sect131r2"}) {
+    std::shared_ptr<Curve> twist = quadratic_twist(Curve::named(name), bench.random);
+    if (!checker.check(twist != nullptr, std::string("quadratic twist of ") + name + " with a prime n")) continue;
+    const Curve& curve = *twist;
+    int wp = curve.field_words();
+    int wn = curve.order_words();
+    std::string label = std::string("twist of ") + name;
+    checker.check(wp > wn, label + " has wp > wn");
+    checker.check(blinding_mask_words(wp) != blinding_mask_words(wn),
+                  label + ": masks of max(wp, wn) and of wn words differ in count");
+    std::printf("     %s: wp %d, wn %d, n of %d bits, h %s, %zu words of t and masks (%zu for wn)\n", label.c_str(),
+                wp, wn, curve.order_bits(), curve.cofactor().hex().c_str(), blinding_mask_words(wp),
+                blinding_mask_words(wn));
+    uint64_t table = bench.place_table(0, curve);
+    int bits = ((curve.order_bits() + 7) / 8) * 8;
+    Bn d = bench.random.nonzero_below(curve.order());
+    Affine peer = curve.mul_generator(bench.random.nonzero_below(curve.order()));
+
+    // One job alone from a settled port. expected gives the words it must take from the
+    // named words, and the count that masks for wn words of n would give, predict may
+    // tighten the model's prediction before the job runs.
+    using Counts = std::pair<size_t, size_t>;
+    auto run = [&](const Descriptor& descriptor, const std::string& what,
+                   const std::function<Counts(const WordSource&)>& expected,
+                   const std::function<void(Prediction&, const WordSource&)>& predict) {
+      settle_entropy(h);
+      uint64_t before = script.accepted(h);
+      checker.check(before % 2 == 1, what + ": a settled port holds a first half");
+      WordSource words = script.core_words(h);
+      Counts counts = expected(words);
+      size_t want = counts.first;
+      int job = bench.engine.submit(0, descriptor);
+      Prediction& prediction = bench.engine.jobs[job].prediction;
+      checker.check(prediction.status == Status::kOk, what + ": model predicts OK");
+      predict(prediction, words);
+      bench.engine.doorbell(0);
+      bench.engine.wait_all(2000000);
+      settle_entropy(h);
+      uint64_t taken = script.accepted(h) - before;
+      checker.check(bench.engine.jobs[job].done && bench.engine.jobs[job].record.status == IPK_STATUS_OK,
+                    what + ": OK");
+      checker.check(want != 0 && taken % 2 == 0 && taken / 2 == want,
+                    what + ": random words taken " + std::to_string(taken / 2) + ", expected " + std::to_string(want));
+      std::printf("     %s: %llu random words taken, %zu expected (%zu with masks for wn words)\n", what.c_str(),
+                  static_cast<unsigned long long>(taken / 2), want, counts.second);
+    };
+    auto keep = [](Prediction&, const WordSource&) {};
+
+    // Signature: r and s exactly as the model draws them from the named words
+    Bn digest = bench.random.bits(bits);
+    run(
+        bench.sign_loaded(0, curve, table, digest, bits, d), label + ", ECDSA_SIGN",
+        [&](const WordSource& words) {
+          SignDraws draws = predict_sign_draws(curve, d, digest, bits, words);
+          bool one = draws.finished && draws.attempts.size() == 1;
+          checker.check(one, label + ", ECDSA_SIGN: model signs in one attempt");
+          // Without a redraw: the seed, k, beta, the mask of k, t and the masks, lambda
+          size_t plain = 1 + 3 * static_cast<size_t>(wn) + blinding_mask_words(wp) + static_cast<size_t>(wp);
+          checker.check(!one || draws.attempts[0].rejected != 0 || draws.words == plain,
+                        label + ", ECDSA_SIGN: model draws t and the masks for max(wp, wn) words");
+          size_t narrow = draws.words - blinding_mask_words(wp) + blinding_mask_words(wn);
+          return Counts(one ? draws.words : 0, narrow);
+        },
+        [&](Prediction& prediction, const WordSource& words) {
+          SignDraws draws = predict_sign_draws(curve, d, digest, bits, words);
+          if (!draws.finished) return;
+          prediction.check = ResultCheck::kExact;
+          prediction.result = draws.r.words(wn);
+          Words s_words = draws.s.words(wn);
+          prediction.result.insert(prediction.result.end(), s_words.begin(), s_words.end());
+        });
+
+    // Point multiplication and ECDH, the results from OpenSSL through the model
+    auto multiply = [&](const WordSource& words) {
+      return Counts(multiply_words(curve, std::max(wp, wn), words), multiply_words(curve, wn, words));
+    };
+    run(bench.point_mul_loaded(0, curve, table, peer, d), label + ", POINT_MUL", multiply, keep);
+    run(bench.ecdh_loaded(0, curve, table, peer, d), label + ", ECDH", multiply, keep);
+  }
+  return bench.finish();
+}
 
 // wn = wp + 1: the twist of secp384r1, six field words and seven order words
 int test_sign_order_words(int argc, char** argv, const Options& options) {

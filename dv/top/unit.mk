@@ -86,6 +86,8 @@ TOP_TESTS := \
 
 # Signing on loaded curves whose field and order word counts differ (quadratic twists)
 TOP_TESTS += test-top-sign-order-words:sign-order-words:150 test-top-sign-field-words:sign-field-words:151
+# Random words of a signature, a point multiplication and an ECDH on the twists with wp = wn + 1
+TOP_TESTS += test-top-mask-field-words:mask-field-words:174
 
 # Loaded prime curves whose field takes more 256-bit chunks than n, and s with a word at index wp
 TOP_TESTS += test-top-loaded-wide:loaded-wide:152 test-top-loaded-wide-nine:loaded-wide-nine:154
