@@ -810,14 +810,16 @@ so four job-table entries, two live rings and four key slots. The whole
 large to give the solver, so the harness replaces the neighbours of the
 dispatcher with abstract ones. It assumes the following.
 
-* The job table holds each entry empty, staged or dispatched. At most one
+* The job table holds each entry empty, staged, dispatched or ending (done or
+  writing its completion). At most one
   entry becomes staged in a cycle, as the front end stages one job at a time,
   and its job fields (ring, context, slot, writer, operation, usage, a staging
   failure) are free and then fixed until the entry empties. A staged entry
   leaves through the dispatcher's events, or through an abort, discard or
   zeroize at any time, which ends it in place when the dispatcher does not hold
-  it and otherwise marks it for a kill or discard, as ``ipk_sched`` does. A
-  dispatched entry empties at any time.
+  it and otherwise marks it for a kill or discard, as ``ipk_sched`` does. An
+  entry that ends or a dispatched entry whose done comes is ending, and an
+  ending entry empties at any time, when its completion is retired.
 * The key slot metadata, the sweep flag, the zeroize hits, the wipe request
   and every ready of the cores and the key store are free in every cycle. The
   key store answers a reservation exactly one cycle after it takes it, with a
@@ -835,17 +837,21 @@ document and an age record of its own, and not from the dispatcher's signals.
    "One owner per core and bank", "A size word or dispatch goes to a core only for a staged entry of that bank that the dispatcher holds. A size word never shares a cycle with a front-end write to that core. A reservation on the key port is never overtaken by a wipe."
    "Bound", "A staged job that may go, whose core has dispatch_ready and stage_wr_ready high and whose core pipe is free, is dispatched within entries + 2 cycles (6 here, 10 in the design), a writer within entries + 4 (8 here, 12 in the design) with the key store ready."
    "Ring order", "No job is dispatched while an older job of its ring is staged."
+   "Reader behind writer", "No reader of a slot is dispatched from the cycle after the key store takes the reservation of a writer of that slot until the writer's entry is retired, or its grant is denied."
    "No job without a record", "Every entry the dispatcher takes stays staged and held until it is dispatched, fails its slot rules or is finished. A kill or discard mark does not take it away."
 
 The cover task (smtbmc with Yices, depth 24) reaches a writer's dispatch, a
-reader's dispatch, a dispatch in the last cycle of each bound, and a zeroize
-in the cycle a reservation is taken, so neither the bound nor the other
+reader's dispatch, a dispatch in the last cycle of each bound, a zeroize
+in the cycle a reservation is taken, and the dispatch of a reader that waited
+behind a writer of its slot after the writer is retired, so neither the bound nor the other
 assertions hold vacuously. Both tasks must report PASS. On the shared machine
-``make formal-sched`` passed with the proof in 64 s of wall time (31 s of CPU
-time) and the cover run in 15 s.
+``make formal-sched`` passed with the proof in 17 s of wall time (20 s of
+process time) and the cover run in 4 s.
 
 The same properties run in every simulation as concurrent SVA at the end of
-``ipk_sched_dispatch`` (bound, ring order, pipe ownership) and of
+``ipk_sched_dispatch`` (bound, ring order, pipe ownership, no reader dispatched
+while a writer of its slot is held, running or ending after its reservation)
+and of
 ``ipk_sched`` (an abort, discard or zeroize finishes a staged entry in place
 or marks a held or running one for a kill).
 

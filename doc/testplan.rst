@@ -49,7 +49,7 @@ Unit tests
    "test-regs", "The register header compiled with gcc -Wall -Werror, the package and the staging localparams", "Every offset, field mask and reset value of include/ipk_regs.h, the descriptor and completion layouts, and the opcode, curve and status codes of the header and of ipk_pkg, against the tables of doc/interface.rst and doc/staging.rst", "every table row", "passes"
    "test-host-regs", "ipk_host alone, with random AW and W order and long backpressure on B and R", "Reset value of every register of every ring and context, random full writes with masks and clamps, partial strobes, read-only and unmapped accesses, W1C, interrupt masking, error capture and re-arm, key commands, the configuration lock, abort and ring reset handling, reset in the middle of a write, an access in the first cycle after reset", "every register, every access type, a completion in the clearing cycle", "passes"
    "test-dma", "ipk_dma against an AXI memory model with random ready, valid and latency on every channel, read data of different IDs out of order and interleaved, SLVERR and DECERR on fixed lines", "Bursts and data against the testbench's own model of the window and split rules, INCR size 3, at most 16 beats, no 4 KiB crossing, at most eight reads outstanding, error and bounds marking, every handshake low in reset", "both window edges, empty windows, address wrap past 2^40, misaligned and zero-length commands, a window shrinking under a read and a write, eight reads outstanding, errors on the first and last beat, reset in mid-traffic with commands in the first cycle after it", "passes"
-   "test-keys", "ipk_keys with directed sequences, then four random core agents, the scheduler and random zeroizes for 50,000 cycles", "Every answer, grant and the whole metadata view in every cycle against a model of the slot rules, no key data without an answer", "requests in the first cycle after reset waiting for the sweep, refusal of another context with the slot unchanged, reads and writes of a pending slot, writer and scheduler wipes, a zeroize before each of the nine words of a read, zeroize merged into the sweep, reset in mid-traffic", "passes"
+   "test-keys", "ipk_keys with directed sequences, then four random core agents, the scheduler and random zeroizes for 50,000 cycles", "Every answer, grant and the whole metadata view in every cycle against a model of the slot rules, no key data without an answer", "requests in the first cycle after reset waiting for the sweep, refusal of another context with the slot unchanged, reads and writes of a pending slot, the unused op code refused, scheduler wipes of failed and committed writers, a zeroize before each of the nine words of a read, zeroize merged into the sweep, reset in mid-traffic", "passes"
    "test-rng", "ipk_rng with numbered source words, random entropy gaps, health failures of 1 to 40 cycles and four cores", "Every word a core receives is a live pair, no pair is served twice, source order per core, the failure state in every cycle against a refill of 16 source words, fair service of four cores, the entropy port stalls on a full buffer", "60 health failures under random traffic, full buffer, reset in mid-traffic with the source and cores active in the first cycle after it", "passes"
    "test-mul-prime", "ipk_mul on prime fields and orders of 2 to 9 words (secp128r1 to secp521r1 and a made-up seven-word odd modulus), random products with random gaps, plain products", "Products against OpenSSL BIGNUM, lone latency and stream interval printed", "each word count, operands 0, 1 and p - 1 in every pair, both moduli", "passes"
    "test-mul-binary", "ipk_mul on fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and four made-up trinomials, x^233 + x^159 + 1 among them) and their orders, x^232 times x^232 on B-233", "Products against OpenSSL BN_GF2m_mod_mul, x^232 times x^232 also against x^231 + x^146 + x^72", "each word count, a low part of two chunks (x^575 + x^260 + 1)", "passes"
@@ -64,7 +64,7 @@ Unit tests
    "test-chk", "ipk_chk alone", "Every predicate, the signature compare sequence with zero to three pairs, a check that sees no compare, compare flags with no check armed, failures from ipk_proto and faults, the first status sticking", "reset in the middle of a check, a check in the first cycles after it", "passes"
    "test-proto-scalar", "The scalar register of ipk_proto alone", "Exponent windows of p - 2 and n - 2 against the same subtraction in the testbench, secret scalars loaded from two key shares and read bit by bit and in ladder mode, both shares after the masked pass against its steps worked in the testbench, the pass's cycle count and random words, the range verdict, public pairs, the clear, and a watch of every bank, offset and key-share word against k, t h n and k + t h n", "moduli whose low word borrows, scalars 0, 1, n - 1, n and above n", "passes"
    "test-curve-rom", "The curve ROM generator on libcrypto", "The committed ROM equals a fresh generation, every entry against openssl ecparam, derived constants recomputed independently", "each ROM curve, each item, no stray entries", "passes"
-   "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
+   "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, readers behind a KEY_GEN whose write of Q succeeds and then fails ending OK and then KEY_POLICY with their records after the writer's, no reader of a slot dispatched between a writer's dispatch and its retire in any phase, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
    "test-sched-units", "The test-sched phases with the real ipk_dma in front of an AXI memory model and the real ipk_keys", "As test-sched", "as test-sched", "passes"
    "test-sched-arb", "The ring arbiter with random requests, priorities and weights", "Every grant against a model of the arbitration rules, each ring's share of the grants within one round of its weight over the sum of the weights", "each priority level, every ring of a level always requesting", "passes"
    "test-sched, test-sched-units", "Three more phases of the same bench: a completion write that fails on the first ABORTED record of a ring whose six point multiplications were aborted in flight, two KEY_GEN jobs for one empty slot staged while a sweep holds them at dispatch (contexts 2 and 3, then two rings of context 2), and RING_TAIL set back to RING_HEAD and then written behind it, 29 descriptors around the wrap of a 32-entry ring", "Ring error with ERR_CAUSE 2, ABORTING and BUSY clear with no other record written, RING_HEAD kept, one interrupt and one error capture, then the ring reset; one writer OK and the other KEY_POLICY with the slot holding the OK writer's key and GEN raised by two, or both OK with the second staged before the first was dispatched and dispatched only after the first's commit ended PENDING, and GEN raised by four; nothing fetched with the tail at the head, then the 29 descriptors fetched in index order from RING_HEAD with one record each", "ring error during an abort, two writers waiting together from one and two contexts, a tail behind the head", "passes"
@@ -118,7 +118,7 @@ Top-level tests
    "test-top-kp-thesis", "POINT_MUL with k = 0x2cc and G on B-233 (SCA Resistant Implementation of the Montgomery kP-Algorithm, section 4.3.1)", "kP against OpenSSL", "small key", "passes"
    "test-top-kp-cofactor", "POINT_MUL and ECDH on B-233 and B-283 points with an order-two component over many seeds, and the point with x = 0", "Results against OpenSSL, POINT_INVALID for x = 0", "both cofactor curves", "passes"
    "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "passes"
-   "test-top-key-writer-window", "A B-233 KEY_GEN whose write of Q gets SLVERR, with an ECDH or an ECDSA_SIGN on its slot staged behind it in ring 0 or fetched from ring 1 of the same context once the slot is PENDING, each alone on an idle engine, with the write response after the memory model's usual delay and after 600 cycles, and controls in which the write of Q succeeds", "KEY_GEN ends BUS_ERROR, the slot goes PENDING, VALID at the commit and then empty, KEY_META empty and equal to the model's, the reader ends KEY_POLICY with RESULT_WORDS 0 and its result area unchanged, one record per descriptor; in the controls the signature verifies in OpenSSL and the shared x is x(t Q) for the returned Q. The cycles of the commit, the Q burst and its response, the wipe, the reader's fetch and its core's busy span are printed", "a reader dispatched between a writer's commit and its end", "fails, known issue"
+   "test-top-key-writer-window", "A B-233 KEY_GEN whose write of Q gets SLVERR, with an ECDH or an ECDSA_SIGN on its slot staged behind it in ring 0 or fetched from ring 1 of the same context once the slot is PENDING, each alone on an idle engine, with the write response after the memory model's usual delay and after 600 cycles, and controls in which the write of Q succeeds", "KEY_GEN ends BUS_ERROR, the slot goes PENDING, VALID at the commit and then empty, KEY_META empty and equal to the model's, the reader ends KEY_POLICY with RESULT_WORDS 0 and its result area unchanged, one record per descriptor; in the controls the signature verifies in OpenSSL and the shared x is x(t Q) for the returned Q. The cycles of the commit, the Q burst and its response, the wipe, the reader's fetch and its core's busy span are printed", "a reader dispatched between a writer's commit and its end", "passes"
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
    "test-top-key-zeroize-writer", "A KEY_GEN (slot 5, ring 0) and, in a second series, a KEY_LOAD (slot 12, ring 1) on B-233, staged while a zeroize-all sweep runs, then a second command written at a set cycle offset from the first: for the KEY_GEN a zeroize of the unused slot 31, whose sweep holds back any reservation, and a zeroize-all right after it, for the KEY_LOAD a zeroize of slot 12. Every run starts from reset with the same stimulus and bus timing. Short probe runs find the first offset at which the slot was already PENDING at the zeroize (a doubling search, then bisection), and full runs follow at the offset before it and at 0 to 4 and 40 cycles after it", "The slot read during the sweep shows GEN + 1 (not PENDING) or GEN + 2 (reservation counted), and the model's zeroize rule predicts the writer's status from that alone. The record (OK with Q, or KEY_POLICY), KEY_META against the model, VALID exactly when the writer ended OK, a following ECDSA_SIGN with the slot verified by OpenSSL against the returned Q or ending KEY_POLICY, no reservation during the first sweep, and no design assertion", "a writer held by the sweep or waiting for its reservation, and a PENDING writer in the dispatch pipe and on its core", "passes (11,913 passed, 0 failed), since a kill in the cycle its queued job starts lands on that job"
@@ -128,6 +128,7 @@ Top-level tests
    "test-top-binary-full-words-wide", "The same test with +degrees, a point multiplication by a random k and ECDH on a curve of each degree 320, 384, 448, 512 and 576: Koblitz curves, and curves over GF(2^7) and GF(2^9) for 448 and 576, whose Koblitz counts leave a cofactor wider than one word", "As test-top-binary-full-words", "m = 64 wp from five to nine words", "passes, in make signoff"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
    "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "passes"
+   "test-top-mask-field-words", "On the same two twists (wp 3, wn 2), a signature, a POINT_MUL and an ECDH with a memory key, each alone from reset-scripted entropy words that the testbench names before the job", "The signature's r and s equal the reference model's draw from the named words, POINT_MUL and ECDH equal OpenSSL's results through the model, and each job takes exactly the random words that its masks need for max(wp, wn) words of n (t of ceil(wu / 2) + 1 words and 2 (wu + 1 + rw) + ceil(W / 12) masks with wu = 3, a count that differs from the one for wn)", "blinding and mask word counts on wp > wn", "passes"
    "test-top-loaded-wide", "On loaded prime curves whose field takes more 256-bit chunks than n, built in OpenSSL at run time: y^2 = x^3 + b over p = h n - 1 with p = 2 mod 3 (supersingular, p + 1 points, h a multiple of 6) with wp 5 and wn 4, point multiplication of a point outside the order-n subgroup, ECDH and signing, then verification of OpenSSL's signature as it is and with s + 1, all with memory scalars; and y^2 = x^3 + b over p = 1 mod 3 with wp 5, wn 4 and h of 4 or less (its order from p = x^2 + 3 y^2 and checked by n G = O), the two verifications only", "Statuses and results against the model, verdicts equal to OpenSSL's, signatures accepted by OpenSSL against d G, guard words after each result block unchanged, one line a job in the log", "five field words over one chunk of n, affine compare (p of 5 n or more) and projective compare (p below 5 n), a cofactor part in the multiplied point", "passes"
    "test-top-loaded-wide-nine", "As test-top-loaded-wide, every operation on a supersingular curve with wp 9 and wn 8", "As test-top-loaded-wide", "nine field words over two chunks of n", "passes"
    "test-top-sign-top-word", "Three ECDSA signatures with memory keys on a loaded curve y^2 = x^3 + b over a 128-bit p whose group has a prime order n above 2^128 (wp 2, wn 3, n the true order of G, built as for test-top-loaded-wide). Every entropy word is one even 31-bit value, so the first nonce candidate k is known and accepted, and the mask beta cancels from s. The keys are solved from k so that s is n - 1, 2^128 and a random value above 2^128", "r and s word for word against x(k G) from OpenSSL and the chosen s, word wp of s not zero, OpenSSL accepts each signature against d G, guard words unchanged", "s with a nonzero word at index wp", "passes"
@@ -381,7 +382,7 @@ Formal proofs
    :header: "Target", "Proves", "Depth and reach", "State"
    :widths: 16, 52, 24, 8
 
-   "formal-sched", "The dispatcher of ipk_sched at two cores, two rings and four entries with its neighbours abstracted: a core and each staging bank have at most one owner, a staged job whose core is ready is dispatched within the bound of doc/sched.rst, jobs of one ring are dispatched in ring order, and abort and zeroize leave no job without a record", "Unbounded (abc pdr); a cover task at depth 24 reaches a dispatch in the last cycle of each bound", "passes"
+   "formal-sched", "The dispatcher of ipk_sched at two cores, two rings and four entries with its neighbours abstracted: a core and each staging bank have at most one owner, a staged job whose core is ready is dispatched within the bound of doc/sched.rst, jobs of one ring are dispatched in ring order, no reader of a slot is dispatched while a writer of the slot holds its reservation, and abort and zeroize leave no job without a record", "Unbounded (abc pdr); a cover task at depth 24 reaches a dispatch in the last cycle of each bound and a reader dispatched after waiting behind its writer", "passes"
    "formal-keys", "ipk_keys at two slots and two cores with the key RAM replaced by free read data: no slot is granted or written during a sweep, a sweep writes only empty slots, and a read is served only under its slot's current generation", "Unbounded (abc pdr); covers of a sweep with requests waiting and of a stale read, within depth 48", "passes"
    "formal-host", "ipk_host at two rings with its AXI4-Lite front end: an interrupt bit is never lost against a clear, the software pointers stay inside the ring, and the ring configuration is frozen while the ring is enabled or busy. The fetch-once and one-record-per-descriptor rules are checked in simulation only, by formal/host/ipk_ring_bind.sv in every top-level test", "Unbounded (abc pdr); covers within depth 16", "passes"
    "formal-dma", "ipk_dma: AR held and stable, at most eight reads outstanding, every R taken (unbounded); one response per read command in order, AW and W held and stable, no W beat before its AW, AWLEN + 1 beats per burst, and a failed bounds check writes nothing (bounded)", "Read ports unbounded (3-step k-induction); read order and write tasks to depth 12, bounds to depth 10 (a known issue); reach tasks for each", "passes"
