@@ -754,9 +754,9 @@ and the slot's key and metadata stay as they were.
 A writer is waiting at dispatch from the time it is staged and every earlier job
 of its ring has been dispatched or has ended. From then on no reader of its slot
 is dispatched, from any ring, until the writer has finished as `Readers`_
-gives, apart from one reader whose dispatch had already begun. The writer's wait for
-readers therefore lasts at most until the readers dispatched before it started
-waiting, and that one, have finished. For example, with signing
+gives, apart from one reader whose dispatch had already begun. The writer's
+wait for readers therefore lasts at most until the readers dispatched before it
+started waiting, and that one, have finished. For example, with signing
 jobs on slot 3 arriving from rings 1 and 2 in a steady stream and a KEY_GEN for
 slot 3 staged from ring 0, the KEY_GEN is dispatched as soon as the signatures
 already on the cores are done, and the signatures staged after it wait for the
@@ -788,15 +788,14 @@ so no reader is dispatched between the commit and the writer's completion
 record. A writer that ends with KEY_POLICY without reserving the slot (its
 OWNER is another context) holds readers only until it ends.
 
-At dispatch the slot must be VALID, its
-OWNER must be the ring's context, its CURVE must equal the descriptor's CURVE,
-and USAGE_SIGN must be set for ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise the
-job ends with KEY_POLICY. The job records GEN at dispatch. The core reads the
+At dispatch the slot must be VALID, its OWNER must be the ring's context, its
+CURVE must equal the descriptor's CURVE, and USAGE_SIGN must be set for
+ECDSA_SIGN or USAGE_ECDH for ECDH. Otherwise the job ends with KEY_POLICY. The job records GEN at dispatch. The core reads the
 key at job start, and ECDSA_SIGN reads it again after the point multiplication
 of its nonce. GEN is compared at the end of each read, and any change since
 dispatch ends the job with KEY_POLICY. A reader therefore uses a key whose
-writer has ended OK and that was valid when the reader was dispatched, or it
-fails. Two readers of one slot do not interact.
+writer has finished without wiping it and that was valid when the reader was
+dispatched, or it fails. Two readers of one slot do not interact.
 
 For example, a KEY_GEN for slot 6 runs from ring 0 with an ECDH on slot 6
 staged behind it and a signing job on slot 6 fetched from ring 1 of the same

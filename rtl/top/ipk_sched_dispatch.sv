@@ -475,7 +475,7 @@ module ipk_sched_dispatch
     else $error("writer dispatched while a reader of its slot runs");
   end
 
-  // No reader of the slot is dispatched from its writer's reservation until its completion
+  // No reader of a slot is dispatched while a writer of the slot is held, running or ending
   for (genvar entry = 0; entry < NumEntries; entry++) begin : g_reader_checks
     logic writer_held;
     always_comb begin
