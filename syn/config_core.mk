@@ -1,0 +1,23 @@
+# Reduced core and core units, included at the end of syn/config.mk.
+# CORE_PACKAGE names a copy of rtl/ipk_pkg.sv with fewer words in IpkCfg, written by
+# syn/core.mk. The multiplier and the job controller take their widths from the
+# package, so for them the package is the only place where the size is set.
+
+# The accumulator has no file list of its own
+ifeq ($(SYN_TOP),ipk_mul_acc_reduced)
+export VERILOG_FILES := $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/ipk_mul.f))
+endif
+
+ifneq ($(CORE_PACKAGE),)
+export VERILOG_FILES := $(patsubst $(REPO_DIR)/rtl/ipk_pkg.sv,$(CORE_PACKAGE),$(VERILOG_FILES))
+endif
+
+# The register file and the ALU take their size from their Cfg parameter alone
+core_unit_cfg = Cfg {'{num_cores:4,num_rings:16,num_contexts:16,num_key_slots:32,max_words:$(1),rf_entries:$(2),staging_words:256,ucode_depth:1024,axi_addr_width:40,axi_id_width:4,reg_addr_width:16}}
+
+ifeq ($(SYN_TOP),ipk_rf_reduced)
+export VERILOG_TOP_PARAMS = $(call core_unit_cfg,2,32)
+endif
+ifeq ($(SYN_TOP),ipk_alu_reduced)
+export VERILOG_TOP_PARAMS = $(call core_unit_cfg,2,32)
+endif
