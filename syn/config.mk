@@ -91,3 +91,6 @@ endif
 
 # Layout figures for the report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
+
+# Reduced core and core units
+include $(SYN_DIR)/config_core.mk
