@@ -143,3 +143,6 @@ $(GATE_SIM): $(GATE_WORK)/top_cells.v dv/gate/test_gate.cc $(TOP_HEADERS) $(MODE
 netlist-test: $(GATE_SIM)
 	$(GATE_SIM) +seed=160 +cores=$(GATE_CORES) +rings=$(GATE_RINGS) +verilator+rand+reset+2 > $(GATE_WORK)/test.log 2>&1; \
 	  status=$$?; tail -3 $(GATE_WORK)/test.log; exit $$status
+
+# Reduced core: synthesis, unit layouts and netlist checks
+include syn/core.mk
