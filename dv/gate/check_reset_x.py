@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Fails unless the reset log of tb_reset_x shows every control output known in every cycle."""
+"""Fails unless a reset log of tb_reset_x or tb_core_reset_x shows every control output known in every cycle."""
 import re
 import sys
 
@@ -8,6 +8,9 @@ CONTROLS = [
     "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
     "ent_ready_o", "irq_o",
 ]
+# Another testbench's outputs are named after the log's path
+if len(sys.argv) > 2:
+    CONTROLS = sys.argv[2:]
 
 control_line = re.compile(r"control (\w+) value (\S+) unknown_cycles (\d+)$")
 cycles_line = re.compile(r"cycles after reset (\d+)$")
