@@ -1,5 +1,5 @@
-// Clock gate cell for the Verilator netlist test. The PDK's model is a latch primitive, which
-// Verilator does not take, and its Liberty cell has no function for Yosys.
+// Clock gate cell for the netlist test in Verilator, which does not take the latch primitive
+// of the PDK's model. Its Liberty cell has no function that Yosys could read.
 module sg13g2_lgcp_1 (
     input  GATE,
     input  CLK,
