@@ -3,9 +3,11 @@
 # syn/core.mk. The multiplier and the job controller take their widths from the
 # package, so for them the package is the only place where the size is set.
 
-# The accumulator has no file list of its own
-ifeq ($(SYN_TOP),ipk_mul_acc_reduced)
-export VERILOG_FILES := $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/ipk_mul.f))
+# Parts of a unit take the unit's file list
+core_part_list_ipk_mul_acc = ipk_mul
+core_part_list_ipk_proto_scalar = ipk_proto
+ifneq ($(core_part_list_$(SYN_DESIGN)),)
+export VERILOG_FILES := $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/$(core_part_list_$(SYN_DESIGN)).f))
 endif
 
 ifneq ($(CORE_PACKAGE),)

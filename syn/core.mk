@@ -13,8 +13,8 @@ $(CORE_PACKAGE): rtl/ipk_pkg.sv
 
 # Units laid out at reduced size. The register file and the ALU take their size through
 # Cfg (syn/config_core.mk), the others through the package copy.
-PNR_CORE_BLOCKS := ipk_rf_reduced ipk_alu_reduced ipk_proto_reduced ipk_mul_acc_reduced
-CORE_PACKAGE_USERS := ipk_core_reduced ipk_proto_reduced ipk_mul_acc_reduced
+PNR_CORE_BLOCKS := ipk_rf_reduced ipk_alu_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced
+CORE_PACKAGE_USERS := ipk_core_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced
 core_package_of = $(if $(filter $(1),$(CORE_PACKAGE_USERS)),$(CORE_PACKAGE))
 
 .PHONY: synth-ipk_core_reduced pnr-core pnr-core-report $(addprefix pnr-,$(PNR_CORE_BLOCKS))
@@ -67,7 +67,7 @@ CORE_GATE_SIM = $(CORE_GATE_WORK)/test/Vtb_core
 .PHONY: netlist-core-x netlist-core-test
 
 # The core is synthesized again when its RTL is newer than the netlist
-$(CORE_NETLIST): $(shell cat rtl/ipk_core.f) syn/config.mk syn/config_core.mk
+$(CORE_NETLIST): $(shell cat rtl/ipk_core.f)
 	$(MAKE) --no-print-directory synth-ipk_core_reduced
 
 netlist-core-x: $(CORE_NETLIST)
