@@ -99,3 +99,24 @@ $(CORE_GATE_SIM): $(CORE_GATE_WORK)/core_cells.v $(CORE_PACKAGE) dv/core/tb_core
 netlist-core-test: $(CORE_GATE_SIM)
 	$(CORE_GATE_SIM) +verilator+rand+reset+2 +verilator+seed+5 > $(CORE_GATE_WORK)/test.log 2>&1; \
 	  status=$$?; tail -8 $(CORE_GATE_WORK)/test.log; exit $$status
+
+# The same test on the core's RTL at the same size, so that a failure of the netlist can be
+# told from one of the reduced configuration. The accumulator's row placement lists word
+# offsets 7 and 8, and at fewer than five words its offset has three bits, so offset 8 wraps
+# to 0 and Verilator's unique-case check fires, while both items give the same value. The
+# case check is therefore left out here.
+CORE_RTL_SIM = $(CORE_GATE_WORK)/rtl/Vtb_core
+
+.PHONY: netlist-core-rtl
+
+$(CORE_RTL_SIM): $(shell cat rtl/ipk_core.f) $(CORE_PACKAGE) dv/core/tb_core.sv dv/gate/core_gate_test.cc
+	@mkdir -p $(CORE_GATE_WORK)
+	$(VERILATOR) --cc --exe --build --assert --no-assert-case -Wno-fatal -O2 --x-initial unique -Irtl \
+	  rtl/lint/waivers.vlt $(CORE_PACKAGE) $(filter-out rtl/ipk_pkg.sv,$(shell cat rtl/ipk_core.f)) \
+	  dv/core/tb_core.sv --top-module tb_core -Mdir $(CORE_GATE_WORK)/rtl --build-jobs $(JOBS) \
+	  -CFLAGS "$(CORE_CFLAGS)" $(call sim_opt,-O2) -LDFLAGS "$(CORE_LIBS)" dv/gate/core_gate_test.cc \
+	  > $(CORE_GATE_WORK)/rtl_build.log 2>&1 || { tail -30 $(CORE_GATE_WORK)/rtl_build.log; exit 1; }
+
+netlist-core-rtl: $(CORE_RTL_SIM)
+	$(CORE_RTL_SIM) +verilator+rand+reset+2 +verilator+seed+5 > $(CORE_GATE_WORK)/rtl_test.log 2>&1; \
+	  status=$$?; tail -8 $(CORE_GATE_WORK)/rtl_test.log; exit $$status
