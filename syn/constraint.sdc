@@ -1,7 +1,13 @@
 # One clock of 80 MHz. Port delays assume a registered neighbour on each side.
 set clk_period 12.5
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 0.25 [get_clocks clk]
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+
+# Hold is checked on one clock edge, so the clock's jitter cancels, and after clock-tree
+# synthesis the skew is in the propagated clock. The hold uncertainty only keeps a margin
+# for extraction, and the full setup figure here would put a delay cell on nearly every
+# direct flop-to-flop path.
+set_clock_uncertainty -hold 0.10 [get_clocks clk]
 
 # The reset input of a unit keeps these delays. In ipk_top it is driven by the reset
 # synchronizer's flop on the same clock, so its release is timed by the recovery and
