@@ -53,10 +53,31 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fa
 export PLACE_DENSITY     = 0.60
 export CORE_MARGIN       = 20
 export PDN_TCL           = $(SYN_DIR)/pdn.tcl
+export FASTROUTE_TCL     = $(SYN_DIR)/fastroute.tcl
+
+# Ports go on Metal4 and Metal5, so their wires stay above the cells' pin access on
+# Metal2 and Metal3.
+export IO_PLACER_V = Metal4
+export IO_PLACER_H = Metal5
+
+# The units of ipk_top have thousands of ports each, which pull their logic into a band
+# along the die edges. A lower density target spreads that band out of the core's
+# middle. The blocks with macros keep them in a row along the bottom edge.
+ifneq ($(filter ipk_keys ipk_host,$(SYN_TOP)),)
+export PLACE_DENSITY = 0.40
+endif
+ifneq ($(filter ipk_dma ipk_sched,$(SYN_TOP)),)
+export PLACE_DENSITY = 0.45
+endif
+ifneq ($(filter ipk_keys ipk_dma,$(SYN_TOP)),)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_row.tcl
+export PLACE_PINS_ARGS = -exclude bottom:*
+endif
 
 # The key slot macro with its 40 um halos is 864 um wide, more than the core that
-# 45% utilization gives ipk_keys, so the blocks with macros get a fixed die. So do
-# the blocks whose ports need more pin positions than that core's edge offers.
+# 45% utilization gives ipk_keys, so the blocks with macros get a fixed die. The two
+# DMA buffer macros side by side need a die 1550 um wide. The blocks whose ports need
+# more pin positions than a 45% core's edge offers get a fixed die as well.
 ifeq ($(SYN_TOP),ipk_keys)
 export DIE_AREA  = 0 0 1200 1000
 export CORE_AREA = 20 20 1180 980
@@ -64,11 +85,11 @@ else ifeq ($(SYN_TOP),ipk_host)
 export DIE_AREA  = 0 0 1200 1200
 export CORE_AREA = 20 20 1180 1180
 else ifeq ($(SYN_TOP),ipk_dma)
-export DIE_AREA  = 0 0 1300 1300
-export CORE_AREA = 20 20 1280 1280
+export DIE_AREA  = 0 0 1550 1200
+export CORE_AREA = 20 20 1530 1180
 else ifeq ($(SYN_TOP),ipk_sched)
-export DIE_AREA  = 0 0 1100 1100
-export CORE_AREA = 20 20 1080 1080
+export DIE_AREA  = 0 0 1200 1200
+export CORE_AREA = 20 20 1180 1180
 else ifeq ($(SYN_TOP),ipk_seq)
 export DIE_AREA  = 0 0 900 900
 export CORE_AREA = 20 20 880 880
@@ -76,18 +97,10 @@ else
 export CORE_UTILIZATION = 45
 endif
 
-# The clock uncertainty of the constraints holds for hold as well, so nearly every
-# flop-to-flop path at the fast corner needs a delay cell. With a repair margin of
-# 0.2 ns on top, hold repair reached its limit of buffers (a fifth of the cells)
-# on the entropy intake, so we repair to 0.05 ns and sign off at zero.
+# With the setup uncertainty applied to hold as well and a repair margin of 0.2 ns on
+# top, hold repair reached its limit of buffers (a fifth of the cells) on the entropy
+# intake, so we repair to 0.05 ns and sign off at zero.
 export HOLD_SLACK_MARGIN = 0.05
-
-# On the key slots, global routing ended with an overflow of 95 (of 798,608 tracks)
-# along the pin edge and at the macro's corner, so there it hands its overflow on to
-# detailed routing, whose violation count is the one we sign off on.
-ifeq ($(SYN_TOP),ipk_keys)
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
-endif
 
 # Layout figures for the report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
