@@ -12,7 +12,7 @@ module tb_core_reset_x;
   wire dispatch_ready_o, release_ready_o, kill_ready_o;
   wire stage_wr_ready_o, stage_rd_ready_o, stage_rd_data_valid_o;
   wire done_valid_o, key_req_valid_o, rng_ready_o, busy_o, row_issue_o, row_dummy_o;
-  wire [1:0] bank_free_o;
+  wire [ 1:0] bank_free_o;
   wire [63:0] stage_rd_data_o;
   wire [13:0] done_o;
   wire [96:0] key_req_o;
@@ -58,9 +58,19 @@ module tb_core_reset_x;
   // Handshakes, bank state and activity, one bit each
   localparam integer Controls = 14;
   wire [Controls-1:0] control = {
-    dispatch_ready_o, bank_free_o, release_ready_o, kill_ready_o, stage_wr_ready_o,
-    stage_rd_ready_o, stage_rd_data_valid_o, done_valid_o, key_req_valid_o, rng_ready_o,
-    busy_o, row_issue_o, row_dummy_o
+    dispatch_ready_o,
+    bank_free_o,
+    release_ready_o,
+    kill_ready_o,
+    stage_wr_ready_o,
+    stage_rd_ready_o,
+    stage_rd_data_valid_o,
+    done_valid_o,
+    key_req_valid_o,
+    rng_ready_o,
+    busy_o,
+    row_issue_o,
+    row_dummy_o
   };
   reg [8*24-1:0] names[0:Controls-1];
   integer unknown[0:Controls-1];
@@ -71,16 +81,16 @@ module tb_core_reset_x;
     names[12] = "bank_free_o_1";
     names[11] = "bank_free_o_0";
     names[10] = "release_ready_o";
-    names[9] = "kill_ready_o";
-    names[8] = "stage_wr_ready_o";
-    names[7] = "stage_rd_ready_o";
-    names[6] = "stage_rd_data_valid_o";
-    names[5] = "done_valid_o";
-    names[4] = "key_req_valid_o";
-    names[3] = "rng_ready_o";
-    names[2] = "busy_o";
-    names[1] = "row_issue_o";
-    names[0] = "row_dummy_o";
+    names[9]  = "kill_ready_o";
+    names[8]  = "stage_wr_ready_o";
+    names[7]  = "stage_rd_ready_o";
+    names[6]  = "stage_rd_data_valid_o";
+    names[5]  = "done_valid_o";
+    names[4]  = "key_req_valid_o";
+    names[3]  = "rng_ready_o";
+    names[2]  = "busy_o";
+    names[1]  = "row_issue_o";
+    names[0]  = "row_dummy_o";
     for (index = 0; index < Controls; index = index + 1) unknown[index] = 0;
   end
 
@@ -97,7 +107,8 @@ module tb_core_reset_x;
     end
     if (cycle == ResetCycles + RunCycles) begin
       for (index = Controls - 1; index >= 0; index = index - 1) begin
-        $display("control %0s value %b unknown_cycles %0d", names[index], control[index], unknown[index]);
+        $display("control %0s value %b unknown_cycles %0d", names[index], control[index],
+                 unknown[index]);
       end
       $display("cycles after reset %0d", RunCycles);
       $finish;
