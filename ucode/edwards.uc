@@ -88,7 +88,8 @@ ed_add_general:
     jmp     ed_add_tail
 
 ; first point = 2 first point, from (x1, y1, z1), with et1 written. F and H come out negated,
-; which scales the result by -1. Z and T come out first for the addition that follows.
+; which scales the result by -1. Z and T come out first for the addition that follows, and
+; F' = C - G is formed as (C + A) - B, so that it waits for B by one step only.
 ed_dbl:
     mul     t3, z1, z1
     mul     t1, x1, x1
@@ -96,27 +97,28 @@ ed_dbl:
     add     t0, x1, y1
     mul     t0, t0, t0
     jmp.noflag 0, ed_dbl_general
-    add     t4, t1, t2
-    sub     t1, t2, t1
     add     t3, t3, t3
-    sub     t3, t3, t1
-    mul     z1, t3, t1
-    sub     t0, t0, t4
+    add     t3, t3, t1
+    sub     t4, t2, t1
+    sub     t3, t3, t2
+    mul     z1, t3, t4
+    add     t1, t1, t2
+    sub     t0, t0, t1
 ed_dbl_tail:
-    mul     et1, t0, t4
+    mul     et1, t0, t1
     mul     x1, t0, t3
-    mul     y1, t1, t4
+    mul     y1, t4, t1
     ret
 
 ed_dbl_general:
     mul     t4, a_m, t1
     add     t1, t1, t2
     sub     t0, t0, t1
-    add     t1, t2, t4
-    sub     t4, t2, t4
+    sub     t1, t2, t4
+    add     t4, t2, t4
     add     t3, t3, t3
-    sub     t3, t3, t1
-    mul     z1, t3, t1
+    sub     t3, t3, t4
+    mul     z1, t3, t4
     jmp     ed_dbl_tail
 
 ; Montgomery ladder with the prime ladder's structure: the last sum L and the last double D
