@@ -132,15 +132,16 @@ Counter 0 is the scalar index. Its value goes to ipk_proto with the scalar mode,
 
 Scalar access modes:
 
-====  ============  ============================================================
-Code  Mode          ipk_proto answers with
-====  ============  ============================================================
-0     ScalarBit     the two shares of scalar bit i
-1     ScalarLadder  the shares of bit i XOR bit i+1, formed share by share
-2     PublicPair    public bits {u2_i, u1_i} of the joint multiplication
-3     ExponentP     bits 4i+3 to 4i of p - 2, or of 2^m - 2 on a binary field
-4     ExponentN     bits 4i+3 to 4i of n - 2
-====  ============  ============================================================
+====  =============  ============================================================
+Code  Mode           ipk_proto answers with
+====  =============  ============================================================
+0     ScalarBit      the two shares of scalar bit i
+1     ScalarLadder   the shares of bit i XOR bit i+1, formed share by share
+2     PublicPair     public bits {u2_i, u1_i} of the joint multiplication
+3     ExponentP      bits 4i+3 to 4i of p - 2, or of 2^m - 2 on a binary field
+4     ExponentN      bits 4i+3 to 4i of n - 2
+5     ExponentHalfP  bits 4i+3 to 4i of (p - 3) / 2, for Euler's criterion
+====  =============  ============================================================
 
 Operands and timing
 -------------------
@@ -161,7 +162,7 @@ A routine runs from its entry to ``END``. Inside it, shared code is reached with
        ...                     ; body, sees the index in c0
        loop    c0, top
 
-The call flags are routine parameters. Flag 0 is set by ipk_proto when a = p - 3 and selects the shorter point formulas. The other flags are unused.
+The call flags are routine parameters. Flag 0 is set by ipk_proto when a = p - 3 on a Weierstrass curve, or a = p - 1 on an Edwards curve, and selects the shorter point formulas. Flag 1 selects the cofactored compare of an EdDSA verification (``RtCompareE``). The other flags are unused.
 
 Register allocation
 -------------------
@@ -173,8 +174,8 @@ Registers      Name         Contents
 =============  ===========  ================================================================
 r0             one_p        R mod p (Montgomery one)
 r1             a_m          a R mod p
-r2             b_m          b R mod p
-r3             b3_m         3 b R mod p
+r2             b_m          b R mod p, or d R mod p (``d_m``) on an Edwards curve
+r3             b3_m         3 b R mod p, or 2 d R mod p (``d2_m``) on an Edwards curve
 r4             r2_p         R^2 mod p
 r5             r2_n         R^2 mod n
 r6 to r8       x1, y1, z1   first point, projective, and the result of the point routines
@@ -183,7 +184,7 @@ r12 to r17     t0 to t5     temporaries
 r18, r19       gx, gy       generator, affine
 r20, r21       qx, qy       public key, affine
 r22 to r24     wx, wy, wz   G + Q, projective
-r25 to r27     x3, y3, z3   temporaries of the point routines
+r25 to r27     x3, y3, z3   temporaries of the point routines, and on Edwards curves et1 (r25) and et2 (r26), the T of the first and second point
 r28 to r31     s0 to s3     scalar and mod-n arguments
 =============  ===========  ================================================================
 
@@ -223,6 +224,16 @@ Number  Routine             Operation                                    Bound  
 25      RtSignR             x2 = x1 mod n                                                            t0, t1
 26      RtSignS             s0 = ECDSA s from k, beta, e, d and r        windows of n - 2            r6 to r8, r12 to r27, s1 to s3
 27      RtAffineP           x1, y1 = X / Z, Y / Z and z1 = one_p         windows of p - 2            r9, r10, r12 to r27
+19      RtOnCurveE          compare (a X^2 + Y^2) Z^2 with                                           t0 to t5
+                            Z^4 + d X^2 Y^2
+20      RtLadderEdwards     first point = k times the first point        slot count                  r9 to r27, s2
+21      RtPointAddE         first point += second point, extended                                    t0 to t4, x2, y2, et2
+22      RtPointDblE         first point = 2 first point, extended                                    t0 to t4
+23      RtJointMulE         first point = u1 G - u2 A                    bit length of n             r9 to r27
+24      RtCompareE          compare the first point with R               bit length of h             r9 to r27, s2
+35      RtIdentityE         compare X with 0 and Y with Z                                            none
+36      RtEulerE            compare a^((p-1)/2) with 1, d^((p-1)/2)      windows of p                r6, r7, r9, r10, r12 to r27
+                            with -1
 63      RtSelfTest          sequencer self-test                          any                         t0 to t2, s0 to s3
 ======  ==================  ===========================================  ==========================  =============
 
@@ -385,6 +396,93 @@ A result at infinity is (1 : 0 : 0), so the infinity step of ipk_proto sees Z = 
 
 The binary step table (``ipk_proto_steps_verify_binary``) differs from the prime one in steps 7 and 8 (x = 0 test, ``RtOnCurveB``), 19 and 20 (the two joint calls), 22 (``RtOnCurveB`` on the result) and 24 (``RtCompareXB`` with the inversion bound). In carry-less Montgomery mode it calls ``RtToMontP`` on Q as step 8, and every later step moves down by one. It expects the curve set-up to leave G in z2 and s3, as on prime curves.
 
+Edwards curves
+--------------
+
+Twisted Edwards curves a x^2 + y^2 = 1 + d x^2 y^2 run in extended coordinates (X : Y : Z : T), with x = X / Z, y = Y / Z and T = X Y / Z, on the unified addition and doubling of Hisil, Wong, Carter and Dawson (Twisted Edwards curves revisited). On an accepted curve (a a square, d not) both are complete, so no routine has a special case and the identity (0 : 1 : 1 : 0) is an ordinary point. Call flag 0 means a = -1 and picks the shorter formulas. The branch on it depends on the curve only, so it may sit inside the secret ladder.
+
+The addition takes its second point as (Y - X, Y + X, Z, 2 d T), which is how the joint multiplication keeps its summands. It forms A = (Y1 - X1)(Y2 - X2), B = (Y1 + X1)(Y2 + X2), C = T1 (2 d T2) and D = Z1 Z2, so that B - A = 2 E, B + A = 2 (X1 X2 + Y1 Y2), 2 D - C = 2 F and 2 D + C = 2 G. For a = -1 the sum B + A is 2 H already. Otherwise 2 H = B + A - 2 X1 X2 - 2 a X1 X2, and 2 X1 X2 = X1 (Y2 + X2) - X1 (Y2 - X2) costs two products and the factor a one more. Every factor comes out doubled, so the result is scaled by 4, and both variants use 2 d (r3). An addition has eight products with 2 d T2 given (eleven for a general a), and ``ed_add_mixed`` saves the product Z1 Z2 when Z2 = 1.
+
+The doubling forms A = X^2, B = Y^2, Z^2 and S = (X + Y)^2, then with D = a A (a product unless a = -1) the values E = S - A - B, G = D + B, F' = 2 Z^2 - G and H' = B - D. F' and H' are the negated F and H of the published formulas, which scales the result by -1 and saves a negation. F' is formed as (2 Z^2 + A) - B, so that the first output product waits for B by one ALU step. A doubling has eight products (nine for a general a). Both routines give Z first, because the step that follows needs it first.
+
+.. csv-table:: Register contract of the Edwards routines
+   :header: "Routine", "In", "Out", "Kept"
+   :widths: 16, 38, 26, 20
+
+   "RtOnCurveE", "x1, y1, z1 projective", "t0 = (a X^2 + Y^2) Z^2, t1 = Z^4 + d X^2 Y^2, one compare", "all but t0 to t5"
+   "RtPointAddE", "x1, y1, z1, et1 and x2, y2, z2, et2, both extended", "x1, y1, z1, et1 = the sum", "all but t0 to t4, x2, y2, et2"
+   "RtPointDblE", "x1, y1, z1", "x1, y1, z1, et1 = twice the point", "all but t0 to t4"
+   "RtLadderEdwards", "x1, y1, z1 = P projective with Z not 0, z2 = lambda not 0, scalar register loaded, bound = slot count", "x1, y1, z1 = k P projective", "r0 to r5, s0, s1, s3"
+   "RtJointMulE", "gx, gy = G and qx, qy = A affine, S in bank 0 and k in bank 1 of the scalar register (public), bound = bitlen(n)", "x1, y1, z1, et1 = S G - k A", "r0 to r5, s0 to s3"
+   "RtCompareE", "x1, y1, z1 = the joint result, s0, s1 = R affine, with flag 1 h in bank 0 and 0 in bank 1, bound = bitlen(h)", "two compares", "r0 to r5, s0, s1, s3"
+   "RtIdentityE", "x1, y1, z1", "two compares", "all"
+   "RtEulerE", "a_m, d_m, bound = ceil(bitlen(p) / 4)", "two compares", "r0 to r5, z1, z2, s0 to s3"
+
+Every value is in Montgomery form. The ladder and the joint multiplication leave T internal, and their callers see x1, y1, z1 only.
+
+Edwards ladder
+~~~~~~~~~~~~~~
+
+``RtLadderEdwards`` keeps the structure of the prime ladder. It holds the last sum L and the last double D, never swaps them, doubles the point that a masked select on k_i XOR k_(i+1) picks and adds L and D, so both bit values write the same registers in the same cycles. The input point is projective, and the ladder randomizes it with lambda from z2, starting from L = (lambda X Z : lambda Y Z : lambda Z^2 : lambda X Y) and D = (0 : lambda : lambda : 0), which stands for k_L = 0 above the top bit. After the last slot the result is picked by k_0 with the same masked select, into cleared x1, y1, z1. The doubling needs no T, so only X, Y and Z are selected.
+
+A slot has 17 products for a = -1 (eight for the doubling and nine for the sum with its 2 d T1 T2). Both halves depend on the previous slot only, so the slot is ordered for the multiplier rather than for the formulas. The two products that need only Z and T of the previous slot go first, and the outputs come in an order that lets the next slot start on the early ones:
+
+.. csv-table:: Products of one Edwards ladder slot, a = -1, in issue order
+   :header: "Order", "Product", "Waits for"
+   :widths: 6, 30, 40
+
+   "1", "Z1 Z2 of the sum", "sum Z and double Z of the previous slot"
+   "2", "T1 T2 of the sum", "sum T and double T"
+   "3", "Z^2 of the picked point", "z select"
+   "4", "X^2", "x and y selects"
+   "5", "Y^2", ""
+   "6", "2 d T1 T2", "product 2"
+   "7", "(Y1 - X1)(Y2 - X2)", "X and Y of both points"
+   "8", "(Y1 + X1)(Y2 + X2)", ""
+   "9", "(X + Y)^2 of the picked point", ""
+   "10", "Z of the double, F' G", "products 3 to 5"
+   "11", "Y of the double, G H'", "products 4 and 5"
+   "12", "Z of the sum, F G", "products 1 and 6"
+   "13", "T of the sum, E H", "products 7 and 8"
+   "14", "X of the double, E F'", "product 9"
+   "15", "T of the double, E H'", ""
+   "16", "X of the sum, E F", ""
+   "17", "Y of the sum, G H", ""
+
+For a general a the slot takes the three products of the sum and the product a A of the doubling in two blocks behind ``jmp.noflag 0``, 21 products in all. The doubling block leaves S - A - D where the a = -1 path has S, so that the shared step S - H' gives E on both paths.
+
+The selects follow the rules of `Secret calls`_. Each select destination is cleared by an ``LDI`` at the top of the slot. The z select is followed by the product T1 T2, and the x and y selects by the product of X with itself, so that neither read port goes from a select input straight to its result or back. A = X^2 is written to y1, because the sum X + Y still reads the select's result. ``make test-seq-edwards`` checks the port rule with a monitor on the read ports of every call, which reports any read of a select result next to a read of one of its inputs while the result is in its register.
+
+``make test-seq-edwards`` measured the ladder on edwards25519 at 61,905 cycles for the 448 slots of a blinded scalar, 138.18 cycles a slot (slots of 138 to 140 cycles), with 921 dummy rows and a row in every cycle. The 17 products take 136 cycles of rows.
+
+The same routine clears the cofactor of a secret job. ipk_proto loads h as two shares (0 and h) and calls the ladder with a bound of bitlen(h), which takes 633 cycles on edwards25519 (four slots).
+
+Joint multiplication and compares
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``RtJointMulE`` negates A as (-x, y), forms the summands G and -A as (Y - X, Y + X, 2 d T) with Z = 1, and adds them into W = G + (-A) with ``ed_add_mixed``. W keeps its Z in z2. From the identity it doubles the accumulator for every bit of S and k from the top and adds G (pair 1), -A (pair 2) or W (pair 3) by a branch on the public pair, after copying the summand into x2, y2 and et2. G and -A take the mixed addition. The summands sit in r17 to r24 and r27, so gx, gy, qx and qy are overwritten.
+
+``RtCompareE`` issues exactly two compares. Without flag 1 they are X with Rx Z and Y with Ry Z, and the signature holds when both give ``equal``. With flag 1 the routine makes the joint result extended, adds -R with the mixed addition, multiplies P - R by h on the ladder, and compares X with itself and then Y with Z. The signature holds when the first gives ``a_zero`` and the second ``equal``. The ladder runs in the public call on ``ScalarLadder`` and ``ScalarBit`` with h in bank 0 and 0 in bank 1, so ipk_proto loads h as a public value and passes bitlen(h) as the bound. ``RtIdentityE`` compares X with itself and Y with Z, and the point is the identity when the first gives ``a_zero`` and the second ``equal``.
+
+``RtEulerE`` raises a_m and then d_m to (p - 3) / 2 with the 4-bit windows of ``ExponentHalfP`` and the table of the inversion, and multiplies each result by its base once more. It compares a^((p - 1) / 2) with one_p and d^((p - 1) / 2) with p - one_p, and the curve is accepted when both give ``equal``. The two exponentiations run one after the other, because two 16-entry tables do not fit in the register file.
+
+.. csv-table:: Edwards routine lengths on edwards25519 (``make test-seq-edwards``)
+   :header: "Routine", "Cycles", "Notes"
+   :widths: 18, 10, 50
+
+   "RtPointAddE", "108", "a = -1"
+   "RtPointDblE", "91", "a = -1"
+   "RtOnCurveE", "86", ""
+   "RtIdentityE", "8", ""
+   "RtCompareE", "31", "cofactorless"
+   "RtCompareE", "788", "cofactored, h = 8"
+   "RtJointMulE", "33,493", "random S and k, 253 bits"
+   "RtLadderEdwards", "34,995", "253 slots (bound bitlen(n))"
+   "RtLadderEdwards", "61,905", "448 slots of a blinded scalar"
+   "RtEulerE", "14,728", "64 windows, two exponentiations"
+
+The test runs every routine on the real register file, multiplier and ALU on edwards25519 and on the curve a = 2, d = -2 over primes p = 7 mod 8 of 127 and 300 bits (the Edwards form of y^2 = x^3 + x, with p + 1 points), whose p, n and h the test finds by a seeded search. Its expected values come from the affine Edwards addition law in BIGNUM arithmetic, and it checks edwards25519 itself against OpenSSL's X25519.
+
 Compare results
 ---------------
 
@@ -396,6 +494,7 @@ Compare results
 For P-256 and P-224 the bound is 1, so RtCompareX issues four compares.
 
 * RtCompareXA and RtCompareXB compare Z with itself and then x mod n with r, which is the sequence of RtCompareX with a bound of 0.
+* RtOnCurveE issues one compare like RtOnCurveP, and RtIdentityE, RtCompareE and RtEulerE two each (see `Edwards curves`_).
 
 Secret calls
 ------------
@@ -407,6 +506,7 @@ Equal control is not enough for the ladders, because every register keeps its va
 - The destination of a select is cleared before the select, or, where the destination is reused, an ``LDI`` to a dead register clears the ALU's work register first (z2 in the binary slot).
 - A read port never reads a select input in the instruction before the one that reads the select's result. The binary slot passes bz_d on port 0 in the product after the select of bx_i, so port 0 goes from bx_d to bz_d to bx_i.
 - The prime slot selects y1 last, because the doubling starts with z1 (a = -3) or x1 on both ports, so neither port goes straight from the last select input to its result.
+- The Edwards slot puts one product on other registers between each select and the first read of its result (see `Edwards ladder`_).
 
 A port that reads the same select input twice, or the same register in two instructions, flips no bits whatever the bit value, which is harmless. ``make test-top-dom`` is the check for these rules.
 
@@ -430,10 +530,10 @@ Assembler
        mul     inv_acc, inv_acc, inv_tab+win
        jmp.pair 2, use_q           ; conditions: zero, nonzero, flag, noflag, binary, prime, pair
        setc    c0, bound-1
-       scal    ladder              ; bit, ladder, pair, expp, expn
+       scal    ladder              ; bit, ladder, pair, expp, expn, exph
        end
 
-Unused ROM words hold an illegal opcode with correct parity, so a jump outside the program faults.
+Unused ROM words hold an illegal opcode with correct parity, so a jump outside the program faults. The ROM has 1,024 words, of which the program uses 1,001.
 
 Measured routine lengths
 ------------------------
