@@ -481,7 +481,7 @@ Joint multiplication and compares
    "RtLadderEdwards", "61,905", "448 slots of a blinded scalar"
    "RtEulerE", "14,728", "64 windows, two exponentiations"
 
-The test runs every routine on the real register file, multiplier and ALU on edwards25519 and on the curve a = 2, d = -2 over primes p = 7 mod 8 of 127 and 300 bits (the Edwards form of y^2 = x^3 + x, with p + 1 points), whose p, n and h the test finds by a seeded search. Its expected values come from the affine Edwards addition law in BIGNUM arithmetic, and it checks edwards25519 itself against OpenSSL's X25519.
+The test runs every routine on the real register file, multiplier and ALU on edwards25519 and on the curve a = 2, d = -2 over primes p = 7 mod 8 of 127 and 300 bits (the Edwards form of y^2 = x^3 + x, with p + 1 points), whose p, n and h the test finds by a seeded search. Its expected values come from the affine Edwards addition law in BIGNUM arithmetic, and it checks edwards25519 itself against OpenSSL's X25519. The secret ladders run with the scalar in two Boolean shares, and two of them run on the real ``ipk_proto_scalar``, which blinds k and loads it as ipk_proto does. The test checks k P, the slot count of 448, equal control traces for different scalars, a multiplier row in every cycle of a secret call and the read-port rule above.
 
 Compare results
 ---------------

@@ -108,6 +108,7 @@ EdwardsCurve g_ed;
 bool g_check_edwards = false;
 bool g_check_t = false;
 Bn g_next_share0, g_next_share1;
+Bn g_key;  // unblinded scalar of a ladder case
 bool g_next_scalar = false;
 
 // Vector conversion, 32-bit little-endian limbs
@@ -696,6 +697,7 @@ int ed_case(const std::string& k) {
       BN_zero(g_scalar_share0.b);
       g_scalar_share1 = g_ed.h;
     }
+    g_key = key;
     ed_mul(key, x1, y1, rx, ry);
     ed_expect(rx, ry, false);
     g_routine = 20;
@@ -1485,6 +1487,17 @@ void tb_relambda() {
     g_in[kZ1] = rand_bits(g_curve.poly[0]);
   } while (BN_is_zero(g_in[kZ1].b));
 }
+
+// Random words for the real scalar register, word i of the ladder key and the cofactor
+long long tb_random_word() { return (long long)g_rng(); }
+
+long long tb_key_word(int index) {
+  unsigned long long word = 0;
+  for (int b = 63; b >= 0; b--) word = word << 1 | (unsigned)bit(g_key, 64 * index + b);
+  return (long long)word;
+}
+
+long long tb_cofactor() { return (long long)BN_get_word(g_ed.h.b); }
 
 void tb_call_params(int* secret, int* bound, int* flags) {
   *secret = g_secret;

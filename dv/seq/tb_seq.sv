@@ -376,15 +376,74 @@ module tb_seq;
 `endif
 
   // Scalar register model, one cycle latency
+  scalar_rsp_t model_rsp;
+
   always_ff @(posedge clk) begin
     int share0;
     int share1;
     int public_bits;
     tb_scalar(int'(scalar_req.mode), int'(scalar_req.index), share0, share1, public_bits);
-    scalar_rsp.share0 <= share0[0];
-    scalar_rsp.share1 <= share1[0];
-    scalar_rsp.public_bits <= public_bits[WindowBits-1:0];
+    model_rsp.share0 <= share0[0];
+    model_rsp.share1 <= share1[0];
+    model_rsp.public_bits <= public_bits[WindowBits-1:0];
   end
+
+`ifdef SEQ_EDWARDS
+  // The real scalar register, for ladder runs on a blinded scalar loaded as two shares
+  import "DPI-C" function longint tb_random_word();
+  import "DPI-C" function longint tb_key_word(input int index);
+  import "DPI-C" function longint tb_cofactor();
+
+  logic use_real_scalar;
+  scalar_rsp_t real_rsp;
+  logic load_valid;
+  logic load_cofactor;
+  logic [ScalarChunkBits-1:0] load_chunk;
+  chunk_t load_data;
+  chunk_t load_mask;
+  logic blind_start;
+  logic rand_valid;
+  logic rand_ready;
+  rng_rsp_t rand_word;
+  logic blind_busy;
+  loop_count_t slots;
+  logic scalar_parity_error;
+  logic scalar_range_invalid;
+
+  ipk_proto_scalar u_scalar (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .clear_i        (1'b0),
+      .cfg_valid_i    (cfg_valid),
+      .cfg_i          (cfg),
+      .load_valid_i   (load_valid),
+      .load_public_i  (1'b0),
+      .load_bank_i    (1'b0),
+      .load_cofactor_i(load_cofactor),
+      .load_chunk_i   (load_chunk),
+      .load_data_i    (load_data),
+      .load_mask_i    (load_mask),
+      .blind_start_i  (blind_start),
+      .rand_valid_i   (rand_valid),
+      .rand_ready_o   (rand_ready),
+      .rand_i         (rand_word),
+      .blind_busy_o   (blind_busy),
+      .slots_o        (slots),
+      .parity_error_o (scalar_parity_error),
+      .range_invalid_o(scalar_range_invalid),
+      .scalar_req_i   (scalar_req),
+      .scalar_rsp_o   (real_rsp)
+  );
+
+  always @(negedge clk) begin
+    rand_valid <= rst_n;
+    rand_word.data <= word_t'(tb_random_word());
+  end
+
+  assign scalar_rsp = use_real_scalar ? real_rsp : model_rsp;
+`else
+  assign scalar_rsp = model_rsp;
+`endif
 
   // Check counters
   int passed;
@@ -1087,6 +1146,73 @@ module tb_seq;
   `include "tb_seq_slot.svh"
 
   // Slot figures and the cycle log of one slot of a secret Edwards ladder
+  // Blinding preparation and the load of k as k XOR m and m, as ipk_proto does it
+  task automatic load_real_scalar(input int words_n);
+    @(negedge clk);
+    load_valid = 1'b1;
+    load_cofactor = 1'b1;
+    load_chunk = '0;
+    load_data = chunk_t'(tb_cofactor());
+    @(negedge clk);
+    load_valid = 1'b0;
+    load_cofactor = 1'b0;
+    blind_start = 1'b1;
+    @(negedge clk);
+    blind_start = 1'b0;
+    while (blind_busy) @(negedge clk);
+    for (int c = 0; c < (words_n + 3) / 4; c++) begin
+      load_valid = 1'b1;
+      load_chunk = ScalarChunkBits'(c);
+      for (int w = 0; w < ChunkWords; w++) begin
+        load_mask[w*WordBits+:WordBits] = word_t'(tb_random_word());
+        load_data[w*WordBits+:WordBits] = word_t'(tb_key_word(c * ChunkWords + w))
+            ^ load_mask[w*WordBits+:WordBits];
+      end
+      @(negedge clk);
+    end
+    load_valid = 1'b0;
+    load_mask  = '0;
+    @(negedge clk);
+    while (blind_busy) @(negedge clk);
+  endtask
+
+  // Secret ladders on the real scalar register: k P for two keys, equal traces, the slot count
+  task automatic real_scalar_ladders(input string curve_name, input int expected_slots);
+    longint unsigned hashes[2];
+    longint cycles[2];
+    set_curve(curve_name);
+    for (int run = 0; run < 2; run++) begin
+      int secret;
+      int bound;
+      int flags;
+      int errors;
+      bit finished;
+      bit [767:0] value;
+      void'(tb_case(run == 0 ? "eladder" : "eladder_last"));
+      tb_call_params(secret, bound, flags);
+      load_real_scalar(int'(curve_mode.words_n));
+      check(!scalar_range_invalid && int'(slots) == expected_slots, $sformatf(
+            "%s: k accepted, %0d slots (expected %0d)", curve_name, slots, expected_slots));
+      for (int r = 0; r < Registers; r++) begin
+        tb_get_input(r, value);
+        write_register(r, value);
+      end
+      use_real_scalar = 1'b1;
+      run_call(int'(RtLadderEdwards), 1, int'(slots), flags, finished);
+      use_real_scalar = 1'b0;
+      collect();
+      errors = tb_check();
+      check(finished && errors == 0, $sformatf(
+            "%s: k P from the blinded ladder, run %0d (%0d cycles)", curve_name, run,
+            trace_cycles));
+      hashes[run] = trace_hash;
+      cycles[run] = trace_cycles;
+    end
+    check(hashes[0] == hashes[1] && cycles[0] == cycles[1], $sformatf(
+          "%s: blinded ladder trace equal for two keys (%0d and %0d cycles)", curve_name,
+          cycles[0], cycles[1]));
+  endtask
+
   task automatic measure_edwards(input string curve_name, input string kind);
     bit finished;
     int errors;
@@ -1135,6 +1261,15 @@ module tb_seq;
     cfg = '0;
     shadow_errors = 0;
 `endif
+`ifdef SEQ_EDWARDS
+    use_real_scalar = 1'b0;
+    load_valid = 1'b0;
+    load_cofactor = 1'b0;
+    load_chunk = '0;
+    load_data = '0;
+    load_mask = '0;
+    blind_start = 1'b0;
+`endif
     curve_mode = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -1153,6 +1288,7 @@ module tb_seq;
     port_rule_errors = 0;
     slot_log = 1'b0;
     measure_edwards("edwards25519", "eladder_blind");
+    real_scalar_ladders("edwards25519", 448);
     foreach (edwards_cases[i]) begin
       test_case("edwards25519", edwards_cases[i]);
       test_case("edwards_a2_2w", edwards_cases[i]);

@@ -68,7 +68,7 @@ test-seq-edwards:
 	@rm -f $(BUILD)/results/$@.pass
 	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 3 -Irtl -Idv/seq --x-initial unique $(COVERAGE_FLAGS) \
 	  -DSEQ_REAL_UNITS -DSEQ_EDWARDS -Mdir $(EDWARDS_BUILD)/obj -CFLAGS "-std=c++17 -DVL_USER_FINISH" $(call sim_opt,-O1) -LDFLAGS -lcrypto \
-	  $(SEQ_UNIT_SOURCES) dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
+	  $(SEQ_UNIT_SOURCES) rtl/core/ipk_proto_scalar.sv dv/seq/tb_seq.sv dv/seq/seq_dpi.cc --top-module tb_seq \
 	  > $(BUILD)/results/$@.log 2>&1 \
 	  && $(EDWARDS_BUILD)/obj/Vtb_seq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet $(call coverage_file,$@) >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
