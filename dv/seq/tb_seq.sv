@@ -543,14 +543,16 @@ module tb_seq;
       rf_addr_t current[2];
       logic valid[2];
       current = '{rd0.addr, rd1.addr};
-      valid = '{rd0_valid, rd1_valid};
+      valid   = '{rd0_valid, rd1_valid};
       for (int p = 0; p < 2; p++) begin
         if (valid[p]) begin
-          if (port_seen[p] && port_pair_leaks(port_last[p], current[p]) && port_rule_errors < 5) begin
+          bit leak;
+          leak = port_seen[p] && port_pair_leaks(port_last[p], current[p]);
+          if (leak && port_rule_errors < 5) begin
             $display("port %0d reads r%0d after r%0d, a select and its input", p, current[p],
                      port_last[p]);
           end
-          if (port_seen[p] && port_pair_leaks(port_last[p], current[p])) port_rule_errors++;
+          if (leak) port_rule_errors++;
           port_last[p] = current[p];
           port_seen[p] = 1'b1;
         end
@@ -1165,8 +1167,8 @@ module tb_seq;
       load_chunk = ScalarChunkBits'(c);
       for (int w = 0; w < ChunkWords; w++) begin
         load_mask[w*WordBits+:WordBits] = word_t'(tb_random_word());
-        load_data[w*WordBits+:WordBits] = word_t'(tb_key_word(c * ChunkWords + w))
-            ^ load_mask[w*WordBits+:WordBits];
+        load_data[w*WordBits+:WordBits] = word_t'(tb_key_word(c * ChunkWords + w)) ^
+            load_mask[w*WordBits+:WordBits];
       end
       @(negedge clk);
     end
@@ -1203,14 +1205,17 @@ module tb_seq;
       collect();
       errors = tb_check();
       check(finished && errors == 0, $sformatf(
-            "%s: k P from the blinded ladder, run %0d (%0d cycles)", curve_name, run,
-            trace_cycles));
+            "%s: k P from the blinded ladder, run %0d (%0d cycles)", curve_name, run, trace_cycles
+            ));
       hashes[run] = trace_hash;
       cycles[run] = trace_cycles;
     end
     check(hashes[0] == hashes[1] && cycles[0] == cycles[1], $sformatf(
-          "%s: blinded ladder trace equal for two keys (%0d and %0d cycles)", curve_name,
-          cycles[0], cycles[1]));
+          "%s: blinded ladder trace equal for two keys (%0d and %0d cycles)",
+          curve_name,
+          cycles[0],
+          cycles[1]
+          ));
   endtask
 
   task automatic measure_edwards(input string curve_name, input string kind);
@@ -1303,7 +1308,9 @@ module tb_seq;
     trace_secret("edwards_a2_2w", "eladder", "eladder_t8");
     check(secret_idle_rows == 0, $sformatf(
           "a multiplier row in every cycle of a secret call (%0d idle, %0d dummy)",
-          secret_idle_rows, secret_dummy_rows));
+          secret_idle_rows,
+          secret_dummy_rows
+          ));
     check(port_rule_errors == 0, $sformatf(
           "no read port goes between a select input and its result (%0d)", port_rule_errors));
 `elsif SEQ_REAL_UNITS
