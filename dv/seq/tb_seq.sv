@@ -1306,6 +1306,9 @@ module tb_seq;
     trace_secret("edwards25519", "eladder_blind");
     trace_secret("edwards25519", "ecofactor");
     trace_secret("edwards_a2_2w", "eladder", "eladder_t8");
+    trace_secret("edwards25519", "eoncurve", "eoncurve_t8");
+    trace_secret("edwards25519", "eidentity_point", "eidentity");
+    trace_secret("edwards_a2_2w", "eeuler");
     check(secret_idle_rows == 0, $sformatf(
           "a multiplier row in every cycle of a secret call (%0d idle, %0d dummy)",
           secret_idle_rows,
