@@ -1118,7 +1118,7 @@ zeroized core.
 
 The verification part runs two OpenSSL Ed25519 signatures with both equations,
 as they are and with the message tampered, and on the first one S + 1, S = n,
-k = n, R off the curve, Ax + p, Rx = p and another A. It then signs in the test
+k = n, R off the curve, Ax + p, A off the curve, Rx = p and another A. It then signs in the test
 with S = r + k s, once plainly, once with a point of order 8 added to R and once
 added to A. The cofactorless equation must reject both torsion cases and the
 cofactored one accept them. The expected status comes from the BIGNUM law on

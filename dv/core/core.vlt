@@ -14,3 +14,5 @@ public_flat_rw -module "ipk_chk" -var "state_parity_q"
 public_flat_rw -module "ipk_proto_stage" -var "bank_parity_q"
 public_flat_rw -module "ipk_proto_copy" -var "control_parity_q"
 public_flat_rw -module "ipk_proto_random" -var "parity_q"
+// The cover points read a few fields of the control register and of done
+lint_off -rule UNUSEDSIGNAL -file "*dv/cover/ipk_proto_cover.sv"

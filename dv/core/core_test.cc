@@ -2216,6 +2216,9 @@ void RunEd25519Verify(Harness& h, const Curve& c, uint64_t* cycles) {
       BN_add(bad.a.first.get(), sig.a.first.get(), c.p.get());
       EddsaCase(h, c, tag + ", Ax + p", bad);
       bad.a = ed.Point(sig.a.first.get(), sig.a.second.get());
+      BN_add_word(bad.a.second.get(), 1);
+      EddsaCase(h, c, tag + ", A off the curve", bad);
+      bad.a = ed.Point(sig.a.first.get(), sig.a.second.get());
       BN_copy(bad.r.first.get(), c.p.get());
       EddsaCase(h, c, tag + ", Rx = p", bad);
       bad.r = ed.Point(sig.r.first.get(), sig.r.second.get());

@@ -7,15 +7,18 @@ TESTS += test-core-secret-ed25519 test-core-verify-ed25519 test-core-edwards-loa
 CORE_CFLAGS := -std=c++17 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
 CORE_LIBS := $(shell pkg-config --libs libcrypto)
 CORE_SIM := $(BUILD)/core/obj/Vtb_core
+# The job controller's cover points are counted here as well, because the Edwards checks and
+# tables are reached at this level
+CORE_COVER := $(if $(COVERAGE_FLAGS),dv/cover/ipk_proto_cover.sv)
 CORE_SOURCES := $(shell cat rtl/ipk_core.f) dv/core/tb_core.sv dv/core/core_test.cc \
-  dv/core/core.vlt rtl/lint/waivers.vlt
+  dv/core/core.vlt rtl/lint/waivers.vlt $(CORE_COVER)
 
 # Every part runs on one build
 $(CORE_SIM): $(CORE_SOURCES)
 	@mkdir -p $(BUILD)/core $(BUILD)/results
 	@$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-initial unique $(COVERAGE_FLAGS) \
 	  -Irtl -Mdir $(BUILD)/core/obj -CFLAGS "$(CORE_CFLAGS)" $(call sim_opt,-O2) -LDFLAGS "$(CORE_LIBS)" \
-	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f dv/core/tb_core.sv \
+	  rtl/lint/waivers.vlt dv/core/core.vlt -f rtl/ipk_core.f $(CORE_COVER) dv/core/tb_core.sv \
 	  dv/core/core_test.cc --top-module tb_core --build-jobs $(JOBS) > $(BUILD)/core/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/core/build.log; false)
 
