@@ -54,7 +54,7 @@ constexpr int kCurveEd25519 = 5;
 constexpr int kCurveLoaded = 0;
 constexpr int kStageCurve = 4;
 constexpr int kStageOperand = 60;
-constexpr uint64_t kTimeout = 400000;
+uint64_t g_timeout = 400000;
 
 using Words = std::vector<uint64_t>;
 using BnPtr = std::unique_ptr<BIGNUM, decltype(&BN_free)>;
@@ -359,7 +359,7 @@ class Harness {
         Tick();
         break;
       }
-      if (cycle_ - start > kTimeout) {
+      if (cycle_ - start > g_timeout) {
         out.cycles = cycle_ - start;
         break;
       }
@@ -1102,7 +1102,7 @@ AimedRun RunAimedKill(Harness& h, const Job& job, int bank, int64_t kill_at) {
   h.Dispatch(bank);
   auto* top = h.top();
   top->done_ready_i = 1;
-  uint64_t end = kTimeout;
+  uint64_t end = g_timeout;
   for (uint64_t cycle = 0; cycle < end; cycle++) {
     bool kill = kill_at >= 0 && cycle == uint64_t(kill_at);
     top->kill_valid_i = kill;
@@ -1737,22 +1737,32 @@ Curve* Edwards25519() {
   return c;
 }
 
-// A loaded curve 2 x^2 + y^2 = 1 - 2 x^2 y^2 over p = 8 n - 1 with n and p prime. It is the
-// Montgomery curve v^2 = u^3 + u, which is supersingular for p = 3 mod 4 with p + 1 = 8 n
-// points, and with a = 2 a square and d = -2 not one (p = 7 mod 8) its addition is complete.
-// The test checks n G = identity. a is neither 1 nor -1, so the general formulas run.
-Curve* LoadedEdwards() {
+// A loaded curve 2 x^2 + y^2 = 1 - 2 x^2 y^2 over p = 8 n - 1 with n and p prime and p of 64 wp
+// bits. It is the Montgomery curve v^2 = u^3 + u, which is supersingular for p = 3 mod 4 with
+// p + 1 = 8 n points, and with a = 2 a square and d = -2 not one (p = 7 mod 8) its addition is
+// complete. The test checks n G = identity. a is neither 1 nor -1, so the general formulas run.
+// Candidates are sieved by the odd primes below 1,000 before the primality tests.
+Curve* LoadedEdwards(int words) {
   auto* c = new Curve;
   c->id = kCurveLoaded;
   c->edwards = true;
   BN_CTX* ctx = BN_CTX_new();
+  auto sieved = [](const BIGNUM* value) {
+    for (BN_ULONG q = 3; q < 1000; q += 2) {
+      bool prime = true;
+      for (BN_ULONG f = 3; f * f <= q; f += 2) prime = prime && (q % f != 0);
+      if (prime && BN_mod_word(value, q) == 0) return false;
+    }
+    return true;
+  };
   for (;;) {
-    std::vector<unsigned char> bytes = RandomBytes(16);
+    std::vector<unsigned char> bytes = RandomBytes(8 * words);
     bytes[0] = (bytes[0] & 0x0f) | 0x10;
     BN_bin2bn(bytes.data(), bytes.size(), c->n.get());
     if (!BN_is_odd(c->n.get())) continue;
     BN_lshift(c->p.get(), c->n.get(), 3);
     BN_sub_word(c->p.get(), 1);
+    if (!sieved(c->n.get()) || !sieved(c->p.get())) continue;
     if (BN_check_prime(c->n.get(), ctx, nullptr) == 1 &&
         BN_check_prime(c->p.get(), ctx, nullptr) == 1) {
       break;
@@ -1761,14 +1771,14 @@ Curve* LoadedEdwards() {
   BN_set_word(c->a.get(), 2);
   BN_sub(c->b.get(), c->p.get(), c->a.get());
   BN_set_word(c->h.get(), 8);
-  c->wp = 2;
-  c->wn = 2;
+  c->wp = words;
+  c->wn = words;
   BN_CTX_free(ctx);
   EdMath ed(*c);
   EdPoint g = ed.RandomPoint();
   BN_copy(c->gx.get(), g.first.get());
   BN_copy(c->gy.get(), g.second.get());
-  Check(BN_num_bits(c->p.get()) == 128, "loaded Edwards p has 128 bits");
+  Check(BN_num_bits(c->p.get()) == 64 * words, "loaded Edwards p has 64 wp bits");
   Check(ed.IsIdentity(ed.Mul(c->n.get(), g)), "loaded Edwards curve: n G is the identity");
   g_curves[c->id] = c;
   return c;
@@ -2247,7 +2257,7 @@ void RunEd25519Verify(Harness& h, const Curve& c, uint64_t* cycles) {
 // Loaded two-word curve: Euler's criterion and the other Edwards table rules, the secret
 // operations and EdDSA verification with the general formulas
 void RunLoadedEdwards(Harness& h) {
-  Curve* c = LoadedEdwards();
+  Curve* c = LoadedEdwards(2);
   std::map<int, uint64_t> cycles;
   RunEdwardsSecretCommon(h, *c, "loaded Edwards", &cycles);
   EdMath ed(*c);
@@ -2341,6 +2351,29 @@ void RunEdwardsFaults(Harness& h, const Curve& c) {
             SignEdwards(c, secret.get(), nullptr, nullptr));
 }
 
+// A nine-word curve, whose EdDSA operand block of 54 words runs past the operand area into the
+// result area of the staging bank
+void RunLoadedEdwardsNine(Harness& h) {
+  Curve* c = LoadedEdwards(9);
+  g_timeout = 3000000;
+  EdMath ed(*c);
+  BnPtr secret = RandomBelow(c->n.get());
+  EdPoint t = ed.Torsion();
+  EdSignature sig = SignEdwards(*c, secret.get(), nullptr, nullptr);
+  uint64_t cycles = 0;
+  EddsaCase(h, *c, "nine-word Edwards EdDSA, valid", sig, -1, &cycles);
+  BN_add_word(sig.s.get(), 1);
+  Outcome out = RunJob(h, EddsaJob(*c, sig, false));
+  printf("nine-word Edwards EdDSA, S + 1, cofactorless: status 0x%02x\n", out.status);
+  Check(out.status == kSigInvalid, "nine-word Edwards EdDSA, S + 1 gives SIG_INVALID");
+  out = RunJob(h, EddsaJob(*c, SignEdwards(*c, secret.get(), &t, nullptr), true));
+  printf("nine-word Edwards EdDSA, R with a torsion part, cofactored: status 0x%02x\n",
+         out.status);
+  Check(out.status == kOk, "nine-word Edwards EdDSA, R with a torsion part, cofactored, gives OK");
+  printf("nine-word Edwards EdDSA verification, dispatch to done: %llu cycles\n",
+         (unsigned long long)cycles);
+}
+
 void RunEd25519Secret(Harness& h, const Curve& c) {
   std::map<int, uint64_t> cycles;
   RunEdwardsSecretCommon(h, c, "edwards25519", &cycles);
@@ -2421,6 +2454,8 @@ int main(int argc, char** argv) {
            (unsigned long long)cycles);
   } else if (part == "+part=edwards-loaded") {
     RunLoadedEdwards(h);
+  } else if (part == "+part=edwards-loaded9") {
+    RunLoadedEdwardsNine(h);
   } else {
     Check(false, "part given as +part=p256, +part=p224, +part=worst or +part=secret-<curve>");
   }

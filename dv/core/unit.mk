@@ -2,6 +2,8 @@ TESTS += test-core-p256 test-core-p224 test-core-worst test-proto-scalar
 TESTS += test-core-secret-p256 test-core-secret-p224 test-core-secret-b233 test-core-secret-b283
 TESTS += test-core-verify-b233
 TESTS += test-core-secret-ed25519 test-core-verify-ed25519 test-core-edwards-loaded
+# Four nine-word verifications of about 700,000 cycles each
+SIGNOFF_TESTS += test-core-edwards-loaded9
 
 # The EC_KEY calls are deprecated in OpenSSL 3 but still the shortest route to ECDSA_do_verify
 CORE_CFLAGS := -std=c++17 -Wno-deprecated-declarations $(shell pkg-config --cflags libcrypto)
@@ -24,7 +26,7 @@ $(CORE_SIM): $(CORE_SOURCES)
 
 test-core-p256 test-core-p224 test-core-worst test-core-secret-p256 test-core-secret-p224 \
   test-core-secret-b233 test-core-secret-b283 test-core-verify-b233 test-core-secret-ed25519 \
-  test-core-verify-ed25519 test-core-edwards-loaded: \
+  test-core-verify-ed25519 test-core-edwards-loaded test-core-edwards-loaded9: \
   test-core-%: $(CORE_SIM)
 	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass
