@@ -458,6 +458,57 @@ module tb_seq;
     end
   end
 
+  // Read-port rule of the ladders: neither read port reads a select result right after one of
+  // the select's inputs, or an input right after the result, while the result is in its register
+  logic sel_live[Registers];
+  rf_addr_t sel_input_a[Registers];
+  rf_addr_t sel_input_b[Registers];
+  rf_addr_t port_last[2];
+  logic port_seen[2];
+  int port_rule_errors;
+
+  function automatic bit port_pair_leaks(rf_addr_t previous, rf_addr_t current);
+    if (previous == current) return 1'b0;
+    if (sel_live[current] && (previous == sel_input_a[current] || previous == sel_input_b[current]))
+      return 1'b1;
+    if (sel_live[previous] && (current == sel_input_a[previous] || current == sel_input_b[previous]))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (call_valid && call_ready) begin
+      for (int r = 0; r < Registers; r++) sel_live[r] = 1'b0;
+      port_seen = '{1'b0, 1'b0};
+    end else if (rst_n && busy) begin
+      rf_addr_t current[2];
+      logic valid[2];
+      current = '{rd0.addr, rd1.addr};
+      valid = '{rd0_valid, rd1_valid};
+      for (int p = 0; p < 2; p++) begin
+        if (valid[p]) begin
+          if (port_seen[p] && port_pair_leaks(port_last[p], current[p]) && port_rule_errors < 5) begin
+            $display("port %0d reads r%0d after r%0d, a select and its input", p, current[p],
+                     port_last[p]);
+          end
+          if (port_seen[p] && port_pair_leaks(port_last[p], current[p])) port_rule_errors++;
+          port_last[p] = current[p];
+          port_seen[p] = 1'b1;
+        end
+      end
+      if (dut.beat_go && dut.has_dst) begin
+        for (int r = 0; r < Registers; r++) begin
+          if (sel_live[r] && (sel_input_a[r] == dut.ui.dst || sel_input_b[r] == dut.ui.dst)) begin
+            sel_live[r] = 1'b0;
+          end
+        end
+        sel_live[dut.ui.dst] = dut.ui.opcode.name() == "OpcSel";
+        sel_input_a[dut.ui.dst] = dut.ui.a;
+        sel_input_b[dut.ui.dst] = dut.ui.b;
+      end
+    end
+  end
+
   // Control trace hash over every cycle of a call, and of the first call of a chained case
   longint unsigned trace_hash;
   longint trace_cycles;
@@ -1032,6 +1083,34 @@ module tb_seq;
 
 `ifdef SEQ_SLOT
   `include "tb_seq_slot.svh"
+`elsif SEQ_EDWARDS
+  `include "tb_seq_slot.svh"
+
+  // Slot figures and the cycle log of one slot of a secret Edwards ladder
+  task automatic measure_edwards(input string curve_name, input string kind);
+    bit finished;
+    int errors;
+    int slots;
+    int secret;
+    int flags;
+    set_curve(curve_name);
+    slot_log = 1'b1;
+    run_case(kind, finished);
+    slot_log = 1'b0;
+    tb_call_params(secret, slots, flags);
+    collect();
+    errors = tb_check();
+    check(finished && errors == 0 && slot_count == slots, $sformatf(
+          "%s on %s result, %0d slots of %0d", kind, curve_name, slot_count, slots));
+    $display("%s on %s: %0d cycles for %0d slots, %0.2f cycles a slot", kind, curve_name,
+             trace_cycles, slots, real'(trace_cycles) / real'(slots));
+    $display("%s loop: %0d cycles, slots of %0d to %0d cycles, %0d before and %0d after it", kind,
+             slot_last - slot_first, slot_shortest, slot_longest, slot_first,
+             trace_cycles - slot_last);
+    $display("%s rows: %0d cycles without a row, %0d dummy rows (%0d in the loop), %0d real rows",
+             kind, idle_row_cycles, dummy_row_cycles, loop_dummy_last - loop_dummy_first,
+             trace_cycles - idle_row_cycles - dummy_row_cycles);
+  endtask
 `endif
 
   initial begin
@@ -1071,6 +1150,9 @@ module tb_seq;
 `elsif SEQ_EDWARDS
     secret_idle_rows = 0;
     secret_dummy_rows = 0;
+    port_rule_errors = 0;
+    slot_log = 1'b0;
+    measure_edwards("edwards25519", "eladder_blind");
     foreach (edwards_cases[i]) begin
       test_case("edwards25519", edwards_cases[i]);
       test_case("edwards_a2_2w", edwards_cases[i]);
@@ -1086,6 +1168,8 @@ module tb_seq;
     check(secret_idle_rows == 0, $sformatf(
           "a multiplier row in every cycle of a secret call (%0d idle, %0d dummy)",
           secret_idle_rows, secret_dummy_rows));
+    check(port_rule_errors == 0, $sformatf(
+          "no read port goes between a select input and its result (%0d)", port_rule_errors));
 `elsif SEQ_REAL_UNITS
     // A shorter list on the real units, which simulate far slower than the models
     foreach (basic_cases[i]) begin
