@@ -484,10 +484,12 @@ module tb_seq;
       rf_addr_t current[2];
       logic valid[2];
       current = '{rd0.addr, rd1.addr};
-      valid = '{rd0_valid, rd1_valid};
+      valid   = '{rd0_valid, rd1_valid};
       for (int p = 0; p < 2; p++) begin
         if (valid[p]) begin
-          if (port_seen[p] && port_pair_leaks(port_last[p], current[p]) && port_rule_errors < 5) begin
+          if (port_seen[p] && port_pair_leaks(
+                  port_last[p], current[p]
+              ) && port_rule_errors < 5) begin
             $display("port %0d reads r%0d after r%0d, a select and its input", p, current[p],
                      port_last[p]);
           end
@@ -1167,7 +1169,9 @@ module tb_seq;
     trace_secret("edwards_a2_2w", "eladder", "eladder_t8");
     check(secret_idle_rows == 0, $sformatf(
           "a multiplier row in every cycle of a secret call (%0d idle, %0d dummy)",
-          secret_idle_rows, secret_dummy_rows));
+          secret_idle_rows,
+          secret_dummy_rows
+          ));
     check(port_rule_errors == 0, $sformatf(
           "no read port goes between a select input and its result (%0d)", port_rule_errors));
 `elsif SEQ_REAL_UNITS
