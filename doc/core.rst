@@ -1013,17 +1013,19 @@ rejected, because n lies just above a power of two. ``make test-core-verify-b233
 
 ``make test-core-secret-ed25519`` measured the Edwards operations on
 edwards25519 from dispatch to done, with the rng port always valid: a point
-multiplication (448 ladder slots) takes 78,496 cycles, ECDH 79,198 and key load
-79,074, for every scalar and point of the test. ECDH spends about 700 cycles
-more than a point multiplication on the cofactor clearing (four ladder slots
-and the identity test). Key generation took 79,100 and 79,112 cycles, because
-its candidates for d are drawn by rejection. ``make test-core-verify-ed25519``
-measured an EdDSA verification of an OpenSSL Ed25519 signature at 37,479 cycles
-with the cofactorless equation and 38,059 with the cofactored one. Its length
-depends on S and k, and the valid signatures of the test take 37,208 to 37,734
-cycles cofactorless. On the loaded two-word curve of ``make
-test-core-edwards-loaded`` (a = 2) a point multiplication takes 43,564 cycles,
-ECDH 44,126 and a verification 22,986.
+multiplication (448 ladder slots) takes 72,679 cycles, ECDH 73,336 and key load
+73,212, for every scalar and point of the test. ECDH spends 657 cycles more
+than a point multiplication on the cofactor clearing (four ladder slots and the
+identity test). Key generation took 73,238 and 73,250 cycles, because its
+candidates for d are drawn by rejection. ``make test-core-verify-ed25519``
+measured an EdDSA verification of an OpenSSL Ed25519 signature at 33,305
+cycles with the cofactorless equation and 34,071 with the cofactored one. Its
+length depends on S and k, and the valid signatures of the test take 33,082 to
+33,531 cycles cofactorless. On the loaded two-word curve of ``make
+test-core-edwards-loaded`` (a = 2) a point multiplication takes 43,318 cycles,
+ECDH 43,886 and a verification 23,034. ``make test-core-edwards-loaded9``
+verifies on a nine-word curve of the same kind, whose 54-word operand block
+runs into the result area, in 695,667 cycles.
 
 Tests
 -----
@@ -1129,4 +1131,7 @@ bits. That is the Montgomery curve v^2 = u^3 + u, which has p + 1 = 8 n points
 for p = 3 mod 4, and a = 2 is a square and d = -2 is not for p = 7 mod 8. The
 test checks n G = identity, runs the secret cases above and three
 verifications, and stages tables with d a square, a = d and a not a square,
-which must end with CURVE_INVALID.
+which must end with CURVE_INVALID. ``test-core-edwards-loaded9`` (in make
+signoff) builds the same kind of curve with p of nine words and verifies a
+valid signature with both equations, with S + 1, and with torsion on R under
+the cofactored equation.
