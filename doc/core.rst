@@ -1025,13 +1025,14 @@ length depends on S and k, and the valid signatures of the test take 33,082 to
 test-core-edwards-loaded`` (a = 2) a point multiplication takes 43,318 cycles,
 ECDH 43,886 and a verification 23,034. ``make test-core-edwards-loaded9``
 verifies on a nine-word curve of the same kind, whose 54-word operand block
-runs into the result area, in 695,667 cycles.
+runs into the result area, in 688,031 cycles.
 
 Tests
 -----
 
 ``test-chk`` drives the check unit alone: every predicate, the signature
-compare sequence with zero to three pairs, a check that sees no compare,
+compare sequence with zero to three pairs, the pair predicates of the Edwards
+routines with zero to three compares, a check that sees no compare,
 compare flags with no check armed, the first status sticking, and reset in the
 middle of a check.
 
@@ -1110,7 +1111,8 @@ point multiplications with k = 1, n - 1, a random k and a 100-bit k, which must
 take one cycle count, k = 0 and n, P off the curve, Py = p, P at the identity, a
 P of order 8 with k = 8, and a P with a torsion part. ECDH runs with a random
 peer, a peer with a torsion part, peers of order 2, 4 and 8 and the identity
-(POINT_INVALID after the cofactor clearing), d = n and Q off the curve. Every
+(POINT_INVALID after the cofactor clearing), d = n and Q off the curve, and
+with its key in a slot and in an empty slot (KEY_POLICY). Every
 ECDH and key load that ends OK must take the cycle count of the first. Two key
 generations must leave d in [1, n - 1] in the slot and return h d G. Parity
 flips in the controller, the sequencer and the check unit during the cofactor

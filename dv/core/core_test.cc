@@ -2056,6 +2056,36 @@ void RunEd25519Keys(Harness& h, const Curve& c, std::map<int, uint64_t>* cycles)
   }
   BN_CTX_free(ctx);
 
+  // ECDH with the key read from a slot, then from an empty slot
+  EdPoint peer = ed.RandomPoint();
+  BnPtr d = RandomBelow(c.n.get());
+  for (bool filled : {true, false}) {
+    h.ClearKeys();
+    if (filled) {
+      Words dw = ToWords(d.get(), c.wn);
+      for (int i = 0; i < c.wn; i++) h.key(4).words[i] = dw[i];
+      h.key(4).committed = true;
+    }
+    BnPtr none = NewBn();
+    BN_zero(none.get());
+    Job job = EdwardsSecretJob(c, kOpEcdh, none.get(), peer.first.get(), peer.second.get());
+    job.operands.resize(2 * c.wp);
+    job.flags = 0x1;
+    job.slot = 4;
+    job.context = 3;
+    SecretOutcome res = RunSecret(h, job);
+    Words expected;
+    ExpectedEdwards(c, kOpEcdh, d.get(), peer.first.get(), peer.second.get(), &expected);
+    std::string tag = std::string("edwards25519 ECDH, ") + (filled ? "key in slot" : "empty slot");
+    printf("%s: status 0x%02x, %llu cycles\n", tag.c_str(), res.out.status,
+           (unsigned long long)res.out.cycles);
+    Check(res.out.status == (filled ? kOk : kKeyPolicy), tag + ": status");
+    Check(filled ? res.result == expected : res.result.empty(), tag + ": result");
+    Check(filled ? h.key_reads() == c.wn : h.key_reads() >= 1, tag + ": key reads");
+    Check(h.key_read_usage() == 2, tag + ": reads ask for ECDH use");
+    Check(res.zeroized, tag + ": core zeroized");
+  }
+
   // Key generation: the slot key lies in [1, n - 1] and the point is h d G
   for (int round = 0; round < 2; round++) {
     h.ClearKeys();
