@@ -234,9 +234,11 @@ int test_edwards_eddsa(int argc, char** argv, const Options& options) {
   int ed448_keys = options.jobs ? options.jobs : 1;
   int ring = 0;
 
+  std::vector<std::pair<std::string, int>> timed;
   auto submit = [&](Eddsa kind, const EddsaCase& c, uint8_t id, uint64_t table, bool cofactored) {
     const Curve& curve = eddsa_curve(kind);
     int job = engine.submit(ring, bench.eddsa_verify(ring, curve, id, table, c.k, c.s, c.r, c.a, cofactored));
+    if (c.what == "honest") timed.push_back({std::string(kind == Eddsa::kEd25519 ? "Ed25519" : "Ed448") + (cofactored ? " cofactored" : ""), job});
     ring ^= 1;
     Status expected = c.openssl_accepts ? Status::kOk : Status::kSigInvalid;
     std::string name = kind == Eddsa::kEd25519 ? "Ed25519 " : "Ed448 ";
@@ -280,6 +282,16 @@ int test_edwards_eddsa(int argc, char** argv, const Options& options) {
     }
   }
   run_all(bench, 8000000);
+
+  // Descriptor to completion record, with the other cores busy beside it
+  for (const auto& [what, job] : timed) {
+    uint64_t first_read = 0;
+    uint64_t record_response = 0;
+    if (engine.jobs[job].done && engine.job_span(engine.jobs[job], first_read, record_response)) {
+      std::printf("     %s verification: %llu cycles from descriptor to completion\n", what.c_str(),
+                  static_cast<unsigned long long>(record_response - first_read));
+    }
+  }
   return bench.finish();
 }
 
