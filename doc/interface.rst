@@ -501,7 +501,7 @@ Key slot metadata
    :widths: 8, 14, 8, 8, 50
 
    "0", "VALID", "RO", "0", "Slot holds a key"
-   "1", "PENDING", "RO", "0", "A key generation or key load for the slot is dispatched and not finished"
+   "1", "PENDING", "RO", "0", "A key generation or key load for the slot is dispatched and has not yet committed its key or had the slot wiped"
    "2", "USAGE_SIGN", "RO", "0", "Key may sign"
    "3", "USAGE_ECDH", "RO", "0", "Key may be used for ECDH"
    "7:4", "OWNER", "RO", "0", "Owner context"
