@@ -87,12 +87,15 @@ $(CORE_GATE_WORK)/core_cells.v: $(CORE_NETLIST)
 	@mkdir -p $(CORE_GATE_WORK)
 	$(YOSYS) -q -l $(CORE_GATE_WORK)/core_cells.log -p '$(CORE_FUNCTIONS); write_verilog -noattr $@'
 
+# Verilator writes about 200 MB of C++ for the core. Merged into one file a job, as it does
+# by default, each file took gcc over five minutes and 1.7 GB before we stopped it, so the
+# files are compiled one by one, and the code that runs once without optimization.
 $(CORE_GATE_SIM): $(CORE_GATE_WORK)/core_cells.v $(CORE_PACKAGE) dv/core/tb_core.sv dv/gate/core_gate_test.cc \
   dv/gate/sg13g2_lgcp_1.v
 	$(VERILATOR) --cc --exe --build -O1 -Wno-fatal -Wno-lint -Wno-style -DFUNCTIONAL --x-initial unique \
 	  $(CORE_PACKAGE) dv/core/tb_core.sv $< dv/gate/sg13g2_lgcp_1.v $(GATE_RAMS) --top-module tb_core \
-	  -Mdir $(CORE_GATE_WORK)/test -j $(JOBS) \
-	  -MAKEFLAGS "OPT_FAST=$(GATE_OPT) OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT)" \
+	  -Mdir $(CORE_GATE_WORK)/test -j $(JOBS) --output-groups 0 \
+	  -MAKEFLAGS "OPT_FAST=$(GATE_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GATE_OPT)" \
 	  -CFLAGS "$(CORE_CFLAGS)" -LDFLAGS "$(CORE_LIBS)" dv/gate/core_gate_test.cc \
 	  > $(CORE_GATE_WORK)/build.log 2>&1 || { tail -30 $(CORE_GATE_WORK)/build.log; exit 1; }
 
