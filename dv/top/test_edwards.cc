@@ -273,6 +273,25 @@ int test_edwards_eddsa(int argc, char** argv, const Options& options) {
                     engine.jobs[a_bad].prediction.status == Status::kPointInvalid,
                 "model: S = n and k = n are SIG_INVALID, A off the curve is POINT_INVALID first");
 
+  // The identity as R and a small-order A are ordinary points: P = -k T against R = O
+  Affine t8;
+  checker.check(builders::edwards_torsion(ed, 8, bench.random, t8), "a point of order 8");
+  struct Edge {
+    const char* what;
+    Bn k;
+    Affine a;
+    bool cofactored;
+    Status expected;
+  };
+  for (const Edge& edge : {Edge{"S = k = 0, R the identity", Bn(0), honest[0].a, false, Status::kOk},
+                           Edge{"A of order 8, k = 16", Bn(16), t8, false, Status::kOk},
+                           Edge{"A of order 8, k = 3", Bn(3), t8, false, Status::kSigInvalid},
+                           Edge{"A of order 8, k = 3, cofactored", Bn(3), t8, true, Status::kOk}}) {
+    int job = engine.submit(ring, bench.eddsa_verify(ring, ed, kCurveEd25519, 0, edge.k, Bn(0), ed.identity(), edge.a, edge.cofactored));
+    ring ^= 1;
+    checker.check(engine.jobs[job].prediction.status == edge.expected, std::string("model: ") + edge.what);
+  }
+
   // Ed448 on a loaded edwards448 table
   uint64_t table = bench.place_table(0, edwards448());
   uint64_t table_other = bench.place_table(1, edwards448());
