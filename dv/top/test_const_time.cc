@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "curve_builders.h"
 #include "verilated_syms.h"
 
 namespace ipk {
@@ -145,6 +146,11 @@ int test_const_time(int argc, char** argv, const Options& options) {
     Random random(options.seed ^ choice.id);
     std::vector<Affine> points;
     for (int i = 0; i < 3; ++i) points.push_back(curve.mul_generator(random.nonzero_below(n)));
+    // An order-8 part on the third Edwards point, which ECDH clears with h and POINT_MUL keeps
+    Affine torsion;
+    if (curve.edwards() && checker.check(builders::edwards_torsion(curve, 8, random, torsion), "a point of order 8")) {
+      points[2] = curve.add(points[2], torsion);
+    }
 
     for (const char* operation : kOperations) {
       if (!operations.empty() && !operations.count(operation)) continue;

@@ -6,6 +6,7 @@
 #include "activity_trace.h"
 #include "bench.h"
 #include "control_hash.h"
+#include "curve_builders.h"
 
 namespace ipk {
 
@@ -82,6 +83,10 @@ int test_trace_hash(int argc, char** argv, const Options& options) {
     // The point changes with the run too, because the control trace may depend on neither
     std::vector<Affine> points = {curve.mul_generator(Bn(0x2cc))};
     for (int i = 0; i < 2; ++i) points.push_back(curve.mul_generator(bench.random.nonzero_below(curve.order())));
+    Affine torsion;
+    if (curve.edwards() && checker.check(builders::edwards_torsion(curve, 8, bench.random, torsion), "a point of order 8")) {
+      points[2] = curve.add(points[2], torsion);
+    }
     std::vector<Bn> scalar_list;
     for (int run = 0; run < scalars; ++run) {
       scalar_list.push_back(run == 0   ? Bn(1)

@@ -134,6 +134,8 @@ TOP_TESTS += test-top-edwards-keys:edwards-keys:182 test-top-edwards-eddsa:edwar
 TOP_TESTS += test-top-edwards-rules:edwards-rules:184 test-top-edwards-loaded:edwards-loaded:185
 TOP_TESTS += test-top-edwards-curve-change:edwards-curve-change:186 test-top-edwards-abort:edwards-abort:187
 TOP_TESTS += test-top-edwards-entropy:edwards-entropy:188
+# Cycles of edwards25519 point multiplications and EdDSA verifications, each alone in the block
+TOP_TESTS += test-top-edwards-cycles:edwards-cycles:195
 TOP_ARGS_test-top-edwards-curve-change := +jobs=4
 # make signoff: Ed448 with four keys, the nine-word curve (a ladder of 960 slots), a longer burst
 TOP_TESTS += test-top-edwards-eddsa-full:edwards-eddsa:189 test-top-edwards-loaded-nine:edwards-loaded-nine:190
@@ -155,7 +157,7 @@ SCA_HASH_FULL := $(addprefix test-top-trace-hash-,$(SCA_CURVES))
 SCA_HASH_SHORT := test-top-trace-hash-p256-short test-top-trace-hash-ed25519-short
 SCA_TIME_FULL := $(foreach c,$(SCA_CURVES),$(addprefix test-top-const-time-$(c)-,$(call sca_operations,$(c))))
 SCA_TIME_SHORT := test-top-const-time-p256-short test-top-const-time-b233-short test-top-const-time-ed25519-short
-SCA_TESTS := test-top-trace-hash-b233 $(SCA_HASH_SHORT) $(SCA_TIME_SHORT) test-top-dom
+SCA_TESTS := test-top-trace-hash-b233 $(SCA_HASH_SHORT) $(SCA_TIME_SHORT) test-top-dom test-top-dom-ed25519
 SCA_SIGNOFF := $(filter-out test-top-trace-hash-b233,$(SCA_HASH_FULL)) $(SCA_TIME_FULL)
 
 TOP_TEST_TARGETS := $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))
@@ -241,28 +243,39 @@ SCA_HASH_RUNS := 64
 SCA_HASH_SHORT_RUNS := 8
 SCA_TIME_RUNS := 72
 SCA_TIME_SHORT_RUNS := p256:8 p224:8 b283:8 b233:8 ed25519:8
+# The ROM curves share the seeds 112 and 140, and edwards25519 has its own
+SCA_HASH_SEED_ed25519 := 192
+SCA_TIME_SEED_ed25519 := 193
+sca_hash_seed = $(or $(SCA_HASH_SEED_$(1)),112)
+sca_time_seed = $(or $(SCA_TIME_SEED_$(1)),140)
 
 define sca_curve_rules
 test-top-trace-hash-$(1): $(TOP_TRACE_SIM) $(SCA_CONTROL)
-	$$(call run_top_test,$$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=$(1) +runs_$(1)=$(SCA_HASH_RUNS) \
+	$$(call run_top_test,$$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=$(call sca_hash_seed,$(1)) +curves=$(1) +runs_$(1)=$(SCA_HASH_RUNS) \
 	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
 
 test-top-trace-hash-$(1)-short: $(TOP_TRACE_SIM) $(SCA_CONTROL)
-	$$(call run_top_test,$$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=112 +curves=$(1) +runs_$(1)=$(SCA_HASH_SHORT_RUNS) \
+	$$(call run_top_test,$$@,$(TOP_TRACE_SIM) +test=trace-hash +seed=$(call sca_hash_seed,$(1)) +curves=$(1) +runs_$(1)=$(SCA_HASH_SHORT_RUNS) \
 	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
 
 $(addprefix test-top-const-time-$(1)-,$(call sca_operations,$(1))): test-top-const-time-$(1)-%: $(TOP_SIM)
-	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=140 +curves=$(1) +operations=$$* \
+	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=$(call sca_time_seed,$(1)) +curves=$(1) +operations=$$* \
 	  +runs_$(1)=$(SCA_TIME_RUNS) +verilator+rand+reset+2 $$(call coverage_file,$$@))
 
 test-top-const-time-$(1)-short: $(TOP_SIM)
-	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=140 +curves=$(1) +runs_$(1)=$(2) +verilator+rand+reset+2 $$(call coverage_file,$$@))
+	$$(call run_top_test,$$@,$(TOP_SIM) +test=const-time +seed=$(call sca_time_seed,$(1)) +curves=$(1) +runs_$(1)=$(2) +verilator+rand+reset+2 $$(call coverage_file,$$@))
 endef
 $(foreach c,$(SCA_CURVES),$(eval $(call sca_curve_rules,$(c),$(patsubst $(c):%,%,$(filter $(c):%,$(SCA_TIME_SHORT_RUNS))))))
 
+# The list is held in a variable, because a comma would end the argument of call
+SCA_DOM_CURVES := p256,p224,b233,b283
 test-top-dom: $(TOP_TRACE_SIM) $(SCA_CONTROL)
-	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=dom +seed=141 +registers=$(SCA_REGISTERS) +control=$(SCA_CONTROL) \
-	  +verilator+rand+reset+2)
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=dom +seed=141 +curves=$(SCA_DOM_CURVES) +registers=$(SCA_REGISTERS) \
+	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
+
+test-top-dom-ed25519: $(TOP_TRACE_SIM) $(SCA_CONTROL)
+	$(call run_top_test,$@,$(TOP_TRACE_SIM) +test=dom +seed=194 +curves=ed25519 +registers=$(SCA_REGISTERS) \
+	  +control=$(SCA_CONTROL) +verilator+rand+reset+2)
 
 # The multiplier's request port in each core is watched through the trace model, where the control list makes it public
 test-core-sign-mask: $(TOP_TRACE_SIM)
