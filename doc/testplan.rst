@@ -164,17 +164,21 @@ Top-level tests
    "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "passes"
    "test-top-fault-record", "A B-233 point multiplication on ring 2 with loop counter 0 of its core flipped 6,000 cycles after it starts and ring 2's interrupt enabled, then a bad descriptor on ring 1, and a NOP and a second point multiplication on ring 2", "A record with FAULT, RESULT_WORDS 0 and its TAG, INDEX and PHASE, no write burst to the result block, irq_o rising only after the record's write response, IRQ_STATUS holding ring 2's bit alone, ERR_INFO with FAULT, ring 2 and the index and ERR_ADDR 0, the ring active without an error, the capture kept through a later error while VALID, the interrupt bit and irq_o cleared by writing 1, ERR_INFO cleared by writing 1 to VALID, the core zeroized, and the next jobs of the ring ending OK (the point multiplication against OpenSSL) and raising the interrupt again", "the record, error capture and interrupt of a FAULT job", "passes"
    "test-top-verify-cycles", "P-256 verifications from two contexts keeping four cores busy", "Cycles per job and core over the run, from the first descriptor read to the last completion response, at most 80,000; the span of each job is printed", "worst job over the run", "passes"
+   "test-top-edwards-cycles", "Two POINT_MUL jobs with random scalars and points, then four honest OpenSSL Ed25519 signatures each checked by EDDSA_VERIFY cofactorless and cofactored, on edwards25519, every job alone in the block", "Every record against the model and OpenSSL's verdict, exactly one core busy span a job; the core time and the time from descriptor read to completion response are printed for the README", "both verification equations", "passes"
    "test-top-dispatch-idle", "A P-256 signature on ring 0 and a point multiplication on loaded sect571r1 (nine words) on ring 3, with seven P-256 verifications on each of rings 1 and 2 from two contexts, all rung at once", "Every record against the model; from the staging RAM and ipk_proto busy of each core, no core idle for more than 64 cycles while one of its banks holds a fully staged job it has not run; the verification interval over the run, four cores times the span from the first verification descriptor read to the last verification record response less the cores' time on the secret jobs, divided by the verifications, at most 80,000 cycles; the core, staging and start of every job printed, and the longest time a core was idle while a job waited staged behind another core's running job", "a short job staged behind a long one, both banks of every core in use", "passes"
    "test-top-const-time-p256", "POINT_MUL, ECDH, KEY_GEN and ECDSA_SIGN on P-256, 72 scalars or keys each (1, n - 1, one of 20 bits, 2, one of half length and 67 random ones) in one target per operation (-kp, -ecdh, -keygen, -sign), or 8 each in test-top-const-time-p256-short, three points, batches of four jobs at once from reset with the same entropy words (new words for each KEY_GEN and ECDSA_SIGN batch, so that keys and nonces differ)", "One core time (ipk_proto busy) and one descriptor-to-completion time for the jobs at each place in the batches of one operation", "each secret operation, edge scalars", "passes at 72 an operation on 0bd0468"
    "test-top-const-time-p224", "As test-top-const-time-p256 on P-224", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
    "test-top-const-time-b283", "As test-top-const-time-p256 on B-283", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
    "test-top-const-time-b233", "As test-top-const-time-p256 on B-233, with 8 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
+   "test-top-const-time-ed25519", "As test-top-const-time-p256 on edwards25519 (seed 193), with KEY_LOAD of a memory key in place of ECDSA_SIGN (-keyload), which edwards25519 does not have, and an order-8 part on the third point, and with 8 scalars or keys each in the -short target", "As test-top-const-time-p256", "each secret operation on the Edwards ladder, cofactor clearing of a point outside the subgroup", "passes with 8 an operation and with 72 on each of -kp, -ecdh, -keygen and -keyload on f811ba7"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "passes"
    "test-top-trace-hash-p256", "POINT_MUL on P-256 of 0x2cc G and two random points in turn, repeated from reset with 64 scalars (1, n - 1 and 62 random ones, or 8 in test-top-trace-hash-p256-short) in 16 batches of four jobs at once, one on each core, the same bus timing and the same entropy words in every batch, on the trace model", "In every batch the same run length and block port hash, and on each core the same busy time and the same hash of its own control trace (see `Key-independent control`_)", "point multiplication, k = 1 and n - 1 on one core", "passes with 64 on 0bd0468"
    "test-top-trace-hash-p224", "As test-top-trace-hash-p256 on P-224", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
    "test-top-trace-hash-b283", "As test-top-trace-hash-p256 on B-283", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
    "test-top-trace-hash-b233", "As test-top-trace-hash-p256 on B-233", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
+   "test-top-trace-hash-ed25519", "As test-top-trace-hash-p256 on edwards25519 (seed 192), with an order-8 part on the third point, and 8 scalars in test-top-trace-hash-ed25519-short", "As test-top-trace-hash-p256", "the Edwards ladder, k = 1 and n - 1 on one core", "passes with 8 and with 64 on f811ba7"
    "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "passes"
+   "test-top-dom-ed25519", "As test-top-dom on edwards25519 alone (seed 194)", "As test-top-dom", "the Edwards ladder", "fails, known issue"
    "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "passes"
    "test-sca-planted-applies", "patch --dry-run of dv/sca/planted_leak.patch on the tree", "Every hunk of the planted leak applies, so that test-top-dom-planted and formal-keyind-planted of make signoff can build their copies", "each hunk", "passes"
    "test-top-keyload", "KEY_LOAD on every ROM curve followed by signing and ECDH with the slot, and loads that the specification refuses", "Q = dG against OpenSSL, the signature through ECDSA_do_verify, the shared secret, KEY_POLICY and SCALAR_INVALID for refused loads, slot state", "each ROM curve, each refusal", "passes"
@@ -284,17 +288,33 @@ batches of one size.
    "B-283", "57,190 to 57,191", "57,184 to 57,185", "57,136 to 57,160", "67,703 to 67,704"
    "P-224", "138,100 to 138,101", "138,095 to 138,096", "138,012 to 138,024", "144,673 to 144,675"
    "P-256", "148,836 to 148,837", "148,831 to 148,832", "148,748 to 148,760", "156,289 to 156,291"
+   "edwards25519", "72,699 to 72,700", "73,356 to 73,357", "73,280 to 73,300", "none (KEY_LOAD 73,248 to 73,273)"
 
 The table comes from the make signoff targets at 72 scalars or keys on
-0bd0468, and the cycles of each target are given in `Where the tests run`_.
+0bd0468, and on f811ba7 for edwards25519, and the cycles of each target are
+given in `Where the tests run`_.
 
-edwards25519 runs the same tests. It has no signing, so its timing test covers
-KEY_LOAD with a memory key instead, which clears the cofactor of G like KEY_GEN
-does. ``make test`` runs test-top-trace-hash-ed25519-short and
-test-top-const-time-ed25519-short at 8 scalars, and ``make signoff`` runs
-test-top-trace-hash-ed25519 at 64 and test-top-const-time-ed25519-kp, -ecdh,
--keygen and -keyload at 72. test-top-dom takes a point multiplication on
-edwards25519 as its fifth curve.
+edwards25519 runs the same tests, on seeds of its own. It has no signing, so
+its timing test covers KEY_LOAD with a memory key instead, which clears the
+cofactor of G like KEY_GEN does. The third of the three points carries a part
+of order 8, so the point multiplication and ECDH also run on a point outside
+the subgroup, whose cofactor ECDH clears before the ladder. ``make test`` runs
+test-top-trace-hash-ed25519-short and test-top-const-time-ed25519-short at 8
+scalars, and ``make signoff`` runs test-top-trace-hash-ed25519 at 64 and
+test-top-const-time-ed25519-kp, -ecdh, -keygen and -keyload at 72. The
+difference-of-means test on edwards25519 is a target of its own,
+test-top-dom-ed25519, in ``make test``.
+
+On f811ba7 the edwards25519 ladder runs 448 slots of 138 cycles (the first of
+140). Every batch of four point multiplications in
+test-top-trace-hash-ed25519 takes 74,111 cycles from the doorbell to the last
+record, and each core gives one control-trace hash over the 64 scalars. The
+timing figures are in the table above. test-top-dom-ed25519 fails: in cycle 64
+of every slot, whether the data registers of both register-file read ports
+change follows the slot's select bit, which gives a key candidate of 100%.
+The read addresses are the same for every scalar, as the hash shows, so the
+value read in that cycle equals the one read the cycle before for one value of
+the select bit only. dv/known_issues.txt gives the figures.
 
 The activity trace is the Hamming distance of every register of
 ``registers.tsv`` in every cycle, together with the set of registers whose
@@ -416,12 +436,22 @@ Cycle targets
 
    "P-256 verification per job and core, DMA included, two contexts, four cores busy", "80,000 cycles at most", "test-top-verify-cycles", "passes"
    "B-233 ladder slot with the multiplier busy in every cycle", "48 cycles", "test-seq-b233-slot", "fails, known issue"
-   "Secret-scalar operation time independent of scalar and point", "one count per operation and curve", "test-top-const-time-p256, -p224, -b283 and -b233", "passes"
+   "Secret-scalar operation time independent of scalar and point", "one count per operation and curve", "test-top-const-time-p256, -p224, -b283, -b233 and -ed25519", "passes"
    "Difference-of-means key candidates, B-233, B-283, P-224, P-256", "below 85% correctness", "test-top-dom", "passes"
+   "Difference-of-means key candidates, edwards25519", "below 85% correctness", "test-top-dom-ed25519", "fails, known issue"
 
 At 80 MHz the first target gives 4,000 P-256 verifications per second from
 four cores. A missed target is a failing check and goes into
 dv/known_issues.txt with its measured figure.
+
+``make test-top-edwards-cycles`` measures edwards25519 jobs alone in the
+block on f811ba7. A point multiplication takes 72,699 cycles in the core and
+72,864 to 72,954 from the descriptor read to the completion response. Over
+four OpenSSL Ed25519 signatures, a cofactorless verification takes 33,397 to
+34,255 cycles in the core (33,539 to 34,379 from descriptor to completion) and
+a cofactored one 34,163 to 35,021 (34,309 to 35,144). The requirements set no
+cycle target on edwards25519, so the test checks the results and prints the
+cycles.
 
 The measured figures are these. ``make test-top-verify-cycles`` measures a
 throughput of 69,541 cycles per job and core. The target is met by this
@@ -474,9 +504,9 @@ then find the objects of the tree in ccache. Every stage gets ``JOBS`` from
 and well within two hours on two, so the long tests run in ``make signoff``
 instead, outside CI, before a release.
 ``make test`` keeps each stated target at a size that still checks it: the
-timing test and the control-trace hash on one prime and one binary ROM curve,
-the difference-of-means test on all four, the P-256 verification cycles and
-the B-233 slot.
+timing test and the control-trace hash on one prime and one binary ROM curve
+and on edwards25519, the difference-of-means test on all four ROM curves and
+on edwards25519, the P-256 verification cycles and the B-233 slot.
 
 A reduced sweep keeps its edge cases and at least two batches to compare. The
 control-trace hash needs two batches of four jobs, so 8 scalars put 1 and
@@ -516,7 +546,10 @@ column gives the cycles and results of the runs it names.
    "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,211,980 (-short), passes; 2,694,042 for each of -kp, -ecdh and -keygen and 2,825,694 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
    "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass; the three -sign targets pass again on a796b51 with new nonces in each batch"
-   "test-top-dom", "all four curves", "", "372,770, passes"
+   "test-top-dom", "all four curves", "", "372,770, passes (on f811ba7 too)"
+   "test-top-dom-ed25519", "edwards25519", "", "73,157 on f811ba7 in 14 CPU-s, fails (known issue)"
+   "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "148,336 (-short) in 28 CPU-s and 1,186,688 in 281 CPU-s on f811ba7, both pass"
+   "test-top-const-time-ed25519", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -keyload)", "591,642 (-short) in 124 CPU-s, passes; 1,323,018, 1,332,378, 1,337,112 and 1,332,270 for -kp, -ecdh, -keygen and -keyload in 259, 289, 293 and 270 CPU-s, all pass, on f811ba7"
    "test-top-dom-planted", "", "P-256 on the planted copy", "149,265 on 4cec876, best key candidate 100.0%, passes"
    "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass"
    "test-top-loaded-wide-nine", "", "in full", "3,111,027 on 0bd0468, passes"

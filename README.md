@@ -90,9 +90,15 @@ B-233), and `make signoff` runs 72 an operation on every ROM curve and
 passes. Key generation and signing draw new keys and nonces in each batch.
 The control-trace hash of each core is equal across 64 scalars on three
 points on B-233 (`make test-top-trace-hash-b233`), and `make signoff` runs 64
-on every ROM curve and passes. The difference-of-means test
-finds no key candidate at 85% or more (best 64.8%, on B-233,
-`make test-top-dom`) and finds the planted leak of a copy of the design
+on every ROM curve and passes. On edwards25519 the timing test covers point
+multiplication, ECDH, key generation and key load, with a part of order 8
+added to one of the three points (`make test-top-const-time-ed25519-short` in
+`make test`, 72 an operation in `make signoff`), and the hash runs over 8 and
+64 scalars (`make test-top-trace-hash-ed25519-short` and `-ed25519`). All of
+these pass. The difference-of-means test finds no key candidate at 85% or
+more on the four ROM curves (best 64.8%, on B-233, `make test-top-dom`), but
+on edwards25519 it finds one of 100% (`make test-top-dom-ed25519`, a known
+issue). It finds the planted leak of a copy of the design
 (`make test-top-dom-planted`). A SymbiYosys proof by induction on a two-copy
 miter of the whole core, job controller included, shows that no secret
 reaches a control, address, write-enable or select signal of a kP, ECDH, key
@@ -173,6 +179,9 @@ give the same counts as in that run's tree.
 | P-224 verification in one core | | 61,586 cycles | `make test-core-p224` |
 | Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 148,816, P-224 138,080, B-233 25,746, B-283 57,159 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
 | Difference-of-means test, best key candidate | below 85% correctness | P-256 59.3%, P-224 61.0%, B-233 64.8%, B-283 57.6% | `make test-top-dom` |
+| Difference-of-means test on edwards25519, best key candidate | below 85% correctness | 100.0%, the read data of the register file in cycle 64 of each ladder slot (miss) | `make test-top-dom-ed25519` |
+| edwards25519 point multiplication, alone in the block | same cycle count for every scalar and point | 72,699 cycles in the core, 72,864 to 72,954 from descriptor read to completion response; 72,699 to 72,700 in the core over 72 scalars, four at a time | `make test-top-edwards-cycles`, `make test-top-const-time-ed25519-kp` |
+| edwards25519 EdDSA verification of OpenSSL Ed25519 signatures, alone in the block | | cofactorless 33,397 to 34,255 cycles in the core, 33,539 to 34,379 from descriptor read to completion response; cofactored 34,163 to 35,021 and 34,309 to 35,144 (four signatures) | `make test-top-edwards-cycles` |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle. The whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
@@ -276,7 +285,10 @@ run in `make signoff`:
 | `test-top-const-time-p256` | 8 scalars an operation (`-short`) | 72 an operation, one target each |
 | `test-top-const-time-b233` | 8 scalars an operation (`-short`) | 72 an operation, one target each |
 | `test-top-const-time-p224`, `-b283` | | 72 an operation, one target each |
+| `test-top-trace-hash-ed25519` | 8 scalars (`-short`) | 64 scalars |
+| `test-top-const-time-ed25519` | 8 scalars an operation (`-short`) | 72 an operation, one target each |
 | `test-top-dom` | all four ROM curves | |
+| `test-top-dom-ed25519` | edwards25519 | |
 | `test-top-dom-planted` | | P-256 on the planted copy |
 | `test-top-curve-switch`, `-keyload`, `-ladder-length`, `-key-sweep`, `-curve-change`, `-fault-proto`, `-fault-secret`, `-loaded-wide`, `-loaded-wide-nine` | | in full |
 | `test-top-loaded-curves`, `-kp`, `-sign`, `-ecdh`, `-sign-order-words`, `-verify-cofactor`, `-sign-redraw`, `-cover-words` | | in full |
