@@ -93,10 +93,12 @@ int test_edwards_cycles(int argc, char** argv, const Options& options) {
   Range verify_core[2], verify_block[2];
   for (int signature = 0; signature < signatures; ++signature) {
     std::vector<EddsaCase> cases = eddsa_cases(Eddsa::kEd25519, bench.random, 1, false);
-    if (!checker.check(!cases.empty() && cases[0].openssl_accepts, "OpenSSL accepts its own Ed25519 signature")) continue;
+    bool accepted = !cases.empty() && cases[0].openssl_accepts;
+    if (!checker.check(accepted, "OpenSSL accepts its own Ed25519 signature")) continue;
     const EddsaCase& c = cases[0];
     for (int cofactored = 0; cofactored < 2; ++cofactored) {
-      std::string what = std::string(cofactored ? "cofactored" : "cofactorless") + " EDDSA_VERIFY " + std::to_string(signature);
+      std::string what = std::string(cofactored ? "cofactored" : "cofactorless") + " EDDSA_VERIFY " +
+                         std::to_string(signature);
       run_alone(bench.eddsa_verify(0, curve, kCurveEd25519, 0, c.k, c.s, c.r, c.a, cofactored), what,
                 verify_core[cofactored], verify_block[cofactored]);
     }
@@ -104,8 +106,8 @@ int test_edwards_cycles(int argc, char** argv, const Options& options) {
 
   std::printf("     edwards25519 POINT_MUL: %s cycles in the core, %s from descriptor to completion\n",
               mul_core.text().c_str(), mul_block.text().c_str());
-  std::printf("     edwards25519 EDDSA_VERIFY, %d signatures: cofactorless %s cycles in the core, %s from descriptor to "
-              "completion; cofactored %s and %s\n",
+  std::printf("     edwards25519 EDDSA_VERIFY, %d signatures: cofactorless %s cycles in the core, %s from "
+              "descriptor to completion; cofactored %s and %s\n",
               signatures, verify_core[0].text().c_str(), verify_block[0].text().c_str(), verify_core[1].text().c_str(),
               verify_block[1].text().c_str());
   checker.check(mul_core.count == 2 && verify_core[0].count == signatures && verify_core[1].count == signatures,
