@@ -17,21 +17,24 @@ PNR_CORE_BLOCKS := ipk_rf_reduced ipk_alu_reduced ipk_mul_acc_reduced ipk_proto_
 CORE_PACKAGE_USERS := ipk_core_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced
 core_package_of = $(if $(filter $(1),$(CORE_PACKAGE_USERS)),$(CORE_PACKAGE))
 
-.PHONY: synth-ipk_core_reduced pnr-core pnr-core-report $(addprefix pnr-,$(PNR_CORE_BLOCKS))
+CORE_SYN_TOPS := ipk_core_reduced $(PNR_CORE_BLOCKS)
 
-synth-ipk_core_reduced: synth-check $(CORE_PACKAGE)
-	@rm -rf $(SYN_WORK)/ipk_core_reduced $(SYN_WORK)/ipk_core_reduced.log $(SYN_WORK)/ipk_core_reduced.sta
+.PHONY: $(addprefix synth-,$(CORE_SYN_TOPS)) pnr-core pnr-core-report $(addprefix pnr-,$(PNR_CORE_BLOCKS))
+
+# Synthesis and pre-placement timing of the reduced core or of one of its laid-out units
+$(addprefix synth-,$(CORE_SYN_TOPS)): synth-%: synth-check $(CORE_PACKAGE)
+	@rm -rf $(SYN_WORK)/$* $(SYN_WORK)/$*.log $(SYN_WORK)/$*.sta
 	@mkdir -p $(SYN_WORK)
-	@echo "synthesis of ipk_core at $(CORE_WORDS) words"
+	@echo "synthesis of $*"
 	@TERM=xterm TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
-	  SYN_TOP=ipk_core_reduced CORE_PACKAGE=$(CORE_PACKAGE) WORK_HOME=$(SYN_WORK)/ipk_core_reduced \
-	  NUM_CORES=$(SYN_THREADS) $(call syn_netlist,ipk_core_reduced) > $(SYN_WORK)/ipk_core_reduced.log 2>&1 \
-	  || { tail -30 $(SYN_WORK)/ipk_core_reduced.log; exit 1; }
-	@echo "timing of ipk_core at $(CORE_WORDS) words"
-	@STA_LEFS="$(SYN_LEFS)" STA_LIBS="$(SYN_SLOW_LIBS)" STA_TOP=ipk_core STA_PATHS=$(SYN_PATHS) \
-	  STA_NETLIST=$(call syn_netlist,ipk_core_reduced) STA_SDC=$(abspath syn/constraint.sdc) \
-	  STA_RC=$(SYN_PLATFORM)/setRC.tcl $(SYN_STA_ipk_core) syn/sta.tcl > $(SYN_WORK)/ipk_core_reduced.sta 2>&1 \
-	  || { tail -30 $(SYN_WORK)/ipk_core_reduced.sta; exit 1; }
+	  SYN_TOP=$* CORE_PACKAGE=$(call core_package_of,$*) WORK_HOME=$(SYN_WORK)/$* \
+	  NUM_CORES=$(SYN_THREADS) $(call syn_netlist,$*) > $(SYN_WORK)/$*.log 2>&1 \
+	  || { tail -30 $(SYN_WORK)/$*.log; exit 1; }
+	@echo "timing of $*"
+	@STA_LEFS="$(SYN_LEFS)" STA_LIBS="$(SYN_SLOW_LIBS)" STA_TOP=$(patsubst %_reduced,%,$*) STA_PATHS=$(SYN_PATHS) \
+	  STA_NETLIST=$(call syn_netlist,$*) STA_SDC=$(abspath syn/constraint.sdc) \
+	  STA_RC=$(SYN_PLATFORM)/setRC.tcl $(SYN_STA_ipk_core) syn/sta.tcl > $(SYN_WORK)/$*.sta 2>&1 \
+	  || { tail -30 $(SYN_WORK)/$*.sta; exit 1; }
 
 # One layout at a time, as in make pnr
 pnr-core:
