@@ -64,6 +64,25 @@ which takes this path. The bit lengths of p (m on a binary curve) and n are
 kept for the routine bounds: ceil(bitlen(n) / 4) windows of n - 2 for an
 inversion mod n, and bitlen(n) bits for the joint multiplication.
 
+The microcode reads the exponents as public 4-bit windows, one a request and
+answered one cycle later, with window 0 at the least significant bits. Windows
+at and above the top word of the register read zero, so leading zero windows
+only square the accumulator.
+
+.. csv-table:: Exponent modes of the scalar register (ipk_pkg::scalar_mode_e)
+   :header: "Mode", "Window i holds", "Read by"
+   :widths: 14, 40, 20
+
+   "ExponentP", "bits 4 i + 3 to 4 i of p - 2 (2^m - 2 on a binary field)", "``RtInvP``"
+   "ExponentN", "bits 4 i + 3 to 4 i of n - 2", "``RtInvN``"
+   "ExponentHalfP", "bits 4 i + 4 to 4 i + 1 of p - 2, which are bits 4 i + 3 to 4 i of (p - 3) / 2", "``RtEulerE``"
+
+ExponentHalfP serves Euler's criterion on a loaded Edwards curve. p is odd, so
+(p - 2) >> 1 is (p - 3) / 2 and needs no register of its own. ``RtEulerE`` runs
+the same window loop as ``RtInvP`` with the bound of p, ceil(bitlen(p) / 4)
+windows, and then multiplies once more by its input, which gives x^((p - 1) / 2).
+The mode has a meaning on prime and Edwards curves only.
+
 The seed input is sampled while the seed goes out, so ipk_proto must hold the
 job's seed from the start of set-up. A verification uses a fixed public seed
 because the multiplier never runs in secret mode during one.
@@ -74,27 +93,39 @@ field, with R = x^(64 wp) on a binary field in carry-less Montgomery mode, and
 plain on the binary fast path, which has no Montgomery factor.
 
 .. csv-table:: Registers written at set-up
-   :header: "Register", "Prime", "Binary, fast path", "Binary, Montgomery mode"
-   :widths: 12, 20, 20, 20
+   :header: "Register", "Prime", "Twisted Edwards", "Binary, fast path", "Binary, Montgomery mode"
+   :widths: 12, 16, 16, 16, 16
 
-   "r0", "R mod p", "1", "R mod f"
-   "r1", "a R mod p", "a", "a R mod f"
-   "r2", "b R mod p", "b", "b R mod f"
-   "r3", "3 b R mod p", "0", "0"
-   "r4", "R^2 mod p", "1", "R^2 mod f"
-   "r5", "R^2 mod n", "R^2 mod n", "R^2 mod n"
-   "r11 (z2)", "Gx R mod p", "Gx", "Gx R mod f"
-   "r31 (s3)", "Gy R mod p", "Gy", "Gy R mod f"
+   "r0", "R mod p", "R mod p", "1", "R mod f"
+   "r1", "a R mod p", "a R mod p", "a", "a R mod f"
+   "r2", "b R mod p", "d R mod p", "b", "b R mod f"
+   "r3", "3 b R mod p", "2 d R mod p", "0", "0"
+   "r4", "R^2 mod p", "R^2 mod p", "1", "R^2 mod f"
+   "r5", "R^2 mod n", "R^2 mod n", "R^2 mod n", "R^2 mod n"
+   "r11 (z2)", "Gx R mod p", "Gx R mod p", "Gx", "Gx R mod f"
+   "r31 (s3)", "Gy R mod p", "Gy R mod p", "Gy", "Gy R mod f"
 
 G is parked in z2 and s3 because the inversion inside ``RtVerifyScalars``
 builds its window table in r12 to r27, which include gx and gy. No binary
-routine reads r3.
+routine reads r3. An Edwards curve is a prime curve to the units: its mode has
+FieldPrime and the ``edwards`` bit of ``curve_mode_t`` set, and its table has
+the prime layout with d in place of b. The Edwards formulas take 2 d in their
+addition where the short-Weierstrass ones take 3 b.
 
 A ROM curve takes its constants from the curve ROM, one word a cycle, and its
 mode from the ROM as well. The ROM's words of p and n are compared with the
 staged ones while they pass, and the staged header with the ROM's header. A
 header that differs gives CURVE_INVALID and a word of p or n that differs gives
-FAULT, because ipk_sched builds a ROM curve's table from the same ROM.
+FAULT, because ipk_sched builds a ROM curve's table from the same ROM. The ROM
+curves are P-256, P-224, B-233, B-283 and edwards25519 (header 0x4402, FIELD 2).
+``scripts/curve_rom.c`` takes the first four from OpenSSL's built-in curves and
+derives edwards25519 from its defining formulas, because OpenSSL has no curve
+group for it. ``make test-curve-rom`` checks every ROM item against ``openssl
+ecparam`` or, for edwards25519, against the parameters that the interface
+specification gives, and it checks edwards25519 against OpenSSL's own results:
+the Ed25519 and X25519 public keys that OpenSSL derives from four fixed private
+keys, and four OpenSSL Ed25519 signatures, which must satisfy S G = R + k A on
+the ROM's curve with k reduced mod the ROM's n.
 
 A loaded curve takes its mode from the staged header. The binary field mode is
 chosen from the polynomial alone: the fast path when m - K3 >= 64 and
@@ -116,6 +147,18 @@ with its top word nonzero, h nonzero), and the header rules before the bus is
 written. A table that breaks a rule ends set-up at once with CURVE_INVALID, so
 no step runs. While a is read, the engine notes whether a = p - 3, which selects
 the shorter point formulas (call flag 0) for a loaded prime curve.
+
+A loaded Edwards table (FIELD 2) runs the same program with d in place of b.
+Its extra rules are checked on the way: a nonzero when a is loaded, and a not
+equal to d in a pass right after that load, which compares a, made canonical
+the way the write pass does it, with the staged words of d. r3 gets 2 d, that
+is d + d before the doublings. Call flag 0 means a = p - 1 on an Edwards curve,
+which selects the a = -1 formulas, and the engine sets it when a - p ends in
+all ones. The compare bound belongs to the ECDSA verification, so its passes are
+skipped and the bound is 0. The squareness rules (a a square, d not) need the
+multiplier and are left to ``RtEulerE``, which runs as the first step of every
+Edwards step table on a loaded curve. The ROM curve edwards25519 sets call flag
+0 in the controller, as P-256 and P-224 do.
 
 On a prime curve the engine also counts the compare bound of ``RtCompareX``,
 the number of j from 1 to 7 with j n at most p. It loads p and subtracts n seven
@@ -164,16 +207,20 @@ The set-up length depends on the word counts and the field class only:
    :header: "Curve", "Class", "wp, wn", "Cycles"
    :widths: 18, 22, 10, 10
 
-   "P-256, P-224, B-233 (ROM)", "ROM copy", "4, 4", "84"
+   "P-256, P-224, B-233, edwards25519 (ROM)", "ROM copy", "4, 4", "84"
    "B-283 (ROM)", "ROM copy", "5, 5", "88"
-   "secp128r1, secp128r2", "prime", "2, 2", "2,386"
-   "prime256v1", "prime", "4, 4", "9,360"
-   "secp384r1", "prime", "6, 6", "20,942"
-   "secp521r1", "prime", "9, 9", "46,955"
-   "sect131r1, sect163k1", "binary, fast path", "3, 3", "1,235"
-   "sect233k1", "binary, fast path", "4, 4", "2,149"
-   "sect571r1", "binary, fast path", "9, 9", "10,559"
-   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "8,287"
+   "secp128r1, secp128r2", "prime", "2, 2", "2,387"
+   "prime256v1, secp256k1", "prime", "4, 4", "9,361"
+   "secp384r1", "prime", "6, 6", "20,943"
+   "secp521r1", "prime", "9, 9", "46,956"
+   "sect131r1, sect163k1", "binary, fast path", "3, 3", "1,236"
+   "sect233k1", "binary, fast path", "4, 4", "2,150"
+   "sect571r1", "binary, fast path", "9, 9", "10,560"
+   "x^233 + x^159 + 1", "binary, Montgomery mode", "4, 4", "8,288"
+   "Edwards on the p of secp128r1", "Edwards", "2, 2", "2,372"
+   "edwards25519, Edwards on the p of P-224 or P-256", "Edwards", "4, 4", "9,330"
+   "Edwards on the p of secp384r1", "Edwards", "6, 6", "20,896"
+   "Edwards on the p of secp521r1", "Edwards", "9, 9", "46,885"
 
 That is about 448 wp^2 + 128 wn^2 cycles on a prime curve, 384 wp^2 +
 128 wn^2 in Montgomery mode and 128 wn^2 on the fast path, plus the table reads
@@ -181,12 +228,22 @@ and register writes, with max(wp, wn) in place of wn when wp > wn.
 
 ``make test-setup`` runs set-up with the real multiplier, ALU and scalar
 register set-up on every ROM curve and on loaded secp128r1, secp128r2,
-sect131r1, sect163k1, sect233k1, prime256v1, secp384r1, secp521r1, sect571r1
-and the x^233 + x^159 + 1 curve above (built in OpenSSL with sect233k1's order
-and cofactor 4). It checks every register, the multiplier's moduli and
-inverses, the squarer controls, the exponents of the scalar register, the bound
-and the a = p - 3 flag against OpenSSL BIGNUM, equal lengths for secp384r1 with
-G and with 2 G, and CURVE_INVALID for tables that break one rule each.
+sect131r1, sect163k1, sect233k1, prime256v1, secp256k1, secp384r1, secp521r1,
+sect571r1 and the x^233 + x^159 + 1 curve above (built in OpenSSL with
+sect233k1's order and cofactor 4). It checks every register, the multiplier's
+moduli and inverses, the squarer controls, the exponents of the scalar register
+in all three modes, the bound and the a = p - 3 flag against OpenSSL BIGNUM,
+equal lengths for secp384r1 with G and with 2 G, and CURVE_INVALID for tables
+that break one rule each. The Edwards tables are edwards25519, from its
+defining formulas, in ROM and loaded, and five tables built on the primes of
+secp128r1, P-224, P-256, secp384r1 and secp521r1 with a = 4, -1, -3, 1 and 9,
+d the least nonsquare and G the point with the least y that has an x. Their n
+and h are the named curve's, which set-up accepts because it never checks that
+n is the order of G. The test checks the Edwards bit on the set-up bus, d R,
+2 d R and the a = p - 1 flag, and CURVE_INVALID for a zero, d zero, a equal to
+d, a or d equal to p, Gx equal to p, an even p and a header with PENTA, K3 or
+FIELD 3, on the two-word table and on edwards25519. A table whose a and d share
+only their low word is accepted.
 ``make test-core-loaded`` runs OpenSSL signatures, valid and with s tampered,
 through a whole core on loaded secp128r1, secp128r2 (with x(R) at least 2 n),
 brainpoolP256r1, prime256v1, secp384r1 and secp521r1, and a table with b = 0 on
@@ -691,6 +748,123 @@ binary curve of three or four. The ALU clears its copies of p and n when the
 curve mode arrives, because it reads them in whole chunks and a shorter curve
 would otherwise keep the top words of the previous one.
 
+Twisted Edwards curves
+----------------------
+
+An Edwards curve (edwards25519 from the ROM, or a loaded table with FIELD 2)
+runs on the prime field mode, and the curve form picks its own two step
+tables. ipk_proto takes the form from the mode bit ``edwards`` of a ROM curve
+or from the FIELD of a loaded header, so the tables are known before set-up
+starts. ECDSA_SIGN and ECDSA_VERIFY on an Edwards curve, and EDDSA_VERIFY on a
+short-Weierstrass curve, find no table and end with BAD_DESCRIPTOR, as a
+second line behind the scheduler's own check. Call flag 0 is set for a = p - 1
+(edwards25519 always, a loaded curve from set-up), and call flag 1 carries
+COFACTORED on every call of an EdDSA verification.
+
+A loaded Edwards table starts both tables with ``RtEulerE``, which checks that
+a is a square and d is not. It fails with CURVE_INVALID before any operand is
+read. The ROM curve skips the step in one cycle.
+
+Secret-scalar operations
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Point multiplication, ECDH, key load and key generation share
+``ipk_proto_steps_secret_edwards`` (28 steps). It keeps every countermeasure of
+the prime table: the mask m, the masked copy or key read, the blinding
+preparation with h, the secret load with its range verdict, the key write
+before the ladder and the commit after every check, lambda, a ladder over the
+slot count, the affine conversion, the result check and the stores.
+
+.. csv-table:: Steps of the secret-scalar operations on an Edwards curve
+   :header: "Step", "Action", "Status if it fails"
+   :widths: 6, 60, 18
+
+   "0", "``RtEulerE`` on a loaded table", "CURVE_INVALID"
+   "1 to 4", "Copy Px into x1 and Py into y1, each checked to lie below p, and z1 = 1, or move G and one_p for key load and key generation. Report a coordinate out of range", "POINT_INVALID"
+   "5 to 6", "``RtToMontP`` and ``RtOnCurveE`` on P (point multiplication and ECDH only)", "POINT_INVALID"
+   "7 to 8", "Copy h into s2 and load it into the scalar register as the cofactor of the blinding", ""
+   "9", "Load h as a public scalar, share 1 = h and share 0 = 0 (ECDH, key load, key generation)", ""
+   "10 to 11", "Draw lambda into z2, then ``RtLadderEdwards`` over bitlen(h) slots, which leaves h P in x1, y1, z1", ""
+   "12", "``RtIdentityE`` on h P", "POINT_INVALID"
+   "13 to 14", "Draw m into s1, then the scalar into s0 as k XOR m (copy or key read), or draw d", ""
+   "15 to 17", "Blinding preparation, secret load, and its range verdict", "SCALAR_INVALID"
+   "18", "Write d into the slot (key load and key generation)", "KEY_POLICY if refused"
+   "19 to 20", "Draw lambda into z2, then ``RtLadderEdwards`` over bitlen(h n) + 64 rw slots", ""
+   "21", "``RtIdentityE`` on the result", "POINT_INVALID"
+   "22 to 24", "``RtAffineP``, ``RtOnCurveE`` on the result, ``RtFromMontP``", "FAULT"
+   "25 to 26", "Store x and y, or y alone in the place of x for ECDH", ""
+   "27", "Commit the slot (key load and key generation)", "KEY_POLICY if refused"
+
+The cofactor is cleared on the ladder itself, with h as its scalar. h is
+public, so we load it with an ordinary public load into share 1 of the scalar
+register while share 0 holds zero from the last clear, and the ladder reads
+h_i XOR h_(i+1) share by share as it reads any scalar. The call bound is the bit
+length of h, which the controller takes from word 0 of h while the cofactor is
+loaded (4 on edwards25519), so the clearing costs bitlen(h) slots rather than
+the 64 of a whole word. Doing it with the secret ladder needs no routine of its
+own, and its length depends only on the curve. The blinding preparation that
+follows clears both shares before it fills them. The ladder clobbers s2, so h
+reaches the blinding through the cofactor register, which is loaded first.
+
+The clearing runs before the scalar is copied, read from its slot or drawn, so
+a peer whose h Q is the identity ends with POINT_INVALID before the private
+scalar is used, as the check order of the interface specification requires.
+POINT_MUL skips steps 9 to 12 in one cycle each. Key generation and key load
+run them on G, where h G is never the identity, so every operation keeps one
+length per curve.
+
+A result at the identity takes the place of the prime table's test of Z. An
+Edwards point never has Z = 0, so ``RtIdentityE`` compares X with zero and Y
+with Z, and ipk_chk fails the step when both hold.
+
+EdDSA verification
+~~~~~~~~~~~~~~~~~~
+
+``ipk_proto_steps_verify_edwards`` (30 steps) runs the checks in the order of
+the interface specification. Everything is public, so nothing is masked. k and
+S are range-checked against n without the zero test of ECDSA
+(``StepFlagSignatureBelow``), and R and A are checked as they are copied.
+
+.. csv-table:: EdDSA verification steps
+   :header: "Step", "Action", "Status if it fails"
+   :widths: 6, 60, 18
+
+   "0", "``RtEulerE`` on a loaded table", "CURVE_INVALID"
+   "1 to 4", "Copy Ax into x1 and Ay into y1, each checked to lie below p, z1 = 1, and report a coordinate out of range", "POINT_INVALID"
+   "5 to 6", "``RtToMontP`` and ``RtOnCurveE`` on A", "POINT_INVALID"
+   "7 to 8", "Move A to qx and qy", ""
+   "9 to 11", "Copy k into s0 and S into s1, each checked to lie below n, and report either out of range", "SIG_INVALID"
+   "12 to 13", "Load u1 = S and u2 = k into the scalar register", ""
+   "14 to 17", "Copy Rx into x1 and Ry into y1, each checked to lie below p, z1 = 1, and report a coordinate out of range", "SIG_INVALID"
+   "18 to 19", "``RtToMontP`` and ``RtOnCurveE`` on R", "SIG_INVALID"
+   "20 to 23", "Move R to s0 and s1, and G from z2 and s3 to gx and gy", ""
+   "24", "``RtJointMulE``: S G - k A over bitlen(n) bits", ""
+   "25", "``RtOnCurveE`` on the result", "FAULT"
+   "26 to 28", "Cofactored only: copy h into s2 and load u1 = h and u2 = 0", ""
+   "29", "``RtCompareE`` with the bit length of h as its bound", "SIG_INVALID"
+
+The operands are read at their offsets in the interface specification, k at
+0, S at wn, then Rx, Ry, Ax and Ay of wp words each. On a nine-word curve the
+block is 54 words and runs past the operand area into the result area, which a
+verification does not use, and the addresses follow on from the operand area.
+u2 = 0 comes from a public load whose data the flag ``StepFlagClear`` forces to
+zero, so the cofactored compare sees only the bits of h in the public pair.
+
+Checks
+~~~~~~
+
+Three predicates of ipk_chk take exactly two compares each. A pair check that
+sees one compare, or three, gives FAULT, because then the table and the
+microcode disagree.
+
+.. csv-table:: Pair predicates
+   :header: "Predicate", "Used by", "Passes when"
+   :widths: 16, 30, 40
+
+   "CheckEqualPair", "``RtEulerE``, ``RtCompareE`` cofactorless", "both compares are equal"
+   "CheckIdentity", "``RtCompareE`` cofactored", "the first compare has X zero and the second is equal (Y = Z)"
+   "CheckNotIdentity", "``RtIdentityE``", "the first compare has X not zero or the second is not equal"
+
 Checks and faults
 -----------------
 
@@ -837,11 +1011,28 @@ test's random words. On B-233 and B-283 about half of all candidates are
 rejected, because n lies just above a power of two. ``make test-core-verify-b233`` measures a B-233 verification at
 50,396 cycles.
 
+``make test-core-secret-ed25519`` measured the Edwards operations on
+edwards25519 from dispatch to done, with the rng port always valid: a point
+multiplication (448 ladder slots) takes 72,679 cycles, ECDH 73,336 and key load
+73,212, for every scalar and point of the test. ECDH spends 657 cycles more
+than a point multiplication on the cofactor clearing (four ladder slots and the
+identity test). Key generation took 73,238 and 73,250 cycles, because its
+candidates for d are drawn by rejection. ``make test-core-verify-ed25519``
+measured an EdDSA verification of an OpenSSL Ed25519 signature at 33,305
+cycles with the cofactorless equation and 34,071 with the cofactored one. Its
+length depends on S and k, and the valid signatures of the test take 33,082 to
+33,531 cycles cofactorless. On the loaded two-word curve of ``make
+test-core-edwards-loaded`` (a = 2) a point multiplication takes 43,318 cycles,
+ECDH 43,886 and a verification 23,034. ``make test-core-edwards-loaded9``
+verifies on a nine-word curve of the same kind, whose 54-word operand block
+runs into the result area, in 688,031 cycles.
+
 Tests
 -----
 
 ``test-chk`` drives the check unit alone: every predicate, the signature
-compare sequence with zero to three pairs, a check that sees no compare,
+compare sequence with zero to three pairs, the pair predicates of the Edwards
+routines with zero to three compares, a check that sees no compare,
 compare flags with no check armed, the first status sticking, and reset in the
 middle of a check.
 
@@ -906,3 +1097,43 @@ masked`_. Last come an entropy failure of three cycles in the middle of a key
 load (ENTROPY_FAIL, no result, no commit, core zeroized) and a point
 multiplication whose random words are held back for 3,000 cycles, which must
 still give the right point and then run its usual length.
+
+``test-core-secret-ed25519``, ``test-core-verify-ed25519`` and
+``test-core-edwards-loaded`` run the Edwards tables on the same harness.
+OpenSSL has no curve group for an Edwards curve, so the expected points come
+from the affine addition law in BIGNUM, and the test takes the edwards25519
+parameters from their defining formulas (RFC 8032, section 5.1). Those are
+checked against OpenSSL through EVP: a key load of s / 8 for the clamped scalar
+s of an Ed25519 seed must return OpenSSL's Ed25519 public key, and ECDH of s / 8
+for an X25519 key with a peer's u, mapped to y = (u - 1) / (u + 1), must give
+OpenSSL's X25519 secret through u = (1 + y) / (1 - y). The secret part runs
+point multiplications with k = 1, n - 1, a random k and a 100-bit k, which must
+take one cycle count, k = 0 and n, P off the curve, Py = p, P at the identity, a
+P of order 8 with k = 8, and a P with a torsion part. ECDH runs with a random
+peer, a peer with a torsion part, peers of order 2, 4 and 8 and the identity
+(POINT_INVALID after the cofactor clearing), d = n and Q off the curve, and
+with its key in a slot and in an empty slot (KEY_POLICY). Every
+ECDH and key load that ends OK must take the cycle count of the first. Two key
+generations must leave d in [1, n - 1] in the slot and return h d G. Parity
+flips in the controller, the sequencer and the check unit during the cofactor
+ladder, the main ladder and a joint multiplication must give FAULT, and an
+entropy failure in a key load ENTROPY_FAIL, each with no result, no commit and a
+zeroized core.
+
+The verification part runs two OpenSSL Ed25519 signatures with both equations,
+as they are and with the message tampered, and on the first one S + 1, S = n,
+k = n, R off the curve, Ax + p, A off the curve, Rx = p and another A. It then signs in the test
+with S = r + k s, once plainly, once with a point of order 8 added to R and once
+added to A. The cofactorless equation must reject both torsion cases and the
+cofactored one accept them. The expected status comes from the BIGNUM law on
+the staged values, and for every cofactorless case with an OpenSSL signature
+OpenSSL's own Ed25519 verdict must agree with it. The loaded part builds
+2 x^2 + y^2 = 1 - 2 x^2 y^2 over p = 8 n - 1 with n and p prime and p of 128
+bits. That is the Montgomery curve v^2 = u^3 + u, which has p + 1 = 8 n points
+for p = 3 mod 4, and a = 2 is a square and d = -2 is not for p = 7 mod 8. The
+test checks n G = identity, runs the secret cases above and three
+verifications, and stages tables with d a square, a = d and a not a square,
+which must end with CURVE_INVALID. ``test-core-edwards-loaded9`` (in make
+signoff) builds the same kind of curve with p of nine words and verifies a
+valid signature with both equations, with S + 1, and with torsion on R under
+the cofactored equation.

@@ -460,9 +460,9 @@ module tb_sched;
   curve_mode_t ref_mode;
   word_t ref_header;
   logic ref_valid;
-  word_t rom_table[5][$];
-  word_count_t ref_words_p[5];
-  word_count_t ref_words_n[5];
+  word_t rom_table[6][$];
+  word_count_t ref_words_p[6];
+  word_count_t ref_words_n[6];
   int unsigned staged_checks;
 
   ipk_curve_rom u_reference_rom (
@@ -485,7 +485,7 @@ module tb_sched;
         CurveItemN,
         CurveItemCofactor
     };
-    for (int curve = 1; curve <= 4; curve++) begin
+    for (int curve = 1; curve <= 5; curve++) begin
       ref_curve = curve_id_e'(curve);
       ref_item  = CurveItemP;
       ref_word  = '0;
@@ -509,9 +509,11 @@ module tb_sched;
     end
   endtask
 
-  // Loaded tables by their second word, and job words by the first operand word
+  // Loaded tables by their second word, job words and operand blocks by the first operand word
   word_t loaded_tables[word_t][$];
   stage_job_word_t job_words[word_t];
+  word_t operand_blocks[word_t][$];
+  int unsigned long_blocks;
 
   task automatic check_staged(int core, logic bank);
     stage_job_word_t  job_word;
@@ -543,6 +545,15 @@ module tb_sched;
       check(job_word == job_words[bank_mem[core][bank][60]], "staged job word");
       check(int'(size_word.digest_words) == (int'(job_word.digest_bits) + 63) / 64,
             "staged digest word count");
+    end
+    if (operand_blocks.exists(bank_mem[core][bank][60])) begin
+      word_t block[$];
+      block = operand_blocks[bank_mem[core][bank][60]];
+      foreach (block[i]) begin
+        check(bank_mem[core][bank][60+i] == block[i], $sformatf(
+              "staged operand word %0d of %0d", i, block.size()));
+      end
+      if (block.size() > 45) long_blocks++;
     end
     staged_checks++;
   endtask
@@ -604,6 +615,7 @@ module tb_sched;
       OpEcdh: return in_slot ? 2 * wp : 2 * wp + wn;
       OpKeyLoad: return wn;
       OpPointMul: return 2 * wp + wn;
+      OpEddsaVerify: return 2 * wn + 4 * wp;
       default: return 0;
     endcase
   endfunction
@@ -639,28 +651,23 @@ module tb_sched;
       status = StatusKeyPolicy;
       words  = 0;
     end
-    // A writer stores its key and commits it, or wipes the slot, before it reports done
-    if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
-      if (status == StatusOk) begin
-        for (int word = 0; word < KeyWords; word++) begin
-          key_todo[core].push_back(key_request(KeyWrite, job_word, size_word, word));
-        end
-        key_todo[core].push_back(key_request(KeyCommit, job_word, size_word, 0));
-      end else begin
-        key_todo[core].push_back(key_request(KeyWipe, job_word, size_word, 0));
+    // A writer stores its key and commits it before it reports done. A failed one leaves the
+    // slot pending for the scheduler's wipe.
+    if ((job_word.op == OpKeyGen || job_word.op == OpKeyLoad) && status == StatusOk) begin
+      for (int word = 0; word < KeyWords; word++) begin
+        key_todo[core].push_back(key_request(KeyWrite, job_word, size_word, word));
       end
+      key_todo[core].push_back(key_request(KeyCommit, job_word, size_word, 0));
     end
     bank_state[core][bank] = BankDone;
     hold_done[core] = 1'b1;
     done_data[core] = '{bank: bank, status: status, result_words: result_words_t'(words)};
 `else
-    if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
-      if (key_meta[job_word.slot].pending) begin
-        key_meta[job_word.slot].pending <= 1'b0;
-        key_meta[job_word.slot].valid <= status == StatusOk;
-        key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
-        if (status != StatusOk) writer_live[job_word.slot] = 1'b0;
-      end
+    if ((job_word.op == OpKeyGen || job_word.op == OpKeyLoad) && status == StatusOk &&
+        key_meta[job_word.slot].pending) begin
+      key_meta[job_word.slot].pending <= 1'b0;
+      key_meta[job_word.slot].valid <= 1'b1;
+      key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
     end
     bank_state[core][bank] = BankDone;
     done_pending[core] = 1'b1;
@@ -773,23 +780,8 @@ module tb_sched;
           logic bank;
           bank = kill[core].bank;
           if (bank_state[core][bank] == BankQueued || bank_state[core][bank] == BankRunning) begin
-            stage_job_word_t job_word;
-            job_word = bank_mem[core][bank][0];
             if (queued_valid[core] && queued_bank[core] == bank) queued_valid[core] = 1'b0;
             if (running_valid[core] && running_bank[core] == bank) running_valid[core] = 1'b0;
-`ifdef IPK_SCHED_REAL_UNITS
-            if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
-              key_todo[core].push_back(key_request(KeyWipe, job_word, bank_mem[core][bank][1], 0));
-            end
-`else
-            if ((job_word.op == OpKeyGen || job_word.op == OpKeyLoad) &&
-                key_meta[job_word.slot].pending) begin
-              key_meta[job_word.slot].pending <= 1'b0;
-              key_meta[job_word.slot].valid <= 1'b0;
-              key_meta[job_word.slot].generation <= key_meta[job_word.slot].generation + 1'b1;
-              writer_live[job_word.slot] = 1'b0;
-            end
-`endif
             check(!done_pending[core], "kill with a done already waiting");
             bank_state[core][bank] = BankDone;
             done_pending[core] = 1'b1;
@@ -1051,11 +1043,15 @@ module tb_sched;
   // One descriptor with its operand block, returning the expectation
   int unsigned operand_cursor[NumContexts];
 
-  task automatic submit(input int ring, input job_op_e op, input curve_id_e curve,
-                        input logic in_slot = 1'b0, input int slot = 0,
-                        input status_e core_result = StatusOk, input status_e forced = StatusOk,
-                        input int bad_range = 0, input logic read_fail = 1'b0,
-                        input logic write_fail = 1'b0, input logic any_status = 1'b0);
+  // A loaded table has the FIELD and the word count given, and the descriptor gets the extra
+  // flag bits, a digest length and a result address where its operation takes none
+  task automatic submit(
+      input int ring, input job_op_e op, input curve_id_e curve, input logic in_slot = 1'b0,
+      input int slot = 0, input status_e core_result = StatusOk, input status_e forced = StatusOk,
+      input int bad_range = 0, input logic read_fail = 1'b0, input logic write_fail = 1'b0,
+      input logic any_status = 1'b0, input int table_field = 0, input int table_words = 6,
+      input logic [7:0] extra_flags = '0, input int extra_digest = 0,
+      input logic extra_result = 1'b0);
     expect_t item;
     int context_id;
     int wp;
@@ -1073,9 +1069,9 @@ module tb_sched;
 
     context_id = ring_cfg[ring].context_id;
     loaded = curve == CurveLoaded && op != OpNop;
-    wp = loaded ? 6 : (curve == CurveB283 ? 5 : 4);
-    wn = loaded ? 6 : (curve == CurveB283 ? 5 : 4);
-    digest_bits = (op == OpEcdsaSign || op == OpEcdsaVerify) ? 1 + $urandom % 576 : 0;
+    wp = loaded ? table_words : (curve == CurveB283 ? 5 : 4);
+    wn = loaded ? table_words : (curve == CurveB283 ? 5 : 4);
+    digest_bits = (op == OpEcdsaSign || op == OpEcdsaVerify) ? 1 + $urandom % 576 : extra_digest;
     wd = (digest_bits + 63) / 64;
     operands = operand_count(op, wp, wn, wd, in_slot);
 
@@ -1084,23 +1080,30 @@ module tb_sched;
     curve_addr  = loaded ? operand_addr + 40'h200 : '0;
     result_addr = operand_addr + 40'h400;
     if (operands == 0) operand_addr = '0;
-    if (result_count(op, wp, wn) == 0) result_addr = '0;
+    if (result_count(op, wp, wn) == 0 && !extra_result) result_addr = '0;
     if (bad_range == 1) operand_addr = data_base(context_id) + 40'h10_0000 - 40'h8;
     if (bad_range == 2) result_addr = data_base(context_id) + 40'h10_0000 - 40'h10;
 
     operand_xor = '0;
-    for (int i = 0; i < operands; i++) begin
-      word_t value;
-      value = {$urandom, $urandom};
-      memory[(operand_addr+axi_addr_t'(8*i))>>3] = value;
-      operand_xor ^= value;
+    begin
+      word_t block[$];
+      for (int i = 0; i < operands; i++) begin
+        word_t value;
+        value = {$urandom, $urandom};
+        memory[(operand_addr+axi_addr_t'(8*i))>>3] = value;
+        operand_xor ^= value;
+        block.push_back(value);
+      end
+      if (operands != 0) operand_blocks[block[0]] = block;
     end
     if (operands != 0 && core_result != StatusOk) core_status[mem_read(operand_addr)] = core_result;
     if (loaded) begin
       word_t table_words[$];
-      memory[curve_addr>>3] = {48'b0, 4'(wn), 4'(wp), 8'h00};
+      // A binary header gets x^(64 wp - 1) + x + 1 so that only its FIELD can fail
+      memory[curve_addr>>3] = {48'b0, 4'(wn), 4'(wp), 4'h0, 4'(table_field)};
+      if (table_field == 1) memory[curve_addr>>3] |= {12'd1, 24'd0, 12'(64 * wp - 1), 16'd0};
       table_words.push_back(mem_read(curve_addr));
-      for (int i = 1; i < 2 + 5 * wp + wn; i++) begin
+      for (int i = 1; i < 2 + (table_field == 1 ? 4 : 5) * wp + wn; i++) begin
         memory[(curve_addr+axi_addr_t'(8*i))>>3] = {$urandom, $urandom};
         table_words.push_back(mem_read(curve_addr + axi_addr_t'(8 * i)));
       end
@@ -1114,9 +1117,9 @@ module tb_sched;
       16'(digest_bits),
       3'b0,
       5'(slot),
-      5'b0,
-      (op == OpKeyGen || op == OpKeyLoad) ? 2'b11 : 2'b00,
-      in_slot,
+      extra_flags[7:3],
+      (op == OpKeyGen || op == OpKeyLoad) ? 2'b11 : extra_flags[2:1],
+      in_slot | extra_flags[0],
       8'(curve),
       8'(op)
     };
@@ -1180,12 +1183,12 @@ module tb_sched;
     end while (!(idle && dut.u_dispatch.held == 0 && all_fetched()) && cycles < limit);
     repeat (5) @(negedge clk);
     check(idle, {what, ": scheduler idle"});
-    check(entries_in(0) == 2 * NumCores, $sformatf("%s: every job-table entry empty (%0d)", what,
-                                                    entries_in(0)));
+    check(entries_in(0) == 2 * NumCores, $sformatf(
+          "%s: every job-table entry empty (%0d)", what, entries_in(0)));
     if (!idle) begin
       $display("front %0d comp %0d held %b outstanding %x entries %x head0 %0d tail0 %0d",
-               dut.u_front.state_q, dut.u_comp.state_q, dut.u_dispatch.held, dut.u_ring.outstanding_q,
-               dut.entry_state_q, ring_state[0].head, ring_cfg[0].tail);
+               dut.u_front.state_q, dut.u_comp.state_q, dut.u_dispatch.held,
+               dut.u_ring.outstanding_q, dut.entry_state_q, ring_state[0].head, ring_cfg[0].tail);
     end
   endtask
 
@@ -1263,8 +1266,11 @@ module tb_sched;
     int count;
     count = 0;
     foreach (write_log[i]) begin
-      if (write_log[i].addr >= queue_base(ring) &&
-          write_log[i].addr < queue_base(ring) + 40'h200) begin
+      if (write_log[i].addr >= queue_base(
+              ring
+          ) && write_log[i].addr < queue_base(
+              ring
+          ) + 40'h200) begin
         count++;
       end
     end
@@ -1327,6 +1333,48 @@ module tb_sched;
     end
   end
 
+  // Writers of each slot from their dispatch until the completion writer retires their entry.
+  // No reader of the slot may be dispatched meanwhile, whatever its ring or context.
+  logic [2*NumCores-1:0] writer_open;
+  key_slot_t writer_open_slot[2*NumCores];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writer_open = '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (dispatch_valid[core] && dispatch_ready[core]) begin
+          stage_job_word_t job_word;
+          job_word = bank_mem[core][dispatch[core].bank][0];
+          if ((job_word.op == OpEcdsaSign || job_word.op == OpEcdh) && job_word.flags[0]) begin
+            for (int entry = 0; entry < 2 * NumCores; entry++) begin
+              check(!(writer_open[entry] && writer_open_slot[entry] == job_word.slot), $sformatf(
+                    "reader of slot %0d dispatched before its writer's completion", job_word.slot));
+            end
+          end
+        end
+      end
+      if (dut.comp_retire_entry_valid) writer_open[dut.comp_retire_entry] = 1'b0;
+      for (int core = 0; core < NumCores; core++) begin
+        if (dispatch_valid[core] && dispatch_ready[core]) begin
+          stage_job_word_t job_word;
+          job_word = bank_mem[core][dispatch[core].bank][0];
+          if (job_word.op == OpKeyGen || job_word.op == OpKeyLoad) begin
+            writer_open[2*core+int'(dispatch[core].bank)] = 1'b1;
+            writer_open_slot[2*core+int'(dispatch[core].bank)] = job_word.slot;
+          end
+        end
+      end
+    end
+  end
+
+  // Cycle of each completion record, by tag
+  int unsigned record_cycle[logic [31:0]];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.comp_record_done) record_cycle[dut.u_comp.job_q.tag] = cycle_count;
+  end
+
   // Staging, dispatch and done times of the writer and readers of one slot
   typedef struct {
     logic        active;
@@ -1345,7 +1393,7 @@ module tb_sched;
   function automatic int count_writers(output slot_job_t writer);
     int writers;
     writers = 0;
-    writer = '{default: 0};
+    writer  = '{default: 0};
     foreach (slot_log[i]) begin
       if (slot_log[i].writer) begin
         writer = slot_log[i];
@@ -1411,7 +1459,12 @@ module tb_sched;
 `ifndef IPK_SCHED_REAL_UNITS
   // Key store model: a zeroize clears the slot and moves its generation on
   task automatic clear_slot(int slot);
-    key_meta[slot] = '{default: '0, curve: CurveLoaded, generation: key_meta[slot].generation + 1'b1};
+    key_meta[slot] = '{
+        default: '0,
+        curve: CurveLoaded,
+        generation: key_meta[slot].generation + 1'b1
+    };
+    writer_live[slot] = 1'b0;
   endtask
 `endif
 
@@ -1422,18 +1475,22 @@ module tb_sched;
     wait_idle(40000, what);
     check_records(what);
     check_all_seen(what);
-    check(key_meta[slot].valid && key_meta[slot].owner == 4'd2,
-          $sformatf("round %0d: slot %0d holds the key of the writer", round, slot));
+    check(key_meta[slot].valid && key_meta[slot].owner == 4'd2, $sformatf(
+          "round %0d: slot %0d holds the key of the writer", round, slot));
     writers = count_writers(writer);
     check(writers == 1 && sweep_end != 0 && writer.dispatched > sweep_end, $sformatf(
           "round %0d: writer dispatched at %0d, after the sweep ended at %0d",
-          round, writer.dispatched, sweep_end));
+          round,
+          writer.dispatched,
+          sweep_end
+          ));
   endtask
 
   function automatic int entries_in(int state);
     int count;
     count = 0;
-    for (int entry = 0; entry < 2 * NumCores; entry++) count += int'(int'(dut.entry_state_q[entry]) == state);
+    for (int entry = 0; entry < 2 * NumCores; entry++)
+    count += int'(int'(dut.entry_state_q[entry]) == state);
     return count;
   endfunction
 
@@ -1820,7 +1877,11 @@ module tb_sched;
             later++;
             check(slot_log[i].dispatched > writer.dispatched, $sformatf(
                   "reader staged at %0d after the writer (%0d) dispatched at %0d, after the writer (%0d)",
-                  slot_log[i].staged, writer.staged, slot_log[i].dispatched, writer.dispatched));
+                  slot_log[i].staged,
+                  writer.staged,
+                  slot_log[i].dispatched,
+                  writer.dispatched
+                  ));
           end
         end
       end
@@ -1828,11 +1889,57 @@ module tb_sched;
             "readers run before (%0d) and are staged after (%0d) the writer", earlier, later));
       check(writer.dispatched <= last_done + 64, $sformatf(
             "writer dispatched at %0d, within 64 cycles of the last earlier reader done at %0d",
-            writer.dispatched, last_done));
-      $display("writer staged at %0d, dispatched at %0d after %0d readers (last done at %0d), %0d readers after it",
-               writer.staged, writer.dispatched, earlier, last_done, later);
+            writer.dispatched,
+            last_done
+            ));
+      $display(
+          "writer staged at %0d, dispatched at %0d after %0d readers (last done at %0d), %0d readers after it",
+          writer.staged, writer.dispatched, earlier, last_done, later);
     end
     stream_slot = -1;
+    min_run = 10;
+    max_run = 150;
+
+    $display("phase: readers behind a key generation, whose Q write succeeds and then fails");
+    min_run = 400;
+    max_run = 200;
+    for (int round = 0; round < 2; round++) begin
+      logic [31:0] writer_tag;
+      logic [31:0] same_ring_tag;
+      logic [31:0] other_ring_tag;
+      status_e reader_status;
+      int waited;
+      reader_status = round == 0 ? StatusOk : StatusKeyPolicy;
+      writer_tag = next_tag;
+      submit(8, OpKeyGen, CurveP256, 1'b0, 7, StatusOk, StatusOk, 0, 1'b0, 1'(round));
+      same_ring_tag = next_tag;
+      submit(8, OpEcdh, CurveP256, 1'b1, 7, StatusOk, reader_status);
+      waited = 0;
+      while (!key_meta[7].pending && waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(key_meta[7].pending, $sformatf("round %0d: slot 7 pending for the writer", round));
+      other_ring_tag = next_tag;
+      submit(12, OpEcdsaSign, CurveP256, 1'b1, 7, StatusOk, reader_status);
+      wait_idle(40000, "readers behind a writer");
+      check_records("readers behind a writer");
+      check_all_seen("readers behind a writer");
+      check(key_meta[7].valid == (round == 0), $sformatf(
+            "round %0d: slot 7 valid only after a writer that ended OK", round));
+      check(record_cycle.exists(writer_tag) && record_cycle.exists(same_ring_tag
+            ) && record_cycle.exists(other_ring_tag), "records of the writer and its readers");
+      check(
+          record_cycle[same_ring_tag] > record_cycle[writer_tag] &&
+              record_cycle[other_ring_tag] > record_cycle[writer_tag],
+          $sformatf(
+          "round %0d: readers' records at %0d and %0d after the writer's at %0d",
+          round,
+          record_cycle[same_ring_tag],
+          record_cycle[other_ring_tag],
+          record_cycle[writer_tag]
+          ));
+    end
     min_run = 10;
     max_run = 150;
 
@@ -1870,8 +1977,8 @@ module tb_sched;
       submit(13, OpEcdsaSign, CurveP256, 1'b1, 14, StatusOk, StatusKeyPolicy);
       repeat (600) @(negedge clk);
       // Entry states 2 and 3 are staged and dispatched
-      check(entries_in(3) == 1 && entries_in(2) == 2,
-            $sformatf("round %0d: one reader running, writer and reader staged", round));
+      check(entries_in(3) == 1 && entries_in(2) == 2, $sformatf(
+            "round %0d: one reader running, writer and reader staged", round));
       key_zeroize = '{all: 1'(round), slot: 5'd14};
       key_zeroize_valid = 1'b1;
 `ifndef IPK_SCHED_REAL_UNITS
@@ -1901,13 +2008,15 @@ module tb_sched;
       size_stall[0] = 1'b1;
       submit(2, OpEcdsaVerify, CurveP256);
       for (int wait_cycles = 0; wait_cycles < 2000 && dut.entry_state_q[0] != 3'd2; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       submit(8, OpEcdsaVerify, CurveP256);
       for (int wait_cycles = 0; wait_cycles < 2000 && dut.entry_state_q[2] != 3'd2; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       check(dut.entry_state_q[0] == 3'd2 && dut.entry_state_q[2] == 3'd2, $sformatf(
-            "jobs staged on cores 0 and 1 (entries %x, front state %0d)", dut.entry_state_q,
-            dut.u_front.state_q));
+            "jobs staged on cores 0 and 1 (entries %x, front state %0d)",
+            dut.entry_state_q,
+            dut.u_front.state_q
+            ));
       staged_at = cycle_count;
       dispatched_at = 0;
       for (int wait_cycles = 0; wait_cycles < 2000 && dispatched_at == 0; wait_cycles++) begin
@@ -1916,7 +2025,9 @@ module tb_sched;
       end
       check(dispatched_at != 0 && dispatched_at - staged_at < 10, $sformatf(
             "job for core 1 staged at %0d dispatched at %0d, core 0 refusing its size word",
-            staged_at, dispatched_at));
+            staged_at,
+            dispatched_at
+            ));
       check(dut.entry_state_q[0] == 3'd2, "job for the stalled core 0 still staged");
       size_stall[0] = 1'b0;
       stage_ready_percent = 70;
@@ -1930,13 +2041,13 @@ module tb_sched;
       stream_slot = 20;
       slot_log.delete();
       sweep_seen = 1'b0;
-      sweep_end = 0;
+      sweep_end  = 0;
 `ifdef IPK_SCHED_REAL_UNITS
       // Zeroize slot 3 in the cycle the dispatcher takes the writer, so that the key store is
       // sweeping when the reservation is asked for
       submit(12, OpKeyGen, CurveP256, 1'b0, 20);
       for (int wait_cycles = 0; wait_cycles < 2000 && !dut.u_dispatch.scan_reserve; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       key_zeroize = '{all: 1'b0, slot: 5'd3};
       key_zeroize_valid = 1'b1;
       @(negedge clk);
@@ -1946,11 +2057,14 @@ module tb_sched;
       // The key store model holds the reservation back as a sweep would
       reserve_stall = 1'b1;
       submit(12, OpKeyGen, CurveP256, 1'b0, 20);
-      for (int wait_cycles = 0; wait_cycles < 2000 && !(key_reserve_valid && !key_reserve.wipe);
-           wait_cycles++)
-        @(negedge clk);
-      check(key_reserve_valid && !key_reserve.wipe,
-            $sformatf("round %0d: writer asks for its reservation", round));
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 2000 && !(key_reserve_valid && !key_reserve.wipe);
+          wait_cycles++
+      )
+      @(negedge clk);
+      check(key_reserve_valid && !key_reserve.wipe, $sformatf(
+            "round %0d: writer asks for its reservation", round));
       key_sweep = 1'b1;
       for (int slot = 0; slot < NumSlots; slot++) begin
         if (round == 1 || slot == 20) clear_slot(slot);
@@ -1977,26 +2091,33 @@ module tb_sched;
       stream_slot = 20;
       slot_log.delete();
       sweep_seen = 1'b0;
-      sweep_end = 0;
+      sweep_end  = 0;
       // A key load of slot 9 that fails on its core leaves a wipe on the key port, and the key
       // store model holds it there
       submit(13, OpKeyLoad, CurveP256, 1'b0, 9, StatusScalarInvalid);
       for (int wait_cycles = 0; wait_cycles < 2000 && !key_meta[9].pending; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       reserve_stall = 1'b1;
-      for (int wait_cycles = 0; wait_cycles < 4000 && !(key_reserve_valid && key_reserve.wipe);
-           wait_cycles++)
-        @(negedge clk);
-      check(key_reserve_valid && key_reserve.wipe && key_reserve.slot == 5'd9,
-            $sformatf("round %0d: wipe of slot 9 waiting on the key port", round));
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 4000 && !(key_reserve_valid && key_reserve.wipe);
+          wait_cycles++
+      )
+      @(negedge clk);
+      check(key_reserve_valid && key_reserve.wipe && key_reserve.slot == 5'd9, $sformatf(
+            "round %0d: wipe of slot 9 waiting on the key port", round));
       submit(12, OpKeyGen, CurveP256, 1'b0, 20);
-      for (int wait_cycles = 0; wait_cycles < 2000 && dut.u_dispatch.rs_state_q != 2'd1;
-           wait_cycles++)
-        @(negedge clk);
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 2000 && dut.u_dispatch.rs_state_q != 2'd1;
+          wait_cycles++
+      )
+      @(negedge clk);
       repeat (3) @(negedge clk);
-      check(dut.u_dispatch.rs_state_q == 2'd1 && key_reserve_valid && key_reserve.wipe, $sformatf(
-            "round %0d: writer's reservation waiting behind the wipe when its slot is zeroized",
-            round));
+      check(
+          dut.u_dispatch.rs_state_q == 2'd1 && key_reserve_valid && key_reserve.wipe, $sformatf(
+          "round %0d: writer's reservation waiting behind the wipe when its slot is zeroized", round
+          ));
       key_zeroize = '{all: 1'(round), slot: 5'd20};
       key_zeroize_valid = 1'b1;
       for (int slot = 0; slot < NumSlots; slot++) begin
@@ -2006,8 +2127,9 @@ module tb_sched;
       key_zeroize_valid = 1'b0;
       key_sweep = 1'b1;
       repeat (300) @(negedge clk);
-      check(dut.entry_state_q[dut.u_dispatch.rs_entry_q] == 3'd2 && dut.u_dispatch.rs_state_q == 2'd1,
-            $sformatf("round %0d: writer still staged with its reservation open", round));
+      check(
+          dut.entry_state_q[dut.u_dispatch.rs_entry_q] == 3'd2 && dut.u_dispatch.rs_state_q == 2'd1,
+          $sformatf("round %0d: writer still staged with its reservation open", round));
       key_sweep = 1'b0;
       reserve_stall = 1'b0;
       check_writer_after_sweep("writer reservation behind a wipe", 20, round);
@@ -2025,9 +2147,13 @@ module tb_sched;
       repeat (400) @(negedge clk);
       submit(13, OpKeyGen, CurveP256, 1'b0, 20);
       submit(13, OpEcdsaSign, CurveP256, 1'b1, 20, StatusOk, StatusKeyPolicy);
-      for (int wait_cycles = 0; wait_cycles < 4000 && !(dut.u_front.state_q == 4'd10 &&
-           dut.u_front.job_q.ring == 4'd13 && dut.u_front.job_q.op == OpEcdsaSign); wait_cycles++)
-        @(negedge clk);
+      for (
+          int wait_cycles = 0;
+          wait_cycles < 4000 && !(dut.u_front.state_q == 4'd10 &&
+           dut.u_front.job_q.ring == 4'd13 && dut.u_front.job_q.op == OpEcdsaSign);
+          wait_cycles++
+      )
+      @(negedge clk);
       check(dut.u_front.state_q == 4'd10 && dut.u_front.job_q.op == OpEcdsaSign,
             "reader of slot 20 being staged at the zeroize");
       key_zeroize = '{all: 1'b0, slot: 5'd20};
@@ -2092,19 +2218,23 @@ module tb_sched;
             "ABORTING and BUSY clear once the other aborted jobs are discarded");
       check(ring_state[6].cq_tail == 0 && queue_writes(6) == 1,
             "no record written after the failed one, and the queue tail stays");
-      check(int'(ring_state[6].head) == fetched && fetched > 1,
-            $sformatf("RING_HEAD stays at %0d after the abort and the error", fetched));
+      check(int'(ring_state[6].head) == fetched && fetched > 1, $sformatf(
+            "RING_HEAD stays at %0d after the abort and the error", fetched));
       check(irq_count[6] == 1, "one interrupt, for the ring error");
-      check(err_log.size() == 1 && err_log[0].ring_error && err_log[0].ring == 4'd6 &&
-              err_log[0].status == StatusBusError, "only the ring error captured");
+      check(
+          err_log.size() == 1 && err_log[0].ring_error && err_log[0].ring == 4'd6 &&
+              err_log[0].status == StatusBusError,
+          "only the ring error captured");
       expected.delete();
       write_error.delete();
       ring_reset[6] = 1'b1;
       @(negedge clk);
       ring_reset[6] = 1'b0;
       wait_idle(1000, "ring reset after the abort");
-      check(!ring_state[6].error && !ring_state[6].aborting && ring_state[6].head == 0 &&
-              ring_state[6].cq_tail == 0, "ring reset clears the error and the pointers");
+      check(
+          !ring_state[6].error && !ring_state[6].aborting && ring_state[6].head == 0 &&
+              ring_state[6].cq_tail == 0,
+          "ring reset clears the error and the pointers");
       max_run = 150;
       min_run = 10;
     end
@@ -2133,8 +2263,8 @@ module tb_sched;
       key_sweep = 1'b1;
 `endif
       repeat (2) @(negedge clk);
-      check(!key_meta[slot].valid && !key_meta[slot].pending,
-            $sformatf("round %0d: slot %0d empty", round, slot));
+      check(!key_meta[slot].valid && !key_meta[slot].pending, $sformatf(
+            "round %0d: slot %0d empty", round, slot));
       generation = key_meta[slot].generation;
       submit(8, OpKeyGen, CurveP256, 1'b0, slot, StatusOk, StatusOk, 0, 1'b0, 1'b0, round == 0);
       first = expected.size() - 1;
@@ -2142,7 +2272,7 @@ module tb_sched;
              round == 0);
       second = expected.size() - 1;
       for (int wait_cycles = 0; wait_cycles < 400 && entries_in(2) != 2; wait_cycles++)
-        @(negedge clk);
+      @(negedge clk);
       check(entries_in(2) == 2 && key_sweep, $sformatf(
             "round %0d: both writers staged while the sweep holds them", round));
 `ifndef IPK_SCHED_REAL_UNITS
@@ -2153,18 +2283,23 @@ module tb_sched;
       if (round == 0) begin
         logic [7:0] status[2];
         int rings[2];
-        rings[0] = 8;
-        rings[1] = other_ring;
+        rings[0]  = 8;
+        rings[1]  = other_ring;
         // check_records has matched each record to its job and kept its status
         status[0] = expected[first].seen ? expected[first].seen_status : 8'hff;
         status[1] = expected[second].seen ? expected[second].seen_status : 8'hff;
-        check((status[0] == StatusOk && status[1] == StatusKeyPolicy) ||
-                (status[0] == StatusKeyPolicy && status[1] == StatusOk), $sformatf(
-              "writers of contexts 2 and 3 end %02x and %02x, one OK and one KEY_POLICY",
-              status[0], status[1]));
-        check(key_meta[slot].valid && !key_meta[slot].pending &&
+        check(
+            (status[0] == StatusOk && status[1] == StatusKeyPolicy) ||
+                (status[0] == StatusKeyPolicy && status[1] == StatusOk),
+            $sformatf(
+            "writers of contexts 2 and 3 end %02x and %02x, one OK and one KEY_POLICY",
+            status[0],
+            status[1]
+            ));
+        check(
+            key_meta[slot].valid && !key_meta[slot].pending &&
                 key_meta[slot].owner == ring_cfg[status[0] == StatusOk ? rings[0] : rings[1]].context_id,
-              "slot holds the key of the writer that ended OK");
+            "slot holds the key of the writer that ended OK");
         check(key_meta[slot].generation == generation + key_generation_t'(2),
               "one reservation and one commit, the refused writer changes nothing");
       end else begin
@@ -2174,10 +2309,14 @@ module tb_sched;
               "round 1: both writers ran, each leaving the slot PENDING until its commit");
         if (slot_log.size() == 2 && pending_end.size() == 2) begin
           earlier = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[0] : slot_log[1];
-          later = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[1] : slot_log[0];
+          later   = slot_log[0].dispatched < slot_log[1].dispatched ? slot_log[1] : slot_log[0];
           check(later.staged < earlier.dispatched && later.dispatched > pending_end[0], $sformatf(
                 "second writer of context 2 staged at %0d and dispatched at %0d, after the first (dispatched at %0d) left the slot PENDING at %0d",
-                later.staged, later.dispatched, earlier.dispatched, pending_end[0]));
+                later.staged,
+                later.dispatched,
+                earlier.dispatched,
+                pending_end[0]
+                ));
         end
         check(key_meta[slot].valid && !key_meta[slot].pending && key_meta[slot].owner == 4'd2,
               "slot holds a key of context 2");
@@ -2192,7 +2331,7 @@ module tb_sched;
     begin
       int start;
       int count;
-      int order[$];
+      int order [$];
       count = 29;
       ring_cfg[10].enable = 1'b0;
       start = int'(ring_state[10].head);
@@ -2203,7 +2342,7 @@ module tb_sched;
         if (job % 2 != 0) submit(10, OpEcdsaVerify, CurveP256);
         else submit(10, OpNop, CurveLoaded);
       end
-      ring_cfg[10].tail = 12'(start);
+      ring_cfg[10].tail   = 12'(start);
       ring_cfg[10].enable = 1'b1;
       read_log.delete();
       repeat (200) @(negedge clk);
@@ -2240,6 +2379,82 @@ module tb_sched;
     wait_idle(40000, "after reset");
     check_records("after reset");
     check_all_seen("after reset");
+
+    $display("phase: Edwards curves, operation against the curve form, EDDSA_VERIFY fields");
+    do_reset();
+    open_window(0);
+    open_window(2);
+    setup_ring(0, 0, 0, 1);
+    setup_ring(1, 2, 0, 1);
+    fetch_enable = 1'b1;
+    long_blocks = 0;
+    dispatch_count = 0;
+    // ECDSA on an Edwards curve and EDDSA_VERIFY on a short-Weierstrass one, ROM and loaded
+    submit(0, OpEcdsaSign, CurveEd25519, .forced(StatusBadDescriptor));
+    submit(0, OpEcdsaVerify, CurveEd25519, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveP256, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveB283, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveLoaded, .forced(StatusBadDescriptor), .table_field(0));
+    submit(0, OpEddsaVerify, CurveLoaded, .forced(StatusBadDescriptor), .table_field(1),
+           .table_words(5));
+    submit(0, OpEcdsaSign, CurveLoaded, .forced(StatusBadDescriptor), .table_field(2));
+    submit(0, OpEcdsaVerify, CurveLoaded, .forced(StatusBadDescriptor), .table_field(2));
+    // A header that breaks a rule ranks before the form
+    submit(0, OpEddsaVerify, CurveLoaded, .forced(StatusCurveInvalid), .table_field(3));
+    submit(0, OpEcdsaVerify, CurveLoaded, .forced(StatusCurveInvalid), .table_field(2),
+           .table_words(1));
+    // EDDSA_VERIFY takes no digest, no result, no slot and no key flag
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_digest(256));
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_digest(1));
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_result(1'b1));
+    submit(0, OpEddsaVerify, CurveEd25519, 1'b1, 0, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveEd25519, 1'b0, 4, .forced(StatusBadDescriptor));
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_flags(8'h10));
+    submit(0, OpEddsaVerify, CurveEd25519, .forced(StatusBadDescriptor), .extra_flags(8'h02));
+    // COFACTORED belongs to EDDSA_VERIFY alone
+    submit(0, OpPointMul, CurveEd25519, .forced(StatusBadDescriptor), .extra_flags(8'h08));
+    submit(0, OpEcdh, CurveEd25519, .forced(StatusBadDescriptor), .extra_flags(8'h08));
+    submit(0, OpEcdsaVerify, CurveP256, .forced(StatusBadDescriptor), .extra_flags(8'h08));
+    submit(0, OpPointMul, CurveLoaded, .forced(StatusBadDescriptor), .table_field(2),
+           .extra_flags(8'h08));
+    wait_idle(40000, "Edwards descriptor checks");
+    check_records("Edwards descriptor checks");
+    check_all_seen("Edwards descriptor checks");
+    check(dispatch_count == 0, "no failed Edwards descriptor reached a core");
+
+    // Accepted jobs, with the staged table, job word and whole operand block checked. A
+    // nine-word EDDSA_VERIFY block of 54 words runs on into the result area of the bank.
+    submit(0, OpEddsaVerify, CurveEd25519, .extra_flags(8'h08));
+    submit(0, OpEddsaVerify, CurveEd25519, .core_result(StatusSigInvalid));
+    submit(0, OpEddsaVerify, CurveLoaded, .table_field(2), .table_words(9), .extra_flags(8'h08));
+    submit(0, OpEddsaVerify, CurveLoaded, .table_field(2), .table_words(9));
+    submit(0, OpEddsaVerify, CurveLoaded, .table_field(2), .table_words(2));
+    submit(0, OpPointMul, CurveEd25519);
+    submit(0, OpEcdh, CurveEd25519);
+    submit(0, OpPointMul, CurveLoaded, .table_field(2), .table_words(9));
+    submit(0, OpEcdh, CurveLoaded, .table_field(2), .table_words(3));
+    wait_idle(40000, "Edwards jobs");
+    check_records("Edwards jobs");
+    check_all_seen("Edwards jobs");
+    check(dispatch_count == 9, "every Edwards job reached a core");
+    check(long_blocks == 2, "both 54-word operand blocks staged whole");
+
+    // A slot key of edwards25519 serves edwards25519 jobs only
+    submit(1, OpKeyGen, CurveEd25519, 1'b0, 3);
+    wait_idle(40000, "Edwards key");
+    check(key_meta[3].valid && key_meta[3].curve == CurveEd25519, "slot 3 bound to edwards25519");
+    submit(1, OpEcdh, CurveEd25519, 1'b1, 3);
+    submit(1, OpEcdh, CurveP256, 1'b1, 3, .forced(StatusKeyPolicy));
+    submit(1, OpEcdsaSign, CurveP256, 1'b1, 3, .forced(StatusKeyPolicy));
+    submit(1, OpKeyLoad, CurveEd25519, 1'b0, 4);
+    wait_idle(40000, "Edwards slot");
+    check(key_meta[4].valid && key_meta[4].curve == CurveEd25519, "slot 4 bound to edwards25519");
+    submit(1, OpEcdh, CurveP224, 1'b1, 4, .forced(StatusKeyPolicy));
+    submit(1, OpEcdh, CurveEd25519, 1'b1, 4);
+    submit(1, OpEcdh, CurveLoaded, 1'b1, 4, .forced(StatusKeyPolicy), .table_field(2));
+    wait_idle(40000, "Edwards slot readers");
+    check_records("Edwards slots");
+    check_all_seen("Edwards slots");
 
     check(staged_checks > 50, $sformatf("%0d staged banks checked", staged_checks));
 `ifdef IPK_SCHED_REAL_UNITS

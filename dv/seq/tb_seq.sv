@@ -323,6 +323,15 @@ module tb_seq;
     end
   end
 
+  // Rows of secret calls: a row in every cycle, real or dummy
+  longint secret_idle_rows;
+  longint secret_dummy_rows;
+
+  always @(posedge clk) begin
+    if (rst_n && mul_secret && !row_issue) secret_idle_rows++;
+    if (rst_n && mul_secret && row_dummy) secret_dummy_rows++;
+  end
+
   assign unused_unit_outputs = ^{row_issue, row_dummy, mul_latency, mul_spacing, call_cycle};
 `else
   tb_seq_rf u_rf (
@@ -367,15 +376,74 @@ module tb_seq;
 `endif
 
   // Scalar register model, one cycle latency
+  scalar_rsp_t model_rsp;
+
   always_ff @(posedge clk) begin
     int share0;
     int share1;
     int public_bits;
     tb_scalar(int'(scalar_req.mode), int'(scalar_req.index), share0, share1, public_bits);
-    scalar_rsp.share0 <= share0[0];
-    scalar_rsp.share1 <= share1[0];
-    scalar_rsp.public_bits <= public_bits[WindowBits-1:0];
+    model_rsp.share0 <= share0[0];
+    model_rsp.share1 <= share1[0];
+    model_rsp.public_bits <= public_bits[WindowBits-1:0];
   end
+
+`ifdef SEQ_EDWARDS
+  // The real scalar register, for ladder runs on a blinded scalar loaded as two shares
+  import "DPI-C" function longint tb_random_word();
+  import "DPI-C" function longint tb_key_word(input int index);
+  import "DPI-C" function longint tb_cofactor();
+
+  logic use_real_scalar;
+  scalar_rsp_t real_rsp;
+  logic load_valid;
+  logic load_cofactor;
+  logic [ScalarChunkBits-1:0] load_chunk;
+  chunk_t load_data;
+  chunk_t load_mask;
+  logic blind_start;
+  logic rand_valid;
+  logic rand_ready;
+  rng_rsp_t rand_word;
+  logic blind_busy;
+  loop_count_t slots;
+  logic scalar_parity_error;
+  logic scalar_range_invalid;
+
+  ipk_proto_scalar u_scalar (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .clear_i        (1'b0),
+      .cfg_valid_i    (cfg_valid),
+      .cfg_i          (cfg),
+      .load_valid_i   (load_valid),
+      .load_public_i  (1'b0),
+      .load_bank_i    (1'b0),
+      .load_cofactor_i(load_cofactor),
+      .load_chunk_i   (load_chunk),
+      .load_data_i    (load_data),
+      .load_mask_i    (load_mask),
+      .blind_start_i  (blind_start),
+      .rand_valid_i   (rand_valid),
+      .rand_ready_o   (rand_ready),
+      .rand_i         (rand_word),
+      .blind_busy_o   (blind_busy),
+      .slots_o        (slots),
+      .parity_error_o (scalar_parity_error),
+      .range_invalid_o(scalar_range_invalid),
+      .scalar_req_i   (scalar_req),
+      .scalar_rsp_o   (real_rsp)
+  );
+
+  always @(negedge clk) begin
+    rand_valid <= rst_n;
+    rand_word.data <= word_t'(tb_random_word());
+  end
+
+  assign scalar_rsp = use_real_scalar ? real_rsp : model_rsp;
+`else
+  assign scalar_rsp = model_rsp;
+`endif
 
   // Check counters
   int passed;
@@ -446,6 +514,59 @@ module tb_seq;
     end
     if (rst_n && !busy && mul_secret) begin
       secret_errors++;
+    end
+  end
+
+  // Read-port rule of the ladders: neither read port reads a select result right after one of
+  // the select's inputs, or an input right after the result, while the result is in its register
+  logic sel_live[Registers];
+  rf_addr_t sel_input_a[Registers];
+  rf_addr_t sel_input_b[Registers];
+  rf_addr_t port_last[2];
+  logic port_seen[2];
+  int port_rule_errors;
+
+  function automatic bit port_pair_leaks(rf_addr_t previous, rf_addr_t current);
+    if (previous == current) return 1'b0;
+    if (sel_live[current] && (previous == sel_input_a[current] || previous == sel_input_b[current]))
+      return 1'b1;
+    if (sel_live[previous] && (current == sel_input_a[previous] || current == sel_input_b[previous]))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (call_valid && call_ready) begin
+      for (int r = 0; r < Registers; r++) sel_live[r] = 1'b0;
+      port_seen = '{1'b0, 1'b0};
+    end else if (rst_n && busy) begin
+      rf_addr_t current[2];
+      logic valid[2];
+      current = '{rd0.addr, rd1.addr};
+      valid   = '{rd0_valid, rd1_valid};
+      for (int p = 0; p < 2; p++) begin
+        if (valid[p]) begin
+          bit leak;
+          leak = port_seen[p] && port_pair_leaks(port_last[p], current[p]);
+          if (leak && port_rule_errors < 5) begin
+            $display("port %0d reads r%0d after r%0d, a select and its input", p, current[p],
+                     port_last[p]);
+          end
+          if (leak) port_rule_errors++;
+          port_last[p] = current[p];
+          port_seen[p] = 1'b1;
+        end
+      end
+      if (dut.beat_go && dut.has_dst) begin
+        for (int r = 0; r < Registers; r++) begin
+          if (sel_live[r] && (sel_input_a[r] == dut.ui.dst || sel_input_b[r] == dut.ui.dst)) begin
+            sel_live[r] = 1'b0;
+          end
+        end
+        sel_live[dut.ui.dst] = dut.ui.opcode.name() == "OpcSel";
+        sel_input_a[dut.ui.dst] = dut.ui.a;
+        sel_input_b[dut.ui.dst] = dut.ui.b;
+      end
     end
   end
 
@@ -610,7 +731,7 @@ module tb_seq;
     call.bound = loop_count_t'(bound);
     call.flags = flags[CallFlagBits-1:0];
     @(negedge clk);
-    waited = 0;
+    waited   = 0;
     finished = 1'b0;
     while (!call_ready && waited < 10_000) begin
       @(negedge clk);
@@ -646,7 +767,7 @@ module tb_seq;
       write_register(r, value);
     end
     run_call(routine, secret, bound, flags, finished);
-    first_hash   = trace_hash;
+    first_hash = trace_hash;
     first_cycles = trace_cycles;
     routine = tb_next_call(bound);
     if (finished && routine >= 0) run_call(routine, secret, bound, flags, finished);
@@ -974,11 +1095,19 @@ module tb_seq;
       cycles[run][1] = trace_cycles;
     end
     check(hashes[0][0] == hashes[1][0] && cycles[0][0] == cycles[1][0], $sformatf(
-          "ladder trace equal for %s and %s (%0d and %0d cycles)", kind, second_kind, cycles[0][0],
-          cycles[1][0]));
+          "ladder trace equal for %s and %s (%0d and %0d cycles)",
+          kind,
+          second_kind,
+          cycles[0][0],
+          cycles[1][0]
+          ));
     check(hashes[0][1] == hashes[1][1] && cycles[0][1] == cycles[1][1], $sformatf(
-          "y-recovery trace equal for %s and %s (%0d and %0d cycles)", kind, second_kind,
-          cycles[0][1], cycles[1][1]));
+          "y-recovery trace equal for %s and %s (%0d and %0d cycles)",
+          kind,
+          second_kind,
+          cycles[0][1],
+          cycles[1][1]
+          ));
   endtask
 
   // The same key and point with a fresh lambda: same x, new Z, same trace
@@ -1009,12 +1138,110 @@ module tb_seq;
     errors = tb_check();
     check(finished && errors == 0, $sformatf(
           "ladder on %s with a new lambda: same x, new Z", curve_name));
-    check(trace_hash == hash_first, $sformatf("ladder trace on %s equal for a new lambda",
-                                              curve_name));
+    check(trace_hash == hash_first, $sformatf(
+          "ladder trace on %s equal for a new lambda", curve_name));
   endtask
 
 `ifdef SEQ_SLOT
   `include "tb_seq_slot.svh"
+`elsif SEQ_EDWARDS
+  `include "tb_seq_slot.svh"
+
+  // Slot figures and the cycle log of one slot of a secret Edwards ladder
+  // Blinding preparation and the load of k as k XOR m and m, as ipk_proto does it
+  task automatic load_real_scalar(input int words_n);
+    @(negedge clk);
+    load_valid = 1'b1;
+    load_cofactor = 1'b1;
+    load_chunk = '0;
+    load_data = chunk_t'(tb_cofactor());
+    @(negedge clk);
+    load_valid = 1'b0;
+    load_cofactor = 1'b0;
+    blind_start = 1'b1;
+    @(negedge clk);
+    blind_start = 1'b0;
+    while (blind_busy) @(negedge clk);
+    for (int c = 0; c < (words_n + 3) / 4; c++) begin
+      load_valid = 1'b1;
+      load_chunk = ScalarChunkBits'(c);
+      for (int w = 0; w < ChunkWords; w++) begin
+        load_mask[w*WordBits+:WordBits] = word_t'(tb_random_word());
+        load_data[w*WordBits+:WordBits] = word_t'(tb_key_word(c * ChunkWords + w)) ^
+            load_mask[w*WordBits+:WordBits];
+      end
+      @(negedge clk);
+    end
+    load_valid = 1'b0;
+    load_mask  = '0;
+    @(negedge clk);
+    while (blind_busy) @(negedge clk);
+  endtask
+
+  // Secret ladders on the real scalar register: k P for two keys, equal traces, the slot count
+  task automatic real_scalar_ladders(input string curve_name, input int expected_slots);
+    longint unsigned hashes[2];
+    longint cycles[2];
+    set_curve(curve_name);
+    for (int run = 0; run < 2; run++) begin
+      int secret;
+      int bound;
+      int flags;
+      int errors;
+      bit finished;
+      bit [767:0] value;
+      void'(tb_case(run == 0 ? "eladder" : "eladder_last"));
+      tb_call_params(secret, bound, flags);
+      load_real_scalar(int'(curve_mode.words_n));
+      check(!scalar_range_invalid && int'(slots) == expected_slots, $sformatf(
+            "%s: k accepted, %0d slots (expected %0d)", curve_name, slots, expected_slots));
+      for (int r = 0; r < Registers; r++) begin
+        tb_get_input(r, value);
+        write_register(r, value);
+      end
+      use_real_scalar = 1'b1;
+      run_call(int'(RtLadderEdwards), 1, int'(slots), flags, finished);
+      use_real_scalar = 1'b0;
+      collect();
+      errors = tb_check();
+      check(finished && errors == 0, $sformatf(
+            "%s: k P from the blinded ladder, run %0d (%0d cycles)", curve_name, run, trace_cycles
+            ));
+      hashes[run] = trace_hash;
+      cycles[run] = trace_cycles;
+    end
+    check(hashes[0] == hashes[1] && cycles[0] == cycles[1], $sformatf(
+          "%s: blinded ladder trace equal for two keys (%0d and %0d cycles)",
+          curve_name,
+          cycles[0],
+          cycles[1]
+          ));
+  endtask
+
+  task automatic measure_edwards(input string curve_name, input string kind);
+    bit finished;
+    int errors;
+    int slots;
+    int secret;
+    int flags;
+    set_curve(curve_name);
+    slot_log = 1'b1;
+    run_case(kind, finished);
+    slot_log = 1'b0;
+    tb_call_params(secret, slots, flags);
+    collect();
+    errors = tb_check();
+    check(finished && errors == 0 && slot_count == slots, $sformatf(
+          "%s on %s result, %0d slots of %0d", kind, curve_name, slot_count, slots));
+    $display("%s on %s: %0d cycles for %0d slots, %0.2f cycles a slot", kind, curve_name,
+             trace_cycles, slots, real'(trace_cycles) / real'(slots));
+    $display("%s loop: %0d cycles, slots of %0d to %0d cycles, %0d before and %0d after it", kind,
+             slot_last - slot_first, slot_shortest, slot_longest, slot_first,
+             trace_cycles - slot_last);
+    $display("%s rows: %0d cycles without a row, %0d dummy rows (%0d in the loop), %0d real rows",
+             kind, idle_row_cycles, dummy_row_cycles, loop_dummy_last - loop_dummy_first,
+             trace_cycles - idle_row_cycles - dummy_row_cycles);
+  endtask
 `endif
 
   initial begin
@@ -1039,6 +1266,15 @@ module tb_seq;
     cfg = '0;
     shadow_errors = 0;
 `endif
+`ifdef SEQ_EDWARDS
+    use_real_scalar = 1'b0;
+    load_valid = 1'b0;
+    load_cofactor = 1'b0;
+    load_chunk = '0;
+    load_data = '0;
+    load_mask = '0;
+    blind_start = 1'b0;
+`endif
     curve_mode = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -1051,6 +1287,35 @@ module tb_seq;
 
 `ifdef SEQ_SLOT
     measure_slots("bladder");
+`elsif SEQ_EDWARDS
+    secret_idle_rows = 0;
+    secret_dummy_rows = 0;
+    port_rule_errors = 0;
+    slot_log = 1'b0;
+    measure_edwards("edwards25519", "eladder_blind");
+    real_scalar_ladders("edwards25519", 448);
+    foreach (edwards_cases[i]) begin
+      test_case("edwards25519", edwards_cases[i]);
+      test_case("edwards_a2_2w", edwards_cases[i]);
+    end
+    foreach (edwards_wide_cases[i]) begin
+      test_case("edwards_a2_5w", edwards_wide_cases[i]);
+    end
+    trace_secret("edwards25519", "eladder", "eladder_short");
+    trace_secret("edwards25519", "eladder_one", "eladder_last");
+    trace_secret("edwards25519", "eladder_blind");
+    trace_secret("edwards25519", "ecofactor");
+    trace_secret("edwards_a2_2w", "eladder", "eladder_t8");
+    trace_secret("edwards25519", "eoncurve", "eoncurve_t8");
+    trace_secret("edwards25519", "eidentity_point", "eidentity");
+    trace_secret("edwards_a2_2w", "eeuler");
+    check(secret_idle_rows == 0, $sformatf(
+          "a multiplier row in every cycle of a secret call (%0d idle, %0d dummy)",
+          secret_idle_rows,
+          secret_dummy_rows
+          ));
+    check(port_rule_errors == 0, $sformatf(
+          "no read port goes between a select input and its result (%0d)", port_rule_errors));
 `elsif SEQ_REAL_UNITS
     // A shorter list on the real units, which simulate far slower than the models
     foreach (basic_cases[i]) begin
@@ -1234,6 +1499,54 @@ module tb_seq;
     $finish(0);
   end
 
+  string edwards_cases[] = '{
+      "eadd",
+      "eadd",
+      "eadd_same",
+      "eadd_neg",
+      "eadd_ident1",
+      "eadd_ident2",
+      "eadd_t2",
+      "eadd_t4",
+      "eadd_t8",
+      "eadd_mixed",
+      "edbl",
+      "edbl",
+      "edbl_ident",
+      "edbl_t2",
+      "edbl_t4",
+      "edbl_t8",
+      "eoncurve",
+      "eoncurve_affine",
+      "eoncurve_ident",
+      "eoncurve_t8",
+      "eoncurve_bad",
+      "eidentity",
+      "eidentity_t2",
+      "eidentity_point",
+      "ecompare",
+      "ecompare_bad",
+      "ecompare_t8",
+      "ecofcompare",
+      "ecofcompare_t8",
+      "ecofcompare_bad",
+      "eeuler",
+      "eeuler_bad_a",
+      "eeuler_bad_d",
+      "ejoint",
+      "ejoint_same",
+      "ejoint_zero",
+      "ejoint_neg",
+      "ejoint_verify",
+      "ejoint_verify_cof",
+      "eladder",
+      "eladder_one",
+      "eladder_last",
+      "eladder_short",
+      "eladder_t8",
+      "ecofactor"
+  };
+  string edwards_wide_cases[] = '{"eadd", "edbl", "eoncurve", "eidentity", "ejoint", "eladder"};
   string basic_cases[] = '{"tomontp", "frommontp", "tomontn", "frommontn", "mulp", "muln", "move"};
   string bladder_cases[] = '{"bladder", "bladder_one", "bladder_last", "bladder_short"};
   string bverify_cases[] = '{
