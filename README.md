@@ -125,8 +125,10 @@ and every limit of a built feature. In short:
   (`make synth-ipk_core`).
 - Layout (`make pnr`) finishes for `ipk_rng`, `ipk_chk` and `ipk_seq` only.
   The other blocks stop in global or detailed routing (see Measured results).
-- No core netlist is simulated, and jobs run on a top-level netlist only at
-  one core and four rings (`make netlist-test`).
+- A core netlist is simulated only at three words instead of nine, on one
+  loaded two-word curve (`make netlist-core-test`), and a top-level netlist
+  runs jobs only at one core and four rings, with the core's RTL
+  (`make netlist-test`).
 - Several long tests run only in `make signoff` (see Building and testing).
 - Registers outside the cores (the DMA read path and the key store's answer
   register) hold a word of a secret scalar or slot key for the cycles it passes
@@ -182,6 +184,8 @@ give the same counts as in that run's tree.
 | Coverage over the suite | 90% of lines and of branches, every cover point | lines 1180 of 1195, branches 1379 of 1416, 166 of 166 cover points | `make COVERAGE=1 test coverage` |
 | Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 737 checks passed, 0 failed, 95,893 cycles | `make netlist-test` |
 | Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
+| Synthesized core at three words started from X, 14 control outputs known after reset | known | known in all 1,200 cycles (682,482 cells, RTL of feb8b1b) | `make netlist-core-x` |
+| Synthesized core at three words, one secp128r1 point multiplication and the verification of an OpenSSL signature and of the same with s + 1 | one secret job and one verification on a two-word loaded curve, against the reference | 19 checks passed, 0 failed, 115,259 cycles (RTL of feb8b1b) | `make netlist-core-test` |
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,864 cells, 90,720 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +4.806 / +5.688 ns, hold +0.104 / +0.040 ns (slow / fast) | `make pnr-ipk_rng` |
 | Check unit (`ipk_chk`) laid out at 12.5 ns | as above | 960 cells, 13,047 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +6.324 / +8.084 ns, hold +0.098 / +0.032 ns (slow / fast) | `make pnr-ipk_chk` |
 | Sequencer (`ipk_seq`, one core's) laid out at 12.5 ns | as above | 11,439 cells, 108,392 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.396 / +4.743 ns, hold +0.371 / +0.034 ns (slow / fast) | `make pnr-ipk_seq` |
@@ -198,8 +202,11 @@ the slow and fast corners (see `syn/README.rst`). The blocks are the top-level
 units and the two core units that fit, `ipk_seq` and `ipk_chk`. All are laid
 out whole except `ipk_sched`, which is laid out at a reduced size of two cores
 and four rings. The other core units (`ipk_mul`, `ipk_rf`, `ipk_alu` and
-`ipk_proto`) are each past 40,000 cells and are only synthesized and timed by
-`make synth-ipk_core`. `ipk_rng` and `ipk_chk` route with no DRC violation and
+`ipk_proto`) are each past 40,000 cells, and `make pnr-core` lays out the part
+of each that holds its long path at a reduced size: the register file with 32
+entries of two words, the ALU at two words, the multiplier's accumulator and
+the scalar register of the job controller at three words (see
+`syn/README.rst`, Core units at reduced size). `ipk_rng` and `ipk_chk` route with no DRC violation and
 meet setup and hold at both corners, and so does `ipk_seq` on the release's
 RTL. The other blocks did not finish, and
 layout is listed as incomplete in `dv/known_issues.txt`. The table gives the
@@ -219,8 +226,13 @@ runs the top level at one core and four rings (`ipk_top_reduced`), as gates
 with the core's RTL in its box, through one P-256 verification and one B-233
 point multiplication under the top-level harness, and passes. `make netlist-x`
 starts the full-size top (four cores as idle boxes) from X in Icarus, and
-`make netlist-x-reduced` does the same at one core. No core netlist is
-simulated (see `syn/README.rst`, Netlist checks).
+`make netlist-x-reduced` does the same at one core. The core's own netlist is
+simulated at three words instead of nine (see `syn/README.rst`, Core netlist).
+`make netlist-core-x` starts it from X in Icarus, and every control output is
+known in the 1,200 cycles after reset. `make netlist-core-test` runs a point
+multiplication by a secret scalar and two signature verifications (an OpenSSL
+signature and the same with s + 1) on loaded secp128r1 under the core
+testbench in Verilator, against OpenSSL's results, and passes.
 
 ## Building and testing
 
@@ -238,6 +250,8 @@ make signoff   # the long tests and sweeps at full size (outside CI)
 make synth     # OpenROAD flow synthesis and OpenSTA timing (outside CI)
 make pnr       # OpenROAD flow layout, unit by unit (outside CI)
 make netlist-test  # the synthesized top level at one core under the top-level harness (outside CI)
+make pnr-core  # the core units at reduced size, one after another (outside CI)
+make netlist-core-x netlist-core-test  # the synthesized core at three words (outside CI)
 ```
 
 `JOBS` sets the parallelism of each of them (the number of cores by default).
