@@ -21,6 +21,7 @@ module tb_chk;
   status_e status;
 
   curve_mode_t mode;
+  logic mode_flip;
   int unsigned passed;
   int unsigned failed;
 
@@ -278,6 +279,27 @@ module tb_chk;
     proto_parity_error = 1'b0;
     @(negedge clk);
     expect_that(error && status == StatusFault, "controller parity error gives FAULT");
+
+    // A mode upset that meets the clear of the next job fails that job. The flip is forced
+    // for less than a cycle, so the clear edge still writes the mode flops.
+    new_job();
+    @(negedge clk);
+    cfg_valid = 1'b1;
+    cfg.sel = CfgMode;
+    cfg.data = 64'(mode);
+    @(negedge clk);
+    cfg_valid = 1'b0;
+    expect_that(!error && curve_mode == mode, "mode written again");
+    mode_flip = !dut.mode_parity_q;
+    force dut.mode_parity_q = mode_flip;
+    clear = 1'b1;
+    #1;
+    release dut.mode_parity_q;
+    @(negedge clk);
+    clear = 1'b0;
+    expect_that(error && status == StatusFault, "mode upset at the clear gives FAULT");
+    @(negedge clk);
+    expect_that(error && status == StatusFault, "the FAULT of a mode upset stays after the clear");
 
     // Reset in the middle of a check, then a check in the first cycles after it
     new_job();
