@@ -47,6 +47,7 @@ module ipk_keyind_miter
   localparam logic [2:0] DeriveAdd = 3'd2;
   localparam logic [2:0] DeriveDouble = 3'd3;
   localparam logic [2:0] DeriveEmit = 3'd4;
+  localparam logic [2:0] DeriveMatch = 3'd5;
   localparam logic [2:0] PhaseDrawT = 3'd1;
   localparam logic [2:0] PhaseTimesH = 3'd2;
   localparam logic [2:0] PhaseTimesT = 3'd3;
@@ -130,16 +131,24 @@ module ipk_keyind_miter
   // public, so they are the same in both copies. The data answers the read of the cycle
   // before, which these engines only make while they run. An operand copy reads secrets.
   logic public_read;
+  logic cofactor_scalar_read;
 
   assign public_read = `KEYIND_A.u_proto.ctrl_q.state == StHeader
       || `KEYIND_A.u_proto.u_setup.setup_q.state != SetupIdle
       || `KEYIND_A.u_proto.u_setup.u_derive.derive_q.running
       || `KEYIND_A.u_proto.u_random.state_q.reading;
 
+  // On an Edwards curve h is also loaded as a public scalar, for the ladder that clears the
+  // cofactor of the input point, and its bit length becomes that ladder's bound
+  assign cofactor_scalar_read = `KEYIND_A.u_proto.stream_data
+      && `KEYIND_A.u_proto.step.kind == StepKindScalar
+      && `KEYIND_A.u_proto.step.operand == StepOperandCofactor;
+
   always_comb begin
     assume (!public_read || `KEYIND_A.u_proto.ram_rdata == `KEYIND_B.u_proto.ram_rdata);
     assume (!(`KEYIND_A.u_proto.scalar_load && `KEYIND_A.u_proto.u_scalar.load_cofactor_i)
         || `KEYIND_A.host_rd_data == `KEYIND_B.host_rd_data);
+    assume (!cofactor_scalar_read || `KEYIND_A.host_rd_data == `KEYIND_B.host_rd_data);
   end
 
   // The set-up's constant engine (ipk_proto_derive) works only on curve table words, which are
@@ -149,7 +158,8 @@ module ipk_keyind_miter
   logic derive_modulus_read;
 
   assign derive_value_read = `KEYIND_A.u_proto.u_setup.u_derive.word_valid
-      && `KEYIND_A.u_proto.u_setup.u_derive.step.op inside {DeriveAdd, DeriveDouble, DeriveEmit};
+      && `KEYIND_A.u_proto.u_setup.u_derive.step.op inside {DeriveAdd, DeriveDouble, DeriveEmit,
+                                                             DeriveMatch};
   assign derive_modulus_read = `KEYIND_A.u_proto.u_setup.u_derive.word_valid
       && `KEYIND_A.u_proto.u_setup.u_derive.step.op != DeriveModulus;
 
@@ -188,6 +198,9 @@ module ipk_keyind_miter
   // Reach: a secret job gets past its header and seed and starts the curve set-up
   cover property (@(posedge clk_i) rst_ni && `KEYIND_A.u_proto.ctrl_q.state == StSetup
                   && `KEYIND_A.u_proto.ctrl_q.secret);
+  // The same on a loaded twisted Edwards table (FIELD 2)
+  cover property (@(posedge clk_i) rst_ni && `KEYIND_A.u_proto.ctrl_q.state == StSetup
+                  && `KEYIND_A.u_proto.ctrl_q.secret && `KEYIND_A.u_proto.curve_edwards);
 `endif
 `endif
 
@@ -255,6 +268,7 @@ module ipk_keyind_miter
   `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.carry)
   `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.nonzero)
   `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.all_ones)
+  `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.same)
 
   // The constant engine's shift bit takes the top bit of every value word it passes, also in a
   // load, where the value register still holds an older or uninitialized value. Only a doubling

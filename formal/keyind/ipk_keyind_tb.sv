@@ -1,21 +1,38 @@
 // Secret jobs on loaded two-word curves through the key-independence miter, with its
-// assertions on
+// assertions on, and each copy's result checked against its own scalar
 module ipk_keyind_tb;
   import ipk_pkg::*;
   import ipk_keyind_pkg::*;
 
   import "DPI-C" function int kt_curve(input string name);
+  import "DPI-C" function int kt_edwards_curve(input int field_bits);
   import "DPI-C" function longint kt_value_word(
     input int sel,
     input int index
   );
-  import "DPI-C" function void kt_new_scalar();
-  import "DPI-C" function longint kt_scalar_word(input int index);
+  import "DPI-C" function void kt_new_scalar(input int copy);
+  import "DPI-C" function longint kt_scalar_word(
+    input int copy,
+    input int index
+  );
   import "DPI-C" function longint kt_random_word();
+  import "DPI-C" function longint kt_digest_word(input int index);
+  import "DPI-C" function void kt_result_word(
+    input int copy,
+    input int index,
+    input longint value
+  );
+  import "DPI-C" function int kt_check(
+    input int op,
+    input int copy
+  );
 
   localparam int unsigned JobTimeout = 400_000;
   localparam int unsigned Words = 2;
   localparam int unsigned DigestBits = 128;
+  localparam int unsigned EdwardsBits = 128;
+  localparam logic [3:0] HeaderPrime = 4'd0;
+  localparam logic [3:0] HeaderEdwards = 4'd2;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -26,6 +43,8 @@ module ipk_keyind_tb;
   logic stage_wr_valid;
   logic stage_wr_bank;
   stage_addr_t stage_wr_addr;
+  logic stage_rd_valid;
+  stage_rd_req_t stage_rd;
   logic dispatch_valid;
   dispatch_cmd_t dispatch;
   logic done_ready;
@@ -53,8 +72,8 @@ module ipk_keyind_tb;
       .stage_wr_valid_i(stage_wr_valid),
       .stage_wr_bank_i (stage_wr_bank),
       .stage_wr_addr_i (stage_wr_addr),
-      .stage_rd_valid_i(1'b0),
-      .stage_rd_i      ('0),
+      .stage_rd_valid_i(stage_rd_valid),
+      .stage_rd_i      (stage_rd),
       .dispatch_valid_i(dispatch_valid),
       .dispatch_i      (dispatch),
       .kill_valid_i    (1'b0),
@@ -114,8 +133,8 @@ module ipk_keyind_tb;
     stage_wr_valid = 1'b0;
   endtask
 
-  // Job word, size word and the curve table of a loaded prime curve
-  task automatic stage_job(input logic bank, input job_op_e op);
+  // Job word, size word and the curve table of a loaded prime or Edwards curve
+  task automatic stage_job(input logic bank, input job_op_e op, input logic [3:0] field);
     stage_job_word_t job_word;
     stage_size_word_t size_word;
     int address;
@@ -129,8 +148,8 @@ module ipk_keyind_tb;
     size_word.digest_words = (op == OpEcdsaSign) ? word_count_t'(DigestBits / 64) : '0;
     stage_word(bank, int'(StageJobAddr), word_t'(job_word), word_t'(job_word));
     stage_word(bank, int'(StageSizeAddr), word_t'(size_word), word_t'(size_word));
-    stage_word(bank, int'(StageCurveAddr), word_t'({Words[3:0], Words[3:0], 8'h00}), word_t'({
-               Words[3:0], Words[3:0], 8'h00}));
+    stage_word(bank, int'(StageCurveAddr), word_t'({Words[3:0], Words[3:0], 4'h0, field}), word_t'({
+               Words[3:0], Words[3:0], 4'h0, field}));
     address = int'(StageCurveAddr) + 1;
     for (int sel = 0; sel < 6; sel++) begin
       for (int i = 0; i < Words; i++) begin
@@ -153,35 +172,58 @@ module ipk_keyind_tb;
   task automatic stage_scalar(input logic bank, input int address);
     word_t scalar[2][Words];
     for (int c = 0; c < 2; c++) begin
-      kt_new_scalar();
-      for (int i = 0; i < Words; i++) scalar[c][i] = word_t'(kt_scalar_word(i));
+      kt_new_scalar(c);
+      for (int i = 0; i < Words; i++) scalar[c][i] = word_t'(kt_scalar_word(c, i));
     end
     for (int i = 0; i < Words; i++) stage_word(bank, address + i, scalar[0][i], scalar[1][i]);
   endtask
 
+  // Result words of both copies, read from the bank before its release, into the checker
+  task automatic read_result(input logic bank);
+    for (int i = 0; i < 2 * Words; i++) begin
+      @(negedge clk);
+      stage_rd_valid = 1'b1;
+      stage_rd.bank  = bank;
+      stage_rd.addr  = StageResultAddr + stage_addr_t'(i);
+      #1;
+      while (!control_a.stage_rd_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      stage_rd_valid = 1'b0;
+      #1;
+      if (!control_a.stage_rd_data_valid) $fatal(1, "no staging read data");
+      kt_result_word(0, i, longint'(u_miter.g_copy[0].u_core.stage_rd_data.data));
+      kt_result_word(1, i, longint'(u_miter.g_copy[1].u_core.stage_rd_data.data));
+    end
+  endtask
+
   // One secret job from staging to release. It passes when it ends with OK, issued multiplier
-  // rows, and the traces never differed.
-  task automatic run_job(input string curve_name, input job_op_e op, input logic bank);
+  // rows, the traces never differed, and each copy's result is that of its own scalar.
+  task automatic run_job(input string curve_name, input job_op_e op, input logic bank,
+                         input logic [3:0] field);
     int address;
     int waited;
     int start_mismatches;
     int start_rows;
+    int checked[2];
     status_e status;
     start_mismatches = mismatches;
     start_rows = rows;
-    stage_job(bank, op);
+    stage_job(bank, op, field);
     address = int'(StageOperandAddr);
     unique case (op)
       OpPointMul, OpEcdh: begin
-        stage_public(bank, address, 3);
-        stage_public(bank, address, 4);
+        stage_public(bank, address, 7);
+        stage_public(bank, address, 8);
         stage_scalar(bank, address);
       end
       OpKeyLoad: stage_scalar(bank, address);
       OpEcdsaSign: begin
         for (int i = 0; i < DigestBits / 64; i++) begin
           word_t digest;
-          digest = word_t'(kt_random_word());
+          digest = word_t'(kt_digest_word(i));
           stage_word(bank, address, digest, digest);
           address++;
         end
@@ -210,27 +252,34 @@ module ipk_keyind_tb;
     done_ready = 1'b1;
     @(negedge clk);
     done_ready = 1'b0;
+    checked = '{0, 0};
+    if (waited < JobTimeout && status == StatusOk) begin
+      read_result(bank);
+      for (int c = 0; c < 2; c++) checked[c] = kt_check(int'(op), c);
+    end
+    @(negedge clk);
     release_valid = 1'b1;
     release_bank = bank;
     @(negedge clk);
     release_valid = 1'b0;
 
     if (waited < JobTimeout && status == StatusOk && rows > start_rows
-        && mismatches == start_mismatches) begin
+        && mismatches == start_mismatches && checked[0] == 1 && checked[1] == 1) begin
       passed++;
       $display("%s %s: OK after %0d cycles, %0d rows", curve_name, op.name(), waited,
                rows - start_rows);
     end else begin
       failed++;
-      $display("%s %s: status %s after %0d cycles, %0d rows, %0d cycles with differing traces",
+      $display("%s %s: status %s after %0d cycles, %0d rows, %0d cycles with differing traces, results %0d and %0d",
                curve_name, op.name(), status.name(), waited, rows - start_rows,
-               mismatches - start_mismatches);
+               mismatches - start_mismatches, checked[0], checked[1]);
     end
   endtask
 
   initial begin
     string curves[2];
     job_op_e ops[5];
+    job_op_e edwards_ops[4];
     int job;
     passed = 0;
     failed = 0;
@@ -240,6 +289,8 @@ module ipk_keyind_tb;
     stage_wr_valid = 1'b0;
     stage_wr_bank = 1'b0;
     stage_wr_addr = '0;
+    stage_rd_valid = 1'b0;
+    stage_rd = '0;
     stage_data = '{default: '0};
     dispatch_valid = 1'b0;
     dispatch = '0;
@@ -258,9 +309,18 @@ module ipk_keyind_tb;
       if (kt_curve(curves[c]) != Words) $fatal(1, "%s is not a two-word curve", curves[c]);
       foreach (ops[o]) begin
         while (!control_a.bank_free[job%2]) @(negedge clk);
-        run_job(curves[c], ops[o], logic'(job % 2));
+        run_job(curves[c], ops[o], logic'(job % 2), HeaderPrime);
         job++;
       end
+    end
+
+    // A loaded Edwards table (FIELD 2) with a = 2, which takes the general formulas
+    edwards_ops = '{OpPointMul, OpEcdh, OpKeyGen, OpKeyLoad};
+    if (kt_edwards_curve(EdwardsBits) != Words) $fatal(1, "no two-word Edwards curve");
+    foreach (edwards_ops[o]) begin
+      while (!control_a.bank_free[job%2]) @(negedge clk);
+      run_job("edwards128", edwards_ops[o], logic'(job % 2), HeaderEdwards);
+      job++;
     end
 
     $finish;

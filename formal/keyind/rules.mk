@@ -42,7 +42,7 @@ formal-keyind-sim:
 	@mkdir -p $(KEYIND)/sim $(BUILD)/results
 	@rm -f $(BUILD)/results/$@.pass
 	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 2 -Irtl --x-initial unique \
-	  -Mdir $(KEYIND)/sim/obj -CFLAGS -std=c++17 -LDFLAGS -lcrypto $(call sim_opt,-O1) \
+	  -Mdir $(KEYIND)/sim/obj -CFLAGS "-std=c++17 -Wno-deprecated-declarations" -LDFLAGS -lcrypto $(call sim_opt,-O1) \
 	  $(KEYIND_RTL) $(KEYIND_OWN) $(KEYIND_DIR)/ipk_keyind_tb.sv $(KEYIND_DIR)/keyind_dpi.cc \
 	  --top-module ipk_keyind_tb > $(BUILD)/results/$@.log 2>&1 \
 	  && $(KEYIND)/sim/obj/Vipk_keyind_tb +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
