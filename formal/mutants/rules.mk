@@ -4,10 +4,10 @@ EQUIV := $(BUILD)/equiv
 PROOFS := formal/mutants
 
 .PHONY: mutant-proofs mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older \
-  mutant-proof-random-abort mutant-proof-scalar-borrow
+  mutant-proof-random-abort mutant-proof-scalar-borrow mutant-proof-chk-compare
 
 mutant-proofs: mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older \
-  mutant-proof-random-abort mutant-proof-scalar-borrow
+  mutant-proof-random-abort mutant-proof-scalar-borrow mutant-proof-chk-compare
 
 # Row 5, ipk_keys. Both copies are renamed so that one miter holds them, and the reach task
 # must find its cover, so a proof of two identical copies fails.
@@ -88,3 +88,17 @@ mutant-proof-scalar-borrow:
 	cd $(EQUIV)/scalar_borrow && $(SBY) -j $(JOBS) -f scalar_borrow.sby > sby.log 2>&1; \
 	  grep 'DONE' sby.log; \
 	  for task in miter reach; do grep -q '^PASS' scalar_borrow_$$task/status || exit 1; done
+
+# Row 43, ipk_chk. Both copies are renamed so that one miter holds them, and the reach task
+# must find its cover, so a proof of two identical copies fails.
+mutant-proof-chk-compare:
+	rm -rf $(EQUIV)/chk_compare
+	$(PROOFS)/mutate 43 $(EQUIV)/chk_compare
+	cp $(PROOFS)/chk_compare.sby $(PROOFS)/ipk_chk_compare_miter.sv rtl/ipk_pkg.sv $(EQUIV)/chk_compare/
+	sed 's/^module ipk_chk$$/module ipk_chk_gold/' rtl/core/ipk_chk.sv > $(EQUIV)/chk_compare/ipk_chk_gold.sv
+	sed 's/^module ipk_chk$$/module ipk_chk_gate/' $(EQUIV)/chk_compare/ipk_chk.sv > $(EQUIV)/chk_compare/ipk_chk_gate.sv
+	grep -q '^module ipk_chk_gold$$' $(EQUIV)/chk_compare/ipk_chk_gold.sv
+	grep -q '^module ipk_chk_gate$$' $(EQUIV)/chk_compare/ipk_chk_gate.sv
+	cd $(EQUIV)/chk_compare && $(SBY) -j $(JOBS) -f chk_compare.sby > sby.log 2>&1; \
+	  grep 'DONE' sby.log; \
+	  for task in miter reach; do grep -q '^PASS' chk_compare_$$task/status || exit 1; done
