@@ -85,7 +85,10 @@ secret operation on a loaded two-word curve: the job word that the controller
 reads names a point multiplication, ECDH, key generation, key load or
 signing on ``CurveLoaded``, and the size word gives ``words_p`` and
 ``words_n`` of 2. The curve header and table words are otherwise free, so the
-field may be prime or binary and the table may also fail its checks. All other
+table may be a prime, binary or twisted Edwards one (FIELD 0, 1 or 2) and may
+also fail its checks. An Edwards table runs its own step table, with Euler's
+criterion on a and d first and the ladder that clears the cofactor, on the
+same assumptions. All other
 public inputs are free in every cycle, so the solver also tries kills, stage
 reads, releases, refused key-slot accesses, entropy failures and new
 dispatches at any time. No port rule of ``ipk_proto`` is assumed, because the
@@ -129,13 +132,13 @@ public words alone.
    :widths: 28, 32, 40
 
    "staging read data", "in the header steps, and after a read of the set-up or of a random fill", "these read only the job word, the size word, the curve table and the moduli of a random draw"
-   "register read data", "in a cofactor load of the scalar register", "h comes from the curve table"
-   "value and modulus word of ipk_proto_derive", "when the engine's step reads them", "the engine computes only from curve table words, and its registers have no reset"
+   "register read data", "in a cofactor load of the scalar register, and on an Edwards curve in the load of h as the public scalar of the cofactor ladder, whose bit length becomes that ladder's bound", "h comes from the curve table"
+   "value and modulus word of ipk_proto_derive", "when the engine's step reads them, the match of a against d on an Edwards table included", "the engine computes only from curve table words, and its registers have no reset"
    "range verdict of an operand copy (less, nonzero)", "when the copy ends", "a failed check ends the job with its status (SCALAR_INVALID, POINT_INVALID)"
    "range verdict of the scalar register", "in the cycle that the controller takes it at the end of a secret load", "a failed check ends the job with SCALAR_INVALID"
    "acceptance of a random candidate", "after its last word", "a rejected candidate is dropped and a new one drawn from fresh entropy"
    "zero test of a register stream", "in a zero-test step", "a zero point ends the job with its status, and a zero r or s draws a new nonce"
-   "error and status of ipk_chk", "always", "the check unit's verdict becomes the job's status"
+   "error and status of ipk_chk", "always", "the check unit's verdict becomes the job's status, also for the pair checks of the Edwards routines (Euler's criterion on a and d gives CURVE_INVALID, an identity after the cofactor ladder or the main ladder gives POINT_INVALID), which read only public curve words and results that the job's status publishes"
 
 Only the operand copy reads staged secrets (the scalar of a point
 multiplication, ECDH or key load, and the private key of a signature), so
@@ -262,8 +265,9 @@ the induction window.
 ``make formal-keyind-reach`` runs the cover task ``reach`` to a depth of 40.
 It must reach a secret job that has passed its job word, size word and header
 and taken its dummy-row seed, and that starts the curve set-up, behind the 24
-zeroize cycles after reset and the seven header cycles. This shows
-that the environment does not rule out a secret job. It does not reach a
+zeroize cycles after reset and the seven header cycles, once on any table and
+once on an Edwards table (FIELD 2). This shows that the environment rules out
+neither a secret job nor the Edwards form. It does not reach a
 routine call: the set-up of a loaded curve alone takes several hundred cycles
 (the constant engine doubles 128 times for each Montgomery constant, and the
 multiplier's set-up is busy for 63 cycles), and a cover search that deep on two
@@ -286,7 +290,32 @@ each copy, and runs every secret operation on each curve: point
 multiplication and ECDH of G, key generation, key load and signing of a random
 digest. Every cycle both copies get their own entropy words and key-slot
 words, and the entropy valid is random. A job passes when it ends with OK,
-issued multiplier rows, and the traces never differed.
+issued multiplier rows, the traces never differed, and the result of each copy
+is that of its own scalar. OpenSSL gives the expected k G, d Q and d G, the
+signature must pass OpenSSL's ECDSA verification under d G, and a generated
+key must lie on the curve with n times it at infinity.
+
+A loaded two-word twisted Edwards table follows, with point multiplication,
+ECDH, key generation and key load. We build it in the testbench from the
+supersingular curve v^2 = u^3 + u over a prime p = 8 n - 1 with n prime. Since
+p = 7 mod 8, that curve has p + 1 = 8 n points, and its twisted Edwards form
+has a = 2 (a square) and d = -2 (not a square), so the table passes Euler's
+criterion and takes the general formulas. G is 8 times a random point, and the
+input point of the point multiplication and ECDH is a random point with a
+torsion part. The expected k P, the y of h d Q and h d G are computed by OpenSSL
+on v^2 = u^3 + u through the map u = (1 + y) / (1 - y), v = u / x, and the
+testbench checks its own Edwards formulas against that map before it uses the
+curve.
+
+The two copies draw from their own entropy, so a random candidate that one copy
+rejects and the other accepts makes them redraw at different times. The proof
+declares that verdict public, but the simulation compares the traces as they
+are, so its curves must make a rejection rare. Like secp128r1, the Edwards
+table has p and n less than 2^64 below a power of two (p = 2^128 - 8 r - 1 for
+a random r of 64 bits), so a rejection has a probability near 2^-61 a draw. An
+earlier choice of p with its top byte 0xe7 gave a redraw in one copy in ECDH
+(about one draw in ten is rejected there), and that run failed the trace
+assertion at the redraw, which is this effect and no key dependence.
 
 Planted leak
 ------------
@@ -395,13 +424,16 @@ ABC's PDR timed out at 1,200 seconds in frame 2.
 Limits
 ------
 
-The proof covers secret jobs on loaded two-word curves. The four ROM curves
-and values of several chunks are checked in simulation only (the control-trace
-hash and the constant-time tests of the test plan). The values of the table of
-public values are shared by assumption, as stated there, and a path from any
-other secret to control is still found. Verification jobs are public and are
-not part of the proof. The reach check stops at the start of the curve set-up,
-and whole jobs with their assertions run only in ``make formal-keyind-sim``.
+The proof covers secret jobs on loaded two-word curves of every form, twisted
+Edwards included. The ROM curves (edwards25519 among them) and values of
+several chunks are checked in simulation only (the control-trace hash and the
+constant-time tests of the test plan). The values of the table of public values
+are shared by assumption, as stated there, and a path from any other secret to
+control is still found. Verification jobs, EdDSA verification included, are
+public and are not part of the proof. The reach check stops at the start of the
+curve set-up, and whole jobs with their assertions run only in
+``make formal-keyind-sim``, whose curves must make a rejected random draw rare
+(see Simulation).
 
 Key slots
 ---------
@@ -887,6 +919,7 @@ row does not match the RTL.
    "15", "``mutant-proof-mul-older``", "SymbiYosys lemma on the original ``ipk_mul``, then a miter of original and mutant"
    "22", "``mutant-proof-scalar-borrow``", "SymbiYosys miter of ``ipk_proto_scalar`` behind the real ``ipk_proto_setup``"
    "32", "``mutant-proof-random-abort``", "SymbiYosys miter of ``ipk_proto_random``"
+   "43", "``mutant-proof-chk-compare``", "SymbiYosys miter of ``ipk_chk``"
 
 A miter holds the original and the mutant side by side, both renamed so that
 one design can hold them, with every input shared and every output compared
@@ -904,6 +937,15 @@ indexed read past the end of a vector gives x, and the solver would let the
 two copies resolve that x differently. We make such a read give 0 in both
 copies (``shiftx_zero.v`` and ``setundef -zero``), because the two copies are
 the same netlist there.
+
+Row 43 sets the result bit of a signature compare to one after its first flags
+(phase 0, Z with Z). The second flags (X with r Z) overwrite that bit, and a
+close before them fails with the check's status in either copy, because a
+compare passes only in phase 2. The miter therefore asserts that the check
+states are equal except for that bit, which may differ only in phase 1 of a
+signature compare, and that each parity bit matches its own state. A copy in
+which the result of phase 1 is forced to one instead (a real difference) fails
+the miter in the induction step.
 
 Row 22 sets the reset value of ``borrow_p_q`` to one. The borrow is read only
 by a word of p above word 0, and ``ipk_proto_setup``, the only driver of the
@@ -946,6 +988,8 @@ in step 3, on the assertion about ``older``.
    "``make JOBS=1 mutant-proof-random-abort``, both tasks in turn", "PASS", "5 s of wall time"
    "``make JOBS=2 mutant-proof-keys-stale``, miter and reach", "PASS", "28 s of CPU time"
    "``make JOBS=2 mutant-proof-alu-square``, miter and reach", "PASS", "64 s of CPU time"
+   "``make JOBS=1 mutant-proof-chk-compare``, miter (k-induction, depth 1)", "PASS", "1 s of process time"
+   "the same, ``reach``", "PASS, the two result bits differ under a close or flags in step 3", "1 s of process time"
 
 The ``mutant-proof-scalar-borrow`` rows of the table ran on an RTL whose
 scalar register had neither the masked preparation nor the two-cycle masked

@@ -11,7 +11,7 @@
 namespace {
 
 enum Value { kP, kA, kB, kGx, kGy, kN, kH, kPx, kPy, kValues };
-enum Op { kEcdsaSign = 0x02, kEcdh = 0x03, kKeyGen = 0x04, kKeyLoad = 0x05, kPointMul = 0x06 };
+enum Op { kEcdsaSign = 0x01, kEcdh = 0x03, kKeyGen = 0x04, kKeyLoad = 0x05, kPointMul = 0x06 };
 
 constexpr int kMaxWords = 9;
 
@@ -359,7 +359,10 @@ int kt_curve(const char* name) {
 
 // Twisted Edwards form a = 2, d = -2 of the supersingular y^2 = x^3 + x over a prime
 // p = 8 n - 1 of field_bits bits with n prime. p = 7 mod 8 makes 2 a square and -2 not, and the
-// curve has p + 1 = 8 n points. G is 8 times a random point, and the input point is a random
+// curve has p + 1 = 8 n points. n is taken less than 2^64 below a power of two, so p and n
+// start with ones as secp128r1's do. Each copy draws from its own entropy, and a candidate
+// rejected in one copy only would make the copies redraw at different times, which the proof
+// declares public by assumption and the trace comparison here would count as a difference. G is 8 times a random point, and the input point is a random
 // point of the whole group, so its torsion part is exercised too. Returns the word count of p,
 // or 0 if no curve was found.
 int kt_edwards_curve(int field_bits) {
@@ -368,10 +371,13 @@ int kt_edwards_curve(int field_bits) {
   std::mt19937_64 search(field_bits);
   BIGNUM* n = g_values[kN];
   BIGNUM* p = g_values[kP];
+  BIGNUM* top = BN_new();
+  BN_zero(top);
+  BN_set_bit(top, field_bits - 3);
   for (int attempt = 0; attempt < 1000000; attempt++) {
-    random_bits(n, field_bits - 3, search);
-    BN_set_bit(n, field_bits - 4);
+    random_bits(n, 64, search);
     BN_set_bit(n, 0);
+    BN_sub(n, top, n);
     if (BN_check_prime(n, g_ctx, nullptr) != 1) continue;
     BN_lshift(p, n, 3);
     BN_sub_word(p, 1);
@@ -402,8 +408,12 @@ int kt_edwards_curve(int field_bits) {
       generator_found = true;
     }
     BN_free(x);
-    if (generator_found && input_found) return edwards_self_check() ? (field_bits + 63) / 64 : 0;
+    if (generator_found && input_found) {
+      BN_free(top);
+      return edwards_self_check() ? (field_bits + 63) / 64 : 0;
+    }
   }
+  BN_free(top);
   return 0;
 }
 
