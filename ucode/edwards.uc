@@ -150,16 +150,20 @@ edwards_slot:
     ldi     pick_y, 0
     ; Every read of a select result is separated from the reads of its inputs by one
     ; instruction that reads other registers on both ports, so that neither read port
-    ; flips no bits for one of the bit values
-    mul     add_d, sum_z, dbl_z
-    sel     pick_z, dbl_z, sum_z
+    ; flips no bits for one of the bit values. X + Y of the picked point equals X + Y of
+    ; L or D, so its square is issued before those sums are formed, and never next to
+    ; them on a port or in a multiplier context. The same holds for the product of the
+    ; Z select inputs and Z^2, which the two multiplier contexts take in turn.
     mul     add_c, sum_t, dbl_t
-    mul     pick_z, pick_z, pick_z
+    sel     pick_z, dbl_z, sum_z
+    mul     add_d, sum_z, dbl_z
     sel     pick_x, dbl_x, sum_x
+    mul     pick_z, pick_z, pick_z
     sel     pick_y, dbl_y, sum_y
     mul     y1, pick_x, pick_x
     add     dbl_w, pick_x, pick_y
     mul     pick_y, pick_y, pick_y
+    mul     dbl_w, dbl_w, dbl_w
     mul     add_c, d2_m, add_c
     sub     add_u1, sum_y, sum_x
     add     add_v1, sum_y, sum_x
@@ -167,7 +171,6 @@ edwards_slot:
     add     add_v2, dbl_y, dbl_x
     mul     add_u1, add_u1, add_u2
     mul     add_v1, add_v1, add_v2
-    mul     dbl_w, dbl_w, dbl_w
     jmp.noflag 0, edwards_general_doubling
 
     ; doubling, a = -1, with F and H negated and A in y1
