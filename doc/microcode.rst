@@ -431,31 +431,35 @@ A slot has 17 products for a = -1 (eight for the doubling and nine for the sum w
    :header: "Order", "Product", "Waits for"
    :widths: 6, 30, 40
 
-   "1", "Z1 Z2 of the sum", "sum Z and double Z of the previous slot"
-   "2", "T1 T2 of the sum", "sum T and double T"
+   "1", "T1 T2 of the sum", "sum T and double T of the previous slot"
+   "2", "Z1 Z2 of the sum", "sum Z and double Z"
    "3", "Z^2 of the picked point", "z select"
    "4", "X^2", "x and y selects"
    "5", "Y^2", ""
-   "6", "2 d T1 T2", "product 2"
-   "7", "(Y1 - X1)(Y2 - X2)", "X and Y of both points"
-   "8", "(Y1 + X1)(Y2 + X2)", ""
-   "9", "(X + Y)^2 of the picked point", ""
+   "6", "(X + Y)^2 of the picked point", ""
+   "7", "2 d T1 T2", "product 1"
+   "8", "(Y1 - X1)(Y2 - X2)", "X and Y of both points"
+   "9", "(Y1 + X1)(Y2 + X2)", ""
    "10", "Z of the double, F' G", "products 3 to 5"
    "11", "Y of the double, G H'", "products 4 and 5"
-   "12", "Z of the sum, F G", "products 1 and 6"
-   "13", "T of the sum, E H", "products 7 and 8"
-   "14", "X of the double, E F'", "product 9"
+   "12", "Z of the sum, F G", "products 2 and 7"
+   "13", "T of the sum, E H", "products 8 and 9"
+   "14", "X of the double, E F'", "product 6"
    "15", "T of the double, E H'", ""
    "16", "X of the sum, E F", ""
    "17", "Y of the sum, G H", ""
 
 For a general a the slot takes the three products of the sum and the product a A of the doubling in two blocks behind ``jmp.noflag 0``, 21 products in all. The doubling block leaves S - A - D where the a = -1 path has S, so that the shared step S - H' gives E on both paths.
 
-The selects follow the rules of `Secret calls`_. Each select destination is cleared by an ``LDI`` at the top of the slot. The z select is followed by the product T1 T2, and the x and y selects by the product of X with itself, so that neither read port goes from a select input straight to its result or back. A = X^2 is written to y1, because the sum X + Y still reads the select's result. ``make test-seq-edwards`` checks the port rule with a monitor on the read ports of every call, which reports any read of a select result next to a read of one of its inputs while the result is in its register.
+The selects follow the rules of `Secret calls`_. Each select destination is cleared by an ``LDI`` at the top of the slot. The z select is followed by the product Z1 Z2, the x select by Z^2 and the y select by X^2, so that neither read port goes from a select input straight to its result or back. A = X^2 is written to y1, because the sum X + Y still reads the select's result.
 
-``make test-seq-edwards`` measured the ladder on edwards25519 at 61,905 cycles for the 448 slots of a blinded scalar, 138.18 cycles a slot (slots of 138 to 140 cycles), with 921 dummy rows and a row in every cycle. The 17 products take 136 cycles of rows.
+Values tied to a select need the same care as its inputs. X + Y of the picked point (product 6) is bit for bit the Y1 + X1 of L or of D that product 9 reads, so we square it before those two sums are formed. An earlier order issued it right after the product of the two sums, and ``make test-top-dom-ed25519`` found a key candidate of 100% in the Hamming distance of both read ports' data registers. The two multiplier contexts take the products in turn, so product 3 lands in the context of product 1. T1 T2 goes first for that reason. With Z1 Z2 first, Z^2 followed it in one context, and the same test gave candidates of 76% in the operand registers of both contexts.
 
-The same routine clears the cofactor of a secret job. ipk_proto loads h as two shares (0 and h) and calls the ladder with a bound of bitlen(h), which takes 633 cycles on edwards25519 (four slots).
+``make test-seq-edwards`` checks the port rule with a monitor on the read ports of every call, which reports any read of a select result next to a read of one of its inputs while the result is in its register. The monitor compares register numbers, so it sees neither a value tied to a select nor the multiplier contexts, and ``make test-top-dom-ed25519`` is the check for those.
+
+``make test-seq-edwards`` measured the ladder on edwards25519 at 61,914 cycles for the 448 slots of a blinded scalar, 138.20 cycles a slot (slots of 138 cycles, and 149 for the first), with 930 dummy rows and a row in every cycle. The 17 products take 136 cycles of rows.
+
+The same routine clears the cofactor of a secret job. ipk_proto loads h as two shares (0 and h) and calls the ladder with a bound of bitlen(h), which takes 642 cycles on edwards25519 (four slots).
 
 Joint multiplication and compares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -475,10 +479,10 @@ Joint multiplication and compares
    "RtOnCurveE", "86", ""
    "RtIdentityE", "8", ""
    "RtCompareE", "31", "cofactorless"
-   "RtCompareE", "788", "cofactored, h = 8"
+   "RtCompareE", "794", "cofactored, h = 8"
    "RtJointMulE", "33,493", "random S and k, 253 bits"
-   "RtLadderEdwards", "34,995", "253 slots (bound bitlen(n))"
-   "RtLadderEdwards", "61,905", "448 slots of a blinded scalar"
+   "RtLadderEdwards", "35,004", "253 slots (bound bitlen(n))"
+   "RtLadderEdwards", "61,914", "448 slots of a blinded scalar"
    "RtEulerE", "14,728", "64 windows, two exponentiations"
 
 The test runs every routine on the real register file, multiplier and ALU on edwards25519 and on the curve a = 2, d = -2 over primes p = 7 mod 8 of 127 and 300 bits (the Edwards form of y^2 = x^3 + x, with p + 1 points), whose p, n and h the test finds by a seeded search. Its expected values come from the affine Edwards addition law in BIGNUM arithmetic, and it checks edwards25519 itself against OpenSSL's X25519. The secret ladders run with the scalar in two Boolean shares, and two of them run on the real ``ipk_proto_scalar``, which blinds k and loads it as ipk_proto does. The test checks k P, the slot count of 448, equal control traces for different scalars, a multiplier row in every cycle of a secret call and the read-port rule above.
@@ -506,7 +510,7 @@ Equal control is not enough for the ladders, because every register keeps its va
 - The destination of a select is cleared before the select, or, where the destination is reused, an ``LDI`` to a dead register clears the ALU's work register first (z2 in the binary slot).
 - A read port never reads a select input in the instruction before the one that reads the select's result. The binary slot passes bz_d on port 0 in the product after the select of bx_i, so port 0 goes from bx_d to bz_d to bx_i.
 - The prime slot selects y1 last, because the doubling starts with z1 (a = -3) or x1 on both ports, so neither port goes straight from the last select input to its result.
-- The Edwards slot puts one product on other registers between each select and the first read of its result (see `Edwards ladder`_).
+- The Edwards slot puts one product on other registers between each select and the first read of its result, and keeps the square of X + Y of the picked point away from the X + Y sums of L and D, which equal it for one bit value (see `Edwards ladder`_).
 
 A port that reads the same select input twice, or the same register in two instructions, flips no bits whatever the bit value, which is harmless. ``make test-top-dom`` is the check for these rules.
 

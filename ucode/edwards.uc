@@ -151,9 +151,8 @@ edwards_slot:
     ; Every read of a select result is separated from the reads of its inputs by one
     ; instruction that reads other registers on both ports, so that neither read port
     ; flips no bits for one of the bit values. X + Y of the picked point equals X + Y of
-    ; L or D, so its square is issued before those sums are formed, and never next to
-    ; them on a port or in a multiplier context. The same holds for the product of the
-    ; Z select inputs and Z^2, which the two multiplier contexts take in turn.
+    ; L or D, so we square it before those sums are formed. T1 T2 goes first, so that Z^2
+    ; follows it in the same multiplier context rather than Z1 Z2.
     mul     add_c, sum_t, dbl_t
     sel     pick_z, dbl_z, sum_z
     mul     add_d, sum_z, dbl_z

@@ -92,7 +92,8 @@ The control-trace hash of each core is equal across 64 scalars on three
 points on B-233 (`make test-top-trace-hash-b233`), and `make signoff` runs 64
 on every ROM curve and passes. The difference-of-means test
 finds no key candidate at 85% or more (best 64.8%, on B-233,
-`make test-top-dom`) and finds the planted leak of a copy of the design
+`make test-top-dom`, and 58.7% on edwards25519, `make test-top-dom-ed25519`)
+and finds the planted leak of a copy of the design
 (`make test-top-dom-planted`). A SymbiYosys proof by induction on a two-copy
 miter of the whole core, job controller included, shows that no secret
 reaches a control, address, write-enable or select signal of a kP, ECDH, key
@@ -173,6 +174,7 @@ give the same counts as in that run's tree.
 | P-224 verification in one core | | 61,586 cycles | `make test-core-p224` |
 | Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 148,816, P-224 138,080, B-233 25,746, B-283 57,159 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
 | Difference-of-means test, best key candidate | below 85% correctness | P-256 59.3%, P-224 61.0%, B-233 64.8%, B-283 57.6% | `make test-top-dom` |
+| Difference-of-means test on edwards25519, best key candidate | below 85% correctness | 58.7% | `make test-top-dom-ed25519` |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle. The whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
