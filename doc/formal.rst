@@ -366,6 +366,38 @@ trace of the cover 17 minutes later, when the run was stopped. On 0bd0468 it
 ended with PASS (cover reached in step 34) after about 26 minutes of wall time,
 three tests sharing the machine with it (``make signoff``).
 
+With the Edwards form in the core, ``make formal-keyind`` first failed its
+induction step on the constant engine's parity: the new match flag of
+``ipk_proto_derive`` (a against d) was neither held equal nor read from public
+words. It is computed only from curve table words, so the miter now holds it
+equal and lets the value word of the match step be the same in both copies.
+The load of h as the public scalar of the cofactor ladder needs its own shared
+read. Without it the induction step fails on the controller's copy of the
+bit length of h, which bounds that ladder, because the register read data is a
+free cut in each copy. The runs below are on the tree of 2cb5cf3 (the proof and
+the reach check) and f0634c4 (the simulation), at a load average of 16 to 22 on
+8 cores.
+
+.. csv-table:: Runs with the Edwards RTL
+   :header: "Target and step", "Result", "Wall time", "CPU time"
+   :widths: 34, 36, 15, 15
+
+   "``make formal-keyind``", "PASS", "13 min 27 s", "7 min 51 s"
+   "``prove``, elaboration and cut points", "", "3 min 17 s", ""
+   "``prove``, base case (Bitwuzla)", "pass", "28 s", ""
+   "``prove``, induction step (Bitwuzla)", "pass", "10 min 11 s", ""
+   "the same proof without the shared read of h as a scalar", "induction step fails on ``ctrl_q.cofactor_bits``", "", ""
+   "``make formal-keyind-sim``", "14 passed, 0 failed", "4 min 5 s", ""
+   "``make formal-keyind-reach``", "PASS, both covers in step 34", "29 min 41 s", "21 min 27 s"
+   "``reach``, elaboration and cut points", "", "3 min 14 s", ""
+   "``reach``, cover search", "both covers reached", "3 min 44 s", ""
+   "``reach``, writing the cover trace", "", "22 min 42 s", ""
+
+In the simulation a job on the Edwards table takes about 43,300 cycles for a
+point multiplication and 43,900 for ECDH, key generation and key load, which
+run the cofactor ladder first. The main ladder runs bitlen(h n) + 128 = 256
+slots on the general formulas, because a is 2. The jobs on secp128r1 and secp128r2 took the same cycle counts as before.
+
 Runs of the partial-core miter
 ------------------------------
 

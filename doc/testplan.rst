@@ -405,7 +405,7 @@ Formal proofs
    "formal-host", "ipk_host at two rings with its AXI4-Lite front end: an interrupt bit is never lost against a clear, the software pointers stay inside the ring, and the ring configuration is frozen while the ring is enabled or busy. The fetch-once and one-record-per-descriptor rules are checked in simulation only, by formal/host/ipk_ring_bind.sv in every top-level test", "Unbounded (abc pdr); covers within depth 16", "passes"
    "formal-dma", "ipk_dma: AR held and stable, at most eight reads outstanding, every R taken (unbounded); one response per read command in order, AW and W held and stable, no W beat before its AW, AWLEN + 1 beats per burst, and a failed bounds check writes nothing (bounded)", "Read ports unbounded (3-step k-induction); read order and write tasks to depth 12, bounds to depth 10 (a known issue); reach tasks for each", "passes"
    "formal-axi", "The AXI4-Lite subordinate of ipk_host_axil: valid held until ready, payload stable, one response per request", "Unbounded (abc pdr) with a reach task", "passes"
-   "formal-keyind (``make formal``)", "Two copies of the whole core, job controller (ipk_proto) included, at two-word fields under the same public inputs, each with its own staging secrets, key-slot and entropy words, register data, scalar data and masks: every control, address, write-enable and select signal is equal in every cycle (see doc/formal.rst). formal-keyind-sim runs the same assertion in Verilator on random secrets, and formal-keyind-planted must fail the proof with the planted leak of the side-channel test", "Unbounded (2-step k-induction on the equality of every control flop of the two copies); the reach check (formal-keyind-reach, under make signoff) reaches a secret job at the start of its curve set-up (step 34)", "passes; formal-keyind-planted fails the proof as it must (make signoff)"
+   "formal-keyind (``make formal``)", "Two copies of the whole core, job controller (ipk_proto) included, at two-word fields under the same public inputs, each with its own staging secrets, key-slot and entropy words, register data, scalar data and masks: every control, address, write-enable and select signal is equal in every cycle (see doc/formal.rst). formal-keyind-sim runs the same assertion in Verilator on random secrets, and formal-keyind-planted must fail the proof with the planted leak of the side-channel test", "Unbounded (2-step k-induction on the equality of every control flop of the two copies); the reach check (formal-keyind-reach, under make signoff) reaches a secret job at the start of its curve set-up, on any table and on an Edwards table (step 34)", "passes; formal-keyind-planted fails the proof as it must (make signoff)"
 
 Cycle targets
 -------------
@@ -527,7 +527,7 @@ column gives the cycles and results of the runs it names.
    "test-core-loaded-ops-chunks9-ecdh, -sign, -verify, -binary, -compare, -mont", "", "in full", "all pass on 0bd0468"
    "test-core-loaded-ops-p521, -b571", "", "in full", "both pass on 0bd0468"
    "test-top-binary-full-words-wide", "", "in full", "420,930 on 0bd0468, passes"
-   "formal-keyind-reach, formal-keyind-planted", "", "the reach and leak tasks of the key-independence miter", "reach passes on 0bd0468 (cover in step 34), the planted leak fails the proof with an induction-step counterexample on 4cec876, as it must"
+   "formal-keyind-reach, formal-keyind-planted", "", "the reach and leak tasks of the key-independence miter", "reach passes on 0bd0468 (cover in step 34) and on 2cb5cf3 with the Edwards cover (both in step 34), the planted leak fails the proof with an induction-step counterexample on 4cec876, as it must"
 
 The cycle counts come from the last line of each test's log. The top-level
 model simulates about 2,300 to 3,300 cycles a CPU-second on the shared
