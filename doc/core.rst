@@ -1013,17 +1013,17 @@ rejected, because n lies just above a power of two. ``make test-core-verify-b233
 
 ``make test-core-secret-ed25519`` measured the Edwards operations on
 edwards25519 from dispatch to done, with the rng port always valid: a point
-multiplication (448 ladder slots) takes 72,679 cycles, ECDH 73,336 and key load
-73,212, for every scalar and point of the test. ECDH spends 657 cycles more
+multiplication (448 ladder slots) takes 72,688 cycles, ECDH 73,354 and key load
+73,230, for every scalar and point of the test. ECDH spends 666 cycles more
 than a point multiplication on the cofactor clearing (four ladder slots and the
-identity test). Key generation took 73,238 and 73,250 cycles, because its
+identity test). Key generation took 73,292 and 73,256 cycles, because its
 candidates for d are drawn by rejection. ``make test-core-verify-ed25519``
 measured an EdDSA verification of an OpenSSL Ed25519 signature at 33,305
-cycles with the cofactorless equation and 34,071 with the cofactored one. Its
+cycles with the cofactorless equation and 34,077 with the cofactored one. Its
 length depends on S and k, and the valid signatures of the test take 33,082 to
 33,531 cycles cofactorless. On the loaded two-word curve of ``make
-test-core-edwards-loaded`` (a = 2) a point multiplication takes 43,318 cycles,
-ECDH 43,886 and a verification 23,034. ``make test-core-edwards-loaded9``
+test-core-edwards-loaded`` (a = 2) a point multiplication takes 43,320 cycles,
+ECDH 43,890 and a verification 23,034. ``make test-core-edwards-loaded9``
 verifies on a nine-word curve of the same kind, whose 54-word operand block
 runs into the result area, in 688,031 cycles.
 
