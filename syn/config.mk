@@ -53,16 +53,17 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fa
 export PLACE_DENSITY     = 0.60
 export CORE_MARGIN       = 20
 export PDN_TCL           = $(SYN_DIR)/pdn.tcl
-export FASTROUTE_TCL     = $(SYN_DIR)/fastroute.tcl
-
-# Ports go on Metal4 and Metal5, so their wires stay above the cells' pin access on
-# Metal2 and Metal3.
-export IO_PLACER_V = Metal4
-export IO_PLACER_H = Metal5
 
 # The units of ipk_top have thousands of ports each, which pull their logic into a band
-# along the die edges. A lower density target spreads that band out of the core's
-# middle. The blocks with macros keep them in a row along the bottom edge.
+# along the die edges. There the ports go on Metal4 and Metal5, above the cells' pin
+# access, global routing keeps tracks free on Metal2 and Metal3, and a lower density
+# target spreads the band out of the core's middle. The blocks with macros keep them in
+# a row along the bottom edge.
+ifneq ($(filter ipk_keys ipk_host ipk_dma ipk_sched,$(SYN_TOP)),)
+export FASTROUTE_TCL = $(SYN_DIR)/fastroute.tcl
+export IO_PLACER_V   = Metal4
+export IO_PLACER_H   = Metal5
+endif
 ifneq ($(filter ipk_keys ipk_host,$(SYN_TOP)),)
 export PLACE_DENSITY = 0.40
 endif
