@@ -118,15 +118,15 @@ Top-level tests
    "test-top-kp", "POINT_MUL on every ROM curve with k at 1, 2, n - 1, n and 0, a 20-bit scalar and a random one", "kP against the model's OpenSSL point multiplication, SCALAR_INVALID for 0 and n", "each edge scalar on each ROM curve", "passes"
    "test-top-kp-thesis", "POINT_MUL with k = 0x2cc and G on B-233 (SCA Resistant Implementation of the Montgomery kP-Algorithm, section 4.3.1)", "kP against OpenSSL", "small key", "passes"
    "test-top-kp-cofactor", "POINT_MUL and ECDH on B-233 and B-283 points with an order-two component over many seeds, and the point with x = 0", "Results against OpenSSL, POINT_INVALID for x = 0", "both cofactor curves", "passes"
-   "test-top-edwards-kp", "POINT_MUL on edwards25519 with k at 1, n - 1, n and 0, a 20-bit scalar and random ones, on G, a random point, a point with an order-8 part, the order-2 point with k = 3, an order-8 point with k = 8, the identity, a point off the curve and a y of p or more", "k P against the model, SCALAR_INVALID for 0 and n, POINT_INVALID for the identity as input or result and for the bad points, (n - 1) P equal to -P", "each edge scalar, a result with x = 0", "fails, known issue"
-   "test-top-edwards-ecdh", "ECDH on edwards25519 with OpenSSL X25519 keys loaded as s / 8 from memory and from a slot, peers from OpenSSL's X25519 public u, peers of order 1, 2, 4 and 8 (also with the slot key and with d = 0), peers Q1 + T, and d at 1, n - 1 and n", "u = (1 + y) / (1 - y) of the released y equal to OpenSSL's X25519 secret, the slot's public u equal to OpenSSL's, POINT_INVALID for every small-order peer before SCALAR_INVALID, records against the model", "each small order, each key source", "fails, known issue"
-   "test-top-edwards-keys", "KEY_LOAD of s / 8 for OpenSSL Ed25519 keys, of 1, n - 1, a 24-bit key, n and 0, KEY_GEN followed by ECDH with the slot, and a P-256 ECDH on an edwards25519 slot", "The returned point, encoded as in RFC 8032, equal to OpenSSL's Ed25519 public key, SCALAR_INVALID for n and 0, the shared y against a peer of known discrete log, KEY_POLICY for the wrong curve, slot metadata with curve 0x05 against the model", "each key source, curve binding", "fails, known issue"
-   "test-top-edwards-eddsa", "EDDSA_VERIFY of OpenSSL Ed25519 signatures on edwards25519, honest, with the message, R, S or A tampered, S + n, and signatures made with the key's scalar carrying torsion of order 2 or 8 on R, on A and on both, each cofactorless and the torsion cases also cofactored; S at n, k at n and A off the curve; OpenSSL Ed448 signatures with torsion of order 2 on a loaded edwards448 table with COFACTORED (four keys, also tampered, in test-top-edwards-eddsa-full)", "OK or SIG_INVALID as OpenSSL's EVP verification decides for its curve, POINT_INVALID for A off the curve before the S range, records against the model", "both equations, each tampered value, torsion on R and A", "fails, known issue"
-   "test-top-edwards-rules", "Loaded Edwards tables with a = 0, d = 0, a = d, a nonsquare, d a square and d = p, FIELD 3 and an Edwards header with M; ECDSA_SIGN and ECDSA_VERIFY on edwards25519 and on a loaded Edwards table, EDDSA_VERIFY on P-256, B-233 and loaded prime and binary tables, EDDSA_VERIFY with DIGEST_BITS, RESULT_ADDR, KEY_IN_SLOT, a usage bit, SLOT, flag bit 4 or CURVE_ADDR, COFACTORED on POINT_MUL and KEY_GEN, curve 0x06 and opcode 0x08, KEY_GEN on a loaded Edwards table", "CURVE_INVALID, BAD_DESCRIPTOR or KEY_POLICY as the model gives in the check order, the unbent table accepted", "each acceptance rule, each form mismatch", "fails, known issue"
-   "test-top-edwards-loaded", "On a loaded Edwards curve with a = 2 and d = -2 at two words (supersingular, p = 8 n - 1, built at run time): POINT_MUL on a point with an order-8 part and with n - 1, ECDH with it and with an order-8 peer, EDDSA_VERIFY of signatures made here, valid, with torsion on R and with S + 1, both equations; edwards25519 from a table against the same job on its ROM entry, and OpenSSL Ed25519 cases on the table (four and nine words in test-top-edwards-loaded-nine, nine words only)", "Results and statuses against the model, OpenSSL's verdict on the Ed25519 cases", "two and nine words, a general a, loaded a = -1", "fails, known issue"
-   "test-top-edwards-curve-change", "Back-to-back jobs in one ring whose curve changes every job: edwards25519 secret jobs and EDDSA_VERIFY next to B-233 and two-word Edwards point multiplications, P-256 verifications and P-224 ECDH, one at a time and then in a burst of 4 (16 in test-top-edwards-curve-change-full)", "Every record against the model, all four cores busy in the burst", "a curve change on one core with an Edwards job on either side", "fails, known issue"
-   "test-top-edwards-abort", "Ring abort with edwards25519 secret jobs and verifications on all four cores, then three edwards25519 secret jobs each aborted alone at a random point", "ABORTED for every running job, records only for fetched descriptors, every core zeroized, jobs of another ring passing afterwards", "abort of Edwards jobs mid-run", "fails, known issue"
-   "test-top-edwards-entropy", "Entropy health failure in the middle of an edwards25519 KEY_GEN, KEY_LOAD over a valid key, POINT_MUL and ECDH, with an EDDSA_VERIFY started during each failure", "ENTROPY_FAIL for each secret job, the verification unaffected, both slots left empty, KEY_GEN and POINT_MUL passing after recovery", "entropy failure during an Edwards job", "fails, known issue"
+   "test-top-edwards-kp", "POINT_MUL on edwards25519 with k at 1, n - 1, n and 0, a 20-bit scalar and random ones, on G, a random point, a point with an order-8 part, the order-2 point with k = 3, an order-8 point with k = 8, the identity, a point off the curve and a y of p or more", "k P against the model, SCALAR_INVALID for 0 and n, POINT_INVALID for the identity as input or result and for the bad points, (n - 1) P equal to -P", "each edge scalar, a result with x = 0", "passes"
+   "test-top-edwards-ecdh", "ECDH on edwards25519 with OpenSSL X25519 keys loaded as s / 8 from memory and from a slot, peers from OpenSSL's X25519 public u, peers of order 1, 2, 4 and 8 (also with the slot key and with d = 0), peers Q1 + T, and d at 1, n - 1 and n", "u = (1 + y) / (1 - y) of the released y equal to OpenSSL's X25519 secret, the slot's public u equal to OpenSSL's, POINT_INVALID for every small-order peer before SCALAR_INVALID, records against the model", "each small order, each key source", "passes"
+   "test-top-edwards-keys", "KEY_LOAD of s / 8 for OpenSSL Ed25519 keys, of 1, n - 1, a 24-bit key, n and 0, KEY_GEN followed by ECDH with the slot, and a P-256 ECDH on an edwards25519 slot", "The returned point, encoded as in RFC 8032, equal to OpenSSL's Ed25519 public key, SCALAR_INVALID for n and 0, the shared y against a peer of known discrete log, KEY_POLICY for the wrong curve, slot metadata with curve 0x05 against the model", "each key source, curve binding", "passes"
+   "test-top-edwards-eddsa", "EDDSA_VERIFY of OpenSSL Ed25519 signatures on edwards25519, honest, with the message, R, S or A tampered, S + n, and signatures made with the key's scalar carrying torsion of order 2 or 8 on R, on A and on both, each cofactorless and the torsion cases also cofactored; S at n, k at n and A off the curve; OpenSSL Ed448 signatures with torsion of order 2 on a loaded edwards448 table with COFACTORED (four keys, also tampered, in test-top-edwards-eddsa-full)", "OK or SIG_INVALID as OpenSSL's EVP verification decides for its curve, POINT_INVALID for A off the curve before the S range, records against the model", "both equations, each tampered value, torsion on R and A", "passes"
+   "test-top-edwards-rules", "Loaded Edwards tables with a = 0, d = 0, a = d, a nonsquare, d a square and d = p, FIELD 3 and an Edwards header with M; ECDSA_SIGN and ECDSA_VERIFY on edwards25519 and on a loaded Edwards table, EDDSA_VERIFY on P-256, B-233 and loaded prime and binary tables, EDDSA_VERIFY with DIGEST_BITS, RESULT_ADDR, KEY_IN_SLOT, a usage bit, SLOT, flag bit 4 or CURVE_ADDR, COFACTORED on POINT_MUL and KEY_GEN, curve 0x06 and opcode 0x08, KEY_GEN on a loaded Edwards table", "CURVE_INVALID, BAD_DESCRIPTOR or KEY_POLICY as the model gives in the check order, the unbent table accepted", "each acceptance rule, each form mismatch", "passes"
+   "test-top-edwards-loaded", "On a loaded Edwards curve with a = 2 and d = -2 at two words (supersingular, p = 8 n - 1, built at run time): POINT_MUL on a point with an order-8 part and with n - 1, ECDH with it and with an order-8 peer, EDDSA_VERIFY of signatures made here, valid, with torsion on R and with S + 1, both equations; edwards25519 from a table against the same job on its ROM entry, and OpenSSL Ed25519 cases on the table (four and nine words in test-top-edwards-loaded-nine, nine words only)", "Results and statuses against the model, OpenSSL's verdict on the Ed25519 cases", "two and nine words, a general a, loaded a = -1", "passes"
+   "test-top-edwards-curve-change", "Back-to-back jobs in one ring whose curve changes every job: edwards25519 secret jobs and EDDSA_VERIFY next to B-233 and two-word Edwards point multiplications, P-256 verifications and P-224 ECDH, one at a time and then in a burst of 4 (16 in test-top-edwards-curve-change-full)", "Every record against the model, all four cores busy in the burst", "a curve change on one core with an Edwards job on either side", "passes"
+   "test-top-edwards-abort", "Ring abort with edwards25519 secret jobs and verifications on all four cores, then three edwards25519 secret jobs each aborted alone at a random point", "ABORTED for every running job, records only for fetched descriptors, every core zeroized, jobs of another ring passing afterwards", "abort of Edwards jobs mid-run", "passes"
+   "test-top-edwards-entropy", "Entropy health failure in the middle of an edwards25519 KEY_GEN, KEY_LOAD over a valid key, POINT_MUL and ECDH, with an EDDSA_VERIFY started during each failure", "ENTROPY_FAIL for each secret job, the verification unaffected, both slots left empty, KEY_GEN and POINT_MUL passing after recovery", "entropy failure during an Edwards job", "passes"
    "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "passes"
    "test-top-key-writer-window", "A B-233 KEY_GEN whose write of Q gets SLVERR, with an ECDH or an ECDSA_SIGN on its slot staged behind it in ring 0 or fetched from ring 1 of the same context once the slot is PENDING, each alone on an idle engine, with the write response after the memory model's usual delay and after 600 cycles, and controls in which the write of Q succeeds", "KEY_GEN ends BUS_ERROR, the slot goes PENDING, VALID at the commit and then empty, KEY_META empty and equal to the model's, the reader ends KEY_POLICY with RESULT_WORDS 0 and its result area unchanged, one record per descriptor; in the controls the signature verifies in OpenSSL and the shared x is x(t Q) for the returned Q. The cycles of the commit, the Q burst and its response, the wipe, the reader's fetch and its core's busy span are printed", "a reader dispatched between a writer's commit and its end", "passes"
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
