@@ -951,6 +951,7 @@ row does not match the RTL.
    "15", "``mutant-proof-mul-older``", "SymbiYosys lemma on the original ``ipk_mul``, then a miter of original and mutant"
    "22", "``mutant-proof-scalar-borrow``", "SymbiYosys miter of ``ipk_proto_scalar`` behind the real ``ipk_proto_setup``"
    "32", "``mutant-proof-random-abort``", "SymbiYosys miter of ``ipk_proto_random``"
+   "40", "``mutant-proof-scalar-stage``", "SymbiYosys miter of ``ipk_proto_scalar`` with a free set-up bus"
    "43", "``mutant-proof-chk-compare``", "SymbiYosys miter of ``ipk_chk``"
 
 A miter holds the original and the mutant side by side, both renamed so that
@@ -969,6 +970,16 @@ indexed read past the end of a vector gives x, and the solver would let the
 two copies resolve that x differently. We make such a read give 0 in both
 copies (``shiftx_zero.v`` and ``setundef -zero``), because the two copies are
 the same netlist there.
+
+Row 40 sets the stage word of the scalar register's set-up (``stage_word_q``)
+to ones on a clear or a zeroize instead of zeros. The stage word is read only in
+the cycle after a stage flag is set, and the set-up word that sets the flag
+writes the stage word in the same cycle, so the cleared value is never read.
+That holds for any order of set-up words, so the miter drives the set-up bus
+freely instead of through ``ipk_proto_setup``. It asserts every other flop
+equal and the two stage words equal whenever a stage flag is set. A copy in
+which the stage word takes the inverted difference (a real difference) fails
+the miter in the induction step.
 
 Row 43 sets the result bit of a signature compare to one after its first flags
 (phase 0, Z with Z). The second flags (X with r Z) overwrite that bit, and a
@@ -1020,6 +1031,7 @@ in step 3, on the assertion about ``older``.
    "``make JOBS=1 mutant-proof-random-abort``, both tasks in turn", "PASS", "5 s of wall time"
    "``make JOBS=2 mutant-proof-keys-stale``, miter and reach", "PASS", "28 s of CPU time"
    "``make JOBS=2 mutant-proof-alu-square``, miter and reach", "PASS", "64 s of CPU time"
+   "``make JOBS=1 mutant-proof-scalar-stage``, miter (k-induction, depth 2) and ``reach``", "PASS, the stage words differ in step 2", "2 min 9 s of wall time and 97 s of process time for both"
    "``make JOBS=1 mutant-proof-chk-compare``, miter (k-induction, depth 1)", "PASS", "1 s of process time"
    "the same, ``reach``", "PASS, the two result bits differ under a close or flags in step 3", "1 s of process time"
 

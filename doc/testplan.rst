@@ -605,6 +605,7 @@ would pick another operator for the new line.
    "15", "ipk_mul", "``older`` set to one by a zeroize", "proved equivalent, SymbiYosys lemma and miter (``make mutant-proof-mul-older``)"
    "22", "ipk_proto", "``borrow_p_q`` reset to one", "proved equivalent, SymbiYosys miter (``make mutant-proof-scalar-borrow``)"
    "32", "ipk_proto", "``modulus_q`` set to ones by an abort", "proved equivalent, SymbiYosys miter (``make mutant-proof-random-abort``)"
+   "40", "ipk_proto", "``stage_word_q`` set to ones by a clear", "proved equivalent, SymbiYosys miter (``make mutant-proof-scalar-stage``)"
    "43", "ipk_chk", "result of a signature compare set to one after its first flags", "proved equivalent, SymbiYosys miter (``make mutant-proof-chk-compare``)"
 
 The last run of the whole table was ``scripts/mutants run`` with the proofs

@@ -2,20 +2,20 @@
 module ipk_chk_compare_miter
   import ipk_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input logic         cfg_valid_i,
-    input cfg_wr_t      cfg_i,
-    input logic         clear_i,
-    input logic         check_valid_i,
-    input check_req_t   check_i,
-    input logic         close_i,
-    input logic         fail_valid_i,
-    input status_e      fail_status_i,
-    input logic         flags_valid_i,
-    input alu_flags_t   flags_i,
-    input logic         seq_fault_i,
-    input logic         proto_parity_error_i
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       cfg_valid_i,
+    input cfg_wr_t    cfg_i,
+    input logic       clear_i,
+    input logic       check_valid_i,
+    input check_req_t check_i,
+    input logic       close_i,
+    input logic       fail_valid_i,
+    input status_e    fail_status_i,
+    input logic       flags_valid_i,
+    input alu_flags_t flags_i,
+    input logic       seq_fault_i,
+    input logic       proto_parity_error_i
 );
 
   typedef struct packed {

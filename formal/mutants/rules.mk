@@ -4,10 +4,10 @@ EQUIV := $(BUILD)/equiv
 PROOFS := formal/mutants
 
 .PHONY: mutant-proofs mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older \
-  mutant-proof-random-abort mutant-proof-scalar-borrow mutant-proof-chk-compare
+  mutant-proof-random-abort mutant-proof-scalar-borrow mutant-proof-chk-compare mutant-proof-scalar-stage
 
 mutant-proofs: mutant-proof-keys-stale mutant-proof-alu-square mutant-proof-mul-older \
-  mutant-proof-random-abort mutant-proof-scalar-borrow mutant-proof-chk-compare
+  mutant-proof-random-abort mutant-proof-scalar-borrow mutant-proof-chk-compare mutant-proof-scalar-stage
 
 # Row 5, ipk_keys. Both copies are renamed so that one miter holds them, and the reach task
 # must find its cover, so a proof of two identical copies fails.
@@ -102,3 +102,20 @@ mutant-proof-chk-compare:
 	cd $(EQUIV)/chk_compare && $(SBY) -j $(JOBS) -f chk_compare.sby > sby.log 2>&1; \
 	  grep 'DONE' sby.log; \
 	  for task in miter reach; do grep -q '^PASS' chk_compare_$$task/status || exit 1; done
+
+# Row 40, ipk_proto_scalar with the set-up bus free. Both copies are renamed so that one miter
+# holds them, and the reach task must find its cover, so a proof of two identical copies fails.
+mutant-proof-scalar-stage:
+	rm -rf $(EQUIV)/scalar_stage
+	$(PROOFS)/mutate 40 $(EQUIV)/scalar_stage
+	cp $(PROOFS)/scalar_stage.sby $(PROOFS)/ipk_proto_scalar_stage_miter.sv $(PROOFS)/shiftx_zero.v \
+	  rtl/ipk_pkg.sv $(EQUIV)/scalar_stage/
+	sed 's/^module ipk_proto_scalar$$/module ipk_proto_scalar_gold/' rtl/core/ipk_proto_scalar.sv \
+	  > $(EQUIV)/scalar_stage/ipk_proto_scalar_gold.sv
+	sed 's/^module ipk_proto_scalar$$/module ipk_proto_scalar_gate/' $(EQUIV)/scalar_stage/ipk_proto_scalar.sv \
+	  > $(EQUIV)/scalar_stage/ipk_proto_scalar_gate.sv
+	grep -q '^module ipk_proto_scalar_gold$$' $(EQUIV)/scalar_stage/ipk_proto_scalar_gold.sv
+	grep -q '^module ipk_proto_scalar_gate$$' $(EQUIV)/scalar_stage/ipk_proto_scalar_gate.sv
+	cd $(EQUIV)/scalar_stage && $(SBY) -j $(JOBS) -f scalar_stage.sby > sby.log 2>&1; \
+	  grep 'DONE' sby.log; \
+	  for task in miter reach; do grep -q '^PASS' scalar_stage_$$task/status || exit 1; done
