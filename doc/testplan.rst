@@ -174,7 +174,9 @@ Top-level tests
    "test-top-trace-hash-p224", "As test-top-trace-hash-p256 on P-224", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
    "test-top-trace-hash-b283", "As test-top-trace-hash-p256 on B-283", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
    "test-top-trace-hash-b233", "As test-top-trace-hash-p256 on B-233", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
-   "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "passes"
+   "test-top-const-time-ed25519", "As test-top-const-time-p256 on edwards25519, with KEY_LOAD in place of ECDSA_SIGN, 8 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes with 8"
+   "test-top-trace-hash-ed25519", "As test-top-trace-hash-p256 on edwards25519, 8 scalars in the -short target", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 8"
+   "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224, P-256 and edwards25519, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "fails, known issue (edwards25519)"
    "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "passes"
    "test-sca-planted-applies", "patch --dry-run of dv/sca/planted_leak.patch on the tree", "Every hunk of the planted leak applies, so that test-top-dom-planted and formal-keyind-planted of make signoff can build their copies", "each hunk", "passes"
    "test-top-keyload", "KEY_LOAD on every ROM curve followed by signing and ECDH with the slot, and loads that the specification refuses", "Q = dG against OpenSSL, the signature through ECDSA_do_verify, the shared secret, KEY_POLICY and SCALAR_INVALID for refused loads, slot state", "each ROM curve, each refusal", "passes"
@@ -516,7 +518,12 @@ column gives the cycles and results of the runs it names.
    "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,211,980 (-short), passes; 2,694,042 for each of -kp, -ecdh and -keygen and 2,825,694 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
    "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass; the three -sign targets pass again on a796b51 with new nonces in each batch"
-   "test-top-dom", "all four curves", "", "372,770, passes"
+   "test-top-dom", "all five curves", "", "372,770 for the four Weierstrass curves, passes; edwards25519 73,135, fails, known issue"
+   "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "-short passes on 17aabf7; 64 not run on main yet"
+   "test-top-const-time-ed25519", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -keyload)", "-short passes on 17aabf7 (core cycles 72,699 to 72,700 for POINT_MUL); 72 not run on main yet"
+   "test-top-edwards-eddsa", "one Ed448 key", "four Ed448 keys, also tampered (-full)", "-full not run on main yet"
+   "test-top-edwards-loaded-nine", "", "in full", "not run on main yet"
+   "test-top-edwards-curve-change", "a burst of 4", "a burst of 16 (-full)", "-full not run on main yet"
    "test-top-dom-planted", "", "P-256 on the planted copy", "149,265 on 4cec876, best key candidate 100.0%, passes"
    "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass"
    "test-top-loaded-wide-nine", "", "in full", "3,111,027 on 0bd0468, passes"
