@@ -519,10 +519,10 @@ column gives the cycles and results of the runs it names.
    "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass; the three -sign targets pass again on a796b51 with new nonces in each batch"
    "test-top-dom", "all five curves", "", "372,770 for the four Weierstrass curves, passes; edwards25519 73,135, fails, known issue"
-   "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "-short passes on 17aabf7; 64 not run on main yet"
-   "test-top-const-time-ed25519", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -keyload)", "-short passes on 17aabf7 (core cycles 72,699 to 72,700 for POINT_MUL); 72 not run on main yet"
+   "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "-short passes on 17aabf7; 1,187,200 with 64 on 17aabf7, passes"
+   "test-top-const-time-ed25519", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -keyload)", "-short passes on 17aabf7 (core cycles 72,699 to 72,700 for POINT_MUL); -keyload 1,336,302 with 72 on 17aabf7, passes; -kp, -ecdh and -keygen at 72 not run on main yet"
    "test-top-edwards-eddsa", "one Ed448 key", "four Ed448 keys, also tampered (-full)", "-full not run on main yet"
-   "test-top-edwards-loaded-nine", "", "in full", "not run on main yet"
+   "test-top-edwards-loaded-nine", "", "in full", "2,002,422 on 17aabf7, passes"
    "test-top-edwards-curve-change", "a burst of 4", "a burst of 16 (-full)", "-full not run on main yet"
    "test-top-dom-planted", "", "P-256 on the planted copy", "149,265 on 4cec876, best key candidate 100.0%, passes"
    "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass"
