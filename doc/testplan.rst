@@ -176,9 +176,10 @@ Top-level tests
    "test-top-trace-hash-p224", "As test-top-trace-hash-p256 on P-224", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
    "test-top-trace-hash-b283", "As test-top-trace-hash-p256 on B-283", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
    "test-top-trace-hash-b233", "As test-top-trace-hash-p256 on B-233", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
+   "test-top-const-time-ed25519", "As test-top-const-time-p256 on edwards25519, with KEY_LOAD in place of ECDSA_SIGN, 8 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes with 8"
    "test-top-trace-hash-ed25519", "As test-top-trace-hash-p256 on edwards25519 (seed 192), with an order-8 part on the third point, and 8 scalars in test-top-trace-hash-ed25519-short", "As test-top-trace-hash-p256", "the Edwards ladder, k = 1 and n - 1 on one core", "passes with 8 and with 64 on f811ba7"
    "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "passes"
-   "test-top-dom-ed25519", "As test-top-dom on edwards25519 alone (seed 194)", "As test-top-dom", "the Edwards ladder", "fails, known issue"
+   "test-top-dom-ed25519", "As test-top-dom on edwards25519 alone (seed 194)", "As test-top-dom", "the Edwards ladder", "passes (best 58.7%)"
    "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "passes"
    "test-sca-planted-applies", "patch --dry-run of dv/sca/planted_leak.patch on the tree", "Every hunk of the planted leak applies, so that test-top-dom-planted and formal-keyind-planted of make signoff can build their copies", "each hunk", "passes"
    "test-top-keyload", "KEY_LOAD on every ROM curve followed by signing and ECDH with the slot, and loads that the specification refuses", "Q = dG against OpenSSL, the signature through ECDSA_do_verify, the shared secret, KEY_POLICY and SCALAR_INVALID for refused loads, slot state", "each ROM curve, each refusal", "passes"
@@ -547,7 +548,7 @@ column gives the cycles and results of the runs it names.
    "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass; the three -sign targets pass again on a796b51 with new nonces in each batch"
    "test-top-dom", "all four curves", "", "372,770, passes (on f811ba7 too)"
-   "test-top-dom-ed25519", "edwards25519", "", "73,157 on f811ba7 in 14 CPU-s, fails (known issue)"
+   "test-top-dom-ed25519", "edwards25519", "", "73,157 on f811ba7 in 14 CPU-s, failed there (100.0%); passes after the slot reorder of the Edwards ladder (best 58.7%)"
    "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "148,336 (-short) in 28 CPU-s and 1,186,688 in 281 CPU-s on f811ba7, both pass"
    "test-top-const-time-ed25519", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -keyload)", "591,642 (-short) in 124 CPU-s, passes; 1,323,018, 1,332,378, 1,337,112 and 1,332,270 for -kp, -ecdh, -keygen and -keyload in 259, 289, 293 and 270 CPU-s, all pass, on f811ba7"
    "test-top-dom-planted", "", "P-256 on the planted copy", "149,265 on 4cec876, best key candidate 100.0%, passes"
