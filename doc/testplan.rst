@@ -904,4 +904,3 @@ instrumented core model of ``test-core-*`` took 503 CPU-seconds to build, and
 verilates to 15.3 MB of C++ against 12.2 MB without counters. The cover
 points are evaluated in every cycle of each core and may account for much of
 the top-level slowdown, which has not been measured apart.
-test-sched fails only when built with counters (see the known issues).

@@ -485,8 +485,8 @@ module tb_proto_scalar;
   initial begin
     int slot_count;
     int first_slots;
-    int rom_slots[4];
-    curve_id_e rom_curves[4];
+    int rom_slots[5];
+    curve_id_e rom_curves[5];
     word_t cofactors[5];
     logic saved_parity;
 
@@ -609,9 +609,9 @@ module tb_proto_scalar;
 
     // Slot counts of the ROM curves against the specification's table, with n and h taken
     // from the curve ROM
-    rom_curves = '{CurveP256, CurveP224, CurveB233, CurveB283};
-    rom_slots  = '{448, 416, 426, 539};
-    for (int c = 0; c < 4; c++) begin
+    rom_curves = '{CurveP256, CurveP224, CurveB233, CurveB283, CurveEd25519};
+    rom_slots  = '{448, 416, 426, 539, 448};
+    for (int c = 0; c < 5; c++) begin
       word_t cofactor;
       rom_curve = rom_curves[c];
       rom_item  = CurveItemN;
