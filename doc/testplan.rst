@@ -588,6 +588,24 @@ Row 22 has also taken the formatter's spacing of its line
 than it was drawn with. Rows 31 to 36 dropped out of the table in one commit
 and came back unchanged in the next.
 
+Rows 38 to 45 were drawn after the Edwards work, once and before any run, with
+``scripts/mutants draw`` over the files it changed most: four ipk_proto rows
+over ipk_proto_steps_secret_edwards.sv, ipk_proto_steps_verify_edwards.sv,
+ipk_proto_setup.sv, ipk_proto_derive.sv and ipk_proto_scalar.sv, two ipk_chk
+rows over ipk_chk.sv and two ipk_sched rows over ipk_sched_decode.sv. The
+script draws over whole files, so three of the four ipk_proto rows fell on
+older lines of ipk_proto_scalar.sv. Row 42 (the FAULT of a curve-mode upset at
+the clear of a job dropped) survived test-chk and both edwards25519 core tests,
+and test-chk now upsets the mode parity for less than a cycle across a clear
+and kills it. Rows 39, 44 and 45 are killed by the first test they name, and
+rows 40 and 43 are proved equivalent. Row 41 survives and is listed in
+dv/known_issues.txt with the reason. Row 38 (the mask draw of the blinding
+preparation advancing without a random word) leaves the preparation waiting,
+so a job of test-core-edwards-loaded times out, and the next dispatch of that
+harness waits for the core without a bound. Its run gave no verdict after 35
+minutes and was stopped. test-proto-scalar, which the row names last, fails
+on the row's copy when it is run alone.
+
 Row 11 negated the zeroize test of a register-file word's write data
 (``if (zeroize_i)``). The register file now clears the write data once per
 port, so the line is gone and the row is reported as gone. It stays in the
