@@ -61,7 +61,7 @@ Unit tests
    "test-alu-binary", "ipk_alu, every operation and squaring on binary curves (sect113r1 to sect571r1, c2tnb359v1) and polynomials at the edge of the fast-path rule of 2 to 9 words, B-233 with stray k1 and k2", "Results against OpenSSL, squares against BN_GF2m_mod_sqr_arr, result beat timing and the latency table", "each polynomial, every single-bit operand squared on the two widest polynomials", "passes"
    "test-alu-masked", "ipk_alu, one request stream with select and swap run four times with the share pairs (s0, s1), (s0, not s1), (not s0, s1) and (not s0, not s1)", "Results, and ready, result valid, address, chunk, last and flags valid equal in every cycle of the four runs", "all four share pairs", "passes"
    "test-alu-zeroize", "ipk_alu on P-224, B-233, B-283 and sect571r1, zeroize and reset in the middle of traffic", "Every data register clear after zeroize, no result beat of a dropped request, correct results right after", "zeroize and reset with a request cut between beats", "passes"
-   "test-chk", "ipk_chk alone", "Every predicate, the signature compare sequence with zero to three pairs, a check that sees no compare, compare flags with no check armed, failures from ipk_proto and faults, the first status sticking", "reset in the middle of a check, a check in the first cycles after it", "passes"
+   "test-chk", "ipk_chk alone", "Every predicate, the signature compare sequence with zero to three pairs, a check that sees no compare, compare flags with no check armed, failures from ipk_proto and faults, the first status sticking, a curve-mode upset across the clear of a job giving FAULT", "reset in the middle of a check, a check in the first cycles after it", "passes"
    "test-proto-scalar", "The scalar register of ipk_proto alone", "Exponent windows of p - 2 and n - 2 against the same subtraction in the testbench, secret scalars loaded from two key shares and read bit by bit and in ladder mode, both shares after the masked pass against its steps worked in the testbench, the pass's cycle count and random words, the range verdict, public pairs, the clear, and a watch of every bank, offset and key-share word against k, t h n and k + t h n", "moduli whose low word borrows, scalars 0, 1, n - 1, n and above n", "passes"
    "test-curve-rom", "The curve ROM generator on libcrypto", "The committed ROM equals a fresh generation, every entry against openssl ecparam or, for edwards25519, the parameters of the interface specification, OpenSSL's Ed25519 and X25519 public keys of four fixed private keys and four OpenSSL Ed25519 signatures on the ROM's curve, derived constants recomputed independently", "each ROM curve, each item, no stray entries", "passes"
    "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, readers behind a KEY_GEN whose write of Q succeeds and then fails ending OK and then KEY_POLICY with their records after the writer's, no reader of a slot dispatched between a writer's dispatch and its retire in any phase, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
