@@ -1,12 +1,15 @@
 # Ilfracombe-PKA
 
 Ilfracombe-PKA is an elliptic-curve public-key engine in SystemVerilog for
-ECDSA, ECDH and key generation on prime and binary curves of 128 to 576 bits.
+ECDSA, ECDH and key generation on prime and binary curves of 128 to 576 bits,
+and for ECDH, key generation and EdDSA verification on twisted Edwards curves
+over prime fields of the same sizes.
 Software places 64-byte job descriptors in sixteen rings in memory, and four
 identical scalar-multiplication cores run the jobs. The block has one clock
 (80 MHz target on IHP SG13G2) and one active-low reset.
 
-This is release 1.0 (see Release 1.0 below).
+This tree is release 1.0 (feb8b1b) with twisted Edwards curves added, and
+it is not a release (see State of this tree below).
 
 ```
               AXI4-Lite 32-bit                AXI4 64-bit manager
@@ -65,6 +68,21 @@ testing gives.
   leaves those two in the clear, see the known issues),
   swaps by a masked select on data, and keeps the multiplier busy with
   dummy rows. Signing computes s = (beta k)^-1 (beta e + r (beta d)).
+- Twisted Edwards curves a x^2 + y^2 = 1 + d x^2 y^2: edwards25519 in the
+  curve ROM (ID 0x05) and loaded tables of 2 to 9 words (FIELD 2), in extended
+  coordinates with the complete formulas of Hisil, Wong, Carter and Dawson.
+  Point multiplication, ECDH, key generation and key load run on the ladder
+  with every countermeasure of the other forms, and ECDH, key generation and
+  key load clear the cofactor first. KEY_LOAD of s / 8 gives OpenSSL's Ed25519
+  and X25519 public keys, ECDH gives OpenSSL's X25519 secret through
+  u = (1 + y) / (1 - y), and peers of order 2, 4 and 8 end POINT_INVALID
+  (`make test-top-edwards-kp`, `-ecdh`, `-keys`, `make test-core-secret-ed25519`).
+  EDDSA_VERIFY checks OpenSSL's Ed25519 signatures (cofactorless) and Ed448
+  signatures on a loaded edwards448 table (cofactored) with OpenSSL's verdict,
+  torsion on R and A included (`make test-top-edwards-eddsa`,
+  `make test-core-verify-ed25519`). Loaded Edwards curves with a = 2 and the
+  table rules are checked by `make test-top-edwards-loaded`,
+  `make test-top-edwards-rules` and `make test-setup`.
 - Curve set-up of loaded tables, with every constant derived in hardware and
   CURVE_INVALID for a table outside the acceptance rules (`make test-setup`).
 - Ring arbitration, descriptor checks, context windows, staging, completion
@@ -116,12 +134,17 @@ Coverage is collected in CI. The clean-clone run of caa944b gave lines 1180 of
 1195 and branches 1379 of 1416 in `make COVERAGE=1 test coverage`, and met all
 166 cover points.
 
-## Release 1.0
+## State of this tree
 
-This is release 1.0. It has every feature of the requirements, and
-`dv/known_issues.txt` lists no data corruption and no hang. That list gives
-every missed target with its best figure and the make target that measured it,
-and every limit of a built feature. In short:
+Release 1.0 had every feature of the requirements' first list. This tree adds
+twisted Edwards curves, the first item of their later work, and changes the
+release in three more ways: a key reader now waits until its writer has
+written its completion record, every RTL and testbench source is formatted
+with Verible (`make lint` checks it), and a core netlist is simulated at a
+reduced size. It is not a release, because layout (`make pnr`) does not yet
+finish for every block. `dv/known_issues.txt` lists no data corruption and no
+hang. It gives every missed target with its best figure and the make target
+that measured it, and every limit of a built feature. In short:
 
 - Every B-233 ladder slot meets 48 cycles, but the whole ladder routine, with
   its entry and exit, takes 33 cycles more than 48 a slot
@@ -148,9 +171,9 @@ and every limit of a built feature. In short:
   start of its curve set-up. The proof of the bus manager's write side and read
   order is bounded.
 
-### Runs on the released tree
+### Runs on release 1.0
 
-The long runs were made on e9e50a5. The released tree differs from it in
+The long runs of release 1.0 were made on e9e50a5. The released tree differs from it in
 tests, documents and one comment line of `ipk_proto_ctrl`, and in no RTL
 statement. On e9e50a5:
 
