@@ -123,8 +123,12 @@ and every limit of a built feature. In short:
   (`make test-seq-b233-slot` fails).
 - A core has about 2.7 times the planned cells, ABC buffers left out
   (`make synth-ipk_core`).
-- Layout (`make pnr`) finishes for `ipk_rng`, `ipk_chk` and `ipk_seq` only.
-  The other blocks stop in global or detailed routing (see Measured results).
+- Layout (`make pnr`) passes for `ipk_rng`, `ipk_chk` and `ipk_seq`.
+  `ipk_keys`, `ipk_host`, `ipk_dma` and `ipk_sched` stopped in global or
+  detailed routing, because their thousands of ports pulled the logic into a
+  dense band along the die edges. With the floorplan and routing settings
+  changed for that cause, `ipk_keys` routes with no DRC violation, and the
+  others have not finished (see Measured results).
 - No core netlist is simulated, and jobs run on a top-level netlist only at
   one core and four rings (`make netlist-test`).
 - Several long tests run only in `make signoff` (see Building and testing).
@@ -220,6 +224,23 @@ of the earlier attempts, which ran on older RTL:
 | `ipk_keys` | 11,998, 1200 x 1000 um, 27% | global routing failed (GRT-0232, congestion too high) with a total overflow of 7,899 after 30 congestion iterations, after 1 hour 4 minutes | overflow of 95 in global routing, handed on to detailed routing |
 | `ipk_dma` | 33,060, 1300 x 1300 um, 43% | setup slack -0.02 ns (TNS -0.02 ns) after global routing, 52,401 violations after the first detailed-routing iteration and 43,423 at 60% of the second, stopped after 2 hours 15 minutes | setup slack -0.44 ns after global routing, 9,335 violations at 30% of the first iteration |
 | `ipk_sched`, two cores and four rings | 35,397, 1100 x 1100 um, 37% | setup slack +0.03 ns after global routing, 50,646 violations after the first iteration and 45,842 at 50% of the second, stopped after 2 hours 15 minutes | setup slack +0.03 ns after global routing, 11,112 violations at 30% of the first iteration |
+
+These blocks are units of `ipk_top` laid out alone, with their connections
+to their neighbours as ports (4,736 port bits on `ipk_host`). Short runs to
+global routing showed why they failed. The port registers follow their pins,
+so the logic sat in a band along the four edges at the placement's density
+target, and global routing filled Metal2 there while leaving Metal4 and Metal5
+nearly empty. On `ipk_keys` the IO placer had also put 674 ports on the edge
+below the key slot RAM, which global routing cannot cross. `syn/README.rst`
+(Layout) gives the figures. The four blocks now have their ports on Metal4 and
+Metal5, a lower density target, fewer Metal2 and Metal3 tracks for global
+routing and their RAMs in a row along the bottom edge with no ports there, and
+the hold uncertainty is 0.10 ns instead of the setup figure. On feb8b1b
+`make PNR_THREADS=2 pnr-ipk_keys` routed with no overflow in global routing and
+no DRC violation after the fifth detailed-routing iteration. `ipk_host` went
+from 35,583 violations after the first iteration to 13,910, and from 19,607
+after the third to 3,930. `ipk_sched` and `ipk_dma` have not finished a run
+with the change.
 
 The synthesized netlist is simulated at a reduced size. `make netlist-test`
 runs the top level at one core and four rings (`ipk_top_reduced`), as gates
