@@ -74,7 +74,8 @@ package ipk_pkg;
     OpEcdh        = 8'h03,
     OpKeyGen      = 8'h04,
     OpKeyLoad     = 8'h05,
-    OpPointMul    = 8'h06
+    OpPointMul    = 8'h06,
+    OpEddsaVerify = 8'h07
   } job_op_e;
 
   // Completion status
@@ -96,10 +97,11 @@ package ipk_pkg;
   // Curve selection, as coded in the descriptor
   typedef enum logic [7:0] {
     CurveLoaded = 8'h00,
-    CurveP256   = 8'h01,
-    CurveP224   = 8'h02,
-    CurveB233   = 8'h03,
-    CurveB283   = 8'h04
+    CurveP256 = 8'h01,
+    CurveP224 = 8'h02,
+    CurveB233 = 8'h03,
+    CurveB283 = 8'h04,
+    CurveEd25519 = 8'h05
   } curve_id_e;
 
   // Field arithmetic mode of a core, chosen at curve set-up.
@@ -136,6 +138,7 @@ package ipk_pkg;
     degree_t     k2;
     degree_t     k3;
     logic        pentanomial;
+    logic        edwards;
   } curve_mode_t;
 
   typedef struct packed {
@@ -151,10 +154,10 @@ package ipk_pkg;
   } rf_rd_req_t;
 
   typedef struct packed {
-    rf_addr_t                addr;
-    chunk_index_t            chunk;
-    logic [ChunkWords-1:0]   word_enable;
-    chunk_t                  data;
+    rf_addr_t              addr;
+    chunk_index_t          chunk;
+    logic [ChunkWords-1:0] word_enable;
+    chunk_t                data;
   } rf_wr_t;
 
   // Multiplier operand chunks, one per cycle, chunk 0 first. A lead product gets its rows
@@ -274,8 +277,7 @@ package ipk_pkg;
   typedef enum logic [1:0] {
     KeyRead   = 2'd0,
     KeyWrite  = 2'd1,
-    KeyCommit = 2'd2,
-    KeyWipe   = 2'd3
+    KeyCommit = 2'd2
   } key_op_e;
 
   typedef struct packed {
@@ -305,12 +307,12 @@ package ipk_pkg;
 
   // Slot reservation by the scheduler at dispatch, or a wipe for a failed writer
   typedef struct packed {
-    logic                      wipe;
-    key_slot_t                 slot;
-    context_id_t               context_id;
-    curve_id_e                 curve;
-    key_usage_t                usage;
-    logic [CoreIdBits-1:0]     core;
+    logic                  wipe;
+    key_slot_t             slot;
+    context_id_t           context_id;
+    curve_id_e             curve;
+    key_usage_t            usage;
+    logic [CoreIdBits-1:0] core;
   } key_reserve_t;
 
   // Host key command
@@ -330,9 +332,7 @@ package ipk_pkg;
   } key_meta_t;
 
   // Entropy service to one core
-  typedef struct packed {
-    word_t data;
-  } rng_rsp_t;
+  typedef struct packed {word_t data;} rng_rsp_t;
 
   // Sequencer
   localparam int unsigned LoopBits = 10;
@@ -344,49 +344,59 @@ package ipk_pkg;
 
   // Routine numbers, resolved to entry addresses by the microcode ROM
   typedef enum logic [RoutineBits-1:0] {
-    RtToMontP      = 6'd0,
-    RtFromMontP    = 6'd1,
-    RtToMontN      = 6'd2,
-    RtFromMontN    = 6'd3,
-    RtMulP         = 6'd4,
-    RtMulN         = 6'd5,
-    RtMove         = 6'd6,
-    RtPointAdd     = 6'd7,
-    RtPointDbl     = 6'd8,
-    RtInvP         = 6'd9,
-    RtInvN         = 6'd10,
+    RtToMontP       = 6'd0,
+    RtFromMontP     = 6'd1,
+    RtToMontN       = 6'd2,
+    RtFromMontN     = 6'd3,
+    RtMulP          = 6'd4,
+    RtMulN          = 6'd5,
+    RtMove          = 6'd6,
+    RtPointAdd      = 6'd7,
+    RtPointDbl      = 6'd8,
+    RtInvP          = 6'd9,
+    RtInvN          = 6'd10,
     RtVerifyScalars = 6'd11,
-    RtJointMul     = 6'd12,
-    RtOnCurveP     = 6'd13,
-    RtCompareX     = 6'd14,
-    RtLadderPrime  = 6'd15,
-    RtLadderBinary = 6'd16,
-    RtYRecovery    = 6'd17,
-    RtOnCurveB     = 6'd18,
-    RtSignR        = 6'd25,
-    RtSignS        = 6'd26,
-    RtAffineP      = 6'd27,
-    RtJointPrepB   = 6'd32,
-    RtJointMulB    = 6'd33,
-    RtCompareXB    = 6'd34,
-    RtCompareXA    = 6'd48,
-    RtSelfTest     = 6'd63
+    RtJointMul      = 6'd12,
+    RtOnCurveP      = 6'd13,
+    RtCompareX      = 6'd14,
+    RtLadderPrime   = 6'd15,
+    RtLadderBinary  = 6'd16,
+    RtYRecovery     = 6'd17,
+    RtOnCurveB      = 6'd18,
+    RtOnCurveE      = 6'd19,
+    RtLadderEdwards = 6'd20,
+    RtPointAddE     = 6'd21,
+    RtPointDblE     = 6'd22,
+    RtJointMulE     = 6'd23,
+    RtCompareE      = 6'd24,
+    RtSignR         = 6'd25,
+    RtSignS         = 6'd26,
+    RtAffineP       = 6'd27,
+    RtJointPrepB    = 6'd32,
+    RtJointMulB     = 6'd33,
+    RtCompareXB     = 6'd34,
+    RtIdentityE     = 6'd35,
+    RtEulerE        = 6'd36,
+    RtCompareXA     = 6'd48,
+    RtSelfTest      = 6'd63
   } seq_routine_e;
 
   typedef struct packed {
-    seq_routine_e              routine;
-    logic                      secret;
-    loop_count_t               bound;
-    logic [CallFlagBits-1:0]   flags;
+    seq_routine_e            routine;
+    logic                    secret;
+    loop_count_t             bound;
+    logic [CallFlagBits-1:0] flags;
   } seq_call_t;
 
-  // Scalar register access, answered one cycle after the request
+  // Scalar register access, answered one cycle after the request. ExponentHalfP reads the
+  // windows of (p - 3) / 2 for Euler's criterion.
   typedef enum logic [2:0] {
-    ScalarBit      = 3'd0,
-    ScalarLadder   = 3'd1,
-    PublicPair     = 3'd2,
-    ExponentP      = 3'd3,
-    ExponentN      = 3'd4
+    ScalarBit     = 3'd0,
+    ScalarLadder  = 3'd1,
+    PublicPair    = 3'd2,
+    ExponentP     = 3'd3,
+    ExponentN     = 3'd4,
+    ExponentHalfP = 3'd5
   } scalar_mode_e;
 
   typedef struct packed {
@@ -424,9 +434,9 @@ package ipk_pkg;
 
   // Host register access, between the AXI4-Lite front end and the register block
   typedef struct packed {
-    logic                   write;
-    logic [RegAddrBits-1:0] addr;
-    logic [RegDataBits-1:0] data;
+    logic                     write;
+    logic [RegAddrBits-1:0]   addr;
+    logic [RegDataBits-1:0]   data;
     logic [RegDataBits/8-1:0] strb;
   } host_reg_req_t;
 
@@ -545,19 +555,19 @@ package ipk_pkg;
 
   // Operand copy from a staging bank into the register file, inside ipk_proto
   typedef struct packed {
-    stage_addr_t   src;
-    word_count_t   words;
-    word_count_t   in_words;
-    logic [6:0]    top_bits;
-    word_count_t   word_shift;
-    logic [5:0]    bit_shift;
-    logic          compare;
-    logic          power;
-    degree_t       degree;
-    stage_addr_t   modulus;
-    rf_addr_t      dst;
-    chunk_index_t  clear_chunk;
-    logic [1:0]    clear_count;
+    stage_addr_t  src;
+    word_count_t  words;
+    word_count_t  in_words;
+    logic [6:0]   top_bits;
+    word_count_t  word_shift;
+    logic [5:0]   bit_shift;
+    logic         compare;
+    logic         power;
+    degree_t      degree;
+    stage_addr_t  modulus;
+    rf_addr_t     dst;
+    chunk_index_t clear_chunk;
+    logic [1:0]   clear_count;
   } copy_cmd_t;
 
   // Job steps of ipk_proto, one table per operation
@@ -581,7 +591,7 @@ package ipk_pkg;
   } step_kind_e;
 
   // Operands name a place in the operand area or, for stores, in the result area
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StepOperandDigest,
     StepOperandR,
     StepOperandS,
@@ -597,10 +607,15 @@ package ipk_pkg;
     StepOperandCofactor,
     StepOperandResultS,
     StepOperandGx,
-    StepOperandGy
+    StepOperandGy,
+    StepOperandEdwardsS,
+    StepOperandEdwardsRx,
+    StepOperandEdwardsRy,
+    StepOperandEdwardsAx,
+    StepOperandEdwardsAy
   } step_operand_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StepFlagNone,
     StepFlagPoint,
     StepFlagSignature,
@@ -608,7 +623,9 @@ package ipk_pkg;
     StepFlagScalar,
     StepFlagLambda,
     StepFlagRedraw,
-    StepFlagUnmasked
+    StepFlagUnmasked,
+    StepFlagSignatureBelow,
+    StepFlagClear
   } step_flag_e;
 
   typedef enum logic [2:0] {
@@ -617,17 +634,23 @@ package ipk_pkg;
     StepBoundWindowsN,
     StepBoundBitsN,
     StepBoundCompare,
-    StepBoundSlots
+    StepBoundSlots,
+    StepBoundCofactor
   } step_bound_e;
 
   // Core checks, armed by ipk_proto around a routine call
-  typedef enum logic [2:0] {
-    CheckEqual   = 3'd0,
-    CheckLess    = 3'd1,
-    CheckRange   = 3'd2,
-    CheckZero    = 3'd3,
-    CheckNonzero = 3'd4,
-    CheckCompare = 3'd5
+  // The pair predicates take exactly two compares: the identity is X zero in the first and
+  // Y = Z in the second
+  typedef enum logic [3:0] {
+    CheckEqual       = 4'd0,
+    CheckLess        = 4'd1,
+    CheckRange       = 4'd2,
+    CheckZero        = 4'd3,
+    CheckNonzero     = 4'd4,
+    CheckCompare     = 4'd5,
+    CheckEqualPair   = 4'd6,
+    CheckIdentity    = 4'd7,
+    CheckNotIdentity = 4'd8
   } check_pred_e;
 
   typedef struct packed {
@@ -654,23 +677,23 @@ package ipk_pkg;
   // Scheduler job record, one per staging bank and one for a job that fails before staging.
   // The usage bits are {ecdh, sign} as in the descriptor.
   typedef struct packed {
-    ring_id_t                ring;
-    ring_index_t             index;
-    logic [31:0]             tag;
-    context_id_t             context_id;
-    job_op_e                 op;
-    curve_id_e               curve;
-    logic                    uses_slot;
-    logic                    writer;
-    logic                    reserved;
-    key_slot_t               slot;
-    logic [1:0]              usage;
-    axi_addr_t               result_addr;
-    status_e                 status;
-    axi_addr_t               err_addr;
-    word_count_t             words_p;
-    word_count_t             words_n;
-    word_count_t             digest_words;
+    ring_id_t    ring;
+    ring_index_t index;
+    logic [31:0] tag;
+    context_id_t context_id;
+    job_op_e     op;
+    curve_id_e   curve;
+    logic        uses_slot;
+    logic        writer;
+    logic        reserved;
+    key_slot_t   slot;
+    logic [1:0]  usage;
+    axi_addr_t   result_addr;
+    status_e     status;
+    axi_addr_t   err_addr;
+    word_count_t words_p;
+    word_count_t words_n;
+    word_count_t digest_words;
   } sched_job_t;
 
 endpackage

@@ -105,3 +105,6 @@ export HOLD_SLACK_MARGIN = 0.05
 
 # Layout figures for the report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
+
+# Reduced core and core units
+include $(SYN_DIR)/config_core.mk
