@@ -232,7 +232,7 @@ the hold uncertainty is 0.10 ns instead of the setup figure. On feb8b1b
 `make PNR_THREADS=2 pnr-ipk_keys` routed with no overflow in global routing and
 no DRC violation after the fifth detailed-routing iteration. `ipk_host` went
 from 35,583 violations after the first iteration to 13,910, and from 19,607
-after the third to 3,930. `ipk_sched` and `ipk_dma` have not finished a run
+after the third to 3,930 (2,877 at half of the fourth). `ipk_sched` and `ipk_dma` have not finished a run
 with the change.
 
 The synthesized netlist is simulated at a reduced size. `make netlist-test`
