@@ -208,8 +208,8 @@ entries of two words, the ALU at two words, the multiplier's accumulator and
 the scalar register of the job controller at three words (see
 `syn/README.rst`, Core units at reduced size). None of these four layouts has
 finished. The register file and the ALU reached detailed routing, after
-global routing with +3.08 ns and +0.35 ns of setup slack at the slow corner,
-and the other two are only synthesized. `ipk_rng` and `ipk_chk` route with no DRC violation and
+global routing with no overflow and +3.71 ns and +0.81 ns of setup slack, and
+the other two are only synthesized. `ipk_rng` and `ipk_chk` route with no DRC violation and
 meet setup and hold at both corners, and so does `ipk_seq` on the release's
 RTL. The other blocks did not finish, and
 layout is listed as incomplete in `dv/known_issues.txt`. The table gives the
