@@ -184,7 +184,7 @@ give the same counts as in that run's tree.
 | Coverage over the suite | 90% of lines and of branches, every cover point | lines 1180 of 1195, branches 1379 of 1416, 166 of 166 cover points | `make COVERAGE=1 test coverage` |
 | Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 737 checks passed, 0 failed, 95,893 cycles | `make netlist-test` |
 | Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
-| Synthesized core at three words started from X, 14 control outputs known after reset | known | known in all 1,200 cycles (682,482 cells, RTL of feb8b1b) | `make netlist-core-x` |
+| Synthesized core at three words started from X, 14 control outputs known after reset | known | known in all 1,200 cycles, on the RTL of feb8b1b (682,482 cells) and of 17aabf7 (684,804 cells) | `make netlist-core-x` |
 | Synthesized core at three words, one secp128r1 point multiplication and the verification of an OpenSSL signature and of the same with s + 1 | one secret job and one verification on a two-word loaded curve, against the reference | 19 checks passed, 0 failed, 115,259 cycles (RTL of feb8b1b) | `make netlist-core-test` |
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,864 cells, 90,720 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +4.806 / +5.688 ns, hold +0.104 / +0.040 ns (slow / fast) | `make pnr-ipk_rng` |
 | Check unit (`ipk_chk`) laid out at 12.5 ns | as above | 960 cells, 13,047 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +6.324 / +8.084 ns, hold +0.098 / +0.032 ns (slow / fast) | `make pnr-ipk_chk` |
