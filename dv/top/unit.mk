@@ -104,7 +104,7 @@ TOP_ARGS_test-top-random-mix := +jobs=16
 # Cover points: abort, zeroize and entropy failure aimed at each phase of a job and at each
 # state of the job table, every descriptor field error, a full ring, and resets during a
 # register access and the key sweep
-TOP_TESTS += test-top-cover-phases:cover-phases:160 test-top-cover-ring:cover-ring:161
+TOP_TESTS += test-top-cover-phases:cover-phases:198 test-top-cover-ring:cover-ring:161
 TOP_TESTS += test-top-cover-reset:cover-reset:162 test-top-cover-key-zeroize:cover-key-zeroize:163
 # A context window that shrinks under a curve table read and under a result write
 TOP_TESTS += test-top-cover-window-read:cover-window-read:165 test-top-cover-window-write:cover-window-write:166
