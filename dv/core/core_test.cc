@@ -55,6 +55,9 @@ constexpr int kCurveLoaded = 0;
 constexpr int kStageCurve = 4;
 constexpr int kStageOperand = 60;
 uint64_t g_timeout = 400000;
+// A staging access waits for a bank clear (128 words) and for the core's own bursts of at most
+// a curve table or an operand block, so no legal wait comes near this
+constexpr uint64_t kPortWait = 10000;
 
 using Words = std::vector<uint64_t>;
 using BnPtr = std::unique_ptr<BIGNUM, decltype(&BN_free)>;
@@ -122,6 +125,18 @@ Curve* LoadCurve(int id, int nid) {
 }  // namespace
 
 namespace {
+
+int g_passed = 0;
+int g_failed = 0;
+
+void Check(bool ok, const std::string& what) {
+  if (ok) {
+    g_passed++;
+  } else {
+    g_failed++;
+    printf("FAIL %s\n", what.c_str());
+  }
+}
 
 // One verification job as the staging bank holds it
 struct Job {
@@ -258,17 +273,30 @@ class Harness {
     top_->key_rsp_data_i = 0;
   }
 
+  // Holds a request until its ready, for at most bound cycles. A ready that never comes ends
+  // the part as failed, because every later job would wait behind it.
+  template <typename Ready>
+  void WaitReady(const char* what, uint64_t bound, Ready ready) {
+    for (uint64_t waited = 0;; waited++) {
+      if (waited == bound) {
+        Check(false, std::string("watchdog: no ") + what + " ready within " + std::to_string(bound) +
+                         " cycles, at cycle " + std::to_string(cycle_));
+        printf("%d passed, %d failed\n", g_passed, g_failed);
+        exit(1);
+      }
+      top_->eval();
+      bool taken = ready();
+      Tick();
+      if (taken) return;
+    }
+  }
+
   void StageWrite(int bank, int addr, uint64_t data) {
     top_->stage_wr_valid_i = 1;
     top_->stage_wr_bank_i = bank;
     top_->stage_wr_addr_i = addr;
     top_->stage_wr_data_i = data;
-    for (;;) {
-      top_->eval();
-      bool ready = top_->stage_wr_ready_o;
-      Tick();
-      if (ready) break;
-    }
+    WaitReady("stage write", kPortWait, [this] { return top_->stage_wr_ready_o; });
     top_->stage_wr_valid_i = 0;
   }
 
@@ -276,12 +304,7 @@ class Harness {
     top_->stage_rd_valid_i = 1;
     top_->stage_rd_bank_i = bank;
     top_->stage_rd_addr_i = addr;
-    for (;;) {
-      top_->eval();
-      bool ready = top_->stage_rd_ready_o;
-      Tick();
-      if (ready) break;
-    }
+    WaitReady("stage read", kPortWait, [this] { return top_->stage_rd_ready_o; });
     top_->stage_rd_valid_i = 0;
     top_->eval();
     if (!top_->stage_rd_data_valid_o) {
@@ -334,12 +357,8 @@ class Harness {
   void Dispatch(int bank) {
     top_->dispatch_valid_i = 1;
     top_->dispatch_bank_i = bank;
-    for (;;) {
-      top_->eval();
-      bool ready = top_->dispatch_ready_o;
-      Tick();
-      if (ready) break;
-    }
+    // A dispatch waits at most for the running job, which WaitDone gives g_timeout cycles
+    WaitReady("dispatch", 2 * g_timeout, [this] { return top_->dispatch_ready_o; });
     top_->dispatch_valid_i = 0;
   }
 
@@ -373,12 +392,7 @@ class Harness {
   void Release(int bank) {
     top_->release_valid_i = 1;
     top_->release_bank_i = bank;
-    for (;;) {
-      top_->eval();
-      bool ready = top_->release_ready_o;
-      Tick();
-      if (ready) break;
-    }
+    WaitReady("release", kPortWait, [this] { return top_->release_ready_o; });
     top_->release_valid_i = 0;
   }
 
@@ -487,18 +501,6 @@ class Harness {
     }
   }
 };
-
-int g_passed = 0;
-int g_failed = 0;
-
-void Check(bool ok, const std::string& what) {
-  if (ok) {
-    g_passed++;
-  } else {
-    g_failed++;
-    printf("FAIL %s\n", what.c_str());
-  }
-}
 
 struct Signed {
   std::vector<unsigned char> digest;
