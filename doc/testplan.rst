@@ -138,7 +138,7 @@ Top-level tests
    "test-top-binary-full-words-wide", "The same test with +degrees, a point multiplication by a random k and ECDH on a curve of each degree 320, 384, 448, 512 and 576: Koblitz curves, and curves over GF(2^7) and GF(2^9) for 448 and 576, whose Koblitz counts leave a cofactor wider than one word", "As test-top-binary-full-words", "m = 64 wp from five to nine words", "passes, in make signoff"
    "test-top-sign-order-words", "Two ECDSA signatures with memory keys, one from each context, on the quadratic twist of secp384r1 built from OpenSSL's parameters (y^2 = x^3 - 3 x - b, n = 2 (p + 1) - n of secp384r1, a prime of 385 bits, so wp is 6 and wn is 7)", "OK and RESULT_WORDS of 2 wn, r from words [0, wn) and s from [wn, 2 wn) accepted by OpenSSL against d G, guard words after each result block unchanged", "wn = wp + 1", "passes"
    "test-top-sign-field-words", "Two signatures each, as test-top-sign-order-words, on the quadratic twists of secp160r2 (n of 124 bits, cofactor of 37 bits) and sect131r2 (n of 111 bits, cofactor of 21 bits), so wp is 3 and wn is 2", "As test-top-sign-order-words", "wp = wn + 1 on a prime and a binary field", "passes"
-   "test-top-mask-field-words", "On the same two twists (wp 3, wn 2), a signature, a POINT_MUL and an ECDH with a memory key, each alone from reset-scripted entropy words that the testbench names before the job", "The signature's r and s equal the reference model's draw from the named words, POINT_MUL and ECDH equal OpenSSL's results through the model, and each job takes exactly the random words that its masks need for max(wp, wn) words of n (t of ceil(wu / 2) + 1 words and 2 (wu + 1 + rw) + ceil(W / 12) masks with wu = 3, a count that differs from the one for wn)", "blinding and mask word counts on wp > wn", "passes"
+   "test-top-mask-field-words", "On the same two twists (wp 3, wn 2), a signature, a POINT_MUL and an ECDH with a memory key, and a POINT_MUL and an ECDH on a loaded twisted Edwards curve with wp 3 and wn 2 built at run time (a = 2 and d = -2, the Edwards form of the supersingular y^2 = x^3 + x over a 150-bit p = h n - 1 with n a prime of 100 bits and h a one-word multiple of 8), each alone from reset-scripted entropy words that the testbench names before the job", "The signature's r and s equal the reference model's draw from the named words, POINT_MUL and ECDH equal OpenSSL's results through the model, or on the Edwards curve the model's own Edwards arithmetic, and each job takes exactly the random words that its masks need for max(wp, wn) words of n (t of ceil(wu / 2) + 1 words and 2 (wu + 1 + rw) + ceil(W / 12) masks with wu = 3, a count that differs from the one for wn) with a mask of k of wn words, and on Edwards ECDH one more lambda for the ladder that clears the cofactor", "blinding and mask word counts on wp > wn, the Edwards mask of k included", "passes"
    "test-top-loaded-wide", "On loaded prime curves whose field takes more 256-bit chunks than n, built in OpenSSL at run time: y^2 = x^3 + b over p = h n - 1 with p = 2 mod 3 (supersingular, p + 1 points, h a multiple of 6) with wp 5 and wn 4, point multiplication of a point outside the order-n subgroup, ECDH and signing, then verification of OpenSSL's signature as it is and with s + 1, all with memory scalars; and y^2 = x^3 + b over p = 1 mod 3 with wp 5, wn 4 and h of 4 or less (its order from p = x^2 + 3 y^2 and checked by n G = O), the two verifications only", "Statuses and results against the model, verdicts equal to OpenSSL's, signatures accepted by OpenSSL against d G, guard words after each result block unchanged, one line a job in the log", "five field words over one chunk of n, affine compare (p of 5 n or more) and projective compare (p below 5 n), a cofactor part in the multiplied point", "passes"
    "test-top-loaded-wide-nine", "As test-top-loaded-wide, every operation on a supersingular curve with wp 9 and wn 8", "As test-top-loaded-wide", "nine field words over two chunks of n", "passes"
    "test-top-sign-top-word", "Three ECDSA signatures with memory keys on a loaded curve y^2 = x^3 + b over a 128-bit p whose group has a prime order n above 2^128 (wp 2, wn 3, n the true order of G, built as for test-top-loaded-wide). Every entropy word is one even 31-bit value, so the first nonce candidate k is known and accepted, and the mask beta cancels from s. The keys are solved from k so that s is n - 1, 2^128 and a random value above 2^128", "r and s word for word against x(k G) from OpenSSL and the chosen s, word wp of s not zero, OpenSSL accepts each signature against d G, guard words unchanged", "s with a nonzero word at index wp", "passes"

@@ -293,6 +293,38 @@ inline std::shared_ptr<Curve> edwards_supersingular(int field_bits, Random& rand
   return nullptr;
 }
 
+// The same curve with a short n: p = h n - 1 for a prime n of order_bits bits and a one-word
+// h divisible by 8, so p = 7 mod 8 still holds and p can take more words than n. The top 24
+// bits of p are set, so that a random field element of field_bits bits is almost never above p.
+inline std::shared_ptr<Curve> edwards_supersingular_short_order(int field_bits, int order_bits, Random& random) {
+  Bn n;
+  do {
+    n = random.bits(order_bits);
+    BN_set_bit(n.get(), order_bits - 1);
+    BN_set_bit(n.get(), 0);
+  } while (!probably_prime(n));
+  BnCtx ctx;
+  for (int attempt = 0; attempt < 100000; ++attempt) {
+    Bn target = random.bits(field_bits);
+    for (int bit = field_bits - 24; bit < field_bits; ++bit) BN_set_bit(target.get(), bit);
+    Bn h;
+    BN_div(h.get(), nullptr, target.get(), n.get(), ctx.get());
+    h = bn_sub(h, Bn(BN_mod_word(h.get(), 8)));
+    Bn p = bn_sub(product(h, n), Bn(1));
+    if (h.is_zero() || h.bits() > 64 || p.bits() != field_bits || !probably_prime(p)) continue;
+    std::shared_ptr<Curve> shape = Curve::edwards("supersingular", p, Bn(2), bn_sub(p, Bn(2)), Affine(), n, h);
+    for (int tries = 0; tries < 256; ++tries) {
+      Affine point;
+      if (!shape->edwards_point(bn_mod(random.bits(field_bits), p), tries & 1, point)) continue;
+      Affine g = shape->mul(h, point);
+      if (shape->is_identity(g) || !shape->is_identity(shape->mul(n, g))) continue;
+      return Curve::edwards("supersingular", p, Bn(2), bn_sub(p, Bn(2)), g, n, h);
+    }
+    return nullptr;
+  }
+  return nullptr;
+}
+
 // A point of exactly the given order (1, 2, 4 or 8, dividing h) from n times random points
 inline bool edwards_torsion(const Curve& curve, int order, Random& random, Affine& torsion) {
   for (int tries = 0; tries < 512; ++tries) {

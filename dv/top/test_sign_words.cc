@@ -6,6 +6,7 @@
 #include <utility>
 
 #include "bench.h"
+#include "curve_builders.h"
 #include "entropy_script.h"
 
 namespace ipk {
@@ -144,22 +145,30 @@ size_t blinding_mask_words(int wu) {
   return static_cast<size_t>(rw + 2 * (wu + 1 + rw) + (width + 11) / 12);
 }
 
-// Random words of a point multiplication or ECDH: the seed, the mask of k (wn words), t and
-// the masks, then lambda by rejection from the named words as the model draws it
-size_t multiply_words(const Curve& curve, int wu, const WordSource& word) {
-  size_t next = 1 + curve.order_words() + blinding_mask_words(wu);
+// Random words of a point multiplication or ECDH: the seed, on an Edwards ECDH the lambda of
+// the ladder that clears the cofactor, the mask of k (wn words), t and the masks, then lambda.
+// Each lambda is drawn by rejection from the named words as the model draws it.
+size_t multiply_words(const Curve& curve, int wu, bool clear_cofactor, const WordSource& word) {
+  size_t next = 1;
   int rejected = 0;
   Bn field_bound = curve.binary() ? Bn(0) : curve.field();
+  if (clear_cofactor) {
+    Bn lambda = draw_below(word, next, curve.field_words(), curve.degree(), field_bound, 1000, rejected);
+    if (lambda.is_zero()) return 0;
+  }
+  next += curve.order_words() + blinding_mask_words(wu);
   Bn lambda = draw_below(word, next, curve.field_words(), curve.degree(), field_bound, 1000, rejected);
   return lambda.is_zero() ? 0 : next;
 }
 
 }  // namespace
 
-// wp = wn + 1 on the twists of secp160r2 and sect131r2: a signature, a point multiplication and
-// an ECDH with memory keys, each alone from named entropy words. The signature must equal the
-// model's draw from those words and the other two OpenSSL's result, and every job must take
-// as many words as its masks need for max(wp, wn) words of n, which differs from wn words.
+// wp = wn + 1 on the twists of secp160r2 and sect131r2 and on a twisted Edwards curve: a
+// signature (not on Edwards), a point multiplication and an ECDH with memory keys, each alone
+// from named entropy words. The signature must equal the model's draw from those words and the
+// other two OpenSSL's result or, on Edwards, the model's. Every job must take as many words as
+// its masks need for max(wp, wn) words of n, which differs from wn words, and the mask of k
+// must take wn words.
 int test_mask_field_words(int argc, char** argv, const Options& options) {
   TopBench bench(argc, argv, options.seed);
   auto& h = bench.h;
@@ -168,6 +177,59 @@ int test_mask_field_words(int argc, char** argv, const Options& options) {
   script.restart(h);
   h.reset();
   bench.standard_setup(1, 1);
+
+  // One job alone from a settled port. expected gives the words it must take from the named
+  // words, and the count that masks for wn words of n would give, predict may tighten the
+  // model's prediction before the job runs.
+  using Counts = std::pair<size_t, size_t>;
+  auto run = [&](const Descriptor& descriptor, const std::string& what,
+                 const std::function<Counts(const WordSource&)>& expected,
+                 const std::function<void(Prediction&, const WordSource&)>& predict) {
+    settle_entropy(h);
+    uint64_t before = script.accepted(h);
+    checker.check(before % 2 == 1, what + ": a settled port holds a first half");
+    WordSource words = script.core_words(h);
+    Counts counts = expected(words);
+    size_t want = counts.first;
+    int job = bench.engine.submit(0, descriptor);
+    Prediction& prediction = bench.engine.jobs[job].prediction;
+    checker.check(prediction.status == Status::kOk, what + ": model predicts OK");
+    predict(prediction, words);
+    bench.engine.doorbell(0);
+    bench.engine.wait_all(2000000);
+    settle_entropy(h);
+    uint64_t taken = script.accepted(h) - before;
+    checker.check(bench.engine.jobs[job].done && bench.engine.jobs[job].record.status == IPK_STATUS_OK, what + ": OK");
+    checker.check(want != 0 && taken % 2 == 0 && taken / 2 == want,
+                  what + ": random words taken " + std::to_string(taken / 2) + ", expected " + std::to_string(want));
+    std::printf("     %s: %llu random words taken, %zu expected (%zu with masks for wn words)\n", what.c_str(),
+                static_cast<unsigned long long>(taken / 2), want, counts.second);
+  };
+  auto keep = [](Prediction&, const WordSource&) {};
+
+  // Point multiplication and ECDH, checked against the model's product
+  auto multiply_pair = [&](const Curve& curve, uint64_t table, const std::string& label, const Bn& d,
+                           const Affine& peer) {
+    int wp = curve.field_words();
+    int wn = curve.order_words();
+    auto exact = [&](Prediction& prediction, const WordSource&) {
+      checker.check(prediction.check == ResultCheck::kExact, label + ": model predicts the result exactly");
+    };
+    auto predict = curve.edwards() ? std::function<void(Prediction&, const WordSource&)>(exact)
+                                   : std::function<void(Prediction&, const WordSource&)>(keep);
+    for (bool ecdh : {false, true}) {
+      bool clear_cofactor = ecdh && curve.edwards();
+      auto counts = [&](const WordSource& words) {
+        return Counts(multiply_words(curve, std::max(wp, wn), clear_cofactor, words),
+                      multiply_words(curve, wn, clear_cofactor, words));
+      };
+      if (ecdh) {
+        run(bench.ecdh_loaded(0, curve, table, peer, d), label + ", ECDH", counts, predict);
+      } else {
+        run(bench.point_mul_loaded(0, curve, table, peer, d), label + ", POINT_MUL", counts, predict);
+      }
+    }
+  };
 
   for (const char* name : {"secp160r2", "sect131r2"}) {
     std::shared_ptr<Curve> twist = quadratic_twist(Curve::named(name), bench.random);
@@ -186,36 +248,6 @@ int test_mask_field_words(int argc, char** argv, const Options& options) {
     int bits = ((curve.order_bits() + 7) / 8) * 8;
     Bn d = bench.random.nonzero_below(curve.order());
     Affine peer = curve.mul_generator(bench.random.nonzero_below(curve.order()));
-
-    // One job alone from a settled port. expected gives the words it must take from the
-    // named words, and the count that masks for wn words of n would give, predict may
-    // tighten the model's prediction before the job runs.
-    using Counts = std::pair<size_t, size_t>;
-    auto run = [&](const Descriptor& descriptor, const std::string& what,
-                   const std::function<Counts(const WordSource&)>& expected,
-                   const std::function<void(Prediction&, const WordSource&)>& predict) {
-      settle_entropy(h);
-      uint64_t before = script.accepted(h);
-      checker.check(before % 2 == 1, what + ": a settled port holds a first half");
-      WordSource words = script.core_words(h);
-      Counts counts = expected(words);
-      size_t want = counts.first;
-      int job = bench.engine.submit(0, descriptor);
-      Prediction& prediction = bench.engine.jobs[job].prediction;
-      checker.check(prediction.status == Status::kOk, what + ": model predicts OK");
-      predict(prediction, words);
-      bench.engine.doorbell(0);
-      bench.engine.wait_all(2000000);
-      settle_entropy(h);
-      uint64_t taken = script.accepted(h) - before;
-      checker.check(bench.engine.jobs[job].done && bench.engine.jobs[job].record.status == IPK_STATUS_OK,
-                    what + ": OK");
-      checker.check(want != 0 && taken % 2 == 0 && taken / 2 == want,
-                    what + ": random words taken " + std::to_string(taken / 2) + ", expected " + std::to_string(want));
-      std::printf("     %s: %llu random words taken, %zu expected (%zu with masks for wn words)\n", what.c_str(),
-                  static_cast<unsigned long long>(taken / 2), want, counts.second);
-    };
-    auto keep = [](Prediction&, const WordSource&) {};
 
     // Signature: r and s exactly as the model draws them from the named words
     Bn digest = bench.random.bits(bits);
@@ -241,12 +273,21 @@ int test_mask_field_words(int argc, char** argv, const Options& options) {
           prediction.result.insert(prediction.result.end(), s_words.begin(), s_words.end());
         });
 
-    // Point multiplication and ECDH, the results from OpenSSL through the model
-    auto multiply = [&](const WordSource& words) {
-      return Counts(multiply_words(curve, std::max(wp, wn), words), multiply_words(curve, wn, words));
-    };
-    run(bench.point_mul_loaded(0, curve, table, peer, d), label + ", POINT_MUL", multiply, keep);
-    run(bench.ecdh_loaded(0, curve, table, peer, d), label + ", ECDH", multiply, keep);
+    multiply_pair(curve, table, label, d, peer);
+  }
+
+  // Edwards form of y^2 = x^3 + x with p of 150 bits and n of 100 bits, so wp = 3 and wn = 2.
+  // Its mask of k must take wn words, one fewer than a field element.
+  Random builder(options.seed ^ 0x6d);
+  std::shared_ptr<Curve> edwards = builders::edwards_supersingular_short_order(150, 100, builder);
+  if (checker.check(edwards && edwards->field_words() == 3 && edwards->order_words() == 2,
+                    "a twisted Edwards curve with wp 3 and wn 2")) {
+    const Curve& curve = *edwards;
+    std::printf("     Edwards a = 2, d = -2: wp 3, wn 2, n of %d bits, h %s\n", curve.order_bits(),
+                curve.cofactor().hex().c_str());
+    Bn d = bench.random.nonzero_below(curve.order());
+    Affine peer = curve.mul_generator(bench.random.nonzero_below(curve.order()));
+    multiply_pair(curve, bench.place_table(0, curve), "Edwards with wp > wn", d, peer);
   }
   return bench.finish();
 }
