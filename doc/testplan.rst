@@ -632,13 +632,17 @@ older lines of ipk_proto_scalar.sv. Row 42 (the FAULT of a curve-mode upset at
 the clear of a job dropped) survived test-chk and both edwards25519 core tests,
 and test-chk now upsets the mode parity for less than a cycle across a clear
 and kills it. Rows 39, 44 and 45 are killed by the first test they name, and
-rows 40 and 43 are proved equivalent. Row 41 survives and is listed in
-dv/known_issues.txt with the reason. Row 38 (the mask draw of the blinding
+rows 40 and 43 are proved equivalent. Row 38 (the mask draw of the blinding
 preparation advancing without a random word) leaves the preparation waiting,
-so a job of test-core-edwards-loaded times out, and the next dispatch of that
-harness waits for the core without a bound. Its run gave no verdict after 35
-minutes and was stopped. test-proto-scalar, which the row names last, fails
-on the row's copy when it is run alone.
+so two jobs of test-core-edwards-loaded run out of time, and the cycle
+watchdog of the core harness ends the test at the next dispatch, which kills
+the row. test-proto-scalar, which the row names last, fails on the row's copy
+when it is run alone. Row 41 (the mask of k drawn with p's word count instead
+of n's) survived the five tests it was drawn with, because every Edwards curve
+of those tests has wp = wn. test-top-mask-field-words was added to the row and
+kills it on its loaded Edwards curve with wp 3 and wn 2, where POINT_MUL and
+ECDH end with SCALAR_INVALID and take two random words fewer than the
+interface gives.
 
 Row 11 negated the zeroize test of a register-file word's write data
 (``if (zeroize_i)``). The register file now clears the write data once per
