@@ -100,7 +100,7 @@ signoff:
 
 # Tests that simulate no RTL of rtl/, or only the side-channel trace model, write no coverage data
 UNCOVERED_TESTS := test-curve-rom test-model test-regs test-seq-ucode test-top-harness test-top-activity-trace \
-  $(addprefix test-top-trace-hash-,$(SCA_CURVES)) $(SCA_HASH_SHORT) test-top-dom test-top-dom-planted test-core-sign-mask test-sca-planted-applies \
+  $(addprefix test-top-trace-hash-,$(SCA_CURVES)) $(SCA_HASH_SHORT) test-top-dom test-top-dom-ed25519 test-top-dom-planted test-core-sign-mask test-sca-planted-applies \
   test-core-ladder-slots test-top-key-watch
 
 # Merges the data files of the last make test and runs no test itself

@@ -39,9 +39,9 @@ is listed with its reason in dv/known_issues.txt.
    "13", "Signing multiplied the unmasked long-term key d by the public r, which gives a first-order target for every signature.", "high", "Signing draws a nonzero mask beta and computes s = (beta k)^-1 (beta e + r (beta d)) mod n.", "test-secret checks the signing routines against OpenSSL, and test-core-sign-mask watches the multiplier operands of every core during signing.", "Both passed in make test."
    "14", "A key load from context 2 naming a slot owned by context 1 made the slot pending and then wiped it or took it over.", "high", "The owner is checked before the slot becomes pending. Another context's valid or pending slot gives KEY_POLICY and the slot is left unchanged.", "ipk_keys refuses another context's reservation and leaves the slot unchanged (test-keys). In test-sched and test-sched-units a KEY_LOAD from another context on an owned slot ends with KEY_POLICY. At the top level: test-top-key-policy.", "All four passed in make test."
    "15", "Binary polynomials outside the three-fold rule (x^233 + x^159 + 1) were rejected with CURVE_INVALID, although the requirements include every trinomial and pentanomial.", "medium", "Such polynomials run in carry-less Montgomery mode (FieldBinaryMont) with squarings on the multiplier.", "test-setup sets up x^233 + x^159 + 1 in carry-less Montgomery mode, and test-core-loaded-ops-b233 runs point multiplication on it. test-top-loaded-curves runs it through the whole block.", "test-setup and test-core-loaded-ops-b233 passed in make test. test-top-loaded-curves runs in make signoff and passed there."
-   "16", "ECDH on edwards25519 with a slot key and a peer of small order. Q = (0, p - 1) has order 2 and lies on the curve, so it was accepted, and the ladder gave (d mod 2) Q, so the status (POINT_INVALID or OK) told d mod 2, and an order-8 peer told d mod 8 through the released y. A mixed peer Q1 + T gave a result that differs from X25519, which returns s Q1 for its clamped s.", "high", "KEY_GEN, KEY_LOAD and ECDH on an Edwards curve multiply their public input point by h first and then run the ladder on d, so the public key is h d G and the shared secret h d Q. A peer with h Q at the identity ends POINT_INVALID before d is used. Software loads d = s / h for an RFC 7748 or RFC 8032 scalar s.", "test-top-edwards-ecdh runs peers of order 1, 2, 4 and 8 (POINT_INVALID, also with a slot key) and mixed peers Q1 + T against OpenSSL's X25519 through u = (1 + y) / (1 - y), and test-top-edwards-keys loads s / 8 of OpenSSL Ed25519 keys against OpenSSL's public keys. test-core-secret-ed25519 runs the same cases in one core.", "LAST16"
-   "17", "Ed448 verification on a loaded edwards448 table with R' = r B + (0, -1), and S and k formed from R'. The cofactorless check S G - k A = R' gives SIG_INVALID, while OpenSSL's Ed448 verification compares modulo torsion and accepts.", "medium", "EDDSA_VERIFY has the COFACTORED flag: the joint result minus R, multiplied by h with public doublings, must be the identity. The cofactorless check stays for Ed25519, as OpenSSL checks it.", "test-top-edwards-eddsa verifies OpenSSL Ed25519 signatures on edwards25519 and OpenSSL Ed448 signatures on a loaded edwards448 table, honest, tampered, with S at n and with torsion on R and A, each against OpenSSL's verdict for its curve; test-top-edwards-eddsa-full (make signoff) takes four Ed448 keys. test-core-verify-ed25519 runs both equations in one core.", "LAST17"
-   "18", "The first Edwards plan ran bitlen(h n) + 64 slots with a 64-bit t, the rule before release 1.0. On edwards25519 t h n then stays below 2^256 only in its low 192 bits, so the top 61 bits of a slot key would enter every ladder scalar unblinded.", "medium", "Every curve form uses t of rw = ceil(max(wp, wn) / 2) + 1 words and bitlen(h n) + 64 rw slots, 448 on edwards25519.", "test-top-const-time-ed25519-short and test-top-trace-hash-ed25519-short in make test, and the 72-scalar timing and 64-scalar hash runs under make signoff, check that every scalar takes the same cycles and control trace. test-top-edwards-cycles measures the point multiplication, test-top-dom-ed25519 runs the difference-of-means test, and test-proto-scalar checks the slot count against the interface.", "LAST18"
+   "16", "ECDH on edwards25519 with a slot key and a peer of small order. Q = (0, p - 1) has order 2 and lies on the curve, so it was accepted, and the ladder gave (d mod 2) Q, so the status (POINT_INVALID or OK) told d mod 2, and an order-8 peer told d mod 8 through the released y. A mixed peer Q1 + T gave a result that differs from X25519, which returns s Q1 for its clamped s.", "high", "KEY_GEN, KEY_LOAD and ECDH on an Edwards curve multiply their public input point by h first and then run the ladder on d, so the public key is h d G and the shared secret h d Q. A peer with h Q at the identity ends POINT_INVALID before d is used. Software loads d = s / h for an RFC 7748 or RFC 8032 scalar s.", "test-top-edwards-ecdh runs peers of order 1, 2, 4 and 8 (POINT_INVALID, also with a slot key) and mixed peers Q1 + T against OpenSSL's X25519 through u = (1 + y) / (1 - y), and test-top-edwards-keys loads s / 8 of OpenSSL Ed25519 keys against OpenSSL's public keys. test-core-secret-ed25519 runs the same cases in one core.", "All three passed in make test."
+   "17", "Ed448 verification on a loaded edwards448 table with R' = r B + (0, -1), and S and k formed from R'. The cofactorless check S G - k A = R' gives SIG_INVALID, while OpenSSL's Ed448 verification compares modulo torsion and accepts.", "medium", "EDDSA_VERIFY has the COFACTORED flag: the joint result minus R, multiplied by h with public doublings, must be the identity. The cofactorless check stays for Ed25519, as OpenSSL checks it.", "test-top-edwards-eddsa verifies OpenSSL Ed25519 signatures on edwards25519 and OpenSSL Ed448 signatures on a loaded edwards448 table, honest, tampered, with S at n and with torsion on R and A, each against OpenSSL's verdict for its curve; test-top-edwards-eddsa-full (make signoff) takes four Ed448 keys. test-core-verify-ed25519 runs both equations in one core.", "test-top-edwards-eddsa and test-core-verify-ed25519 passed in make test. test-top-edwards-eddsa-full runs in make signoff and passed there."
+   "18", "The first Edwards plan ran bitlen(h n) + 64 slots with a 64-bit t, the rule before release 1.0. On edwards25519 t h n then stays below 2^256 only in its low 192 bits, so the top 61 bits of a slot key would enter every ladder scalar unblinded.", "medium", "Every curve form uses t of rw = ceil(max(wp, wn) / 2) + 1 words and bitlen(h n) + 64 rw slots, 448 on edwards25519.", "test-top-const-time-ed25519-short and test-top-trace-hash-ed25519-short in make test, and the 72-scalar timing and 64-scalar hash runs under make signoff, check that every scalar takes the same cycles and control trace. test-top-edwards-cycles measures the point multiplication, test-top-dom-ed25519 runs the difference-of-means test, and test-proto-scalar checks the slot count against the interface.", "All of them passed in make test, and the 72-scalar and 64-scalar runs passed in make signoff."
 
 Two budgets hold with no margin and are watched. Two interleaved prime products
 sustain one product every eight cycles only with their reduction rows on
