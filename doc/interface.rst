@@ -805,9 +805,12 @@ so its slot is left as it was.
 A writer does not always reserve its slot at once. If the slot is PENDING for
 the same context, the writer waits until it is not. It also waits while a
 reader of the slot that was dispatched before it is still running, because a
-signing job reads its key a second time after the ladder. If the slot is VALID
-or PENDING and its OWNER is another context, the writer ends with KEY_POLICY
-and the slot's key and metadata stay as they were.
+signing job reads its key a second time after the ladder, and while another
+writer of the slot that was dispatched before it has not finished, that is
+until that writer's result and completion record are written, because that
+writer's failed write of Q would still wipe the slot. If the slot is VALID or
+PENDING and its OWNER is another context, the writer ends with KEY_POLICY and
+the slot's key and metadata stay as they were.
 
 A writer is waiting at dispatch from the time it is staged and every earlier job
 of its ring has been dispatched or has ended. From then on no reader of its slot
@@ -826,11 +829,19 @@ free, whether the rings belong to one context or two. The other is then checked
 at its own dispatch against the slot as the first writer leaves it, by the
 rules above. From another context it ends with KEY_POLICY while the first
 writer holds the slot, that is until the first has ended and, if it failed,
-wiped the slot. From the same context it waits while the slot is PENDING for
-the first writer, that is until the first has committed its key or failed and
-wiped the slot, and then reserves the slot and replaces the key (or fills the
-empty slot). Two writers of one ring never wait together, because the later one
-waits for the earlier one's dispatch.
+wiped the slot. From the same context it waits until the first writer has
+finished, that is until the first one's result and completion record are
+written, and then reserves the slot and replaces the key (or fills the slot
+that the first one left empty). Two writers of one ring never wait together,
+because the later one waits for the earlier one's dispatch, but the later one
+then waits for the earlier one to finish in the same way.
+
+For example, a KEY_GEN for slot 9 runs from ring 0 with a KEY_LOAD for slot 9
+of the same context staged behind it. If the KEY_GEN's write of Q gets SLVERR
+after its commit, the KEY_GEN ends BUS_ERROR and wipes the slot, and only then
+is the KEY_LOAD dispatched. It reserves the empty slot, ends OK, and the slot
+holds the loaded key. If the write of Q succeeds, the KEY_LOAD replaces the
+generated key once the KEY_GEN's completion record is written.
 
 Readers
 ~~~~~~~
@@ -1028,7 +1039,7 @@ This section collects every case where requests meet on one resource.
    "Abort against a running job", "ABORTED with nothing written if the abort comes before the job's status is final, otherwise the job's own status and result. Which one a job near the boundary gets is free."
    "Abort against a result write", "The write and its completion finish with OK."
    "KEY_GEN then ECDSA_SIGN on one slot in one ring", "The sign job waits until the key generation has finished, that is until its completion record is written (`Readers`_). It then signs with the new key, or ends KEY_POLICY if the key generation failed. A zeroize of the slot in between ends the sign job as `Zeroize`_ gives."
-   "Two writers of one slot waiting at dispatch", "Which reserves the slot first is free. The other is checked against the slot as the first leaves it: from another context it ends KEY_POLICY while the first holds the slot, from the same context it waits until the first has committed or failed and then replaces the key (`Writers`_)."
+   "Two writers of one slot waiting at dispatch", "Which reserves the slot first is free. The other is checked against the slot as the first leaves it: from another context it ends KEY_POLICY while the first holds the slot, from the same context it waits until the first has finished, that is until its completion record is written, and then replaces the key or fills the slot that a failed first writer wiped (`Writers`_). The same holds for two writers of one slot in one ring."
    "Zeroize in the cycle of a writer's commit", "The commit comes first, then the zeroize. The writer ends KEY_POLICY with no Q, and the slot is empty with GEN two above its PENDING value (`Zeroize`_)."
    "Writer and reader of one slot in different rings", "A reader dispatched before the writer is waiting at dispatch uses the old key, and the writer waits until it has finished. A reader that comes to dispatch while the writer waits, or later, waits until the writer has finished (`Readers`_) and then uses the new key, or ends KEY_POLICY if the writer failed. A zeroize of the slot in between ends the reader as `Zeroize`_ gives."
    "Zeroize against slot use", "Metadata is cleared the cycle after the command. Jobs of a cleared slot end or wait as `Zeroize`_ gives, and no job is dispatched on the slot until the sweep ends."

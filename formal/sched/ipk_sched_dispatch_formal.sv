@@ -231,6 +231,7 @@ module ipk_sched_dispatch_formal
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       logic writer_ahead;
+      logic writer_busy;
       logic reader_ahead;
       key_meta_t meta;
       sched_job_t job;
@@ -238,6 +239,7 @@ module ipk_sched_dispatch_formal
       meta = meta_i[job.slot[1:0]];
       head[entry] = 1'b1;
       writer_ahead = 1'b0;
+      writer_busy = 1'b0;
       reader_ahead = 1'b0;
       for (int other = 0; other < Entries; other++) begin
         if (other != entry && staged_q[other] && job_q[other].ring == job.ring &&
@@ -263,6 +265,7 @@ module ipk_sched_dispatch_formal
               other_head) || other_live)) begin
             writer_ahead = 1'b1;
           end
+          if (job_q[other].writer && other_live) writer_busy = 1'b1;
           if (!job_q[other].writer && (dispatched_q[other] || held[other])) begin
             reader_ahead = 1'b1;
           end
@@ -275,7 +278,7 @@ module ipk_sched_dispatch_formal
           may_go[entry] = 1'b0;
         end else if (job.writer) begin
           if ((meta.valid || meta.pending) && meta.owner != job.context_id) may_go[entry] = 1'b0;
-          if (meta.pending || reader_ahead) may_go[entry] = 1'b0;
+          if (meta.pending || reader_ahead || writer_busy) may_go[entry] = 1'b0;
         end else begin
           if (meta.pending || writer_ahead || !meta.valid || meta.owner != job.context_id ||
               meta.curve != job.curve || (job.op == OpEcdsaSign && !meta.usage.sign) ||
@@ -318,8 +321,8 @@ module ipk_sched_dispatch_formal
     end
   end
 
-  // Readers that waited behind such a writer, for the cover
-  logic [Entries-1:0] reader_waited_q;
+  // Readers and writers that waited behind such a writer, for the covers
+  logic [Entries-1:0] waited_q;
   logic [Entries-1:0] writer_over;
 
   always_comb begin
@@ -336,13 +339,13 @@ module ipk_sched_dispatch_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reader_waited_q <= '0;
+      waited_q <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (!staged_q[entry]) begin
-          reader_waited_q[entry] <= 1'b0;
-        end else if (writer_over[entry] && job_q[entry].uses_slot && !job_q[entry].writer) begin
-          reader_waited_q[entry] <= 1'b1;
+          waited_q[entry] <= 1'b0;
+        end else if (writer_over[entry] && job_q[entry].uses_slot) begin
+          waited_q[entry] <= 1'b1;
         end
       end
     end
@@ -415,8 +418,9 @@ module ipk_sched_dispatch_formal
         // Ring order
         if (dispatched[entry]) assert (head[entry]);
 
-        // No reader of a slot is dispatched while a writer of that slot holds its reservation
-        if (dispatched[entry] && job_q[entry].uses_slot && !job_q[entry].writer) begin
+        // No reader or second writer of a slot is dispatched while a writer of that slot holds
+        // its reservation
+        if (dispatched[entry] && job_q[entry].uses_slot) begin
           assert (!writer_over[entry]);
         end
 
@@ -431,8 +435,8 @@ module ipk_sched_dispatch_formal
   end
 
   // The properties are not vacuous: jobs and writers reach their core, a wait reaches the
-  // last cycle of the bound, a writer's reservation waits behind a zeroize, and a reader that
-  // waited behind a writer goes once the writer is retired
+  // last cycle of the bound, a writer's reservation waits behind a zeroize, and a reader or a
+  // writer that waited behind a writer goes once the writer is retired
   always_comb begin
     if (rst_ni) begin
       cover (dispatched[0] && job_q[0].uses_slot && job_q[0].writer);
@@ -440,7 +444,8 @@ module ipk_sched_dispatch_formal
       cover (dispatched[1] && wait_q[1] == 4'(DispatchBound - 1));
       cover (dispatched[2] && wait_q[2] == 4'(WriterBound - 1));
       cover (reserve_taken[0] && zeroize_i[0]);
-      cover (dispatched[3] && reader_waited_q[3]);
+      cover (dispatched[3] && !job_q[3].writer && waited_q[3]);
+      cover (dispatched[3] && job_q[3].writer && waited_q[3]);
     end
   end
 

@@ -179,7 +179,10 @@ module ipk_sched_dispatch
   end
 
   // Slot rules at dispatch, for every entry. A signing job reads its slot again after the
-  // ladder, so a writer also waits until every reader of the slot already taken is done.
+  // ladder, so a writer also waits until every reader of the slot already taken is done. A
+  // writer waits for another writer of its slot that is taken, running or ending as well,
+  // because the first one's failed write of Q wipes the slot by core and would hit the second
+  // one's reservation.
   logic [NumEntries-1:0] key_wait;
   logic [NumEntries-1:0] key_fail;
   key_meta_t [NumEntries-1:0] entry_meta;
@@ -187,13 +190,16 @@ module ipk_sched_dispatch
   always_comb begin
     for (int entry = 0; entry < NumEntries; entry++) begin
       logic writer_ahead;
+      logic writer_busy;
       logic reader_ahead;
       entry_meta[entry] = key_meta_i[entry_job_i[entry].slot];
       writer_ahead = 1'b0;
+      writer_busy = 1'b0;
       reader_ahead = 1'b0;
       for (int other = 0; other < NumEntries; other++) begin
         if (other != entry && entry_job_i[other].slot == entry_job_i[entry].slot) begin
           writer_ahead |= writer_waiting[other] || writer_live[other];
+          writer_busy |= writer_live[other];
           reader_ahead |= reader_active[other];
         end
       end
@@ -207,7 +213,7 @@ module ipk_sched_dispatch
           if ((entry_meta[entry].valid || entry_meta[entry].pending) &&
               entry_meta[entry].owner != entry_job_i[entry].context_id) begin
             key_fail[entry] = 1'b1;
-          end else if (entry_meta[entry].pending || reader_ahead) begin
+          end else if (entry_meta[entry].pending || reader_ahead || writer_busy) begin
             key_wait[entry] = 1'b1;
           end
         end else if (entry_meta[entry].pending || writer_ahead) begin
@@ -492,6 +498,10 @@ module ipk_sched_dispatch
     assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o[entry] &&
                      entry_job_i[entry].uses_slot && !entry_job_i[entry].writer |-> !writer_held)
     else $error("reader dispatched while the writer of its slot is held");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o[entry] &&
+                     entry_job_i[entry].uses_slot && entry_job_i[entry].writer |-> !writer_held)
+    else $error("writer dispatched while another writer of its slot is held");
   end
 
   // Dispatch bound. The count runs while the job may go and its core is ready, or while a pipe
