@@ -289,7 +289,7 @@ batches of one size.
    "B-283", "57,190 to 57,191", "57,184 to 57,185", "57,136 to 57,160", "67,703 to 67,704"
    "P-224", "138,100 to 138,101", "138,095 to 138,096", "138,012 to 138,024", "144,673 to 144,675"
    "P-256", "148,836 to 148,837", "148,831 to 148,832", "148,748 to 148,760", "156,289 to 156,291"
-   "edwards25519", "72,699 to 72,700", "73,356 to 73,357", "73,280 to 73,300", "none (KEY_LOAD 73,248 to 73,273)"
+   "edwards25519", "72,708 to 72,709", "73,374 to 73,375", "73,298 to 73,318", "none (KEY_LOAD 73,266 to 73,291)"
 
 The table comes from the make signoff targets at 72 scalars or keys on
 0bd0468, and on f811ba7 for edwards25519, and the cycles of each target are
@@ -446,11 +446,11 @@ four cores. A missed target is a failing check and goes into
 dv/known_issues.txt with its measured figure.
 
 ``make test-top-edwards-cycles`` measures edwards25519 jobs alone in the
-block on f811ba7. A point multiplication takes 72,699 cycles in the core and
-72,864 to 72,954 from the descriptor read to the completion response. Over
-four OpenSSL Ed25519 signatures, a cofactorless verification takes 33,397 to
-34,255 cycles in the core (33,539 to 34,379 from descriptor to completion) and
-a cofactored one 34,163 to 35,021 (34,309 to 35,144). The requirements set no
+block on 822f09a. A point multiplication takes 72,708 cycles in the core and
+72,846 to 72,976 from the descriptor read to the completion response. Over
+four OpenSSL Ed25519 signatures, a cofactorless verification takes 32,867 to
+33,751 cycles in the core (33,007 to 33,876 from descriptor to completion) and
+a cofactored one 33,639 to 34,523 (33,768 to 34,671). The requirements set no
 cycle target on edwards25519, so the test checks the results and prints the
 cycles.
 

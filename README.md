@@ -130,16 +130,18 @@ read order to a bounded depth) and the dispatcher's ownership, bound, ring
 order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
-Coverage is collected in CI. The clean-clone run of caa944b gave lines 1180 of
-1195 and branches 1379 of 1416 in `make COVERAGE=1 test coverage`, and met all
-166 cover points.
+Coverage is collected in CI. The data of the clean-clone run of 1ce24a6 give
+lines 1272 of 1287 and branches 1448 of 1482 in `make COVERAGE=1 test
+coverage`, and every one of the 186 cover points is met, the Edwards ones
+included (each operation, each new acceptance rule's failure and both
+verification equations).
 
 ## State of this tree
 
 Release 1.0 had every feature of the requirements' first list. This tree adds
 twisted Edwards curves, the first item of their later work, and changes the
-release in three more ways: a key reader now waits until its writer has
-written its completion record, every RTL and testbench source is formatted
+release in three more ways: a key reader, and a second writer of the same
+slot, now wait until the writer has written its completion record, every RTL and testbench source is formatted
 with Verible (`make lint` checks it), and a core netlist is simulated at a
 reduced size. It is not a release, because layout (`make pnr`) does not yet
 finish for every block. `dv/known_issues.txt` lists no data corruption and no
@@ -208,8 +210,8 @@ give the same counts as in that run's tree.
 | Point multiplication in one core, blinded ladder, every scalar | same cycle count for every scalar | P-256 148,816, P-224 138,080, B-233 25,746, B-283 57,159 cycles | `make test-core-secret-p256` (and the P-224, B-233, B-283 tests) |
 | Difference-of-means test, best key candidate | below 85% correctness | P-256 59.3%, P-224 61.0%, B-233 64.8%, B-283 57.6% | `make test-top-dom` |
 | Difference-of-means test on edwards25519, best key candidate | below 85% correctness | 58.7% | `make test-top-dom-ed25519` |
-| edwards25519 point multiplication, alone in the block | same cycle count for every scalar and point | 72,699 cycles in the core, 72,864 to 72,954 from descriptor read to completion response; 72,699 to 72,700 in the core over 72 scalars, four at a time | `make test-top-edwards-cycles`, `make test-top-const-time-ed25519-kp` |
-| edwards25519 EdDSA verification of OpenSSL Ed25519 signatures, alone in the block | | cofactorless 33,397 to 34,255 cycles in the core, 33,539 to 34,379 from descriptor read to completion response; cofactored 34,163 to 35,021 and 34,309 to 35,144 (four signatures) | `make test-top-edwards-cycles` |
+| edwards25519 point multiplication, alone in the block | same cycle count for every scalar and point | 72,708 cycles in the core, 72,846 to 72,976 from descriptor read to completion response; 72,708 or 72,709 in the core over 72 scalars, four at a time, by place in the batch | `make test-top-edwards-cycles`, `make test-top-const-time-ed25519-kp` |
+| edwards25519 EdDSA verification of OpenSSL Ed25519 signatures, alone in the block | | cofactorless 32,867 to 33,751 cycles in the core, 33,007 to 33,876 from descriptor read to completion response; cofactored 33,639 to 34,523 and 33,768 to 34,671 (four signatures) | `make test-top-edwards-cycles` |
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle. The whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
@@ -368,9 +370,24 @@ run in `make signoff`:
 The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
 cycles of each and the last result of the moved ones.
 
-A clean-clone run of `.ci/run` on caa944b, whose RTL, tests and scripts are
-those of the release, with an empty HOME on an otherwise idle eight-core
-machine, passed every stage in 27 minutes (1,603 s) of wall time and 143
+A clean-clone run of `.ci/run` on 1ce24a6, the RTL and tests of this tree,
+with an empty HOME on the eight-core machine while one layout and a few
+side-channel sweeps ran beside it, took 34 minutes of wall time (CPU time not
+measured). `make lint` and `make elab` passed, `make COVERAGE=1 test` ended
+after 26 minutes with 117 passed, 0 failed and 2 listed KNOWN
+(`test-seq-b233-slot` and `test-top-key-watch`), and the 16 formal and mutant
+proof targets passed after 9 minutes beside the tests. Two stages failed
+there, both from line numbers that had moved: `make coverage` still named
+three exclusions of `ipk_proto_steps` at their old lines and asked for data
+from `test-top-dom-ed25519`, which runs the trace model without counters,
+and mutant row 30 had followed its text to the reset branch of the same
+register (36 killed, 1 survived, 7 proved, 1 gone). With the exclusions moved
+and the test listed among those without data, `make COVERAGE=1 coverage` on
+that run's data gives lines 1272 of 1287, branches 1448 of 1482, 186 of 186
+cover points and no failure, and row 30 back on its statement is run again by
+`scripts/mutants run 30` (see the test plan). The earlier run of release 1.0
+on caa944b, on an otherwise idle machine, passed every stage in 27 minutes
+(1,603 s) of wall time and 143
 CPU-minutes (137 user, 6 system). `make lint` and `make elab` took under a
 minute, `make COVERAGE=1 test` 16 minutes (98 passed, 0 failed, 3 listed
 KNOWN: `test-seq-b233-slot`, `test-top-key-watch` and
