@@ -1,4 +1,4 @@
-// Readers of a slot staged behind a key generation whose write of Q fails after its commit
+// Readers and second writers of a slot staged behind a key generation whose write of Q fails after its commit
 #include <string>
 #include <vector>
 
@@ -80,6 +80,43 @@ const Case kCases[] = {
     {IPK_OP_ECDH, true, false, true, "control: ECDH in ring 1 while KEY_GEN runs from ring 0, Q write answered after 600 cycles"},
 };
 
+// A second writer of the slot from the same context, staged behind the KEY_GEN in ring 0 or
+// fetched from ring 1 once the KEY_GEN holds the slot
+struct WriterCase {
+  uint8_t second;
+  bool other_ring;
+  bool q_fails;
+  bool slow_response;
+  bool one_core;
+  const char* name;
+};
+
+const WriterCase kWriterCases[] = {
+    {IPK_OP_KEY_LOAD, false, true, false, false, "KEY_LOAD behind KEY_GEN in ring 0, Q write SLVERR"},
+    {IPK_OP_KEY_LOAD, false, true, true, false, "KEY_LOAD behind KEY_GEN in ring 0, Q write SLVERR after 600 cycles"},
+    {IPK_OP_KEY_LOAD, true, true, false, false, "KEY_LOAD in ring 1 while KEY_GEN runs from ring 0, Q write SLVERR"},
+    {IPK_OP_KEY_LOAD, true, true, true, false,
+     "KEY_LOAD in ring 1 while KEY_GEN runs from ring 0, Q write SLVERR after 600 cycles"},
+    {IPK_OP_KEY_GEN, false, true, true, false, "KEY_GEN behind KEY_GEN in ring 0, Q write SLVERR after 600 cycles"},
+    {IPK_OP_KEY_LOAD, false, true, true, true,
+     "KEY_LOAD behind KEY_GEN in ring 0 on one core, Q write SLVERR after 600 cycles"},
+    {IPK_OP_KEY_LOAD, false, false, false, false, "control: KEY_LOAD behind KEY_GEN in ring 0"},
+    {IPK_OP_KEY_LOAD, true, false, true, false,
+     "control: KEY_LOAD in ring 1 while KEY_GEN runs from ring 0, Q write answered after 600 cycles"},
+    {IPK_OP_KEY_GEN, false, false, true, false,
+     "control: KEY_GEN behind KEY_GEN in ring 0, Q write answered after 600 cycles"},
+    {IPK_OP_KEY_LOAD, false, false, true, true,
+     "control: KEY_LOAD behind KEY_GEN in ring 0 on one core, Q write answered after 600 cycles"},
+};
+
+// The second writer gets other usage bits than the first, so KEY_META shows whose reservation it holds
+constexpr uint8_t kSecondUsage = IPK_DESC_FLAG_USAGE_ECDH;
+
+// Point multiplications that fill the other cores come from their own ring
+constexpr int kBusyRing = 2;
+constexpr uint8_t kShortCurve = kCurveB233;
+constexpr uint8_t kLongCurve = kCurveP256;
+
 std::string relative(uint64_t cycle, uint64_t origin) {
   if (!cycle) return "none";
   int64_t offset = int64_t(cycle) - int64_t(origin);
@@ -110,6 +147,8 @@ class WindowBench {
   }
 
   void run(const Case& c, int slot);
+  void open_busy_ring();
+  void run_writers(const WriterCase& c, int slot);
 };
 
 void WindowBench::run(const Case& c, int slot) {
@@ -299,12 +338,276 @@ void WindowBench::run(const Case& c, int slot) {
   }
 }
 
+void WindowBench::open_busy_ring() {
+  RingConfig config;
+  config.context = 0;
+  config.size_log2 = 6;
+  config.base = engine.allocate(0, 8 * (1u << config.size_log2));
+  config.cq_base = engine.allocate(0, 2 * (1u << config.size_log2));
+  engine.configure_ring(kBusyRing, config);
+  engine.enable_ring(kBusyRing);
+}
+
+// Q of a refused write, from the data beats seen on the bus
+Affine refused_q(const AxiMemory<Top>& bus, uint64_t address, uint64_t from, int wp) {
+  Words words(2 * wp, 0);
+  for (const WriteBeat& beat : bus.beats) {
+    if (beat.cycle >= from && beat.address >= address && beat.address < address + 16 * uint64_t(wp)) {
+      words[(beat.address - address) / 8] = beat.data;
+    }
+  }
+  Affine q;
+  q.x = Bn::from_words(Words(words.begin(), words.begin() + wp));
+  q.y = Bn::from_words(Words(words.begin() + wp, words.end()));
+  return q;
+}
+
+Affine stored_q(const SparseMemory& memory, uint64_t address, int wp) {
+  std::vector<uint64_t> words = memory.get(address, 2 * wp);
+  Affine q;
+  q.x = Bn::from_words(Words(words.begin(), words.begin() + wp));
+  q.y = Bn::from_words(Words(words.begin() + wp, words.end()));
+  return q;
+}
+
+void WindowBench::run_writers(const WriterCase& c, int slot) {
+  Checker& checker = h.checker;
+  const Curve& curve = bench.curve(kCurve);
+  int wp = bench.words_p(kCurve);
+  uint64_t q_words = 2 * uint64_t(wp);
+  std::string what = c.name;
+  const char* second_name = c.second == IPK_OP_KEY_LOAD ? "KEY_LOAD" : "second KEY_GEN";
+  std::printf("  %s, slot %d\n", c.name, slot);
+  uint64_t from = h.cycle();
+
+  // One core: eight point multiplications from ring 2 take all eight staging banks, one on
+  // each core first, because a core with both banks free is preferred, and then one more on
+  // each. The first is a short B-233 job, the other three of that round are long P-256 jobs
+  // and the second round is short, so the first job's core drains both banks long before the
+  // others free one. Both writers are staged after that and find free banks only on that core.
+  if (c.one_core) {
+    std::vector<int> busy_jobs;
+    for (int i = 0; i < 2 * kCores; ++i) {
+      uint8_t id = i == 0 || i >= kCores ? kShortCurve : kLongCurve;
+      const Curve& busy_curve = bench.curve(id);
+      Affine point = busy_curve.mul_generator(bench.random.nonzero_below(busy_curve.order()));
+      busy_jobs.push_back(
+          engine.submit(kBusyRing, bench.point_mul(0, id, point, bench.random.nonzero_below(busy_curve.order()))));
+    }
+    engine.doorbell(kBusyRing);
+    auto drained = [&] {
+      int done = 0;
+      for (int job : busy_jobs) done += engine.jobs[job].done;
+      return done;
+    };
+    uint64_t start = h.cycle();
+    while (drained() < 2 && h.cycle() - start < 200000) {
+      h.idle(256);
+      engine.collect(kBusyRing);
+    }
+    checker.check(drained() == 2 && engine.jobs[busy_jobs[0]].done,
+                  what + ": the first B-233 job and one more have ended while the P-256 jobs still run (" +
+                      std::to_string(drained()) + " ended)");
+  }
+  size_t first_span = spans.spans.size();
+
+  // First writer, then the second, predicted by the model in that order
+  Descriptor first = bench.key_gen(0, kCurve, slot, kUsage);
+  if (c.q_fails) h.memory.add_error({first.result_addr, first.result_addr + 8 * q_words, kSlverr, false, true});
+  int first_job = engine.submit(0, first);
+
+  int ring = c.other_ring ? 1 : 0;
+  Bn loaded(0);
+  Descriptor second;
+  if (c.second == IPK_OP_KEY_LOAD) {
+    loaded = bench.random.nonzero_below(curve.order());
+    second = bench.key_load(0, kCurve, slot, loaded, kSecondUsage);
+  } else {
+    second = bench.key_gen(0, kCurve, slot, kSecondUsage);
+  }
+  int second_job = engine.submit(ring, second);
+
+  Status first_expected = c.q_fails ? Status::kBusError : Status::kOk;
+  checker.check(engine.jobs[first_job].prediction.status == first_expected,
+                what + ": model predicts " + status_name(first_expected) + " for the KEY_GEN");
+  checker.check(engine.jobs[second_job].prediction.status == Status::kOk,
+                what + ": model predicts OK for the " + second_name);
+  uint32_t model_meta = engine.slots[slot].meta();
+
+  if (c.slow_response) {
+    h.bus.timing.write_latency_min = kSlowResponse;
+    h.bus.timing.write_latency_max = kSlowResponse;
+  }
+
+  // The second ring is rung once the KEY_GEN holds the slot
+  engine.doorbell(0);
+  if (c.other_ring) {
+    h.wait_until([&] { return !slots.since(slot, from).empty(); }, 100000, what + ": slot PENDING for the KEY_GEN");
+    engine.doorbell(1);
+  }
+  engine.wait_all(400000, 64);
+
+  // One record per descriptor: nothing more arrives later
+  h.idle(2000);
+  int extra = engine.collect(0) + engine.collect(1) + engine.collect(kBusyRing);
+  checker.check(extra == 0, what + ": no record beyond one per descriptor (" + std::to_string(extra) + " more)");
+  if (c.q_fails) h.memory.clear_errors();
+  h.bus.timing = MemoryTiming();
+
+  const JobEntry& w1 = engine.jobs[first_job];
+  const JobEntry& w2 = engine.jobs[second_job];
+
+  // Slot history: the first writer's reservation, commit and wipe, then the second's
+  // reservation and commit, with GEN counted from its value before the first reservation
+  std::vector<SlotChange> history = slots.since(slot, from);
+  uint8_t gen = history.empty() ? 0 : history[0].before.gen;
+  std::string trail;
+  for (const SlotChange& change : history) {
+    trail += " " + std::to_string(change.cycle) + (change.after.valid ? " VALID" : "") +
+             (change.after.pending ? " PENDING" : "") + (!change.after.valid && !change.after.pending ? " empty" : "") +
+             " GEN g+" + std::to_string(uint8_t(change.after.gen - gen));
+  }
+  checker.note(what + ": slot went" + trail);
+
+  struct Step {
+    bool valid;
+    bool pending;
+  };
+  std::vector<Step> expected_path = {{false, true}, {true, false}};
+  if (c.q_fails) expected_path.push_back({false, false});
+  expected_path.push_back({false, true});
+  expected_path.push_back({true, false});
+  bool path = history.size() == expected_path.size();
+  for (size_t i = 0; path && i < history.size(); ++i) {
+    path = history[i].after.valid == expected_path[i].valid && history[i].after.pending == expected_path[i].pending &&
+           history[i].after.gen == uint8_t(gen + i + 1);
+  }
+  checker.check(path, what + (c.q_fails ? ": slot PENDING, VALID, wiped, PENDING again and VALID, GEN up by one each"
+                                        : ": slot PENDING, VALID, PENDING again and VALID, GEN up by one each"));
+  size_t second_step = c.q_fails ? 3 : 2;
+  uint64_t commit = history.size() > 1 ? history[1].cycle : 0;
+  uint64_t wipe = c.q_fails && history.size() > 2 ? history[2].cycle : 0;
+  uint64_t second_pending = history.size() > second_step ? history[second_step].cycle : 0;
+  uint64_t second_commit = history.size() > second_step + 1 ? history[second_step + 1].cycle : 0;
+
+  uint64_t first_fetch = 0;
+  uint64_t first_record = 0;
+  uint64_t second_fetch = 0;
+  uint64_t second_record = 0;
+  bool first_span_found = engine.job_span(w1, first_fetch, first_record);
+  bool second_span_found = engine.job_span(w2, second_fetch, second_record);
+  checker.check(first_span_found && second_span_found, what + ": descriptor reads and records of both writers seen");
+
+  // Busy spans that hold each writer's commit, among those that started after the doorbell
+  const BusySpan* first_busy = nullptr;
+  const BusySpan* second_busy = nullptr;
+  std::string listed;
+  for (size_t i = first_span; i < spans.spans.size(); ++i) {
+    const BusySpan& span = spans.spans[i];
+    listed += " core " + std::to_string(span.core) + " [" + std::to_string(span.start) + ", " +
+              std::to_string(span.end) + ")";
+    if (commit && span.start < commit && commit <= span.end) first_busy = &span;
+    if (second_commit && span.start < second_commit && second_commit <= span.end) second_busy = &span;
+  }
+  checker.note(what + ": busy spans" + listed);
+  checker.check(first_busy != nullptr, what + ": a busy span holds the KEY_GEN's commit");
+  checker.check(second_busy != nullptr, what + ": a busy span holds the " + second_name + "'s commit");
+
+  uint64_t first_pending = history.empty() ? 0 : history[0].cycle;
+  checker.note(what + ": KEY_GEN fetched " + relative(first_fetch, commit) + ", PENDING " +
+               relative(first_pending, commit) + ", wipe " + relative(wipe, commit) + ", record answered " +
+               relative(first_record, commit));
+  auto after_record = [&](uint64_t cycle) {
+    if (!cycle || !first_record) return std::string("none");
+    int64_t offset = int64_t(cycle) - int64_t(first_record);
+    return std::to_string(cycle) + " (record" + (offset < 0 ? "" : "+") + std::to_string(offset) + ")";
+  };
+  checker.note(what + ": " + second_name + " fetched " + after_record(second_fetch) + ", PENDING " +
+               after_record(second_pending) + ", core busy from " + after_record(second_busy ? second_busy->start : 0) +
+               ", VALID " + after_record(second_commit) + ", record answered " + after_record(second_record));
+  bool shared = first_busy && second_busy && first_busy->core == second_busy->core;
+  if (first_busy && second_busy) {
+    checker.note(what + ": KEY_GEN on core " + std::to_string(first_busy->core) + ", " + second_name + " on core " +
+                 std::to_string(second_busy->core) + (shared ? ", one core" : ", two cores"));
+  }
+
+  // The second writer reached dispatch while the first held the slot
+  checker.check(second_fetch && commit && second_fetch < commit,
+                what + ": " + second_name + " fetched before the KEY_GEN's commit");
+
+  // It reserves the slot and starts on a core only once the first writer's record is answered
+  checker.check(first_record && second_pending > first_record,
+                what + ": " + second_name + " reserves the slot after the KEY_GEN's record is answered (record " +
+                    std::to_string(first_record) + ", PENDING " + std::to_string(second_pending) + ")");
+  checker.check(first_record && second_busy && second_busy->start > first_record,
+                what + ": " + second_name + " starts on its core after the KEY_GEN's record is answered (record " +
+                    std::to_string(first_record) + ", busy from " +
+                    std::to_string(second_busy ? second_busy->start : 0) + ")");
+  if (c.q_fails) {
+    checker.check(wipe && first_record && wipe < first_record,
+                  what + ": the KEY_GEN's slot is wiped before its record");
+  }
+
+  // Statuses the specification gives
+  checker.check(w1.done && w1.record.status == static_cast<uint8_t>(first_expected),
+                what + ": KEY_GEN ends " + status_name(first_expected) + " (observed " +
+                    status_name(static_cast<Status>(w1.record.status)) + ")");
+  checker.check(w2.done && w2.record.status == IPK_STATUS_OK,
+                what + ": " + second_name + " ends OK (observed " + status_name(static_cast<Status>(w2.record.status)) +
+                    ")");
+
+  // Metadata of the second writer's key
+  uint32_t meta = h.read(IPK_KEY_META(slot));
+  checker.check(meta == engine.slots[slot].meta() && meta == model_meta, what + ": KEY_META against the model");
+  uint32_t expected_fields =
+      IPK_KEY_META_VALID | IPK_KEY_META_USAGE_ECDH | uint32_t(kCurve) << IPK_KEY_META_CURVE_SHIFT;
+  checker.check((meta & ~IPK_KEY_META_GEN_MASK) == expected_fields,
+                what + ": slot VALID with the second writer's usage, curve and context");
+
+  // Public keys of both writers, the first from its result area or from the refused burst
+  Affine q1 = c.q_fails ? refused_q(h.bus, first.result_addr, from, wp) : stored_q(h.memory, first.result_addr, wp);
+  Affine q2 = stored_q(h.memory, second.result_addr, wp);
+  checker.check(public_key_valid(curve, q1), what + ": KEY_GEN's Q lies on the curve with order n");
+  if (c.second == IPK_OP_KEY_LOAD) {
+    Affine expected_q2 = curve.mul_generator(loaded);
+    checker.check(q2.x == expected_q2.x && q2.y == expected_q2.y, what + ": KEY_LOAD returns d G for its d");
+    q2 = expected_q2;
+  } else {
+    checker.check(public_key_valid(curve, q2), what + ": second KEY_GEN's Q lies on the curve with order n");
+  }
+  checker.check(!(q1.x == q2.x && q1.y == q2.y), what + ": the two writers' keys differ");
+
+  // An ECDH reader of the slot shows which key it holds
+  Bn t = bench.random.nonzero_below(curve.order());
+  Affine peer = curve.mul_generator(t);
+  engine.peer_logs[peer.x.hex()] = t;
+  Descriptor reader = bench.ecdh(0, kCurve, peer, Bn(0), slot);
+  int reader_job = engine.submit(0, reader);
+  checker.check(engine.jobs[reader_job].prediction.status == Status::kOk, what + ": model predicts OK for the ECDH");
+  engine.doorbell(0);
+  engine.wait_all(200000, 64);
+  const JobEntry& r = engine.jobs[reader_job];
+  checker.check(r.done && r.record.status == IPK_STATUS_OK,
+                what + ": ECDH on the slot ends OK (observed " + status_name(static_cast<Status>(r.record.status)) +
+                    ")");
+  std::vector<uint64_t> area = h.memory.get(reader.result_addr, wp);
+  Bn shared_x = Bn::from_words(Words(area.begin(), area.end()));
+  Affine with_second = curve.mul(t, q2);
+  Affine with_first = curve.mul(t, q1);
+  checker.check(!with_second.infinity && shared_x == with_second.x,
+                what + ": ECDH gives x(t Q2) for the peer t G, so the slot holds the " + second_name + "'s key");
+  checker.check(!(shared_x == with_first.x), what + ": ECDH result differs from x(t Q1) of the KEY_GEN's key");
+  checker.check(h.read(IPK_KEY_META(slot)) == engine.slots[slot].meta(), what + ": KEY_META after the ECDH");
+}
+
 }  // namespace
 
 // A KEY_GEN whose write of Q gets SLVERR commits its key, then wipes it. A reader of its slot
 // that was staged while it ran, in its ring or in another ring of its context, must wait for
-// it to end and then finds the slot empty. Each case runs alone on an idle engine, and each
-// has a control in which the write of Q succeeds.
+// it to end and then finds the slot empty. A second writer of the slot from the same context
+// must likewise wait for the KEY_GEN's record before it reserves the slot, and then fills the
+// wiped slot with its own key. Each case starts on an idle engine, and each has a control in
+// which the write of Q succeeds.
 int test_key_writer_window(int argc, char** argv, const Options& options) {
   WindowBench wb(argc, argv, options.seed);
   TopBench& bench = wb.bench;
@@ -314,6 +617,8 @@ int test_key_writer_window(int argc, char** argv, const Options& options) {
   h.wait_until([&] { return !(h.read(IPK_STATUS) & IPK_STATUS_SWEEP); }, 4000, "reset sweep ends");
   int slot = kFirstSlot;
   for (const Case& c : kCases) wb.run(c, slot++);
+  wb.open_busy_ring();
+  for (const WriterCase& c : kWriterCases) wb.run_writers(c, slot++);
   return bench.finish();
 }
 
