@@ -30,7 +30,7 @@ is listed with its reason in dv/known_issues.txt.
    "4", "Blinding with t n (t random) gave wrong results for points outside the order-n subgroup. On B-233 with Q = Q1 + T and T of order two, (k + t n) Q differed from k Q for half the draws with status OK, and the order-two point (0, sqrt(b)) made y-recovery invert zero.", "high", "Blind with t h n and run bitlen(h n) + 64 rw slots. Reject x = 0 on binary curves with POINT_INVALID. Subgroup membership is not checked, and the interface says so.", "test-secret and test-top-kp-cofactor run point multiplications and ECDH on B-233 and B-283 points with an order-two component against OpenSSL. test-core-ladder-slots counts the slots of the blinded ladder.", "All three passed in make test."
    "5", "Zeroize and the reset sweep raced with slot use. A key loaded just after reset was overwritten by the sweep still running. A zeroize in the middle of a nine-word slot read let the core release d'Q with OK. A signing job staged behind a long job ran after a zeroize had completed.", "high", "No slot is granted or written during a sweep, and key jobs wait. Slot reads are checked against the slot's generation count at the end of the read. A zeroize ends every dispatched job holding a cleared slot with KEY_POLICY.", "test-keys covers the unit rules: a zeroize during a slot read, no grant during the reset sweep, and a key access in the first cycles after reset. test-sched and test-sched-units end a running signature whose slot is zeroized with KEY_POLICY. At the top level: test-top-key-sweep and test-top-reset.", "test-keys, test-sched, test-sched-units and test-top-reset passed in make test. test-top-key-sweep runs in make signoff and passed there."
    "6", "Parts of a result could leave before the status was final. A nine-word signature with r inside the window and s outside wrote r and then failed with BOUNDS, and the same with SLVERR on the second burst or an abort between bursts. A failed key generation left a valid key. A failed completion write broke the one-record-per-descriptor rule.", "medium", "Every range is checked at descriptor check. Results are written only when the status is final and OK. An abort during the result write lets it finish with OK. A bus error in the result write gives BUS_ERROR with the area undefined. A slot becomes valid only after its writer's checks pass. A failed completion write puts the ring into its error state with an interrupt.", "test-sched and test-sched-units cover the range check before any access, SLVERR on an operand read and on a result write, a failing completion write, an abort during a result write, and failed writers wiping their slot. At the top level: test-top-result-order and test-top-bounds-bus.", "All four passed in make test."
-   "7", "Ring 0 with KEY_GEN to slot 5 and then ECDSA_SIGN with slot 5 staged the sign job while the key generation ran, and signed with an empty or stale key.", "medium", "A slot is PENDING from the dispatch of its writer until its commit, and readers wait in the scheduler until the writer's completion record is written. The interface states the order.", "test-sched and test-sched-units run KEY_GEN and then signing on one slot against their core model, and readers behind a KEY_GEN whose write of Q succeeds and then fails, with a monitor that no reader of a slot is dispatched before its writer's entry is retired. formal-sched proves that no reader is dispatched while a writer of its slot holds its reservation. At the top level: test-top-keygen-sign, and test-top-key-writer-window with a KEY_GEN whose write of Q fails after its commit and an ECDH or a signing job of its slot staged behind it or fetched from another ring.", "test-sched, test-sched-units, formal-sched and test-top-keygen-sign pass. test-top-key-writer-window passes: every reader waits until the writer's completion record is written and then ends KEY_POLICY, or runs with the new key in the controls."
+   "7", "Ring 0 with KEY_GEN to slot 5 and then ECDSA_SIGN with slot 5 staged the sign job while the key generation ran, and signed with an empty or stale key.", "medium", "A slot is PENDING from the dispatch of its writer until its commit, and readers wait in the scheduler until the writer's completion record is written. The interface states the order.", "test-sched and test-sched-units run KEY_GEN and then signing on one slot against their core model, and readers behind a KEY_GEN whose write of Q succeeds and then fails, with a monitor that no reader of a slot is dispatched before its writer's entry is retired. formal-sched proves that no reader is dispatched while a writer of its slot holds its reservation. At the top level: test-top-keygen-sign, and test-top-key-writer-window with a KEY_GEN whose write of Q fails after its commit and an ECDH or a signing job of its slot staged behind it or fetched from another ring, or a second writer of the slot, which must also wait for the first writer's completion record (formal-sched proves that no second writer is dispatched while the first holds its reservation).", "test-sched, test-sched-units, formal-sched and test-top-keygen-sign pass. test-top-key-writer-window passes: every reader waits until the writer's completion record is written and then ends KEY_POLICY, or runs with the new key in the controls, and every second writer reserves the slot only after that record and leaves its own key in the slot."
    "8", "The B-233 slot could not meet 48 cycles. Six products fill all 48 row cycles, each feeds the next slot through the swap, and the planned chain took 53 to 55 cycles.", "high (target)", "Software-pipelined slot. The ladder addition is symmetric, so the cross products need no swap, and only the doubling input is a masked select. The next slot's b Z^4 product issues in the current slot, and each product's digit holes are filled by rows of the other. The microcode marks the two products on the loop chain as lead products, and the row arbiter serves a lead product's rows first.", "test-seq-b233-slot measures 47.98 cycles a slot in the loop (slots of 43 to 48) with a multiplier row in every cycle. Its check of the whole routine (11,217 cycles against 11,184) fails.", "Failed in make test, listed KNOWN in dv/known_issues.txt."
    "9", "The 576-bit squarer with three folds in series needs at least 47 logic levels with the register-file read, which may not close at 12.5 ns at the slow corner.", "medium", "Shift controls are decoded into registers at curve set-up. The squarer is synthesized early and split into two stages at one squaring a cycle if it misses timing.", "make synth-ipk_core, which times the core with the register-file read at 12.5 ns before placement at the slow corner. The squarer is built as two pipeline stages, and the quotient by f(x) is formed from the operand's upper half with no fold waiting for another.", "make synth-ipk_core (outside CI) on e9e50a5 gives a worst setup slack of +0.672 ns with no failing endpoint, and the ALU, squarer included, has no endpoint within 4 ns of failing."
    "10", "Area was undercounted. The register file's multiplexers add about 85,000 cells, the squarer is about 80,000 cells, and a core is about 270,000 cells, 1.1 million for four.", "medium", "Budget restated. Register writes use clock-gate wrappers, and layout runs unit by unit or at reduced sizes.", "make synth-ipk_core and make synth-ipk_top.", "make synth-ipk_core (outside CI) on e9e50a5 gives 1,153,363 cells a core, 425,812 of them ABC buffers, against the restated budget of about 270,000, a missed target listed in dv/known_issues.txt. make synth-ipk_top gives 125,505 cells for the top level without its cores."

@@ -901,20 +901,21 @@ document and an age record of its own, and not from the dispatcher's signals.
    "One owner per core and bank", "A size word or dispatch goes to a core only for a staged entry of that bank that the dispatcher holds. A size word never shares a cycle with a front-end write to that core. A reservation on the key port is never overtaken by a wipe."
    "Bound", "A staged job that may go, whose core has dispatch_ready and stage_wr_ready high and whose core pipe is free, is dispatched within entries + 2 cycles (6 here, 10 in the design), a writer within entries + 4 (8 here, 12 in the design) with the key store ready."
    "Ring order", "No job is dispatched while an older job of its ring is staged."
-   "Reader behind writer", "No reader of a slot is dispatched from the cycle after the key store takes the reservation of a writer of that slot until the writer's entry is retired, or its grant is denied."
+   "Reader or writer behind writer", "No reader or other writer of a slot is dispatched from the cycle after the key store takes the reservation of a writer of that slot until the writer's entry is retired, or its grant is denied."
    "No job without a record", "Every entry the dispatcher takes stays staged and held until it is dispatched, fails its slot rules or is finished. A kill or discard mark does not take it away."
 
 The cover task (smtbmc with Yices, depth 24) reaches a writer's dispatch, a
 reader's dispatch, a dispatch in the last cycle of each bound, a zeroize
-in the cycle a reservation is taken, and the dispatch of a reader that waited
-behind a writer of its slot after the writer is retired, so neither the bound nor the other
-assertions hold vacuously. Both tasks must report PASS. On the shared machine
-``make formal-sched`` passed with the proof in 17 s of wall time (20 s of
-process time) and the cover run in 4 s.
+in the cycle a reservation is taken, and the dispatch of a reader and of a
+writer that waited behind a writer of its slot after the writer is retired, so
+neither the bound nor the other assertions hold vacuously. Both tasks must
+report PASS. On the loaded machine ``make formal-sched`` passed with the proof
+in 79 s of wall time (28 s of process time) and the cover run in 8 s.
 
 The same properties run in every simulation as concurrent SVA at the end of
-``ipk_sched_dispatch`` (bound, ring order, pipe ownership, no reader dispatched
-while a writer of its slot is held, running or ending after its reservation)
+``ipk_sched_dispatch`` (bound, ring order, pipe ownership, no reader or second
+writer dispatched while a writer of its slot is held, running or ending after
+its reservation)
 and of
 ``ipk_sched`` (an abort, discard or zeroize finishes a staged entry in place
 or marks a held or running one for a kill).

@@ -166,9 +166,14 @@ the writer's commit, shortly before its done, while the completion writer can
 still fail the write of Q and wipe the slot. The reader then sees the wiped slot
 and ends with KEY_POLICY, and after a writer that ended OK it runs with the new
 key. A writer that never got its reservation (slot rules or a denied grant)
-holds readers only while it waits at the head of its ring. An assertion at the
-end of ``ipk_sched_dispatch`` checks that no reader is dispatched while a writer
-of its slot is held, running or ending after its reservation.
+holds readers only while it waits at the head of its ring. A second writer of
+the slot waits for a held, dispatched or ending writer in the same way, because
+the completion writer wipes a slot by the core of its job, and on the same core
+that wipe would hit the second writer's reservation. Two writers that only wait
+at dispatch do not hold each other, so they cannot deadlock. Assertions at the
+end of ``ipk_sched_dispatch`` check that no reader and no second writer is
+dispatched while a writer of its slot is held, running or ending after its
+reservation.
 
 We only let a staged writer hold readers back once it is at the head of its
 ring, because a reader ahead of it in its own ring has to be dispatched first.

@@ -421,7 +421,7 @@ Formal proofs
    :header: "Target", "Proves", "Depth and reach", "State"
    :widths: 16, 52, 24, 8
 
-   "formal-sched", "The dispatcher of ipk_sched at two cores, two rings and four entries with its neighbours abstracted: a core and each staging bank have at most one owner, a staged job whose core is ready is dispatched within the bound of doc/sched.rst, jobs of one ring are dispatched in ring order, no reader of a slot is dispatched while a writer of the slot holds its reservation, and abort and zeroize leave no job without a record", "Unbounded (abc pdr); a cover task at depth 24 reaches a dispatch in the last cycle of each bound and a reader dispatched after waiting behind its writer", "passes"
+   "formal-sched", "The dispatcher of ipk_sched at two cores, two rings and four entries with its neighbours abstracted: a core and each staging bank have at most one owner, a staged job whose core is ready is dispatched within the bound of doc/sched.rst, jobs of one ring are dispatched in ring order, no reader or second writer of a slot is dispatched while a writer of the slot holds its reservation, and abort and zeroize leave no job without a record", "Unbounded (abc pdr); a cover task at depth 24 reaches a dispatch in the last cycle of each bound and a reader and a writer dispatched after waiting behind a writer", "passes"
    "formal-keys", "ipk_keys at two slots and two cores with the key RAM replaced by free read data: no slot is granted or written during a sweep, a sweep writes only empty slots, and a read is served only under its slot's current generation", "Unbounded (abc pdr); covers of a sweep with requests waiting and of a stale read, within depth 48", "passes"
    "formal-host", "ipk_host at two rings with its AXI4-Lite front end: an interrupt bit is never lost against a clear, the software pointers stay inside the ring, and the ring configuration is frozen while the ring is enabled or busy. The fetch-once and one-record-per-descriptor rules are checked in simulation only, by formal/host/ipk_ring_bind.sv in every top-level test", "Unbounded (abc pdr); covers within depth 16", "passes"
    "formal-dma", "ipk_dma: AR held and stable, at most eight reads outstanding, every R taken (unbounded); one response per read command in order, AW and W held and stable, no W beat before its AW, AWLEN + 1 beats per burst, and a failed bounds check writes nothing (bounded)", "Read ports unbounded (3-step k-induction); read order and write tasks to depth 12, bounds to depth 10 (a known issue); reach tasks for each", "passes"
