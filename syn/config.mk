@@ -103,6 +103,13 @@ endif
 # intake, so we repair to 0.05 ns and sign off at zero.
 export HOLD_SLACK_MARGIN = 0.05
 
+# The RAM macros want 0.26 ns of hold on their address and data pins at the fast corner,
+# and detailed routing took 0.13 ns from the repaired margin of ipk_keys's paths into its
+# RAM, which then failed hold by 0.08 ns. The blocks with macros repair to 0.2 ns.
+ifneq ($(filter $(SYN_TOP),ipk_keys ipk_dma),)
+export HOLD_SLACK_MARGIN = 0.2
+endif
+
 # Layout figures for the report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
 
