@@ -292,7 +292,7 @@ batches of one size.
    "edwards25519", "72,708 to 72,709", "73,374 to 73,375", "73,298 to 73,318", "none (KEY_LOAD 73,266 to 73,291)"
 
 The table comes from the make signoff targets at 72 scalars or keys on
-0bd0468, and on f811ba7 for edwards25519, and the cycles of each target are
+0bd0468, and on 822f09a for edwards25519, and the cycles of each target are
 given in `Where the tests run`_.
 
 edwards25519 runs the same tests, on seeds of its own. It has no signing, so
@@ -306,13 +306,15 @@ test-top-const-time-ed25519-kp, -ecdh, -keygen and -keyload at 72. The
 difference-of-means test on edwards25519 is a target of its own,
 test-top-dom-ed25519, in ``make test``.
 
-On f811ba7 the edwards25519 ladder runs 448 slots of 138 cycles (the first of
-140). Every batch of four point multiplications in
-test-top-trace-hash-ed25519 takes 74,111 cycles from the doorbell to the last
-record, and each core gives one control-trace hash over the 64 scalars. The
-timing figures are in the table above. test-top-dom-ed25519 fails: in cycle 64
-of every slot, whether the data registers of both register-file read ports
-change follows the slot's select bit, which gives a key candidate of 100%.
+On 822f09a the edwards25519 ladder runs 448 slots of 138 cycles (the first of
+149 in the difference-of-means run). Every batch of four point
+multiplications in test-top-trace-hash-ed25519 takes 74,111 cycles from the
+doorbell to the last record, and each core gives one control-trace hash over
+the 64 scalars. The timing figures are in the table above.
+test-top-dom-ed25519 gives a best key candidate of 58.7% (a digit register of
+the multiplier's row). Before the slot reorder of the Edwards ladder it failed
+at 100%, because in cycle 64 of every slot whether the data registers of both
+register-file read ports changed followed the slot's select bit.
 The read addresses are the same for every scalar, as the hash shows, so the
 value read in that cycle equals the one read the cycle before for one value of
 the select bit only. dv/known_issues.txt gives the figures.
@@ -548,9 +550,9 @@ column gives the cycles and results of the runs it names.
    "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass; the three -sign targets pass again on a796b51 with new nonces in each batch"
    "test-top-dom", "all four curves", "", "372,770, passes (on f811ba7 too)"
-   "test-top-dom-ed25519", "edwards25519", "", "73,157 on f811ba7 in 14 CPU-s, failed there (100.0%); passes after the slot reorder of the Edwards ladder (best 58.7%)"
-   "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "148,336 (-short) in 28 CPU-s and 1,186,688 in 281 CPU-s on f811ba7, both pass"
-   "test-top-const-time-ed25519", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -keyload)", "591,642 (-short) in 124 CPU-s, passes; 1,323,018, 1,332,378, 1,337,112 and 1,332,270 for -kp, -ecdh, -keygen and -keyload in 259, 289, 293 and 270 CPU-s, all pass, on f811ba7"
+   "test-top-dom-ed25519", "edwards25519", "", "73,157 on 822f09a, passes (best 58.7%); failed at 100.0% before the slot reorder of the Edwards ladder"
+   "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "148,336 (-short) in 28 CPU-s and 1,186,688 in 281 CPU-s on f811ba7, both pass; 1,186,688 again on 822f09a, passes"
+   "test-top-const-time-ed25519", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -keyload)", "591,642 (-short) in 124 CPU-s, passes; 1,323,018, 1,337,166, 1,337,112 and 1,332,270 for -kp, -ecdh, -keygen and -keyload on 822f09a, all pass (259 to 293 CPU-s each on f811ba7)"
    "test-top-dom-planted", "", "P-256 on the planted copy", "149,265 on 4cec876, best key candidate 100.0%, passes"
    "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass"
    "test-top-loaded-wide-nine", "", "in full", "3,111,027 on 0bd0468, passes"
