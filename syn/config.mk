@@ -103,10 +103,10 @@ endif
 # intake, so we repair to 0.05 ns and sign off at zero.
 export HOLD_SLACK_MARGIN = 0.05
 
-# The RAM macros want 0.26 ns of hold on their address and data pins at the fast corner,
-# and detailed routing took 0.13 ns from the repaired margin of ipk_keys's paths into its
-# RAM, which then failed hold by 0.08 ns. The blocks with macros repair to 0.2 ns.
-ifneq ($(filter $(SYN_TOP),ipk_keys ipk_dma),)
+# The key slot RAM wants 0.26 ns of hold on its address and data pins at the fast corner,
+# and detailed routing took 0.13 ns from the repaired margin of the paths into it, which
+# then failed hold by 0.08 ns, so ipk_keys repairs to 0.2 ns. ipk_dma passes with 0.05 ns.
+ifeq ($(SYN_TOP),ipk_keys)
 export HOLD_SLACK_MARGIN = 0.2
 endif
 
