@@ -130,9 +130,9 @@ read order to a bounded depth) and the dispatcher's ownership, bound, ring
 order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
-Coverage is collected in CI. The data of the clean-clone run of 1ce24a6 give
-lines 1272 of 1287 and branches 1448 of 1482 in `make COVERAGE=1 test
-coverage`, and every one of the 186 cover points is met, the Edwards ones
+Coverage is collected in CI. The clean-clone run of 9ea0898 gave lines 1272
+of 1287 and branches 1448 of 1482 in `make COVERAGE=1 test coverage`, and
+every one of the 186 cover points is met, the Edwards ones
 included (each operation, each new acceptance rule's failure and both
 verification equations).
 
@@ -143,8 +143,8 @@ twisted Edwards curves, the first item of their later work, and changes the
 release in three more ways: a key reader, and a second writer of the same
 slot, now wait until the writer has written its completion record, every RTL and testbench source is formatted
 with Verible (`make lint` checks it), and a core netlist is simulated at a
-reduced size. It is not a release, because layout (`make pnr`) does not yet
-finish for every block. `dv/known_issues.txt` lists no data corruption and no
+reduced size. It is not a release, because layout does not yet finish for
+every block and every unit of a core. `dv/known_issues.txt` lists no data corruption and no
 hang. It gives every missed target with its best figure and the make target
 that measured it, and every limit of a built feature. In short:
 
@@ -153,12 +153,12 @@ that measured it, and every limit of a built feature. In short:
   (`make test-seq-b233-slot` fails).
 - A core has about 2.7 times the planned cells, ABC buffers left out
   (`make synth-ipk_core`).
-- Layout (`make pnr`) passes for `ipk_rng`, `ipk_chk` and `ipk_seq`.
-  `ipk_keys`, `ipk_host`, `ipk_dma` and `ipk_sched` stopped in global or
-  detailed routing, because their thousands of ports pulled the logic into a
-  dense band along the die edges. With the floorplan and routing settings
-  changed for that cause, `ipk_keys` routes with no DRC violation, and the
-  others have not finished (see Measured results).
+- Layout (`make pnr`) passes for six of its seven blocks, the four units of
+  `ipk_top` among them now that their ports no longer crowd the die edges.
+  `ipk_seq` with the Edwards microcode has not finished a run. The four core
+  units that `make pnr-core` lays out at reduced size have not finished
+  either, and the multiplier's row and the rest of `ipk_mul` and `ipk_proto`
+  have no layout (see Measured results).
 - A core netlist is simulated only at three words instead of nine, on one
   loaded two-word curve (`make netlist-core-test`), and a top-level netlist
   runs jobs only at one core and four rings, with the core's RTL
@@ -223,66 +223,59 @@ give the same counts as in that run's tree.
 | Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
 | Synthesized core at three words started from X, 14 control outputs known after reset | known | known in all 1,200 cycles, on the RTL of feb8b1b (682,482 cells) and of 17aabf7 (684,804 cells) | `make netlist-core-x` |
 | Synthesized core at three words, one secp128r1 point multiplication and the verification of an OpenSSL signature and of the same with s + 1 | one secret job and one verification on a two-word loaded curve, against the reference | 19 checks passed, 0 failed, 115,259 cycles (RTL of feb8b1b) | `make netlist-core-test` |
-| Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,864 cells, 90,720 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +4.806 / +5.688 ns, hold +0.104 / +0.040 ns (slow / fast) | `make pnr-ipk_rng` |
-| Check unit (`ipk_chk`) laid out at 12.5 ns | as above | 960 cells, 13,047 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +6.324 / +8.084 ns, hold +0.098 / +0.032 ns (slow / fast) | `make pnr-ipk_chk` |
-| Sequencer (`ipk_seq`, one core's) laid out at 12.5 ns | as above | 11,439 cells, 108,392 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.396 / +4.743 ns, hold +0.371 / +0.034 ns (slow / fast) | `make pnr-ipk_seq` |
+| Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,014 cells, 76,840 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +4.783 / +5.680 ns, hold +0.248 / +0.087 ns (slow / fast) | `make pnr-ipk_rng` |
+| Check unit (`ipk_chk`) laid out at 12.5 ns | as above | 921 cells, 12,284 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +6.393 / +8.151 ns, hold +0.236 / +0.104 ns | `make pnr-ipk_chk` |
+| Key store (`ipk_keys`) laid out at 12.5 ns | as above | 14,399 cells, 325,756 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.397 / +4.967 ns, hold +0.086 / +0.056 ns | `make pnr-ipk_keys` |
+| Host interface (`ipk_host`) laid out at 12.5 ns | as above | 23,872 cells, 334,681 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.129 / +5.550 ns, hold +0.227 / +0.089 ns | `make pnr-ipk_host` |
+| Bus manager (`ipk_dma`) laid out at 12.5 ns | as above | 40,592 cells, 711,943 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.631 / +4.017 ns, hold +0.189 / +0.012 ns | `make pnr-ipk_dma` |
+| Scheduler (`ipk_sched`) at two cores and four rings, laid out at 12.5 ns | as above | 42,390 cells, 473,763 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.892 / +4.310 ns, hold +0.264 / +0.080 ns | `make pnr-ipk_sched` |
+| Sequencer (`ipk_seq`, one core's) laid out at 12.5 ns | as above | on the release's RTL and SDC: 11,439 cells, 108,392 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.396 / +4.743 ns, hold +0.371 / +0.034 ns. With the Edwards microcode and the hold uncertainty of 0.10 ns its run has not finished (see below) | `make pnr-ipk_seq` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
 `syn/README.rst`, which also lists the cells of every unit).
 `make synth-ipk_top` times the top level with the cores as boxes. The core's
 figures come from a run on a2de8e2, whose RTL has the twisted Edwards curves
-and differs from this tree only in 12 words of the microcode ROM. The top
-level's figures, and those of `make pnr` and of the top-level netlist checks
-unless a row says otherwise, come from runs on e9e50a5, whose RTL is that of
-release 1.0.
+and differs from this tree only in 12 words of the microcode ROM and in the
+scheduler's rule for a second key writer, which is outside the core. The top
+level's figures, and those of the top-level netlist checks unless a row says
+otherwise, come from runs on e9e50a5, whose RTL is that of release 1.0.
 
 `make pnr` lays out the design unit by unit, each unit as its own top with its
 own ports, through the stock flow to detailed routing and the final report at
 the slow and fast corners (see `syn/README.rst`). The blocks are the top-level
 units and the two core units that fit, `ipk_seq` and `ipk_chk`. All are laid
 out whole except `ipk_sched`, which is laid out at a reduced size of two cores
-and four rings. The other core units (`ipk_mul`, `ipk_rf`, `ipk_alu` and
-`ipk_proto`) are each past 40,000 cells, and `make pnr-core` lays out the part
-of each that holds its long path at a reduced size: the register file with 32
-entries of two words, the ALU at two words, the multiplier's accumulator and
-the scalar register of the job controller at three words (see
-`syn/README.rst`, Core units at reduced size). None of these four layouts has
-finished. The register file and the ALU reached detailed routing, after
-global routing with no overflow and +3.71 ns and +0.81 ns of setup slack, and
-the other two are only synthesized. `ipk_rng` and `ipk_chk` route with no DRC violation and
-meet setup and hold at both corners, and so does `ipk_seq` on the release's
-RTL. `ipk_chk`, which gained the Edwards predicates, passes again on this
-tree's RTL (`make PNR_THREADS=1 pnr-ipk_chk` on c46ded1: 921 cells, 0
-unrouted nets, 0 DRC violations, setup +6.393 / +8.151 ns, hold +0.236 /
-+0.104 ns at slow / fast). The other blocks did not finish, and
-layout is listed as incomplete in `dv/known_issues.txt`. The table gives the
-run on e9e50a5 (one thread a block, all five side by side) and the best figure
-of the earlier attempts, which ran on older RTL:
+and four rings. Six of the seven pass: `ipk_keys`, `ipk_host`, `ipk_dma` and
+`ipk_sched` on 1ce24a6, `ipk_rng` and `ipk_chk` on 973ac68 (the table above).
+1ce24a6 has the RTL of this tree except the scheduler's rule for a second key
+writer, which adds one term to a dispatch condition and has not been laid out.
+`ipk_seq` passed on the release's RTL with the hold uncertainty of 0.25 ns and
+has not finished a run with the Edwards microcode and 0.10 ns (see
+`dv/known_issues.txt`).
 
-| Block | Cells, die, utilization | Run on e9e50a5 (`make PNR_THREADS=1 pnr-<block>`) | Best figure of earlier attempts |
-| --- | --- | --- | --- |
-| `ipk_seq` | 9,881 cells after synthesis, 900 x 900 um, 14% | passes: 11,439 cells, 108,392 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.396 / +4.743 ns, hold +0.371 / +0.034 ns (slow / fast), in 1 hour 57 minutes | |
-| `ipk_host` | 17,530, 1200 x 1200 um, 21% | setup slack +0.06 ns after global routing, detailed routing at 35,583, 21,969 and 19,607 violations after its first three iterations, stopped after 2 hours 15 minutes | setup slack +0.10 ns after global routing |
-| `ipk_keys` | 11,998, 1200 x 1000 um, 27% | global routing failed (GRT-0232, congestion too high) with a total overflow of 7,899 after 30 congestion iterations, after 1 hour 4 minutes | overflow of 95 in global routing, handed on to detailed routing |
-| `ipk_dma` | 33,060, 1300 x 1300 um, 43% | setup slack -0.02 ns (TNS -0.02 ns) after global routing, 52,401 violations after the first detailed-routing iteration and 43,423 at 60% of the second, stopped after 2 hours 15 minutes | setup slack -0.44 ns after global routing, 9,335 violations at 30% of the first iteration |
-| `ipk_sched`, two cores and four rings | 35,397, 1100 x 1100 um, 37% | setup slack +0.03 ns after global routing, 50,646 violations after the first iteration and 45,842 at 50% of the second, stopped after 2 hours 15 minutes | setup slack +0.03 ns after global routing, 11,112 violations at 30% of the first iteration |
+The four units of `ipk_top` had failed in routing before, because their
+thousands of ports (4,736 port bits on `ipk_host`) pulled the logic into a
+band along the die edges at the placement's density target, where global
+routing filled Metal2 and left Metal4 and Metal5 nearly empty, and on
+`ipk_keys` the IO placer had put 674 ports below the key slot RAM, which global
+routing cannot cross. They now have their ports on Metal4 and Metal5, a lower
+density target, fewer Metal2 and Metal3 tracks for global routing and their
+RAMs in a row along the bottom edge with no ports there, and the hold
+uncertainty is 0.10 ns instead of the setup figure. `ipk_keys` also repairs
+hold to 0.2 ns instead of 0.05 ns, because its RAM's hold time of 0.26 ns left
+it 0.076 ns short at the fast corner with the smaller margin. `syn/README.rst`
+(Layout) gives the figures of every run.
 
-These blocks are units of `ipk_top` laid out alone, with their connections
-to their neighbours as ports (4,736 port bits on `ipk_host`). Short runs to
-global routing showed why they failed. The port registers follow their pins,
-so the logic sat in a band along the four edges at the placement's density
-target, and global routing filled Metal2 there while leaving Metal4 and Metal5
-nearly empty. On `ipk_keys` the IO placer had also put 674 ports on the edge
-below the key slot RAM, which global routing cannot cross. `syn/README.rst`
-(Layout) gives the figures. The four blocks now have their ports on Metal4 and
-Metal5, a lower density target, fewer Metal2 and Metal3 tracks for global
-routing and their RAMs in a row along the bottom edge with no ports there, and
-the hold uncertainty is 0.10 ns instead of the setup figure. On feb8b1b
-`make PNR_THREADS=2 pnr-ipk_keys` routed with no overflow in global routing and
-no DRC violation after the fifth detailed-routing iteration. `ipk_host` went
-from 35,583 violations after the first iteration to 13,910, and from 19,607
-after the third to 3,930 (2,877 at half of the fourth). `ipk_sched` and `ipk_dma` have not finished a run
-with the change.
+The other core units (`ipk_mul`, `ipk_rf`, `ipk_alu` and `ipk_proto`) are
+each past 40,000 cells, and `make pnr-core` lays out the part of each that
+holds its long path at a reduced size: the register file with 32 entries of
+two words, the ALU at two words, the multiplier's accumulator and the scalar
+register of the job controller at three words (see `syn/README.rst`, Core
+units at reduced size). None of these four has finished. On 1ce24a6 all four
+passed global routing with no overflow. The accumulator then had 63,017
+detailed-routing violations at 40% of its second iteration, and the scalar
+register missed setup by 0.04 ns after global routing. The multiplier's row
+and the rest of `ipk_mul` and `ipk_proto` have no layout at any size.
 
 The synthesized netlist is simulated at a reduced size. `make netlist-test`
 runs the top level at one core and four rings (`ipk_top_reduced`), as gates
@@ -370,41 +363,30 @@ run in `make signoff`:
 The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
 cycles of each and the last result of the moved ones.
 
-A clean-clone run of `.ci/run` on 1ce24a6, the RTL and tests of this tree,
-with an empty HOME on the eight-core machine while one layout and a few
-side-channel sweeps ran beside it, took 34 minutes of wall time (CPU time not
-measured). `make lint` and `make elab` passed, `make COVERAGE=1 test` ended
-after 26 minutes with 117 passed, 0 failed and 2 listed KNOWN
-(`test-seq-b233-slot` and `test-top-key-watch`), and the 16 formal and mutant
-proof targets passed after 9 minutes beside the tests. Two stages failed
-there, both from line numbers that had moved: `make coverage` still named
-three exclusions of `ipk_proto_steps` at their old lines and asked for data
-from `test-top-dom-ed25519`, which runs the trace model without counters,
-and mutant row 30 had followed its text to the reset branch of the same
-register (36 killed, 1 survived, 7 proved, 1 gone). With the exclusions moved
-and the test listed among those without data, `make COVERAGE=1 coverage` on
-that run's data gives lines 1272 of 1287, branches 1448 of 1482, 186 of 186
-cover points and no failure, and row 30 back on its statement is run again by
-`scripts/mutants run 30` (see the test plan). The earlier run of release 1.0
-on caa944b, on an otherwise idle machine, passed every stage in 27 minutes
-(1,603 s) of wall time and 143
-CPU-minutes (137 user, 6 system). `make lint` and `make elab` took under a
-minute, `make COVERAGE=1 test` 16 minutes (98 passed, 0 failed, 3 listed
-KNOWN: `test-seq-b233-slot`, `test-top-key-watch` and
-`test-top-key-writer-window`), `make coverage` under a minute (lines 1180 of
-1195, branches 1379 of 1416, 166 of 166 cover points) and the mutant rows 10
-minutes, while `make formal mutant-proofs` (27 proofs) ended after 6 minutes
-beside the tests. At that CPU time a two-core machine needs about 75 minutes.
+A clean-clone run of `.ci/run` on 9ea0898, whose RTL and tests are those of
+this tree, with an empty HOME, passed every stage in 89 minutes of
+wall time and 184 CPU-minutes (178 user, 6 system). The eight-core machine
+ran nine layouts beside it at a load of 20 to 30, so the wall time is long,
+and the CPU time is probably higher than on an idle machine as well.
+`make lint` and `make elab` took a minute, `make COVERAGE=1 test` 71 minutes
+(117 passed, 0 failed, 2 listed KNOWN: `test-seq-b233-slot` and
+`test-top-key-watch`), `make coverage` under a minute (lines 1272 of 1287,
+branches 1448 of 1482, 186 of 186 cover points) and the mutant rows 16
+minutes, while `make formal mutant-proofs` ended after 8 minutes beside the
+tests. At that CPU time a two-core machine would need about 95 minutes, which
+is listed in `dv/known_issues.txt`. The earlier run of release 1.0 on caa944b,
+on an otherwise idle machine, passed every stage in 27 minutes (1,603 s) of
+wall time and 143 CPU-minutes.
 
 `make mutants` runs the equivalence proofs of `make mutant-proofs` and then
 every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
 against the tests that the row names. It prints the counts of rows killed,
 survived, proved, waived and gone, and fails on a survivor that is not proved,
 waived or listed as a known issue. The last run of the whole table, in the
-clean-clone CI run of caa944b (`make mutant-proofs` and
-`make COVERAGE=1 mutant-rows`), gave 31 killed, 0 survived, 5 proved
-equivalent (rows 5, 10, 15, 22 and 32), 0 waived and 1 gone (row 11, whose
-fault row 37 carries to the line that now makes the decision). See
+clean-clone CI run of 9ea0898 (`make mutant-proofs` and
+`make COVERAGE=1 mutant-rows`), gave 37 killed, 0 survived, 7 proved
+equivalent (rows 5, 10, 15, 22, 32, 40 and 43), 0 waived and 1 gone (row 11, whose fault row 37 carries to the
+line that now makes the decision). See
 `doc/testplan.rst` for the rows and `doc/formal.rst` for the proofs.
 
 ## Known issues
