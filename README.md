@@ -144,7 +144,7 @@ release in three more ways: a key reader, and a second writer of the same
 slot, now wait until the writer has written its completion record, every RTL and testbench source is formatted
 with Verible (`make lint` checks it), and a core netlist is simulated at a
 reduced size. It is not a release, because layout does not yet finish for
-every block and every unit of a core. `dv/known_issues.txt` lists no data corruption and no
+every unit of a core. `dv/known_issues.txt` lists no data corruption and no
 hang. It gives every missed target with its best figure and the make target
 that measured it, and every limit of a built feature. In short:
 
@@ -153,12 +153,11 @@ that measured it, and every limit of a built feature. In short:
   (`make test-seq-b233-slot` fails).
 - A core has about 2.7 times the planned cells, ABC buffers left out
   (`make synth-ipk_core`).
-- Layout (`make pnr`) passes for six of its seven blocks, the four units of
+- Layout (`make pnr`) passes for all seven of its blocks, the four units of
   `ipk_top` among them now that their ports no longer crowd the die edges.
-  `ipk_seq` with the Edwards microcode has not finished a run. The four core
-  units that `make pnr-core` lays out at reduced size have not finished
-  either, and the multiplier's row and the rest of `ipk_mul` and `ipk_proto`
-  have no layout (see Measured results).
+  The four core units that `make pnr-core` lays out at reduced size have not
+  finished, and the multiplier's row and the rest of `ipk_mul` and
+  `ipk_proto` have no layout (see Measured results).
 - A core netlist is simulated only at three words instead of nine, on one
   loaded two-word curve (`make netlist-core-test`), and a top-level netlist
   runs jobs only at one core and four rings, with the core's RTL
@@ -229,7 +228,7 @@ give the same counts as in that run's tree.
 | Host interface (`ipk_host`) laid out at 12.5 ns | as above | 23,872 cells, 334,681 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.129 / +5.550 ns, hold +0.227 / +0.089 ns | `make pnr-ipk_host` |
 | Bus manager (`ipk_dma`) laid out at 12.5 ns | as above | 40,592 cells, 711,943 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.631 / +4.017 ns, hold +0.189 / +0.012 ns | `make pnr-ipk_dma` |
 | Scheduler (`ipk_sched`) at two cores and four rings, laid out at 12.5 ns | as above | 42,390 cells, 473,763 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.892 / +4.310 ns, hold +0.264 / +0.080 ns | `make pnr-ipk_sched` |
-| Sequencer (`ipk_seq`, one core's) laid out at 12.5 ns | as above | on the release's RTL and SDC: 11,439 cells, 108,392 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.396 / +4.743 ns, hold +0.371 / +0.034 ns. With the Edwards microcode and the hold uncertainty of 0.10 ns its run has not finished (see below) | `make pnr-ipk_seq` |
+| Sequencer (`ipk_seq`, one core's) laid out at 12.5 ns | as above | 12,325 cells, 113,732 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.356 / +4.720 ns, hold +0.360 / +0.091 ns | `make pnr-ipk_seq` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
 `syn/README.rst`, which also lists the cells of every unit).
@@ -245,13 +244,12 @@ own ports, through the stock flow to detailed routing and the final report at
 the slow and fast corners (see `syn/README.rst`). The blocks are the top-level
 units and the two core units that fit, `ipk_seq` and `ipk_chk`. All are laid
 out whole except `ipk_sched`, which is laid out at a reduced size of two cores
-and four rings. Six of the seven pass: `ipk_keys`, `ipk_host`, `ipk_dma` and
-`ipk_sched` on 1ce24a6, `ipk_rng` and `ipk_chk` on 973ac68 (the table above).
-1ce24a6 has the RTL of this tree except the scheduler's rule for a second key
-writer, which adds one term to a dispatch condition and has not been laid out.
-`ipk_seq` passed on the release's RTL with the hold uncertainty of 0.25 ns and
-has not finished a run with the Edwards microcode and 0.10 ns (see
-`dv/known_issues.txt`).
+and four rings. All seven pass: `ipk_keys`, `ipk_host`, `ipk_dma`,
+`ipk_sched` and `ipk_seq` on 1ce24a6, `ipk_rng` and `ipk_chk` on 973ac68 (the
+table above), each with its own `make pnr-<block>` run and not in one `make
+pnr`. 1ce24a6 has the RTL of this tree except the scheduler's rule for a
+second key writer, which adds one term to a dispatch condition and has not
+been laid out (see `dv/known_issues.txt`).
 
 The four units of `ipk_top` had failed in routing before, because their
 thousands of ports (4,736 port bits on `ipk_host`) pulled the logic into a
