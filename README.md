@@ -270,9 +270,11 @@ holds its long path at a reduced size: the register file with 32 entries of
 two words, the ALU at two words, the multiplier's accumulator and the scalar
 register of the job controller at three words (see `syn/README.rst`, Core
 units at reduced size). None of these four has finished. On 1ce24a6 all four
-passed global routing with no overflow. The accumulator then had 63,017
-detailed-routing violations at 40% of its second iteration, and the scalar
-register missed setup by 0.04 ns after global routing. The multiplier's row
+passed global routing with no overflow. In detailed routing the register
+file and the ALU had about 36,000 and 46,000 violations in their first
+iteration and the accumulator 63,017 at 40% of its second, all three with the
+platform's density and layer settings, and the scalar register missed setup by
+0.04 ns after global routing. The multiplier's row
 and the rest of `ipk_mul` and `ipk_proto` have no layout at any size.
 
 The synthesized netlist is simulated at a reduced size. `make netlist-test`
