@@ -481,8 +481,9 @@ module ipk_sched_dispatch
     else $error("writer dispatched while a reader of its slot runs");
   end
 
-  // No reader of a slot is dispatched while a writer of the slot is held, running or ending
-  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_reader_checks
+  // No reader or second writer of a slot is dispatched while a writer of the slot is held,
+  // running or ending
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_slot_checks
     logic writer_held;
     always_comb begin
       writer_held = 1'b0;
@@ -496,12 +497,8 @@ module ipk_sched_dispatch
       end
     end
     assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o[entry] &&
-                     entry_job_i[entry].uses_slot && !entry_job_i[entry].writer |-> !writer_held)
-    else $error("reader dispatched while the writer of its slot is held");
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_o[entry] &&
-                     entry_job_i[entry].uses_slot && entry_job_i[entry].writer |-> !writer_held)
-    else $error("writer dispatched while another writer of its slot is held");
+                     entry_job_i[entry].uses_slot |-> !writer_held)
+    else $error("reader or writer dispatched while another writer of its slot is held");
   end
 
   // Dispatch bound. The count runs while the job may go and its core is ready, or while a pipe
