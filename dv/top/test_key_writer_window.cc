@@ -123,6 +123,39 @@ std::string relative(uint64_t cycle, uint64_t origin) {
   return std::to_string(cycle) + " (commit" + (offset < 0 ? "" : "+") + std::to_string(offset) + ")";
 }
 
+// Q of a refused write, from the data beats seen on the bus
+Affine refused_q(const AxiMemory<Top>& bus, uint64_t address, uint64_t from, int wp) {
+  Words words(2 * wp, 0);
+  for (const WriteBeat& beat : bus.beats) {
+    if (beat.cycle >= from && beat.address >= address && beat.address < address + 16 * uint64_t(wp)) {
+      words[(beat.address - address) / 8] = beat.data;
+    }
+  }
+  Affine q;
+  q.x = Bn::from_words(Words(words.begin(), words.begin() + wp));
+  q.y = Bn::from_words(Words(words.begin() + wp, words.end()));
+  return q;
+}
+
+Affine stored_q(const SparseMemory& memory, uint64_t address, int wp) {
+  std::vector<uint64_t> words = memory.get(address, 2 * wp);
+  Affine q;
+  q.x = Bn::from_words(Words(words.begin(), words.begin() + wp));
+  q.y = Bn::from_words(Words(words.begin() + wp, words.end()));
+  return q;
+}
+
+// Slot changes for the log, with GEN counted from gen
+std::string slot_trail(const std::vector<SlotChange>& history, uint8_t gen) {
+  std::string trail;
+  for (const SlotChange& change : history) {
+    trail += " " + std::to_string(change.cycle) + (change.after.valid ? " VALID" : "") +
+             (change.after.pending ? " PENDING" : "") + (!change.after.valid && !change.after.pending ? " empty" : "") +
+             " GEN g+" + std::to_string(uint8_t(change.after.gen - gen));
+  }
+  return trail;
+}
+
 class WindowBench {
  public:
   WindowBench(int argc, char** argv, uint64_t seed)
@@ -212,17 +245,13 @@ void WindowBench::run(const Case& c, int slot) {
   uint64_t pending = 0;
   uint64_t commit = 0;
   uint64_t wipe = 0;
-  std::string trail;
   uint8_t gen = history.empty() ? 0 : history[0].after.gen;
   for (const SlotChange& change : history) {
     if (change.after.pending && !pending) pending = change.cycle;
     if (change.after.valid && !commit) commit = change.cycle;
     if (commit && !change.after.valid && !change.after.pending && !wipe) wipe = change.cycle;
-    trail += " " + std::to_string(change.cycle) + (change.after.valid ? " VALID" : "") +
-             (change.after.pending ? " PENDING" : "") + (!change.after.valid && !change.after.pending ? " empty" : "") +
-             " GEN g+" + std::to_string(uint8_t(change.after.gen - gen));
   }
-  checker.note(what + ": slot went" + trail);
+  checker.note(what + ": slot went" + slot_trail(history, gen));
   bool path = history.size() == (c.q_fails ? 3u : 2u) && history[0].after.pending && !history[0].after.valid &&
               history[1].after.valid && !history[1].after.pending && history[1].after.gen == uint8_t(gen + 1);
   if (c.q_fails && path) {
@@ -303,15 +332,7 @@ void WindowBench::run(const Case& c, int slot) {
 
     // Which key a reader that ended OK used, from the data beats of the refused Q burst
     if (r.record.status == IPK_STATUS_OK && c.reader == IPK_OP_ECDH) {
-      Words refused(q_words, 0);
-      for (const WriteBeat& beat : h.bus.beats) {
-        if (beat.cycle >= from && beat.address >= writer.result_addr && beat.address < writer.result_addr + 8 * q_words) {
-          refused[(beat.address - writer.result_addr) / 8] = beat.data;
-        }
-      }
-      Affine q;
-      q.x = Bn::from_words(Words(refused.begin(), refused.begin() + wp));
-      q.y = Bn::from_words(Words(refused.begin() + wp, refused.end()));
+      Affine q = refused_q(h.bus, writer.result_addr, from, wp);
       bool same = curve.on_curve(q) && Bn::from_words(Words(area.begin(), area.end())) == curve.mul(t, q).x;
       checker.note(what + (same ? ": the ECDH result is x(t Q) for the Q of the refused burst, so it used the wiped key"
                                 : ": the ECDH result is not x(t Q) for the Q of the refused burst"));
@@ -321,10 +342,7 @@ void WindowBench::run(const Case& c, int slot) {
 
   // Control: the reader's result against the Q that the KEY_GEN wrote
   checker.check((meta & IPK_KEY_META_VALID) && !(meta & IPK_KEY_META_PENDING), what + ": slot VALID afterwards");
-  std::vector<uint64_t> q_area = h.memory.get(writer.result_addr, q_words);
-  Affine q;
-  q.x = Bn::from_words(Words(q_area.begin(), q_area.begin() + wp));
-  q.y = Bn::from_words(Words(q_area.begin() + wp, q_area.end()));
+  Affine q = stored_q(h.memory, writer.result_addr, wp);
   checker.check(public_key_valid(curve, q), what + ": generated Q lies on the curve with order n");
   if (c.reader == IPK_OP_ECDH) {
     Affine shared = curve.mul(t, q);
@@ -346,28 +364,6 @@ void WindowBench::open_busy_ring() {
   config.cq_base = engine.allocate(0, 2 * (1u << config.size_log2));
   engine.configure_ring(kBusyRing, config);
   engine.enable_ring(kBusyRing);
-}
-
-// Q of a refused write, from the data beats seen on the bus
-Affine refused_q(const AxiMemory<Top>& bus, uint64_t address, uint64_t from, int wp) {
-  Words words(2 * wp, 0);
-  for (const WriteBeat& beat : bus.beats) {
-    if (beat.cycle >= from && beat.address >= address && beat.address < address + 16 * uint64_t(wp)) {
-      words[(beat.address - address) / 8] = beat.data;
-    }
-  }
-  Affine q;
-  q.x = Bn::from_words(Words(words.begin(), words.begin() + wp));
-  q.y = Bn::from_words(Words(words.begin() + wp, words.end()));
-  return q;
-}
-
-Affine stored_q(const SparseMemory& memory, uint64_t address, int wp) {
-  std::vector<uint64_t> words = memory.get(address, 2 * wp);
-  Affine q;
-  q.x = Bn::from_words(Words(words.begin(), words.begin() + wp));
-  q.y = Bn::from_words(Words(words.begin() + wp, words.end()));
-  return q;
 }
 
 void WindowBench::run_writers(const WriterCase& c, int slot) {
@@ -461,13 +457,7 @@ void WindowBench::run_writers(const WriterCase& c, int slot) {
   // reservation and commit, with GEN counted from its value before the first reservation
   std::vector<SlotChange> history = slots.since(slot, from);
   uint8_t gen = history.empty() ? 0 : history[0].before.gen;
-  std::string trail;
-  for (const SlotChange& change : history) {
-    trail += " " + std::to_string(change.cycle) + (change.after.valid ? " VALID" : "") +
-             (change.after.pending ? " PENDING" : "") + (!change.after.valid && !change.after.pending ? " empty" : "") +
-             " GEN g+" + std::to_string(uint8_t(change.after.gen - gen));
-  }
-  checker.note(what + ": slot went" + trail);
+  checker.note(what + ": slot went" + slot_trail(history, gen));
 
   struct Step {
     bool valid;
