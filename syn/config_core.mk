@@ -23,3 +23,16 @@ endif
 ifeq ($(SYN_TOP),ipk_alu_reduced)
 export VERILOG_TOP_PARAMS = $(call core_unit_cfg,2,32)
 endif
+
+# Detailed routing of the register file, the ALU and the accumulator ended its first
+# iteration with 36,000 to 67,000 violations at the platform's density and layer settings,
+# while global routing used 3% of Metal4. They take the port layers and routing capacities
+# of the top-level units, and a lower density target and utilization spread the mux and
+# adder trees.
+ifneq ($(filter ipk_rf_reduced ipk_alu_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced,$(SYN_TOP)),)
+export FASTROUTE_TCL    = $(SYN_DIR)/fastroute.tcl
+export IO_PLACER_V      = Metal4
+export IO_PLACER_H      = Metal5
+export PLACE_DENSITY    = 0.45
+export CORE_UTILIZATION = 35
+endif

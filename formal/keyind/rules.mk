@@ -37,17 +37,19 @@ formal-keyind-reach:
 	cp $(KEYIND)/reach/sby.log $(BUILD)/results/$@.log
 	grep -q '^PASS' $(KEYIND)/reach/keyind_reach/status && touch $(BUILD)/results/$@.pass
 
-# The same property as concurrent SVA in Verilator, on whole secret jobs with no cut
+# The same property as concurrent SVA in Verilator, on whole secret jobs with no cut. It runs
+# under make formal beside make test, which clears the results folder when it starts, so its
+# log and pass file stay in its own folder.
 formal-keyind-sim:
-	@mkdir -p $(KEYIND)/sim $(BUILD)/results
-	@rm -f $(BUILD)/results/$@.pass
+	@rm -rf $(KEYIND)/sim/result.log $(KEYIND)/sim/result.pass
+	@mkdir -p $(KEYIND)/sim
 	@$(VERILATOR) --binary --assert --timing -Wall -Wno-fatal -O2 --build-jobs 2 -Irtl --x-initial unique \
 	  -Mdir $(KEYIND)/sim/obj -CFLAGS "-std=c++17 -Wno-deprecated-declarations" -LDFLAGS -lcrypto $(call sim_opt,-O1) \
 	  $(KEYIND_RTL) $(KEYIND_OWN) $(KEYIND_DIR)/ipk_keyind_tb.sv $(KEYIND_DIR)/keyind_dpi.cc \
-	  --top-module ipk_keyind_tb > $(BUILD)/results/$@.log 2>&1 \
-	  && $(KEYIND)/sim/obj/Vipk_keyind_tb +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(BUILD)/results/$@.log 2>&1 \
-	  && tail -1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
-	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
+	  --top-module ipk_keyind_tb > $(KEYIND)/sim/result.log 2>&1 \
+	  && $(KEYIND)/sim/obj/Vipk_keyind_tb +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet >> $(KEYIND)/sim/result.log 2>&1 \
+	  && tail -1 $(KEYIND)/sim/result.log | grep -q " 0 failed$$" \
+	  && touch $(KEYIND)/sim/result.pass || (tail -30 $(KEYIND)/sim/result.log; false)
 
 # The planted leak of the side-channel test, on a copy of the tree. Passes only when the
 # proof fails there with a counterexample trace.
