@@ -77,6 +77,8 @@ module ipk_proto_scalar
   } phase_e;
 
   // Control state, covered by one parity bit
+  // The bank word of the word index is held one-hot as well, because the binary index fanned
+  // out to every word of the three banks through a buffer tree of twelve levels in layout.
   typedef struct packed {
     phase_e                     phase;
     logic                       prepared;
@@ -87,7 +89,11 @@ module ipk_proto_scalar
     loop_count_t                slots;
     logic                       combine;
     logic [FreshCountBits-1:0]  fresh_count;
+    logic [BankWords-1:0]       word_select;
   } control_t;
+
+  // Word 0 selected, everything else zero
+  localparam control_t ControlReset = control_t'(BankWords'(1));
 
   control_t ctrl_q, ctrl_d;
   logic parity_q;
@@ -160,9 +166,29 @@ module ipk_proto_scalar
   word_t share1_word;
 
   assign first_word = (ctrl_q.word == '0);
-  assign share0_word = share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
-  assign share1_word = share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
-  assign offset_word = offset_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits];
+  // Word of a bank at the word select, read and written
+  function automatic word_t bank_word(input bank_t bank, input logic [BankWords-1:0] select);
+    word_t value;
+    value = '0;
+    for (int w = 0; w < BankWords; w++) begin
+      value |= bank[w*WordBits+:WordBits] & {WordBits{select[w]}};
+    end
+    return value;
+  endfunction
+
+  function automatic bank_t bank_write(input bank_t bank, input logic [BankWords-1:0] select,
+                                       input word_t value);
+    bank_t written;
+    written = bank;
+    for (int w = 0; w < BankWords; w++) begin
+      if (select[w]) written[w*WordBits+:WordBits] = value;
+    end
+    return written;
+  endfunction
+
+  assign share0_word = bank_word(share0_q, ctrl_q.word_select);
+  assign share1_word = bank_word(share1_q, ctrl_q.word_select);
+  assign offset_word = bank_word(offset_q, ctrl_q.word_select);
   assign offset_top = offset_q[LoopBits'({total_words, 6'b0}-1'b1)];
   assign shift_in = first_word ? (ctrl_q.phase == PhaseTimesT) && offset_top : shift_q;
 
@@ -457,15 +483,16 @@ module ipk_proto_scalar
         ctrl_d = ctrl_q;
       end
     endcase
+    ctrl_d.word_select = BankWords'(1) << ctrl_d.word[WordIndexBits-2:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q   <= '0;
-      parity_q <= 1'b0;
+      ctrl_q   <= ControlReset;
+      parity_q <= ^ControlReset;
     end else if (clear_i) begin
-      ctrl_q   <= '0;
-      parity_q <= 1'b0;
+      ctrl_q   <= ControlReset;
+      parity_q <= ^ControlReset;
     end else begin
       ctrl_q   <= ctrl_d;
       parity_q <= ^ctrl_d;
@@ -482,10 +509,12 @@ module ipk_proto_scalar
   logic arithmetic;
   logic draw_offset;
   logic [WordIndexBits-2:0] offset_index;
+  word_t offset_rotated;
 
-  assign arithmetic   = (ctrl_q.phase == PhaseTimesH) || (ctrl_q.phase == PhaseTimesT);
-  assign draw_offset  = (ctrl_q.word >= word_index_t'(blind_words));
+  assign arithmetic = (ctrl_q.phase == PhaseTimesH) || (ctrl_q.phase == PhaseTimesT);
+  assign draw_offset = (ctrl_q.word >= word_index_t'(blind_words));
   assign offset_index = (WordIndexBits - 1)'(ctrl_q.word - word_index_t'(blind_words));
+  assign offset_rotated = {offset_word[WordBits-2:0], first_word ? offset_top : offset_shift_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -508,9 +537,7 @@ module ipk_proto_scalar
         offset_q[offset_index*WordBits+:WordBits] <= rand_i.data;
       end
       if (ctrl_q.phase == PhaseTimesT) begin
-        offset_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= {
-          offset_word[WordBits-2:0], first_word ? offset_top : offset_shift_q
-        };
+        offset_q <= bank_write(offset_q, ctrl_q.word_select, offset_rotated);
         offset_shift_q <= offset_word[WordBits-1];
       end
 
@@ -579,20 +606,20 @@ module ipk_proto_scalar
       share0_q <= '0;
       share1_q <= '0;
     end else if (ctrl_q.phase == PhaseTimesH) begin
-      share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= acc_sum[WordBits-1:0];
+      share0_q <= bank_write(share0_q, ctrl_q.word_select, acc_sum[WordBits-1:0]);
     end else if (ctrl_q.phase == PhaseTimesT) begin
-      share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= acc_sum[WordBits-1:0];
+      share1_q <= bank_write(share1_q, ctrl_q.word_select, acc_sum[WordBits-1:0]);
     end else if (ctrl_q.phase == PhaseDrawT && take && draw_offset) begin
       share1_q[offset_index*WordBits+:WordBits] <= rand_i.data;
     end else if (ctrl_q.phase == PhaseDrawMask && take) begin
-      share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= rand_i.data;
-      share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share1_word ^ rand_i.data;
+      share0_q <= bank_write(share0_q, ctrl_q.word_select, rand_i.data);
+      share1_q <= bank_write(share1_q, ctrl_q.word_select, share1_word ^ rand_i.data);
     end else if ((secret_load && !ctrl_q.prepared) || tail) begin
       share0_q[load_chunk*ChunkBits+:ChunkBits] <= load_share0;
       share1_q[load_chunk*ChunkBits+:ChunkBits] <= load_share1;
     end else if (convert_step) begin
-      share0_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share0_converted;
-      share1_q[ctrl_q.word[WordIndexBits-2:0]*WordBits+:WordBits] <= share1_converted;
+      share0_q <= bank_write(share0_q, ctrl_q.word_select, share0_converted);
+      share1_q <= bank_write(share1_q, ctrl_q.word_select, share1_converted);
     end else if (load_valid_i && load_public_i && !load_cofactor_i) begin
       if (load_bank_i) begin
         share1_q[load_chunk_i*ChunkBits+:ChunkBits] <= load_data_i;
@@ -809,6 +836,9 @@ module ipk_proto_scalar
   assert property (@(posedge clk_i) disable iff (!rst_ni) blind_busy_o |-> !(cfg_valid_i && (
       cfg_i.sel inside {CfgMode, CfgModN})))
   else $error("curve set-up while the blinding runs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !parity_error_o |->
+                   ctrl_q.word_select == BankWords'(1) << ctrl_q.word[WordIndexBits-2:0])
+  else $error("word select differs from the word index");
 
   // A prepared secret load must bring its chunks in ascending order from chunk 0
   logic [ScalarChunkBits:0] expected_chunk_q;
