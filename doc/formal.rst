@@ -970,7 +970,9 @@ example a word count above nine in the scalar register's mode. There an
 indexed read past the end of a vector gives x, and the solver would let the
 two copies resolve that x differently. We make such a read give 0 in both
 copies (``shiftx_zero.v`` and ``setundef -zero``), because the two copies are
-the same netlist there.
+the same netlist there. A part-select write at a variable offset is a left
+shift of the written word into the wide vector, so the map shifts at the wider
+of its input and output widths and the word arrives whole.
 
 Row 40 sets the stage word of the scalar register's set-up (``stage_word_q``)
 to ones on a clear or a zeroize instead of zeros. The stage word is read only in

@@ -11,14 +11,19 @@ module shiftx_zero #(
     input  [B_WIDTH-1:0] B,
     output [Y_WIDTH-1:0] Y
 );
+  // A part-select write shifts a narrow word left into a wide vector, so both shifts run at
+  // the wider of the two widths
+  localparam integer Width = A_WIDTH > Y_WIDTH ? A_WIDTH : Y_WIDTH;
+
+  wire [Width-1:0] value = A;
+  wire [Width-1:0] right = value >> B;
+
   generate
     if (B_SIGNED) begin : g_signed
-      wire [A_WIDTH-1:0] right = A >> B;
-      wire [A_WIDTH-1:0] left = A << (-B);
-      assign Y = B[B_WIDTH-1] ? left : right;
+      wire [Width-1:0] left = value << (-B);
+      assign Y = B[B_WIDTH-1] ? left[Y_WIDTH-1:0] : right[Y_WIDTH-1:0];
     end else begin : g_unsigned
-      wire [A_WIDTH-1:0] right = A >> B;
-      assign Y = right;
+      assign Y = right[Y_WIDTH-1:0];
     end
   endgenerate
 endmodule
