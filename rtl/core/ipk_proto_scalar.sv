@@ -92,8 +92,11 @@ module ipk_proto_scalar
     logic [BankWords-1:0]       word_select;
   } control_t;
 
-  // Word 0 selected, everything else zero
-  localparam control_t ControlReset = control_t'(BankWords'(1));
+  localparam control_t ControlReset = '{
+      phase: PhaseIdle,
+      word_select: BankWords'(1),
+      default: '0
+  };
 
   control_t ctrl_q, ctrl_d;
   logic parity_q;
@@ -147,25 +150,6 @@ module ipk_proto_scalar
   assign draw_words = word_index_t'(blind_words) + total_words;
   assign last_chunk = ScalarChunkBits'((ctrl_q.words_n + 4'd3) >> 2) - 1'b1;
 
-  // Word-serial shift and add
-  // One word a cycle of acc = 2 acc + bit * addend. The top bit of each old word is kept for
-  // the next word, and word 0 starts with no carry. While t h n is formed, the offset X rotates
-  // left by one bit in the same pass and its old top bit is shifted into word 0 of the sum as
-  // well, so the sum stays t h n + X modulo 2^(64 total_words) after every step.
-  logic first_word;
-  logic offset_top;
-  logic shift_in;
-  word_t offset_word;
-  word_t acc_word;
-  word_t addend_word;
-  word_t order_word;
-  logic [WordBits:0] order_sum;
-  logic step_bit;
-  logic [WordBits:0] acc_sum;
-  word_t share0_word;
-  word_t share1_word;
-
-  assign first_word = (ctrl_q.word == '0);
   // Word of a bank at the word select, read and written
   function automatic word_t bank_word(input bank_t bank, input logic [BankWords-1:0] select);
     word_t value;
@@ -186,6 +170,25 @@ module ipk_proto_scalar
     return written;
   endfunction
 
+  // Word-serial shift and add
+  // One word a cycle of acc = 2 acc + bit * addend. The top bit of each old word is kept for
+  // the next word, and word 0 starts with no carry. While t h n is formed, the offset X rotates
+  // left by one bit in the same pass and its old top bit is shifted into word 0 of the sum as
+  // well, so the sum stays t h n + X modulo 2^(64 total_words) after every step.
+  logic first_word;
+  logic offset_top;
+  logic shift_in;
+  word_t offset_word;
+  word_t acc_word;
+  word_t addend_word;
+  word_t order_word;
+  logic [WordBits:0] order_sum;
+  logic step_bit;
+  logic [WordBits:0] acc_sum;
+  word_t share0_word;
+  word_t share1_word;
+
+  assign first_word = (ctrl_q.word == '0);
   assign share0_word = bank_word(share0_q, ctrl_q.word_select);
   assign share1_word = bank_word(share1_q, ctrl_q.word_select);
   assign offset_word = bank_word(offset_q, ctrl_q.word_select);
