@@ -13,6 +13,7 @@ public_flat_rw -module "ipk_proto_copy" -var "busy_q"
 public_flat_rw -module "ipk_proto_stage" -var "bank_q"
 public_flat_rw -module "ipk_proto_scalar" -var "exponent_p_q"
 public_flat_rw -module "ipk_proto_scalar" -var "exponent_n_q"
+public_flat_rw -module "ipk_proto_scalar" -var "ctrl_q"
 public_flat_rd -module "ipk_proto_scalar" -var "share0_q"
 public_flat_rd -module "ipk_proto_scalar" -var "share1_q"
 public_flat_rw -module "ipk_chk" -var "state_q"

@@ -201,8 +201,8 @@ int test_fault(int argc, char** argv, const Options& options) {
                            });
 }
 
-// The same with a flip in ipk_proto's controller, set-up, copy engine, bank state and inversion
-// exponent, and in the check unit
+// The same with a flip in ipk_proto's controller, set-up, copy engine and bank state, in the
+// scalar register's inversion exponent and word select, and in the check unit
 int test_fault_proto(int argc, char** argv, const Options& options) {
   return run_verify_faults(argc, argv, options,
                            {
@@ -213,6 +213,7 @@ int test_fault_proto(int argc, char** argv, const Options& options) {
                                {"copy engine busy", "u_proto.u_copy", "busy_q", 0, 0, kJoint},
                                {"bank state", "u_proto.u_stage", "bank_q", 0, 0, kJoint},
                                {"inversion exponent", "u_proto.u_scalar", "exponent_n_q", 0, 9, kInversion},
+                               {"scalar register word select", "u_proto.u_scalar", "ctrl_q", 0, 0, kJoint},
                                {"check unit state", "u_chk", "state_q", 0, 0, kJoint},
                                {"check unit mode", "u_chk", "mode_q", 0, 0, kJoint},
                            });
