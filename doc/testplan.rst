@@ -128,7 +128,7 @@ Top-level tests
    "test-top-edwards-abort", "Ring abort with edwards25519 secret jobs and verifications on all four cores, then three edwards25519 secret jobs each aborted alone at a random point", "ABORTED for every running job, records only for fetched descriptors, every core zeroized, jobs of another ring passing afterwards", "abort of Edwards jobs mid-run", "passes"
    "test-top-edwards-entropy", "Entropy health failure in the middle of an edwards25519 KEY_GEN, KEY_LOAD over a valid key, POINT_MUL and ECDH, with an EDDSA_VERIFY started during each failure", "ENTROPY_FAIL for each secret job, the verification unaffected, both slots left empty, KEY_GEN and POINT_MUL passing after recovery", "entropy failure during an Edwards job", "passes"
    "test-top-keygen-sign", "KEY_GEN to a slot, then ECDSA_SIGN and ECDH with that slot, back to back in one ring, on every ROM curve", "The signature verifies in OpenSSL against the returned Q, the shared x against a peer of known discrete log, every slot valid and owned by its ring's context", "sign fetched while the slot is PENDING", "passes"
-   "test-top-key-writer-window", "A B-233 KEY_GEN whose write of Q gets SLVERR, with an ECDH or an ECDSA_SIGN on its slot staged behind it in ring 0 or fetched from ring 1 of the same context once the slot is PENDING, each alone on an idle engine, with the write response after the memory model's usual delay and after 600 cycles, and controls in which the write of Q succeeds. Then the same KEY_GEN with a second writer of its slot from the same context instead of the reader: a KEY_LOAD behind it in ring 0 or fetched from ring 1, and a second KEY_GEN in ring 0, the second writer with other usage bits. In two of these cases eight point multiplications from ring 2 first fill every staging bank and drain one core early, so both writers are staged and run on that core. Each writer case is followed by an ECDH on the slot with a peer t G", "KEY_GEN ends BUS_ERROR, the slot goes PENDING, VALID at the commit and then empty, KEY_META empty and equal to the model's, the reader ends KEY_POLICY with RESULT_WORDS 0 and its result area unchanged, one record per descriptor; in the controls the signature verifies in OpenSSL and the shared x is x(t Q) for the returned Q. With a second writer, the KEY_GEN ends BUS_ERROR (OK in the controls) and the second writer OK, the slot goes PENDING, VALID, empty, PENDING and VALID with GEN one up at each step (no empty step in the controls), the wipe comes before the KEY_GEN's record, the second writer's reservation and its core's busy span both start after the KEY_GEN's record is answered, KEY_META equals the model's and carries the second writer's usage, the KEY_LOAD returns d G, and the ECDH gives x(t Q2) for the second writer's key and not x(t Q1) for the KEY_GEN's. The cycles of the commit, the Q burst and its response, the wipe, the fetches, the reservations, the records and the busy spans with their cores are printed", "a reader dispatched between a writer's commit and its end, a writer of the slot waiting from before the first writer's commit until its record, on another core and on the same core", "passes (69,868 passed, 0 failed). On a copy whose scheduler lets a second writer reserve at the first one's commit, a deliberate test bug with the new assertion taken out, it fails 46 checks, and in the one-core case the KEY_LOAD ends KEY_POLICY with its key lost"
+   "test-top-key-writer-window", "A B-233 KEY_GEN whose write of Q gets SLVERR, with an ECDH or an ECDSA_SIGN on its slot staged behind it in ring 0 or fetched from ring 1 of the same context once the slot is PENDING, each alone on an idle engine, with the write response after the memory model's usual delay and after 600 cycles, and controls in which the write of Q succeeds. Then the same KEY_GEN with a second writer of its slot from the same context instead of the reader: a KEY_LOAD behind it in ring 0 or fetched from ring 1, and a second KEY_GEN in ring 0, the second writer with other usage bits. In two of these cases eight point multiplications from ring 2 first fill every staging bank and drain one core early, so both writers are staged and run on that core. Each writer case is followed by an ECDH on the slot with a peer t G. Last, a KEY_GEN and then a KEY_LOAD of one slot in ring 0, and the reverse, and once both records are read an ECDSA_SIGN and an ECDH on the slot, which the model predicts from the slot as it then holds it", "KEY_GEN ends BUS_ERROR, the slot goes PENDING, VALID at the commit and then empty, KEY_META empty and equal to the model's, the reader ends KEY_POLICY with RESULT_WORDS 0 and its result area unchanged, one record per descriptor; in the controls the signature verifies in OpenSSL and the shared x is x(t Q) for the returned Q. With a second writer, the KEY_GEN ends BUS_ERROR (OK in the controls) and the second writer OK, the slot goes PENDING, VALID, empty, PENDING and VALID with GEN one up at each step (no empty step in the controls), the wipe comes before the KEY_GEN's record, the second writer's reservation and its core's busy span both start after the KEY_GEN's record is answered, KEY_META equals the model's and carries the second writer's usage, the KEY_LOAD returns d G, and the ECDH gives x(t Q2) for the second writer's key and not x(t Q1) for the KEY_GEN's. The cycles of the commit, the Q burst and its response, the wipe, the fetches, the reservations, the records and the busy spans with their cores are printed. In the last two cases both writers end OK, the model's slot holds the second writer's Q, the signature passes the model's check and verifies in OpenSSL against the second writer's Q, and the shared x is x(d P) for the loaded d and the peer P, or x(t Q2) for the generated key, and not x(t Q1)", "a reader dispatched between a writer's commit and its end, a writer of the slot waiting from before the first writer's commit until its record, on another core and on the same core, a slot written by two writers before the model predicts its readers", "passes (76,455 passed, 0 failed). On a copy whose scheduler lets a second writer reserve at the first one's commit, a deliberate test bug with the new assertion taken out, it fails 46 checks, and in the one-core case the KEY_LOAD ends KEY_POLICY with its key lost. On a copy of the model that records a KEY_GEN's Q into its slot when the record is read, even after a KEY_LOAD behind it has replaced the key, it fails 2 checks in the KEY_GEN-then-KEY_LOAD case: the model's slot Q, and the model's check of the signature"
    "test-top-key-policy", "Slots 3 and 4 of context 1 used, loaded into and generated into from context 2, the owner with the wrong usage, the wrong curve and an empty slot, KEY_GEN, KEY_LOAD and KEY_IN_SLOT on a loaded curve, then the owner signing and running ECDH with its slots", "KEY_POLICY from the model for every refusal, slot metadata unchanged, slot 7 left empty, the owner's signature verifying in OpenSSL against the loaded key and its shared x exact, both predicted by the model from the key loads", "each refusal cause", "passes"
    "test-top-key-sweep", "Key loads queued while the reset sweep runs and while a zeroize-all sweep runs, a reset over loaded keys, zeroize-all while signers of four slots run and wait behind verifications, zeroize of one slot with its signer staged behind busy cores, zeroize of a B-233 slot while its KEY_LOAD runs with a second KEY_LOAD and a signer of the slot behind it in the ring, the key RAM read through the model", "No core starting a key job while SWEEP reads 1, every unnamed row zero when the reset sweep ends, the key RAM all zero after each full sweep and the zeroized slot's row zero, every status from the model's zeroize rule with each open job at the stage the bus and the cores show (result write begun, descriptor not read, read after the last done of any core, or possibly final), signers holding a cleared slot ending KEY_POLICY with nothing written, slot metadata after zeroize-all, a signer of another slot unaffected, the running writer ending KEY_POLICY with no generation for its wipe and the held writer filling the slot after the sweep", "zeroize against running, staged and waiting readers, against a running and a held writer, reset and zeroize sweeps", "passes"
    "test-top-key-zeroize-writer", "A KEY_GEN (slot 5, ring 0) and, in a second series, a KEY_LOAD (slot 12, ring 1) on B-233, staged while a zeroize-all sweep runs, then a second command written at a set cycle offset from the first: for the KEY_GEN a zeroize of the unused slot 31, whose sweep holds back any reservation, and a zeroize-all right after it, for the KEY_LOAD a zeroize of slot 12. Every run starts from reset with the same stimulus and bus timing. Short probe runs find the first offset at which the slot was already PENDING at the zeroize (a doubling search, then bisection), and full runs follow at the offset before it and at 0 to 4 and 40 cycles after it", "The slot read during the sweep shows GEN + 1 (not PENDING) or GEN + 2 (reservation counted), and the model's zeroize rule predicts the writer's status from that alone. The record (OK with Q, or KEY_POLICY), KEY_META against the model, VALID exactly when the writer ended OK, a following ECDSA_SIGN with the slot verified by OpenSSL against the returned Q or ending KEY_POLICY, no reservation during the first sweep, and no design assertion", "a writer held by the sweep or waiting for its reservation, and a PENDING writer in the dispatch pipe and on its core", "passes (11,913 passed, 0 failed), since a kill in the cycle its queued job starts lands on that job"

@@ -238,6 +238,7 @@ Status dispatch_slot(const Descriptor& d, const JobSetting& setting, bool& write
     slot.usage_ecdh = d.flags & Descriptor::kUsageEcdh;
     slot.d_known = false;
     slot.q_known = false;
+    slot.write = setting.slots->next_write();
     ++slot.gen;
     return Status::kOk;
   }
@@ -434,6 +435,7 @@ Prediction predict_steps(const Descriptor& d, const JobSetting& setting, bool& d
     if (writer) writer_done(*slot, false);
   };
   if (writer) prediction.slot = d.slot;
+  if (slot) prediction.slot_write = slot->write;
 
   dispatched = true;
   prediction.reaches_dispatch = true;
@@ -766,7 +768,8 @@ bool check_result(const Prediction& prediction, const std::vector<uint64_t>& wri
         why = "public key not a point of order n";
         return false;
       }
-      if (slots && prediction.slot >= 0) {
+      // Writers take effect in the model at submission, so a later writer may hold the slot by now
+      if (slots && prediction.slot >= 0 && (*slots)[prediction.slot].write == prediction.slot_write) {
         KeySlot& slot = (*slots)[prediction.slot];
         slot.q = q;
         slot.q_known = true;

@@ -123,6 +123,9 @@ struct KeySlot {
   bool q_known = false;
   Affine q;
 
+  // Writer whose key the slot holds, numbered at its dispatch, 0 when empty
+  uint32_t write = 0;
+
   uint32_t meta() const;
 };
 
@@ -132,9 +135,11 @@ class KeySlots {
   const KeySlot& operator[](int slot) const { return slots_.at(slot); }
   void zeroize(int slot);
   void zeroize_all();
+  uint32_t next_write() { return ++writes_; }
 
  private:
   std::array<KeySlot, kKeySlots> slots_{};
+  uint32_t writes_ = 0;
 };
 
 enum class ResultCheck {
@@ -159,6 +164,9 @@ struct Prediction {
   int digest_bits = 0;
   Affine public_key;
   int slot = -1;
+
+  // Slot write of a writer, or the one a reader finds at dispatch
+  uint32_t slot_write = 0;
 
   // The job passes the checks made before dispatch (steps 1 to 5)
   bool reaches_dispatch = false;
@@ -221,7 +229,8 @@ struct ZeroizeJob {
 // writer whose commit meets the zeroize in one cycle counts as kCommitted.
 void predict_zeroize(KeySlots& slots, uint32_t cleared, const std::vector<ZeroizeJob>& jobs);
 
-// Checks a written result block; for a key writer also records Q in the slot
+// Checks a written result block; for a key writer also records Q in the slot, if the slot
+// still holds that writer's key
 bool check_result(const Prediction& prediction, const std::vector<uint64_t>& written, KeySlots* slots, std::string& why);
 
 bool secret_operation(uint8_t opcode);

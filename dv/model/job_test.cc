@@ -553,6 +553,24 @@ void test_key_slots(Checker& checker) {
                 "key load whose Q write fails leaves an empty slot, three generations on");
   bench.memory.clear_errors();
 
+  // A KEY_LOAD staged behind a KEY_GEN of its slot replaces the generated key, so the KEY_GEN's
+  // Q seen afterwards leaves the slot with the loaded key's Q
+  Descriptor first_writer = key_job(IPK_OP_KEY_GEN, kCurveP256, 10, IPK_DESC_FLAG_USAGE_SIGN);
+  Prediction first_generated = predict_job(first_writer, bench.setting);
+  Bn later_key = random.nonzero_below(p256.order());
+  bench.memory.put(kOperands, later_key, 4);
+  Prediction later_load = predict_job(key_job(IPK_OP_KEY_LOAD, kCurveP256, 10, IPK_DESC_FLAG_USAGE_SIGN), bench.setting);
+  Affine generated_q = p256.mul_generator(random.nonzero_below(p256.order()));
+  std::vector<uint64_t> generated_words = generated_q.x.words(4);
+  for (uint64_t w : generated_q.y.words(4)) generated_words.push_back(w);
+  Affine loaded_q = p256.mul_generator(later_key);
+  checker.check(first_generated.status == Status::kOk && later_load.status == Status::kOk &&
+                    check_result(first_generated, generated_words, &bench.slots, why),
+                "KEY_GEN and the KEY_LOAD behind it predicted OK, the generated Q accepted");
+  checker.check(bench.slots[10].q_known && bench.slots[10].q.x == loaded_q.x && bench.slots[10].q.y == loaded_q.y &&
+                    bench.slots[10].d_known && bench.slots[10].d == later_key,
+                "slot keeps the loaded d and d G after the KEY_GEN's Q is seen");
+
   // Entropy failure is accepted only once the job is dispatched
   bench.setting.entropy_may_fail = true;
   checker.check(predict_job(memory_ecdh, bench.setting).accepts(Status::kEntropyFail), "ENTROPY_FAIL accepted for ECDH");

@@ -299,8 +299,10 @@ class Engine {
       checker_.check(record.result_words == prediction.result_words, where + ": RESULT_WORDS");
       if (prediction.status == Status::kOk && length) {
         // Jobs on a generated slot are checked once the slot's Q has been seen: a signature
-        // against Q, and ECDH with a peer t G as x(t Q)
-        bool in_slot = (d.flags & Descriptor::kKeyInSlot) && slots[d.slot].q_known;
+        // against Q, and ECDH with a peer t G as x(t Q). A slot written again since the job's
+        // prediction no longer holds the key the job used, so the job is left unchecked.
+        bool in_slot = (d.flags & Descriptor::kKeyInSlot) && slots[d.slot].q_known &&
+                       slots[d.slot].write == prediction.slot_write;
         if (prediction.check == ResultCheck::kNone && in_slot && d.opcode == IPK_OP_ECDSA_SIGN) {
           prediction.public_key = slots[d.slot].q;
           prediction.check = ResultCheck::kSignature;

@@ -109,6 +109,19 @@ const WriterCase kWriterCases[] = {
      "control: KEY_LOAD behind KEY_GEN in ring 0 on one core, Q write answered after 600 cycles"},
 };
 
+// Two writers of one slot in ring 0, then a signature and an ECDH on the slot that the model
+// predicts once both records have been read
+struct OrderCase {
+  uint8_t first;
+  uint8_t second;
+  const char* name;
+};
+
+const OrderCase kOrderCases[] = {
+    {IPK_OP_KEY_GEN, IPK_OP_KEY_LOAD, "KEY_LOAD behind KEY_GEN in ring 0, then a signature and an ECDH on the slot"},
+    {IPK_OP_KEY_LOAD, IPK_OP_KEY_GEN, "KEY_GEN behind KEY_LOAD in ring 0, then a signature and an ECDH on the slot"},
+};
+
 // The second writer gets other usage bits than the first, so KEY_META shows whose reservation it holds
 constexpr uint8_t kSecondUsage = IPK_DESC_FLAG_USAGE_ECDH;
 
@@ -182,6 +195,7 @@ class WindowBench {
   void run(const Case& c, int slot);
   void open_busy_ring();
   void run_writers(const WriterCase& c, int slot);
+  void run_order(const OrderCase& c, int slot);
 };
 
 void WindowBench::run(const Case& c, int slot) {
@@ -590,6 +604,93 @@ void WindowBench::run_writers(const WriterCase& c, int slot) {
   checker.check(h.read(IPK_KEY_META(slot)) == engine.slots[slot].meta(), what + ": KEY_META after the ECDH");
 }
 
+void WindowBench::run_order(const OrderCase& c, int slot) {
+  Checker& checker = h.checker;
+  const Curve& curve = bench.curve(kCurve);
+  int wp = bench.words_p(kCurve);
+  int wn = bench.words_n(kCurve);
+  int bits = bench.digest_bits(kCurve);
+  std::string what = c.name;
+  std::printf("  %s, slot %d\n", c.name, slot);
+
+  // Both writers, predicted by the model in ring order
+  Bn loaded = bench.random.nonzero_below(curve.order());
+  auto writer = [&](uint8_t opcode) {
+    return opcode == IPK_OP_KEY_LOAD ? bench.key_load(0, kCurve, slot, loaded, kUsage)
+                                     : bench.key_gen(0, kCurve, slot, kUsage);
+  };
+  Descriptor first = writer(c.first);
+  Descriptor second = writer(c.second);
+  int first_job = engine.submit(0, first);
+  int second_job = engine.submit(0, second);
+  checker.check(engine.jobs[first_job].prediction.status == Status::kOk &&
+                    engine.jobs[second_job].prediction.status == Status::kOk,
+                what + ": model predicts OK for both writers");
+  engine.doorbell(0);
+  engine.wait_all(400000, 64);
+
+  const JobEntry& w1 = engine.jobs[first_job];
+  const JobEntry& w2 = engine.jobs[second_job];
+  checker.check(w1.done && w1.record.status == IPK_STATUS_OK && w2.done && w2.record.status == IPK_STATUS_OK,
+                what + ": both writers end OK (observed " + status_name(static_cast<Status>(w1.record.status)) +
+                    " and " + status_name(static_cast<Status>(w2.record.status)) + ")");
+
+  // The slot holds the second writer's key, whose Q the KEY_LOAD gives as d G
+  Affine q1 = stored_q(h.memory, first.result_addr, wp);
+  Affine q2 = stored_q(h.memory, second.result_addr, wp);
+  Affine load_q = curve.mul_generator(loaded);
+  const Affine& returned_load_q = c.first == IPK_OP_KEY_LOAD ? q1 : q2;
+  const Affine& generated_q = c.first == IPK_OP_KEY_GEN ? q1 : q2;
+  checker.check(returned_load_q.x == load_q.x && returned_load_q.y == load_q.y, what + ": KEY_LOAD returns d G for its d");
+  checker.check(public_key_valid(curve, generated_q), what + ": KEY_GEN's Q lies on the curve with order n");
+  checker.check(!(q1.x == q2.x && q1.y == q2.y), what + ": the two writers' keys differ");
+  const KeySlot& model = engine.slots[slot];
+  checker.check(model.q_known && model.q.x == q2.x && model.q.y == q2.y,
+                what + ": the model's slot holds the second writer's Q");
+  checker.check(h.read(IPK_KEY_META(slot)) == model.meta(), what + ": KEY_META against the model");
+
+  // Readers predicted from the slot as the model now holds it
+  Bn t = bench.random.nonzero_below(curve.order());
+  Affine peer = curve.mul_generator(t);
+  engine.peer_logs[peer.x.hex()] = t;
+  Bn digest = bench.random.bits(bits);
+  Descriptor signing = bench.sign(0, kCurve, digest, bits, Bn(0), slot);
+  Descriptor exchange = bench.ecdh(0, kCurve, peer, Bn(0), slot);
+  int sign_job = engine.submit(0, signing);
+  int ecdh_job = engine.submit(0, exchange);
+  const Prediction& sign_prediction = engine.jobs[sign_job].prediction;
+  checker.check(sign_prediction.status == Status::kOk && sign_prediction.check == ResultCheck::kSignature,
+                what + ": model predicts OK for the signature and checks it against the slot's Q");
+  checker.check(engine.jobs[ecdh_job].prediction.status == Status::kOk &&
+                    engine.jobs[ecdh_job].prediction.check == ResultCheck::kExact,
+                what + ": model predicts the ECDH result exactly");
+  engine.doorbell(0);
+  engine.wait_all(400000, 64);
+
+  const JobEntry& sign_entry = engine.jobs[sign_job];
+  const JobEntry& ecdh_entry = engine.jobs[ecdh_job];
+  checker.check(sign_entry.done && sign_entry.record.status == IPK_STATUS_OK && ecdh_entry.done &&
+                    ecdh_entry.record.status == IPK_STATUS_OK,
+                what + ": signature and ECDH end OK (observed " +
+                    status_name(static_cast<Status>(sign_entry.record.status)) + " and " +
+                    status_name(static_cast<Status>(ecdh_entry.record.status)) + ")");
+
+  // Results against the second writer's key, the loaded one through its d
+  std::vector<uint64_t> signature = h.memory.get(signing.result_addr, 2 * uint64_t(wn));
+  Bn sig_r = Bn::from_words(Words(signature.begin(), signature.begin() + wn));
+  Bn sig_s = Bn::from_words(Words(signature.begin() + wn, signature.end()));
+  checker.check(openssl_verify(curve, digest, bits, sig_r, sig_s, q2) == 1,
+                what + ": OpenSSL accepts the signature against the second writer's Q");
+  std::vector<uint64_t> area = h.memory.get(exchange.result_addr, wp);
+  Bn shared_x = Bn::from_words(Words(area.begin(), area.end()));
+  Affine with_second = c.second == IPK_OP_KEY_LOAD ? curve.mul(loaded, peer) : curve.mul(t, q2);
+  checker.check(!with_second.infinity && shared_x == with_second.x,
+                what + (c.second == IPK_OP_KEY_LOAD ? ": ECDH gives x(d P) for the loaded d and the peer P"
+                                                    : ": ECDH gives x(t Q2) for the peer t G"));
+  checker.check(!(shared_x == curve.mul(t, q1).x), what + ": ECDH result differs from x(t Q1) of the first writer's key");
+  checker.check(h.read(IPK_KEY_META(slot)) == engine.slots[slot].meta(), what + ": KEY_META after the readers");
+}
+
 }  // namespace
 
 // A KEY_GEN whose write of Q gets SLVERR commits its key, then wipes it. A reader of its slot
@@ -597,7 +698,8 @@ void WindowBench::run_writers(const WriterCase& c, int slot) {
 // it to end and then finds the slot empty. A second writer of the slot from the same context
 // must likewise wait for the KEY_GEN's record before it reserves the slot, and then fills the
 // wiped slot with its own key. Each case starts on an idle engine, and each has a control in
-// which the write of Q succeeds.
+// which the write of Q succeeds. Last, a KEY_GEN and a KEY_LOAD of one slot in either order
+// leave the second one's key, which a signature and an ECDH predicted afterwards must use.
 int test_key_writer_window(int argc, char** argv, const Options& options) {
   WindowBench wb(argc, argv, options.seed);
   TopBench& bench = wb.bench;
@@ -609,6 +711,7 @@ int test_key_writer_window(int argc, char** argv, const Options& options) {
   for (const Case& c : kCases) wb.run(c, slot++);
   wb.open_busy_ring();
   for (const WriterCase& c : kWriterCases) wb.run_writers(c, slot++);
+  for (const OrderCase& c : kOrderCases) wb.run_order(c, slot++);
   return bench.finish();
 }
 
