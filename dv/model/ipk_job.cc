@@ -769,10 +769,13 @@ bool check_result(const Prediction& prediction, const std::vector<uint64_t>& wri
         return false;
       }
       // Writers take effect in the model at submission, so a later writer may hold the slot by now
-      if (slots && prediction.slot >= 0 && (*slots)[prediction.slot].write == prediction.slot_write) {
+      if (slots && prediction.slot >= 0) {
+        slots->record_q(prediction.slot_write, q);
         KeySlot& slot = (*slots)[prediction.slot];
-        slot.q = q;
-        slot.q_known = true;
+        if (slot.write == prediction.slot_write) {
+          slot.q = q;
+          slot.q_known = true;
+        }
       }
       return true;
     }

@@ -137,9 +137,17 @@ class KeySlots {
   void zeroize_all();
   uint32_t next_write() { return ++writes_; }
 
+  // Q of every generated key seen, by its write, for the readers that used it
+  void record_q(uint32_t write, const Affine& q) { written_q_[write] = q; }
+  const Affine* q_of(uint32_t write) const {
+    auto found = written_q_.find(write);
+    return found == written_q_.end() ? nullptr : &found->second;
+  }
+
  private:
   std::array<KeySlot, kKeySlots> slots_{};
   uint32_t writes_ = 0;
+  std::map<uint32_t, Affine> written_q_;
 };
 
 enum class ResultCheck {

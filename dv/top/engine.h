@@ -298,13 +298,13 @@ class Engine {
     if (status == Status::kOk && prediction.predictable) {
       checker_.check(record.result_words == prediction.result_words, where + ": RESULT_WORDS");
       if (prediction.status == Status::kOk && length) {
-        // Jobs on a generated slot are checked once the slot's Q has been seen: a signature
-        // against Q, and ECDH with a peer t G as x(t Q). A slot written again since the job's
-        // prediction no longer holds the key the job used, so the job is left unchecked.
-        bool in_slot = (d.flags & Descriptor::kKeyInSlot) && slots[d.slot].q_known &&
-                       slots[d.slot].write == prediction.slot_write;
+        // Jobs on a generated slot are checked once the Q of the key that they found at their
+        // prediction has been seen, even if the slot was written again since: a signature
+        // against Q, and ECDH with a peer t G as x(t Q)
+        const Affine* used_q = (d.flags & Descriptor::kKeyInSlot) ? slots.q_of(prediction.slot_write) : nullptr;
+        bool in_slot = used_q != nullptr;
         if (prediction.check == ResultCheck::kNone && in_slot && d.opcode == IPK_OP_ECDSA_SIGN) {
-          prediction.public_key = slots[d.slot].q;
+          prediction.public_key = *used_q;
           prediction.check = ResultCheck::kSignature;
         }
         if (prediction.check == ResultCheck::kNone && in_slot && d.opcode == IPK_OP_ECDH && prediction.curve) {
@@ -312,7 +312,7 @@ class Engine {
           Bn peer_x = Bn::from_words(h_.memory.get(d.operand_addr, wp));
           auto log = peer_logs.find(peer_x.hex());
           if (log != peer_logs.end()) {
-            Affine shared = prediction.curve->mul(log->second, slots[d.slot].q);
+            Affine shared = prediction.curve->mul(log->second, *used_q);
             prediction.result = (prediction.curve->edwards() ? shared.y : shared.x).words(wp);
             prediction.check = ResultCheck::kExact;
           }
