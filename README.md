@@ -214,8 +214,8 @@ give the same counts as in that run's tree.
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle. The whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
-| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.526 ns, no failing endpoint (sequencer operand stage), on the RTL with twisted Edwards curves (a2de8e2); +0.672 ns on release 1.0 | `make synth-ipk_core` |
-| One core, cells | about 270,000 | 1,154,717, of them 425,868 ABC buffers, on a2de8e2 (miss; 1,153,363 on release 1.0) | `make synth-ipk_core` |
+| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +0.569 ns, no failing endpoint (sequencer operand stage), on the RTL of this tree (db810f3); +0.672 ns on release 1.0 | `make synth-ipk_core` |
+| One core, cells | about 270,000 | 1,152,447, of them 424,697 ABC buffers, on db810f3 (miss; 1,153,363 on release 1.0) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 125,505 cells, worst setup slack +2.625 ns | `make synth-ipk_top` |
 | Coverage over the suite | 90% of lines and of branches, every cover point | lines 1180 of 1195, branches 1379 of 1416, 166 of 166 cover points | `make COVERAGE=1 test coverage` |
 | Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 737 checks passed, 0 failed, 95,893 cycles | `make netlist-test` |
@@ -233,9 +233,7 @@ give the same counts as in that run's tree.
 `make synth-ipk_core` synthesizes one core and times it before placement (see
 `syn/README.rst`, which also lists the cells of every unit).
 `make synth-ipk_top` times the top level with the cores as boxes. The core's
-figures come from a run on a2de8e2, whose RTL has the twisted Edwards curves
-and differs from this tree only in 12 words of the microcode ROM and in the
-scheduler's rule for a second key writer, which is outside the core. The top
+figures come from a run on db810f3, whose RTL is that of this tree. The top
 level's figures, and those of the top-level netlist checks unless a row says
 otherwise, come from runs on e9e50a5, whose RTL is that of release 1.0.
 
