@@ -5,7 +5,9 @@
 
 # Parts of a unit take the unit's file list
 core_part_list_ipk_mul_acc = ipk_mul
+core_part_list_ipk_mul_out = ipk_mul
 core_part_list_ipk_proto_scalar = ipk_proto
+core_part_list_ipk_proto_setup = ipk_proto
 ifneq ($(core_part_list_$(SYN_DESIGN)),)
 export VERILOG_FILES := $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/$(core_part_list_$(SYN_DESIGN)).f))
 endif
@@ -29,7 +31,8 @@ endif
 # while global routing used 3% of Metal4. They take the port layers and routing capacities
 # of the top-level units, and a lower density target and utilization spread the mux and
 # adder trees.
-ifneq ($(filter ipk_rf_reduced ipk_alu_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced,$(SYN_TOP)),)
+ifneq ($(filter ipk_rf_reduced ipk_alu_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced ipk_mul_out_reduced \
+  ipk_proto_setup_reduced,$(SYN_TOP)),)
 export FASTROUTE_TCL    = $(SYN_DIR)/fastroute.tcl
 export IO_PLACER_V      = Metal4
 export IO_PLACER_H      = Metal5

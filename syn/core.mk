@@ -13,8 +13,10 @@ $(CORE_PACKAGE): rtl/ipk_pkg.sv
 
 # Units laid out at reduced size. The register file and the ALU take their size through
 # Cfg (syn/config_core.mk), the others through the package copy.
-PNR_CORE_BLOCKS := ipk_rf_reduced ipk_alu_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced
-CORE_PACKAGE_USERS := ipk_core_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced
+PNR_CORE_BLOCKS := ipk_rf_reduced ipk_alu_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced \
+  ipk_mul_out_reduced ipk_proto_setup_reduced
+CORE_PACKAGE_USERS := ipk_core_reduced ipk_mul_acc_reduced ipk_proto_scalar_reduced ipk_mul_out_reduced \
+  ipk_proto_setup_reduced
 core_package_of = $(if $(filter $(1),$(CORE_PACKAGE_USERS)),$(CORE_PACKAGE))
 
 CORE_SYN_TOPS := ipk_core_reduced $(PNR_CORE_BLOCKS)
