@@ -179,6 +179,14 @@ module ipk_proto_setup
   assign mode   = loaded_i ? header_mode : mode_i;
   assign binary = (mode.field_mode != FieldPrime);
 
+  // The derivation takes the mode from a register. The header's decode (a subtraction, a multiply
+  // by three and a compare for the binary form) in series with the derivation's word step was the
+  // longest path of the set-up. The header is written at least one cycle before the set-up starts
+  // and holds until the job ends, so the register equals the decode from the set-up's first
+  // cycle on, and a difference while a loaded set-up runs is reported as a parity error.
+  curve_mode_t derive_mode_q;
+  logic derive_mode_error_q;
+
   // Table geometry
   stage_addr_t address_p;
   stage_addr_t address_n;
@@ -237,7 +245,7 @@ module ipk_proto_setup
       .rst_ni         (rst_ni),
       .start_i        (derive_start),
       .abort_i        (abort_i),
-      .mode_i         (mode),
+      .mode_i         (derive_mode_q),
       .order_words_i  (words_n_i),
       .address_p_i    (address_p),
       .address_n_i    (address_n),
@@ -474,6 +482,16 @@ module ipk_proto_setup
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      derive_mode_q <= '0;
+      derive_mode_error_q <= 1'b0;
+    end else begin
+      derive_mode_q <= mode;
+      derive_mode_error_q <= loaded_i && (setup_q.state != SetupIdle) && (derive_mode_q != mode);
+    end
+  end
+
   assign done_o = setup_q.done;
   assign mismatch_o = setup_q.mismatch;
   assign invalid_o = setup_q.invalid;
@@ -482,7 +500,7 @@ module ipk_proto_setup
   assign compare_bound_o = setup_q.compare_bound;
   assign bits_p_o = setup_q.bits_p;
   assign bits_n_o = setup_q.bits_n;
-  assign parity_error_o = (^setup_q != setup_parity_q) || derive_parity_error;
+  assign parity_error_o = (^setup_q != setup_parity_q) || derive_parity_error || derive_mode_error_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> setup_q.state == SetupIdle)
