@@ -256,6 +256,8 @@ module ipk_keyind_miter
   `KEYIND_TWIN(u_proto.u_copy.control_parity_q)
   `KEYIND_TWIN(u_proto.u_setup.setup_q)
   `KEYIND_TWIN(u_proto.u_setup.setup_parity_q)
+  `KEYIND_TWIN(u_proto.u_setup.derive_mode_q)
+  `KEYIND_TWIN(u_proto.u_setup.derive_mode_error_q)
   `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.running)
   `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.done)
   `KEYIND_TWIN(u_proto.u_setup.u_derive.derive_q.invalid)
