@@ -159,7 +159,7 @@ Top-level tests
    "test-top-no-key-leak", "Key generation, key load, signing and ECDH with slot and memory keys on every ROM curve, every mapped register read again and again while the jobs run", "No 64-bit word of any private key, and no 32-bit window of one, on any register read data or DMA write beat", "slot and memory keys", "passes"
    "test-top-key-watch", "Two point multiplications each on P-256 and B-233 and two KEY_LOAD and ECDH pairs with the loaded slot on B-233, with full-length random scalars and keys, on the trace model", "No word of a scalar or key, plain or in Montgomery form mod n, at any bit offset of any register outside the staging and key RAMs, in any cycle from the first read of the job's descriptor to the write response of its record; the x coordinate of each job's point seen in a core register; every record and result against the model; all four cores busy", "point multiplication and slot ECDH, prime and binary", "fails, known issue"
    "test-top-fault", "P-256 verifications with one bit flipped, through the model's public variables, in the sequencer call state, PC, a return-stack entry, the stack pointer and loop counters 0 and 3, each at a fixed delay into the inversion or the joint multiplication, and b R mod p in the register file flipped after the check of Q", "FAULT with nothing written, the core zeroized (register file, scalar shares, ALU work registers, multiplier accumulator, staging banks), then a later job on the same core passing, with one FAULT allowed on the next job for a parity error still present when done is taken", "each sequencer register, the result check", "passes"
-   "test-top-fault-proto", "The same with the flip in ipk_proto's controller, the set-up state (during set-up and idle), the copy engine command and busy, the bank state, the inversion exponent register, the scalar register's word select and the check unit state and mode", "As test-top-fault", "each ipk_proto and ipk_chk register", "passes"
+   "test-top-fault-proto", "The same with the flip in ipk_proto's controller, the set-up state (during set-up and idle), the copy engine command and busy, the bank state, the inversion exponent register, the scalar register's word select and the check unit state and mode, then verifications on a loaded secp128r1 table with the low bit of words_p or of field_mode flipped in the derivation's registered mode (derive_mode_q) while the set-up runs", "As test-top-fault, and for the loaded table the set-up busy in the cycle of the flip and back to idle within 8 cycles of it, before its derivation could finish", "each ipk_proto and ipk_chk register, the registered mode of a loaded set-up", "passes"
    "test-top-fault-secret", "P-256 point multiplications with a flip in the sequencer PC, loop counter 0 or the controller during the ladder, b R mod p flipped in the register file during the ladder, and an ECDH with a flip in a return-stack entry", "As test-top-fault, with the result area untouched", "the ladder, the result check before release", "passes"
    "test-top-fault-binary", "The same on the B-233 ladder: point multiplications with a flip in the sequencer PC or loop counter 0, an ECDH with a flip in a return-stack entry", "As test-top-fault-secret", "the binary ladder", "passes"
    "test-top-fault-record", "A B-233 point multiplication on ring 2 with loop counter 0 of its core flipped 6,000 cycles after it starts and ring 2's interrupt enabled, then a bad descriptor on ring 1, and a NOP and a second point multiplication on ring 2", "A record with FAULT, RESULT_WORDS 0 and its TAG, INDEX and PHASE, no write burst to the result block, irq_o rising only after the record's write response, IRQ_STATUS holding ring 2's bit alone, ERR_INFO with FAULT, ring 2 and the index and ERR_ADDR 0, the ring active without an error, the capture kept through a later error while VALID, the interrupt bit and irq_o cleared by writing 1, ERR_INFO cleared by writing 1 to VALID, the core zeroized, and the next jobs of the ring ending OK (the point multiplication against OpenSSL) and raising the interrupt again", "the record, error capture and interrupt of a FAULT job", "passes"

@@ -8,6 +8,7 @@ public_flat_rw -module "ipk_seq" -var "counter_q"
 public_flat_rw -module "ipk_proto" -var "ctrl_q"
 public_flat_rd -module "ipk_proto" -var "busy_o"
 public_flat_rw -module "ipk_proto_setup" -var "setup_q"
+public_flat_rw -module "ipk_proto_setup" -var "derive_mode_q"
 public_flat_rw -module "ipk_proto_copy" -var "cmd_q"
 public_flat_rw -module "ipk_proto_copy" -var "busy_q"
 public_flat_rw -module "ipk_proto_stage" -var "bank_q"
