@@ -554,7 +554,7 @@ column gives the cycles and results of the runs it names.
    "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "148,336 (-short) in 28 CPU-s and 1,186,688 in 281 CPU-s on f811ba7, both pass; 1,186,688 again on 822f09a, passes"
    "test-top-const-time-ed25519", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -keyload)", "591,642 (-short) in 124 CPU-s, passes; 1,323,018, 1,337,166, 1,337,112 and 1,332,270 for -kp, -ecdh, -keygen and -keyload on 822f09a, all pass (259 to 293 CPU-s each on f811ba7)"
    "test-top-dom-planted", "", "P-256 on the planted copy", "149,265 on 4cec876, best key candidate 100.0%, passes"
-   "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass"
+   "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass; -fault-proto with its loaded set-up sites 931,843 on 320160e, passes"
    "test-top-loaded-wide-nine", "", "in full", "3,111,027 on 0bd0468, passes"
    "test-top-loaded-curves", "", "in full", "3,396,435 on 0bd0468, passes"
    "test-top-kp, -sign, -ecdh, -sign-order-words", "", "in full", "598,131, 690,981, 740,670 and 592,659 on 0bd0468, all pass"
