@@ -130,8 +130,8 @@ read order to a bounded depth) and the dispatcher's ownership, bound, ring
 order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
-Coverage is collected in CI. The clean-clone run of 9ea0898 gave lines 1272
-of 1287 and branches 1448 of 1482 in `make COVERAGE=1 test coverage`, and
+Coverage is collected in CI. The clean-clone run of e15682e gave lines 1277
+of 1292 and branches 1456 of 1486 in `make COVERAGE=1 test coverage`, and
 every one of the 186 cover points is met, the Edwards ones
 included (each operation, each new acceptance rule's failure and both
 verification equations).
@@ -155,9 +155,10 @@ that measured it, and every limit of a built feature. In short:
   (`make synth-ipk_core`).
 - Layout (`make pnr`) passes for all seven of its blocks, the four units of
   `ipk_top` among them now that their ports no longer crowd the die edges.
-  The four core units that `make pnr-core` lays out at reduced size have not
-  finished, and the multiplier's row and the rest of `ipk_mul` and
-  `ipk_proto` have no layout (see Measured results).
+  Of the six parts of core units that `make pnr-core` lays out at reduced
+  size, five pass and the job controller's curve set-up misses setup, and the
+  multiplier's row and the rest of `ipk_mul` and `ipk_proto` have no layout
+  (see Measured results).
 - A core netlist is simulated only at three words instead of nine, on one
   loaded two-word curve (`make netlist-core-test`), and a top-level netlist
   runs jobs only at one core and four rings, with the core's RTL
@@ -217,7 +218,7 @@ give the same counts as in that run's tree.
 | One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +1.075 ns, no failing endpoint (sequencer operand stage), on the RTL of this tree (eca387c); +0.672 ns on release 1.0 | `make synth-ipk_core` |
 | One core, cells | about 270,000 | 1,152,616, of them 424,715 ABC buffers, on eca387c (miss; 1,153,363 on release 1.0) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 125,505 cells, worst setup slack +2.625 ns | `make synth-ipk_top` |
-| Coverage over the suite | 90% of lines and of branches, every cover point | lines 1180 of 1195, branches 1379 of 1416, 166 of 166 cover points | `make COVERAGE=1 test coverage` |
+| Coverage over the suite | 90% of lines and of branches, every cover point | lines 1277 of 1292, branches 1456 of 1486, 186 of 186 cover points | `make COVERAGE=1 test coverage` |
 | Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 737 checks passed, 0 failed, 95,893 cycles | `make netlist-test` |
 | Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
 | Synthesized core at three words started from X, 14 control outputs known after reset | known | known in all 1,200 cycles, on the RTL of feb8b1b (682,482 cells), of 17aabf7 (684,804 cells) and of e6d9b8e (681,347 cells) | `make netlist-core-x` |
@@ -262,17 +263,35 @@ it 0.076 ns short at the fast corner with the smaller margin. `syn/README.rst`
 (Layout) gives the figures of every run.
 
 The other core units (`ipk_mul`, `ipk_rf`, `ipk_alu` and `ipk_proto`) are
-each past 40,000 cells, and `make pnr-core` lays out the part of each that
-holds its long path at a reduced size: the register file with 32 entries of
-two words, the ALU at two words, the multiplier's accumulator and the scalar
-register of the job controller at three words (see `syn/README.rst`, Core
-units at reduced size). None of these four has finished. On 1ce24a6 all four
-passed global routing with no overflow. In detailed routing the register
-file and the ALU had about 36,000 and 46,000 violations in their first
-iteration and the accumulator 63,017 at 40% of its second, all three with the
-platform's density and layer settings, and the scalar register missed setup by
-0.04 ns after global routing. The multiplier's row
-and the rest of `ipk_mul` and `ipk_proto` have no layout at any size.
+each past 40,000 cells, and `make pnr-core` lays out parts of them at a
+reduced size that keeps their long paths: the register file with 32 entries of
+two words, the ALU at two words, and the multiplier's accumulator and output
+stage and the job controller's scalar register and curve set-up at three
+words (see `syn/README.rst`, Core units at reduced size). Their first runs had
+not finished routing, because they kept the platform's density and layer
+settings, and the scalar register's binary word index drove all its bank words
+through a twelve-level buffer tree. With the port layers, routing capacities
+and lower density of the top-level units, and the word select held one-hot,
+five parts pass, each in its own `make pnr-<block>` run:
+
+| Part, tree | Cells, area of cells | Setup slack, slow / fast | Hold slack, slow / fast |
+| --- | --- | --- | --- |
+| `ipk_rf_reduced`, d34c2d7 | 41,905, 569,694 um2 | +3.941 / +7.240 ns | +0.175 / +0.237 ns |
+| `ipk_alu_reduced`, d34c2d7 | 37,065, 364,620 um2 | +0.972 / +5.468 ns | +0.233 / +0.090 ns |
+| `ipk_mul_acc_reduced`, d34c2d7 | 60,307, 658,644 um2 | +0.080 / +5.705 ns | +0.153 / +0.102 ns |
+| `ipk_mul_out_reduced`, e6d9b8e | 16,874, 170,584 um2 | +0.340 / +3.924 ns | +0.208 / +0.089 ns |
+| `ipk_proto_scalar_reduced`, e6d9b8e | 60,662, 749,456 um2 | +0.013 / +5.875 ns | +0.355 / +0.089 ns |
+
+Every net of these is routed with no DRC violation, and the units in those
+trees are those of this tree. The curve set-up (`ipk_proto_setup_reduced`)
+misses. On e6d9b8e it routed with no violation but failed setup by 4.459 ns,
+on a path from the header through its decode and the derivation to the
+register-file write port. The set-up now takes the derivation's mode from a
+register, which also moved the core's worst pre-placement slack from +0.569
+to +1.075 ns, but the second run stopped in global routing with congestion
+after timing repair left -0.816 ns on the derivation's own word step. The
+multiplier's row (about 213,600 cells at any word count) and the rest of
+`ipk_mul` and `ipk_proto` have no layout at any size.
 
 The synthesized netlist is simulated at a reduced size. `make netlist-test`
 runs the top level at one core and four rings (`ipk_top_reduced`), as gates
@@ -360,27 +379,26 @@ run in `make signoff`:
 The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
 cycles of each and the last result of the moved ones.
 
-A clean-clone run of `.ci/run` on 9ea0898, whose RTL and tests are those of
-this tree, with an empty HOME, passed every stage in 89 minutes of
-wall time and 184 CPU-minutes (178 user, 6 system). The eight-core machine
-ran nine layouts beside it at a load of 20 to 30, so the wall time is long,
-and the CPU time is probably higher than on an idle machine as well.
-`make lint` and `make elab` took a minute, `make COVERAGE=1 test` 71 minutes
-(117 passed, 0 failed, 2 listed KNOWN: `test-seq-b233-slot` and
-`test-top-key-watch`), `make coverage` under a minute (lines 1272 of 1287,
-branches 1448 of 1482, 186 of 186 cover points) and the mutant rows 16
-minutes, while `make formal mutant-proofs` ended after 8 minutes beside the
-tests. At that CPU time a two-core machine would need about 95 minutes, which
-is listed in `dv/known_issues.txt`. The earlier run of release 1.0 on caa944b,
-on an otherwise idle machine, passed every stage in 27 minutes (1,603 s) of
-wall time and 143 CPU-minutes.
+A clean-clone run of `.ci/run` on e15682e, whose RTL and tests are those of
+this tree, with an empty HOME, passed every stage in 34 minutes of wall time
+and 161 CPU-minutes (156 user, 5 system), on the eight-core machine with a
+layout beside it (and, in its first minutes, a core synthesis and a test).
+`make lint` and `make elab` took under a minute, `make COVERAGE=1 test` 26
+minutes (117 passed, 0 failed, 2 listed KNOWN: `test-seq-b233-slot` and
+`test-top-key-watch`), `make coverage` under a minute (lines 1277 of 1292,
+branches 1456 of 1486, 186 of 186 cover points) and the mutant rows 8 minutes,
+while `make formal mutant-proofs` ended after 8 minutes beside the tests. At
+that CPU time a two-core machine would need about 80 minutes, which is listed
+in `dv/known_issues.txt`. The earlier run of release 1.0 on caa944b, on an
+otherwise idle machine, passed every stage in 27 minutes (1,603 s) of wall time
+and 143 CPU-minutes.
 
 `make mutants` runs the equivalence proofs of `make mutant-proofs` and then
 every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
 against the tests that the row names. It prints the counts of rows killed,
 survived, proved, waived and gone, and fails on a survivor that is not proved,
 waived or listed as a known issue. The last run of the whole table, in the
-clean-clone CI run of 9ea0898 (`make mutant-proofs` and
+clean-clone CI run of e15682e (`make mutant-proofs` and
 `make COVERAGE=1 mutant-rows`), gave 37 killed, 0 survived, 7 proved
 equivalent (rows 5, 10, 15, 22, 32, 40 and 43), 0 waived and 1 gone (row 11, whose fault row 37 carries to the
 line that now makes the decision). See
