@@ -208,16 +208,6 @@ constexpr uint64_t kLoadedDerive = 200;
 constexpr uint32_t kModeWordsP = 46;
 constexpr uint32_t kModeField = 50;
 
-void verify_faults(FaultBench& fb, const std::vector<FaultSite>& sites) {
-  TopBench& bench = fb.bench;
-  for (const FaultSite& site : sites) {
-    auto c = bench.signed_case(kCurveP256);
-    int failed = bench.h.checker.failed();
-    run_fault(fb, bench.verify(0, kCurveP256, c.digest, c.bits, c.signature.r, c.signature.s, c.q), site);
-    if (bench.h.checker.failed() != failed) restart(bench);
-  }
-}
-
 // Verifications on a curve loaded from a staged table, whose set-up derives the constants
 void loaded_verify_faults(FaultBench& fb, const Curve& curve, const std::vector<FaultSite>& sites) {
   TopBench& bench = fb.bench;
@@ -237,12 +227,21 @@ void loaded_verify_faults(FaultBench& fb, const Curve& curve, const std::vector<
   }
 }
 
-int run_verify_faults(int argc, char** argv, const Options& options, const std::vector<FaultSite>& sites) {
+// P-256 verifications, then verifications on a loaded secp128r1 for the sites that need a loaded
+// set-up
+int run_verify_faults(int argc, char** argv, const Options& options, const std::vector<FaultSite>& sites,
+                      const std::vector<FaultSite>& loaded_sites = {}) {
   FaultBench fb(argc, argv, options);
   TopBench& bench = fb.bench;
   bench.h.reset();
   bench.standard_setup(1, 1);
-  verify_faults(fb, sites);
+  for (const FaultSite& site : sites) {
+    auto c = bench.signed_case(kCurveP256);
+    int failed = bench.h.checker.failed();
+    run_fault(fb, bench.verify(0, kCurveP256, c.digest, c.bits, c.signature.r, c.signature.s, c.q), site);
+    if (bench.h.checker.failed() != failed) restart(bench);
+  }
+  if (!loaded_sites.empty()) loaded_verify_faults(fb, Curve::named("secp128r1"), loaded_sites);
   return bench.finish();
 }
 
@@ -290,29 +289,24 @@ int test_fault(int argc, char** argv, const Options& options) {
 // scalar register's inversion exponent and word select, and in the check unit. A loaded curve's
 // set-up then gets flips in the derivation's registered mode.
 int test_fault_proto(int argc, char** argv, const Options& options) {
-  FaultBench fb(argc, argv, options);
-  TopBench& bench = fb.bench;
-  bench.h.reset();
-  bench.standard_setup(1, 1);
-  verify_faults(fb, {
-                        {"controller state", "u_proto", "ctrl_q", 0, 0, kJoint},
-                        {"set-up state", "u_proto.u_setup", "setup_q", 0, 1, kSetup},
-                        {"set-up state when idle", "u_proto.u_setup", "setup_q", 0, 0, kJoint},
-                        {"copy engine command", "u_proto.u_copy", "cmd_q", 0, 2, kJoint},
-                        {"copy engine busy", "u_proto.u_copy", "busy_q", 0, 0, kJoint},
-                        {"bank state", "u_proto.u_stage", "bank_q", 0, 0, kJoint},
-                        {"inversion exponent", "u_proto.u_scalar", "exponent_n_q", 0, 9, kInversion},
-                        {"scalar register word select", "u_proto.u_scalar", "ctrl_q", 0, 0, kJoint},
-                        {"check unit state", "u_chk", "state_q", 0, 0, kJoint},
-                        {"check unit mode", "u_chk", "mode_q", 0, 0, kJoint},
-                    });
-  loaded_verify_faults(
-      fb, Curve::named("secp128r1"),
+  return run_verify_faults(
+      argc, argv, options,
+      {
+          {"controller state", "u_proto", "ctrl_q", 0, 0, kJoint},
+          {"set-up state", "u_proto.u_setup", "setup_q", 0, 1, kSetup},
+          {"set-up state when idle", "u_proto.u_setup", "setup_q", 0, 0, kJoint},
+          {"copy engine command", "u_proto.u_copy", "cmd_q", 0, 2, kJoint},
+          {"copy engine busy", "u_proto.u_copy", "busy_q", 0, 0, kJoint},
+          {"bank state", "u_proto.u_stage", "bank_q", 0, 0, kJoint},
+          {"inversion exponent", "u_proto.u_scalar", "exponent_n_q", 0, 9, kInversion},
+          {"scalar register word select", "u_proto.u_scalar", "ctrl_q", 0, 0, kJoint},
+          {"check unit state", "u_chk", "state_q", 0, 0, kJoint},
+          {"check unit mode", "u_chk", "mode_q", 0, 0, kJoint},
+      },
       {
           {"derivation mode word count", "u_proto.u_setup", "derive_mode_q", 0, kModeWordsP, kLoadedDerive, true},
           {"derivation field mode", "u_proto.u_setup", "derive_mode_q", 0, kModeField, kLoadedDerive, true},
       });
-  return bench.finish();
 }
 
 // The same on secret-scalar ladders: a flip in the sequencer, and a register-file word that
