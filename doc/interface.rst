@@ -277,6 +277,16 @@ key validation of SEC 1, section 3.2.3. A point outside the order-n subgroup
 gives the same result as OpenSSL, because the scalar is blinded with a multiple
 of h n.
 
+On a loaded prime curve of even order this does not hold for a point with a
+part of order two, because the complete formulas are complete only on curves of
+odd order. A point of order two (y = 0) ends a point multiplication or an ECDH
+with POINT_INVALID, and a verification whose Q has a part of order two may end
+with SIG_INVALID where OpenSSL accepts. Points of order four, and points of the
+order-n subgroup plus a point of order two or four, give OpenSSL's results in a
+point multiplication or an ECDH. For example, on secp128r2 (h = 4) with T its
+point of order two, a POINT_MUL of T by 3 ends POINT_INVALID where OpenSSL gives
+T.
+
 A secret scalar (d or k) is accepted in [1, n - 1]. 0 and every value from n
 up give SCALAR_INVALID. Signature values r and s outside [1, n - 1] make a
 verification end with SIG_INVALID.
@@ -467,10 +477,10 @@ accept any of them.
 
    "ECDSA_SIGN", "d in range (memory key) SCALAR_INVALID"
    "ECDSA_VERIFY", "Q range and curve POINT_INVALID, r and s in [1, n - 1] SIG_INVALID, joint sum at infinity SIG_INVALID, result on curve FAULT, compare SIG_INVALID"
-   "ECDH", "Q range and curve POINT_INVALID, d in range (memory key) SCALAR_INVALID, d Q at infinity POINT_INVALID"
+   "ECDH", "Q range and curve POINT_INVALID, d in range (memory key) SCALAR_INVALID, d Q at infinity or Q of order two POINT_INVALID"
    "KEY_GEN", "none"
    "KEY_LOAD", "d in range SCALAR_INVALID"
-   "POINT_MUL", "P range and curve POINT_INVALID, k in range SCALAR_INVALID, k P at infinity POINT_INVALID"
+   "POINT_MUL", "P range and curve POINT_INVALID, k in range SCALAR_INVALID, k P at infinity or P of order two POINT_INVALID"
    "ECDH, Edwards", "Q range and curve POINT_INVALID, h Q at the identity POINT_INVALID, d in range (memory key) SCALAR_INVALID, h d Q at the identity POINT_INVALID"
    "KEY_LOAD, Edwards", "d in range SCALAR_INVALID"
    "POINT_MUL, Edwards", "P range and curve POINT_INVALID, k in range SCALAR_INVALID, k P at the identity POINT_INVALID"

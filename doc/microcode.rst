@@ -237,7 +237,7 @@ Number  Routine             Operation                                    Bound  
 63      RtSelfTest          sequencer self-test                          any                         t0 to t2, s0 to s3
 ======  ==================  ===========================================  ==========================  =============
 
-The point routines use the complete projective formulas of Renes, Costello and Batina (Complete addition formulas for prime order elliptic curves, algorithms 1, 3, 4 and 6), so no input needs a special case. The point at infinity is (0 : Y : 0) with any nonzero Y, and a sum at infinity comes out in that form. The a = -3 versions are reordered so that the products of one dependency level issue back to back while ALU steps fill the multiplier's latency. Their results are written straight into x1, y1, z1 once every read of the inputs has issued.
+The point routines use the complete projective formulas of Renes, Costello and Batina (Complete addition formulas for prime order elliptic curves, algorithms 1, 3, 4 and 6). They are complete on curves of odd order, so on such a curve no input needs a special case. The point at infinity is (0 : Y : 0) with any nonzero Y, and a sum at infinity comes out in that form. On a prime curve of even order (a loaded table) the sum of two points whose difference has order two is (0 : 0 : 0), and every sum or double formed from it is (0 : 0 : 0) too. The prime ladder's first addition, P + O, is such a pair when P has order two, so the ladder ends with Z = 0 and the job ends at its infinity step with POINT_INVALID. In a verification, W = G + Q is such a pair when Q is G plus a point of order two, and the job can end with SIG_INVALID. We leave these cases alone, because the refusal depends only on public inputs and no wrong point or wrong acceptance is released. The a = -3 versions are reordered so that the products of one dependency level issue back to back while ALU steps fill the multiplier's latency. Their results are written straight into x1, y1, z1 once every read of the inputs has issued.
 
 The binary ladder is the Lopez-Dahab ladder in X and Z only, with the same sum and double registers and the same masked select as the prime ladder. The sum of the two points uses the affine x of P as their difference, which holds because the two ladder points always differ by P. A slot has six products, five squarings and three XORs. kP is left in x1, z1 and (k + 1)P in x2, z2.
 
