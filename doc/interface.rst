@@ -134,7 +134,8 @@ Entropy port
 
 A word is transferred on every cycle in which ``ent_valid_i`` and
 ``ent_ready_o`` are both high. ``ent_ready_o`` is high while the entropy buffer
-has room. ``ent_health_fail_i`` is a level. While it is high the engine keeps
+has room. The source may withdraw or change a word that has not been taken.
+``ent_health_fail_i`` is a level. While it is high the engine keeps
 accepting words and discards them. The effect on jobs is given under
 `Entropy failure`_.
 
@@ -462,7 +463,8 @@ dispatched to a core.
    (`Key slots`_).
 #. Reads of the curve table body and the operand block: BUS_ERROR, or BOUNDS if
    the address recheck fails.
-#. The remaining acceptance rules, which need the table body: CURVE_INVALID.
+#. The remaining acceptance rules, which need the table body, and the rule that
+   a polynomial off the fast path needs m below 64 wp: CURVE_INVALID.
 #. Operation checks, in the order of the next table.
 #. Result check: FAULT.
 
@@ -502,6 +504,9 @@ The map has four areas. Every address not listed is unmapped.
    "0x0100 to 0x017f", "Key slot metadata, 4 bytes a slot"
    "0x1000 to 0x13ff", "Rings, 0x40 bytes a ring"
    "0x2000 to 0x20ff", "Context windows, 0x10 bytes a context"
+
+In a build with fewer rings (HWCFG.RINGS), the registers and the IRQ_STATUS and
+IRQ_ENABLE bits of the absent rings read 0 and ignore writes.
 
 Access types: RO read-only, RW read-write, W1C write 1 to clear, WO write-only
 (reads return 0), W1S write 1 to start a command (reads return 0). Fields not
@@ -656,8 +661,10 @@ fetches from RING_HEAD while RING_HEAD differs from RING_TAIL. A ring holds at
 most E - 1 descriptors. The descriptor must be in memory before the write to
 RING_TAIL is issued. The engine reads each descriptor exactly once and never
 writes the ring. RING_HEAD advances by one, modulo E, in the cycle the engine
-issues the read of a descriptor, and from then on that descriptor counts as
-fetched.
+issues the read of a descriptor inside the block, and from then on that
+descriptor counts as fetched. Its address can reach the bus some cycles later,
+also after the response of a write that stops fetching (one that clears
+CTRL.ENABLE or RING_CTRL.ENABLE, or writes ABORT).
 
 The engine keeps no count of its own beside the two pointers, so it cannot tell
 a RING_TAIL written backwards from one written far ahead. It takes
@@ -690,9 +697,11 @@ Each fetch goes to one ring. Among the rings that may fetch, the highest
 PRIORITY wins. Within one priority level the engine keeps a pointer. The ring
 at the pointer keeps the grant for up to WEIGHT consecutive fetches while it may
 still fetch, and the pointer then moves to the next ring of that level, in
-ascending ring number with wrap, that may fetch. Over a long run in which every
-ring of one level may always fetch, ring r gets WEIGHT_r / (sum of WEIGHT) of
-that level's fetches.
+ascending ring number with wrap, that may fetch. After reset the pointer of
+every level is at ring 0 with its run used up, so the first fetch of a level
+goes to the next ring after ring 0, with wrap, that may fetch. Over a long run
+in which every ring of one level may always fetch, ring r gets WEIGHT_r / (sum
+of WEIGHT) of that level's fetches.
 
 A ring's jobs are checked and dispatched to cores in ring order. A job that
 waits for a key slot, a sweep or a busy core holds back the later jobs of its
@@ -750,6 +759,11 @@ RESETTING is 1 until no job of the ring remains. Then RING_HEAD, RING_TAIL,
 RING_CQ_HEAD and RING_CQ_TAIL become 0, ENABLE, ERROR and ERR_CAUSE are
 cleared, the ring's IRQ_STATUS bit is cleared, and the next record gets PHASE
 1. The address and configuration registers keep their values.
+
+A completion record whose address went out before the RESET write's response
+is still written, but RING_CQ_TAIL does not count it and RESETTING clears only
+after its write response, so software that polls PHASE clears the queue after
+RESETTING has cleared.
 
 Ring error
 ~~~~~~~~~~
@@ -1056,7 +1070,7 @@ This section collects every case where requests meet on one resource.
    "Zeroize against zeroize", "Both take effect, the sweep covers the union of their slots."
    "CTRL.ENABLE cleared against jobs in flight", "Fetching stops on every ring. Fetched jobs continue and produce their records, as after a ring's ENABLE is cleared."
    "Doorbell write against a fetch", "Each descriptor between RING_HEAD and the final RING_TAIL is fetched exactly once. Which fetch sees the new RING_TAIL first is free."
-   "Ring reset against jobs in flight", "Jobs are discarded without a record, a result write already begun completes its bursts, then the pointers clear."
+   "Ring reset against jobs in flight", "Jobs are discarded without a record, a result write already begun completes its bursts, then the pointers clear. A record whose address went out before the RESET write's response is still written but not counted (`Disable, abort and reset`_)."
    "Ring error during an abort", "The ring enters its error state. Jobs without a record are discarded, ABORTING clears when the last is gone, and ERROR stays until RESET (`Ring error`_)."
    "RING_TAIL written behind RING_HEAD, or E or more ahead", "The value is taken modulo E, and (RING_TAIL - RING_HEAD) mod E descriptors are fetched from RING_HEAD on, across the wrap (`Rings`_)."
    "Two AXI-Lite writes to one register", "Performed in the order the port accepts them, so the later one wins."

@@ -422,3 +422,9 @@ line and a reason each.
 | scripts/ | microcode assembler, curve ROM generator, test summary, mutant runner |
 | syn/ | synthesis and layout: flow config, SDC, power grid, STA and sign-off scripts, report |
 | formal/ | SymbiYosys proofs: the unit properties, the key-independence miter and the mutant equivalence proofs |
+
+`rtl/ipk_common.f` builds `ipk_common`, which only ties the shared cells
+together for lint. `ipk_fifo` is a first-word-fall-through FIFO whose
+`count_o` is its occupancy and whose `push_ready_o` is low only when it is
+full, `ipk_ram_1p` gives its read data after the edge that takes the read, and
+`ipk_reset_sync` releases on the second rising edge after `rst_ni` rises.
