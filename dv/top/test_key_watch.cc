@@ -382,13 +382,15 @@ int test_key_watch(int argc, char** argv, const Options& options) {
     ++findings_of_block[traced.block];
     if (++named > kNamed) continue;
     uint32_t bit = watch.bit_of(*finding.holding);
-    char text[200];
-    std::snprintf(text, sizeof(text), "[%u] bits [%u:%u] hold %s word %d of ", piece.element_index, bit + 63, bit,
-                  entry.form, entry.index);
-    std::string what = watch.watched[entry.watched].what;
-    checker.check(false, short_name(traced.name) + text + what + " in cycle " + std::to_string(finding.cycle) + " of job " +
-                             std::to_string(finding.job) + " (" + std::to_string(finding.holdings) + " holdings, " +
-                             std::to_string(finding.word_cycles) + " word-cycles in job windows)");
+    char bits[64];
+    std::snprintf(bits, sizeof(bits), "[%u] bits [%u:%u]", piece.element_index, bit + 63, bit);
+    std::string detail = std::string(entry.form) + " word " + std::to_string(entry.index) + " of " +
+                         watch.watched[entry.watched].what + " in " + bits + " in cycle " + std::to_string(finding.cycle) +
+                         " of job " + std::to_string(finding.job) + ", " + std::to_string(finding.holdings) + " holdings, " +
+                         std::to_string(finding.word_cycles) + " word-cycles in job windows";
+    // The known issues name a failure by the text ahead of the parentheses, so the figures,
+    // which move with the schedule, stay inside them
+    checker.check(false, short_name(traced.name) + " holds a secret word (" + detail + ")");
   }
   if (named > kNamed) checker.check(false, std::to_string(named - kNamed) + " more registers held a secret word");
   int blocks_failing = 0;
