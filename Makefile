@@ -81,9 +81,11 @@ SIGNOFF_FIRST := test-top-dom-planted formal-keyind-reach test-top-loaded-curves
   test-top-const-time-p224-ecdh test-top-const-time-p224-keygen test-top-const-time-p224-sign \
   test-top-trace-hash-p256 test-top-trace-hash-p224 test-top-loaded-wide-nine test-core-loaded-ops-p521
 
-# $(1) the tests, $(2) those of them to start first
+# $(1) the tests, $(2) those of them to start first. Their old results go first, because a test
+# whose model does not build runs no recipe and would leave the last run's log and pass file.
 define run_tests
 	@mkdir -p $(BUILD)/results
+	@cd $(BUILD)/results && rm -f $(addsuffix .log,$(1)) $(addsuffix .pass,$(1))
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(filter $(1),$(2)) $(filter-out $(2),$(1))
 	@scripts/summarize $(BUILD)/results dv/known_issues.txt $(1)
 endef
