@@ -726,7 +726,7 @@ module and in total, prints each cover point as hit or missed, and fails when
 a data file is missing, when a line of the merged data is not understood, or
 when a figure is below 90% or a cover point is missed without a line in
 dv/known_issues.txt. A listed figure or point is printed as KNOWN and does not
-fail the run, in the same way as a listed test in ``make test``.
+fail the run.
 
 Verilator tells line and branch points apart by their type. A line point
 (``t=line``) counts one block of statements, such as a process body, each arm
