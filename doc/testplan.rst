@@ -36,11 +36,11 @@ A failing check prints a line "FAIL name (figures)", and its name is the text
 ahead of the parentheses. The known-issue line of a failing test gives the
 names of the checks that fail in it, in double quotes, for example
 ``test-seq-b233-slot "bladder routine within 48 cycles a slot"``. The summary
-of ``make test`` reports such a test KNOWN only when its log ends with the line
-"N passed, N failed", has one FAIL line for each failure that line counts, and
-the checks that fail are exactly those listed. Any other failing check, a test
-that did not build, and a missing or cut-off log are reported as FAIL, so the
-other checks of a listed test keep their weight.
+of ``make test`` and ``make signoff`` reports such a test KNOWN only when its
+log ends with the line "N passed, N failed", has one FAIL line for each failure
+that line counts, and the checks that fail are exactly those listed. Any other
+failing check, a test that did not build, and a missing or cut-off log are
+reported as FAIL, so the other checks of a listed test keep their weight.
 
 Unit tests
 ----------
