@@ -12,17 +12,51 @@ import threading
 DATA_TYPES = {"chunk_t", "word_t", "elem_t", "alu_flags_t", "ipk_pkg::alu_flags_t"}
 DATA_MEMBERS = {"share0", "share1"}
 
-# Registers of the core's control blocks that hold data: the scalar register's shares
-# and exponents, the copy engine's operand words and compare flags, the staging RAM
+# Registers of the core's control blocks that hold data. A name that ends in a dot covers
+# every register below that instance, any other names one register. Registers of these blocks
+# that are not listed are hashed, with their word_t and chunk_t fields and the scalar shares of
+# their struct fields left out as for the ports.
 STATE_BLOCKS = ("u_seq", "u_chk", "u_proto")
 DATA_REGISTERS = (
-    "u_proto.u_scalar.",
+    # Scalar register: the two share banks, the shares of k from a prepared load, and the
+    # inversion exponents p - 2 and n - 2
+    "u_proto.u_scalar.share0_q",
+    "u_proto.u_scalar.share1_q",
+    "u_proto.u_scalar.key0_q",
+    "u_proto.u_scalar.key1_q",
+    "u_proto.u_scalar.exponent_p_q",
+    "u_proto.u_scalar.exponent_n_q",
+    # Scalar blinding: the random t and offset X, and the shifted-out bit and carry of the
+    # word-serial sum t h n + X
+    "u_proto.u_scalar.blind_q",
+    "u_proto.u_scalar.offset_q",
+    "u_proto.u_scalar.offset_shift_q",
+    "u_proto.u_scalar.shift_q",
+    "u_proto.u_scalar.carry_q",
+    # Masked pass over k: fresh mask bits, the shared carry, borrow and nonzero chains, their
+    # shares at the last step and the masked cross terms
+    "u_proto.u_scalar.fresh_q",
+    "u_proto.u_scalar.carry_share_q",
+    "u_proto.u_scalar.sum_carry_q",
+    "u_proto.u_scalar.order_borrow_q",
+    "u_proto.u_scalar.nonzero_q",
+    "u_proto.u_scalar.final_borrow_q",
+    "u_proto.u_scalar.final_nonzero_q",
+    "u_proto.u_scalar.sum_cross_q",
+    "u_proto.u_scalar.sum_carry_cross_q",
+    "u_proto.u_scalar.carry_cross_q",
+    "u_proto.u_scalar.borrow_cross_q",
+    "u_proto.u_scalar.nonzero_cross_q",
+    # Copy engine operand words and compare flags, and the staging RAM
     "u_proto.u_copy.modulus_q",
     "u_proto.u_copy.previous_q",
     "u_proto.u_copy.less_q",
     "u_proto.u_copy.nonzero_q",
     "u_proto.u_stage.u_ram.",
 )
+
+# Instances below the core's own instances whose ports are hashed too
+PORT_BLOCKS = ("u_proto.u_scalar",)
 
 CORE_PATH = re.compile(r"^(g_core\[\d+\]\.u_core)\.(.*)$")
 
@@ -215,6 +249,10 @@ def module_at(types, top, path):
     return module.get("origName", module["name"])
 
 
+def listed(name, entry):
+    return name.startswith(entry) if entry.endswith(".") else name == entry
+
+
 def core_port_fields(tree, types):
     core = elaborated_core(tree)
 
@@ -224,6 +262,8 @@ def core_port_fields(tree, types):
             blocks.append((statement["name"], types.node(statement["modp"])))
     if len(blocks) < 7:
         fail("ipk_core has only %d instances" % (len(blocks) - 1))
+    for path in PORT_BLOCKS:
+        blocks.append((path, instance_module(types, core, path)))
 
     control, data = [], []
     for instance, module in blocks:
@@ -292,7 +332,7 @@ def main():
         inside = match.group(2)
         if not inside.startswith(tuple(block + "." for block in STATE_BLOCKS)):
             continue
-        if inside.startswith(DATA_REGISTERS):
+        if any(listed(inside, entry) for entry in DATA_REGISTERS):
             left_out.append(inside)
             continue
         scope, name = split_variable("u_core." + inside)
@@ -302,9 +342,9 @@ def main():
             state.append((scope, name, lsb, width, "%s %s" % (kind, what)))
         for lsb, width, what in data_fields:
             data.append((scope, name, lsb, width, "%s %s" % (kind, what)))
-    for prefix in DATA_REGISTERS:
-        if not any(name.startswith(prefix) for name in left_out):
-            fail("data register %s not found in the elaborated design" % prefix)
+    for entry in DATA_REGISTERS:
+        if not any(listed(name, entry) for name in left_out):
+            fail("data register %s not found in the elaborated design" % entry)
     if not state:
         fail("no state registers found")
 
