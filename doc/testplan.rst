@@ -172,12 +172,12 @@ Top-level tests
    "test-top-const-time-b233", "As test-top-const-time-p256 on B-233, with 8 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes at 72 an operation on 0bd0468"
    "test-top-const-time-ed25519", "As test-top-const-time-p256 on edwards25519 (seed 193), with KEY_LOAD of a memory key in place of ECDSA_SIGN (-keyload), which edwards25519 does not have, and an order-8 part on the third point, and with 8 scalars or keys each in the -short target", "As test-top-const-time-p256", "each secret operation on the Edwards ladder, cofactor clearing of a point outside the subgroup", "passes with 8 an operation and with 72 on each of -kp, -ecdh, -keygen and -keyload on f811ba7"
    "test-top-ladder-length", "Point multiplications on each ROM curve", "The ladder runs bitlen(h n) + 64 rw slots, counted from the control trace (448, 416, 426 and 539 for P-256, P-224, B-233 and B-283)", "each ROM curve", "passes"
-   "test-top-trace-hash-p256", "POINT_MUL on P-256 of 0x2cc G and two random points in turn, repeated from reset with 64 scalars (1, n - 1 and 62 random ones, or 8 in test-top-trace-hash-p256-short) in 16 batches of four jobs at once, one on each core, the same bus timing and the same entropy words in every batch, on the trace model", "In every batch the same run length and block port hash, and on each core the same busy time and the same hash of its own control trace (see `Key-independent control`_)", "point multiplication, k = 1 and n - 1 on one core", "passes with 64 on 0bd0468"
-   "test-top-trace-hash-p224", "As test-top-trace-hash-p256 on P-224", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
-   "test-top-trace-hash-b283", "As test-top-trace-hash-p256 on B-283", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 0bd0468"
+   "test-top-trace-hash-p256", "POINT_MUL on P-256 of 0x2cc G and two random points in turn, repeated from reset with 64 scalars (1, n - 1 and 62 random ones, or 8 in test-top-trace-hash-p256-short) in 16 batches of four jobs at once, one on each core, the same bus timing and the same entropy words in every batch, on the trace model", "In every batch the same run length and block port hash, and on each core the same busy time and the same hash of its own control trace (see `Key-independent control`_)", "point multiplication, k = 1 and n - 1 on one core", "passes with 64 on 9db6f9d"
+   "test-top-trace-hash-p224", "As test-top-trace-hash-p256 on P-224", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 9db6f9d"
+   "test-top-trace-hash-b283", "As test-top-trace-hash-p256 on B-283", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes with 64 on 9db6f9d"
    "test-top-trace-hash-b233", "As test-top-trace-hash-p256 on B-233", "As test-top-trace-hash-p256", "as test-top-trace-hash-p256", "passes"
    "test-top-const-time-ed25519", "As test-top-const-time-p256 on edwards25519, with KEY_LOAD in place of ECDSA_SIGN, 8 scalars or keys each in the -short target", "As test-top-const-time-p256", "as test-top-const-time-p256", "passes with 8"
-   "test-top-trace-hash-ed25519", "As test-top-trace-hash-p256 on edwards25519 (seed 192), with an order-8 part on the third point, and 8 scalars in test-top-trace-hash-ed25519-short", "As test-top-trace-hash-p256", "the Edwards ladder, k = 1 and n - 1 on one core", "passes with 8 and with 64 on f811ba7"
+   "test-top-trace-hash-ed25519", "As test-top-trace-hash-p256 on edwards25519 (seed 192), with an order-8 part on the third point, and 8 scalars in test-top-trace-hash-ed25519-short", "As test-top-trace-hash-p256", "the Edwards ladder, k = 1 and n - 1 on one core", "passes with 8 and with 64 on 9db6f9d"
    "test-top-dom", "One point multiplication with a random scalar and point on each of B-233, B-283, P-224 and P-256, activity trace of every register recorded", "Difference-of-means test over the ladder slots on the whole block, on each unit and on each register of the core, no key candidate at 85% correctness or more", "each ROM curve, models v1 to v3 on scalar and select bits", "passes"
    "test-top-dom-ed25519", "As test-top-dom on edwards25519 alone (seed 194)", "As test-top-dom", "the Edwards ladder", "passes (best 58.7%)"
    "test-top-dom-planted", "test-top-dom on P-256 against a copy of the tree with dv/sca/planted_leak.patch applied (deliberate test bugs)", "A key candidate of 85% correctness or more is found", "the planted leak", "passes"
@@ -206,26 +206,36 @@ writes two lists into ``$(BUILD)/sca``:
   and key RAMs), mapped to Verilator's public names. The design has about
   3,250 of them.
 * ``control.tsv`` holds the control trace of one core. It contains every field
-  of every port of ``ipk_core`` and of its instances (``ipk_proto``,
-  ``ipk_seq``, ``ipk_mul``, ``ipk_alu``, ``ipk_rf``, ``ipk_chk`` and the curve
-  ROM) except data fields, and every register of ``ipk_seq`` and ``ipk_chk``
-  and of the controller, set-up, copy and staging blocks of ``ipk_proto``. These
-  are the PC, return stack, loop counters and call state of the sequencer, the
-  job-controller state with the key and entropy handshakes, the register-file
-  addresses, chunks and word enables, the unit valids, opcodes, moduli and
-  destinations, and the multiplier's row-issue and dummy-row outputs. Struct
-  ports are split into their fields with the offsets of the elaborated type.
+  of every port of ``ipk_core``, of its instances (``ipk_proto``, ``ipk_seq``,
+  ``ipk_mul``, ``ipk_alu``, ``ipk_rf``, ``ipk_chk`` and the curve ROM) and of
+  the scalar register inside ``ipk_proto`` (``u_scalar``), except data fields.
+  It also contains every register of ``ipk_seq``, ``ipk_chk`` and
+  ``ipk_proto`` with all of its blocks, except the data registers named below.
+  These are the PC, return stack, loop counters and call state of the
+  sequencer, the job-controller state with the key and entropy handshakes, the
+  scalar register's phase, step, word index, one-hot word select, chunk, slot
+  count and parity, the register-file addresses, chunks and word enables, the
+  unit valids, opcodes, moduli and destinations, and the multiplier's
+  row-issue and dummy-row outputs. Struct ports and registers are split into
+  their fields with the offsets of the elaborated type.
 
 Data is left out of the control trace, and the list names every such field.
 Data fields are those of type ``chunk_t`` or ``word_t`` (operands, results,
 staging, key, entropy and curve ROM words, the carry word), the ALU compare
 flags, and the two scalar shares of ``scalar_rsp_t`` and ``alu_req_t``, which
-are the masked select of the ladder. The data registers left out are those of
-the scalar register (shares, and the exponents p - 2 and n - 2), the copy
-engine's operand words and compare flags, and the staging RAM. Fields inside
-the cores are hashed in every cycle, whether their valid is high or not. The
-block's own ports add their handshakes and the AXI addresses, lengths and IDs
-while valid.
+are the masked select of the ladder. Data registers are left out by name, and
+``trace_signals.py`` gives the reason for each. A register counts as data only
+if it holds shares, exponents, masks, offsets or other values derived from a
+secret. In the scalar register these are the two share banks, the shares of k
+from a prepared load, the exponents p - 2 and n - 2, the blinding factor t and
+the offset X with the shift and carry bits of the sum t h n + X, and the fresh
+bits, shared carry chains and cross terms of the masked pass over k. Outside
+it they are the copy engine's operand words and compare flags and the staging
+RAM. Everything else in the scalar register is hashed, so a phase, step or
+word select that followed a bit of the scalar would change the hash. Fields
+inside the cores are hashed in every cycle, whether their valid is high or
+not. The block's own ports add their handshakes and the AXI addresses, lengths
+and IDs while valid.
 
 The trace model (``Vipk_top_trace``) makes public only the variables of these
 two lists. ``trace_signals.py`` also writes ``trace_public.vlt``, with one
@@ -543,15 +553,15 @@ column gives the cycles and results of the runs it names.
    :header: "Test", "make test", "make signoff", "Cycles, last result"
    :widths: 30, 22, 24, 24
 
-   "test-top-trace-hash-b233", "64 scalars", "", "429,552, passes on a796b51 with three points"
-   "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", "298,622 (-short), passes; 2,405,536 with 64, passes on 0bd0468 with one point and on a796b51 with three"
-   "test-top-trace-hash-p224, -b283", "", "64 scalars", "2,224,352 and 940,144, both pass on 0bd0468 with one point and on a796b51 with three"
+   "test-top-trace-hash-b233", "64 scalars", "", "429,552 on 9db6f9d, passes"
+   "test-top-trace-hash-p256", "8 scalars (-short)", "64 scalars", "300,692 (-short) and 2,405,536 with 64 on 9db6f9d, both pass"
+   "test-top-trace-hash-p224, -b283", "", "64 scalars", "2,224,352 and 940,144 on 9db6f9d, both pass"
    "test-top-const-time-p256", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -sign)", "1,211,980 (-short), passes; 2,694,042 for each of -kp, -ecdh and -keygen and 2,825,694 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
    "test-top-const-time-b233", "8 scalars an operation (-short)", "72 an operation, one target each", "passes with 8 (665,664 cycles with 24); 476,964 for -kp and -ecdh, 481,716 for -keygen and 603,810 for -sign on 0bd0468, all pass; -sign passes again on a796b51 with new nonces in each batch"
    "test-top-const-time-p224, -b283", "", "72 an operation, one target each", "On 0bd0468, P-224 2,501,496 for each of -kp, -ecdh and -keygen and 2,619,000 for -sign, B-283 1,045,332 for each of the first three and 1,233,126 for -sign, all pass; the three -sign targets pass again on a796b51 with new nonces in each batch"
    "test-top-dom", "all four curves", "", "372,770, passes (on f811ba7 too)"
    "test-top-dom-ed25519", "edwards25519", "", "73,157 on 822f09a, passes (best 58.7%); failed at 100.0% before the slot reorder of the Edwards ladder"
-   "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "148,336 (-short) in 28 CPU-s and 1,186,688 in 281 CPU-s on f811ba7, both pass; 1,186,688 again on 822f09a, passes"
+   "test-top-trace-hash-ed25519", "8 scalars (-short)", "64 scalars", "148,336 (-short) and 1,186,688 on 9db6f9d, both pass (28 and 281 CPU-s on f811ba7)"
    "test-top-const-time-ed25519", "8 scalars an operation (-short)", "72 an operation, one target each (-kp, -ecdh, -keygen, -keyload)", "591,642 (-short) in 124 CPU-s, passes; 1,323,018, 1,337,166, 1,337,112 and 1,332,270 for -kp, -ecdh, -keygen and -keyload on 822f09a, all pass (259 to 293 CPU-s each on f811ba7)"
    "test-top-dom-planted", "", "P-256 on the planted copy", "149,265 on 4cec876, best key candidate 100.0%, passes"
    "test-top-curve-switch, -keyload, -ladder-length, -key-sweep, -curve-change, -fault-proto, -fault-secret, -loaded-wide", "", "in full", "1,562,808, 1,261,786, 1,115,934, 935,708, 939,596, 729,322, 577,308 and 767,334 on 0bd0468, all pass; -fault-proto with its loaded set-up sites 931,843 on 320160e, passes"
