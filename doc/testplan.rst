@@ -204,7 +204,7 @@ writes two lists into ``$(BUILD)/sca``:
   flip-flop or a latch (the register-file clock-gate enables) and each memory
   with a write port (register-file words, multiplier arrays, FIFOs, staging
   and key RAMs), mapped to Verilator's public names. The design has about
-  3,250 of them.
+  3,430 of them.
 * ``control.tsv`` holds the control trace of one core. It contains every field
   of every port of ``ipk_core``, of its instances (``ipk_proto``, ``ipk_seq``,
   ``ipk_mul``, ``ipk_alu``, ``ipk_rf``, ``ipk_chk`` and the curve ROM) and of
