@@ -884,9 +884,14 @@ out.
 A check that sees no compare, and compare flags with no armed check, give FAULT,
 because then the step list and the microcode disagree.
 
-ENTROPY_FAIL is raised in every cycle of a secret job, from its header to its
-finish phase, in which ``entropy_fail_i`` is high, so a failure of one cycle
-ends the job. A verification ignores the input.
+ENTROPY_FAIL is raised in every cycle of a secret job in which
+``entropy_fail_i`` is high, from the cycle after its job word is read until its
+done is presented, so a failure of one cycle ends the job. The finish phase
+counts, because the status is not final until the done. A failure in the last
+finish cycle sets the done's status directly, as a kill there does, because the
+check unit would hold it only from the next cycle. A failed KEY_GEN or KEY_LOAD
+may already have committed its slot, and ipk_sched wipes the slot because the
+status is not OK. A verification ignores the input.
 
 FAULT also comes from a parity error in the state of ipk_proto (its controller,
 set-up sequencer, copy engine, random fill and bank states), of ipk_seq (PC, return stack,
@@ -1066,6 +1071,10 @@ and started right after its done, a kill of the running job and of a queued job,
 kills aimed at each cycle from three before a job's done to one after it (a
 P-224 verification and a B-233 point multiplication, which must end ABORTED
 up to the last finish cycle and keep OK and their result from the done on),
+entropy failures of one cycle aimed the same way at each cycle from 32 before
+the done of a B-233 point multiplication to one after it, and at the last
+finish cycle and the done of a B-233 key load (ENTROPY_FAIL with no result
+words up to the last finish cycle, OK and the result from the done on),
 a reset in the middle of the joint multiplication with a stage write in the
 first cycle after it, staged tables whose p or n differs from the ROM, and an
 unknown opcode. ``test-core-verify-b233`` runs the same verification cases on

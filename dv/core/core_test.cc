@@ -1082,8 +1082,9 @@ void SecretCase(Harness& h, const Curve& c, const std::string& name, int op, con
   }
 }
 
-// One run of a job with a kill for its bank in one cycle, counted from the dispatch transfer.
-// Every done presented up to kAfterDone cycles after the first one is counted.
+// One run of a job with a kill for its bank in one cycle, or an entropy failure of one cycle,
+// counted from the dispatch transfer. Every done presented up to kAfterDone cycles after the
+// first one is counted.
 struct AimedRun {
   int dones = 0;
   Outcome done;
@@ -1096,7 +1097,8 @@ struct AimedRun {
 constexpr int64_t kNoKill = -1;
 constexpr uint64_t kAfterDone = 200;
 
-AimedRun RunAimedKill(Harness& h, const Job& job, int bank, int64_t kill_at) {
+AimedRun RunAimedKill(Harness& h, const Job& job, int bank, int64_t kill_at,
+                      int64_t fail_at = kNoKill) {
   AimedRun run;
   h.ClearKeys();
   h.SeedRng(0x1a57);
@@ -1110,8 +1112,10 @@ AimedRun RunAimedKill(Harness& h, const Job& job, int bank, int64_t kill_at) {
     top->kill_valid_i = kill;
     top->kill_bank_i = bank;
     top->kill_status_i = kAborted;
+    bool fail = fail_at >= 0 && cycle == uint64_t(fail_at);
+    top->entropy_fail_i = fail;
     top->eval();
-    if (kill) run.done_before_kill = run.dones > 0 || top->done_valid_o;
+    if (kill || fail) run.done_before_kill = run.dones > 0 || top->done_valid_o;
     if (top->done_valid_o) {
       if (run.dones == 0) {
         run.done.status = top->done_status_o;
@@ -1125,6 +1129,7 @@ AimedRun RunAimedKill(Harness& h, const Job& job, int bank, int64_t kill_at) {
     h.Tick();
   }
   top->kill_valid_i = 0;
+  top->entropy_fail_i = 0;
   top->done_ready_i = 0;
   top->eval();
   run.idle_after = !top->busy_o;
@@ -1210,6 +1215,82 @@ void RunLastKills(Harness& h, const Curve& verify_curve, const Curve& mul_curve)
   Job mul = SecretJob(mul_curve, kOpPointMul, {px.get(), py.get(), k.get()});
   mul.context = 3;
   RunLastKill(h, "B-233 kP", mul, ex);
+}
+
+// Entropy failures of one cycle aimed at the end of a secret job that would end OK, from the
+// last cycles of its routines through the finish phase to one cycle after the done. Up to the
+// last finish cycle the status is not final, so the job ends ENTROPY_FAIL with no result words,
+// and from the done on it keeps OK and its result. A failure before the finish phase stops the
+// job early, so only the later cases must keep the done in its cycle.
+constexpr int kFailBefore = 32;
+
+void RunLastFailure(Harness& h, const std::string& name, const Job& job, const Words& expected,
+                    std::vector<int> offsets) {
+  int bank = g_bank;
+  g_bank ^= 1;
+  AimedRun clean = RunAimedKill(h, job, bank, kNoKill);
+  uint64_t target = clean.done.cycles;
+  printf("%s without a failure: status 0x%02x, done presented in cycle %llu\n", name.c_str(),
+         clean.done.status, (unsigned long long)target);
+  Check(clean.dones == 1 && clean.done.status == kOk && clean.result == expected,
+        name + " without a failure: one done, OK and the expected result");
+
+  for (int offset : offsets) {
+    std::string tag =
+        name + ", entropy failure at done " + (offset > 0 ? "+" : "") + std::to_string(offset);
+    AimedRun run = RunAimedKill(h, job, bank, kNoKill, int64_t(target) + offset);
+    printf("%s: %d done, status 0x%02x, %d result words, done presented in cycle %llu\n",
+           tag.c_str(), run.dones, run.done.status, run.done.result_words,
+           (unsigned long long)run.done.cycles);
+    Check(run.dones == 1 && run.done.bank == bank, tag + ": exactly one done, for the job's bank");
+    if (offset < 0) {
+      Check(run.done.status == kEntropyFail && run.done.result_words == 0,
+            tag + ": ENTROPY_FAIL and no result words");
+      Check(run.done.cycles <= target, tag + ": done no later than without a failure");
+    } else {
+      Check(run.done.cycles == target,
+            tag + ": done presented in the cycle of the run without a failure");
+      Check(run.done.status == kOk && run.done.result_words == int(expected.size()),
+            tag + ": failure after the done ignored, OK with the full result word count");
+      Check(run.result == expected, tag + ": result as without a failure");
+    }
+    Check(run.zeroized, tag + ": core zeroized");
+    Check(run.idle_after, tag + ": core idle after the done");
+  }
+
+  // The next job of the bank must not see the failure
+  AimedRun next = RunAimedKill(h, job, bank, kNoKill);
+  Check(next.dones == 1 && next.done.status == kOk && next.result == expected &&
+            next.done.cycles == target,
+        name + ": next job of the bank ends OK in the same cycle");
+}
+
+// A B-233 point multiplication at every cycle from kFailBefore before its done to one after
+// it, and a B-233 key load, a slot writer, in its last finish cycle and at its done
+void RunLastFailures(Harness& h, const Curve& c) {
+  BnPtr px = NewBn(), py = NewBn();
+  RandomPoint(c, px.get(), py.get());
+  BnPtr k = RandomBelow(c.n.get());
+  Words ex, ey;
+  Check(ExpectedMul(c, k.get(), px.get(), py.get(), &ex, &ey) == kOk,
+        "point multiplication of the aimed entropy failures has a result");
+  ex.insert(ex.end(), ey.begin(), ey.end());
+  Job mul = SecretJob(c, kOpPointMul, {px.get(), py.get(), k.get()});
+  mul.context = 3;
+  std::vector<int> offsets;
+  for (int offset = -kFailBefore; offset <= 1; offset++) offsets.push_back(offset);
+  RunLastFailure(h, "B-233 kP", mul, ex, offsets);
+
+  BnPtr d = RandomBelow(c.n.get());
+  Words dx, dy;
+  Check(ExpectedMul(c, d.get(), nullptr, nullptr, &dx, &dy) == kOk,
+        "key load of the aimed entropy failures has a result");
+  dx.insert(dx.end(), dy.begin(), dy.end());
+  Job load = SecretJob(c, kOpKeyLoad, {d.get()});
+  load.flags = 0x6;
+  load.slot = 5;
+  load.context = 3;
+  RunLastFailure(h, "B-233 key load", load, dx, {-1, 0});
 }
 
 // The watched words of a secret are those with 16 to 48 ones, which no counter or small
@@ -2464,7 +2545,9 @@ int main(int argc, char** argv) {
     RunResetMidJob(h, *p256);
     RunTableMismatch(h, *p224);
     RunUnbuilt(h, *p256);
-    RunLastKills(h, *p224, *LoadCurve(kCurveB233, NID_sect233r1));
+    Curve* b233 = LoadCurve(kCurveB233, NID_sect233r1);
+    RunLastKills(h, *p224, *b233);
+    RunLastFailures(h, *b233);
   } else if (part == "+part=secret-p256") {
     RunSecretCurve(h, *p256, "P-256");
   } else if (part == "+part=secret-p224") {

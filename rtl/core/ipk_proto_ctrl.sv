@@ -211,13 +211,14 @@ module ipk_proto_ctrl
   assign table_fail   = (ctrl_i.state == StSetup) && setup_done_i &&
       (setup_mismatch_i || setup_invalid_i);
 
-  // Entropy failure at any time of a secret job, and a refused key slot access
+  // Entropy failure of a secret job until its done is presented, and a refused key slot access.
+  // The finish phase counts, because the status is not final until the done.
   logic job_running;
   logic entropy_fail;
   logic key_fail;
 
   assign job_running = !(ctrl_i.state inside {StIdle, StFinish, StDone});
-  assign entropy_fail = job_running && ctrl_i.secret && entropy_fail_i;
+  assign entropy_fail = !(ctrl_i.state inside {StIdle, StDone}) && ctrl_i.secret && entropy_fail_i;
   assign key_fail = job_running && key_rsp_valid_i && (key_rsp_i.denied || key_rsp_i.stale);
   assign fail_valid_o = step_fail || header_fail || pending_report || table_fail ||
       entropy_fail || key_fail;
@@ -294,8 +295,8 @@ module ipk_proto_ctrl
     endcase
   end
 
-  // A kill taken in the last finish cycle still sets the status, because the done is not yet
-  // presented
+  // A kill or an entropy failure in the last finish cycle still sets the status, because the
+  // done is not yet presented and the check unit would only see the failure a cycle later
   always_comb begin
     if (kill_running) begin
       final_status = kill_i.status;
@@ -303,6 +304,8 @@ module ipk_proto_ctrl
       final_status = ctrl_i.kill_status;
     end else if (chk_error_i) begin
       final_status = chk_status_i;
+    end else if (entropy_fail) begin
+      final_status = StatusEntropyFail;
     end else begin
       final_status = StatusOk;
     end
