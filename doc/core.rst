@@ -1076,9 +1076,14 @@ the done of a B-233 point multiplication to one after it, and at the last
 finish cycle and the done of a B-233 key load (ENTROPY_FAIL with no result
 words up to the last finish cycle, OK and the result from the done on),
 a reset in the middle of the joint multiplication with a stage write in the
-first cycle after it, staged tables whose p or n differs from the ROM, and an
-unknown opcode. ``test-core-verify-b233`` runs the same verification cases on
-B-233.
+first cycle after it, staged tables whose p or n differs from the ROM, an
+unknown opcode, and a stage write held off by the clear of a released bank and
+then withdrawn, as for a job aborted or discarded while it is staged, after
+which the bank is released and the next job staged into it must end as
+OpenSSL gives. ``test-core-stage-drop`` withdraws the same write from a job
+that goes on, once with a later write to its bank and once with its dispatch,
+and passes only when the stage unit's assertion stops each run.
+``test-core-verify-b233`` runs the same verification cases on B-233.
 
 ``test-core-secret-p256``, ``test-core-secret-p224``, ``test-core-secret-b233``
 and ``test-core-secret-b283`` run the secret-scalar operations on the same

@@ -181,6 +181,13 @@ clears it.
 For a ring reset or ring error, ipk_sched kills running jobs in the same way and
 then writes no completion record for them.
 
+A scheduler write that the core holds off stays up and unchanged until it is
+taken, with one exception. When the job being staged is aborted or discarded,
+ipk_sched withdraws its held write at once, because that bank will only be
+released and cleared. The stage unit's assertions accept the withdrawal and
+then check that the bank is neither written nor dispatched before its release,
+so a write dropped from a job that goes on is still caught.
+
 Port priority
 ~~~~~~~~~~~~~
 

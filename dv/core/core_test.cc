@@ -931,6 +931,56 @@ void RunUnbuilt(Harness& h, const Curve& c) {
   Check(out.status == kBadDescriptor, "operation not built gives BAD_DESCRIPTOR");
 }
 
+// A job whose stage write is held off by the clear of a released bank and is then withdrawn,
+// as ipk_sched does when it aborts or discards the job while staging it. The withdrawn job's
+// bank is released without a dispatch, and the next job staged into it runs as usual. With
+// drop set, the same write is withdrawn from a job that then goes on: its bank is written
+// again, or dispatched, before any release, which the stage unit's assertions must stop.
+enum class Drop { kNone, kWriteAgain, kDispatch };
+
+void RunWithdrawnWrite(Harness& h, const Curve& c, Drop drop) {
+  Signed sig = SignRandom(c, 32);
+  Job job = MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get());
+  auto* top = h.top();
+  int finished = g_bank;
+  int staging = g_bank ^ 1;
+  h.StageWrite(staging, 0, 0x1234);
+  h.Release(finished);
+
+  top->stage_wr_valid_i = 1;
+  top->stage_wr_bank_i = staging;
+  top->stage_wr_addr_i = 1;
+  top->stage_wr_data_i = 0x5678;
+  top->eval();
+  Check(!top->stage_wr_ready_o, "stage write held off by the clear of the released bank");
+  for (int i = 0; i < 3; i++) h.Tick();
+  top->eval();
+  Check(!top->stage_wr_ready_o, "stage write still held off when withdrawn");
+  top->stage_wr_valid_i = 0;
+  h.Tick();
+
+  if (drop == Drop::kWriteAgain) {
+    h.StageWrite(staging, 2, 0x9abc);
+  } else if (drop == Drop::kDispatch) {
+    Check(h.WaitBankFree(finished), "released bank free before the dispatch");
+    h.Dispatch(staging);
+  }
+  h.Release(staging);
+  Check(h.WaitBankFree(finished) && h.WaitBankFree(staging),
+        "both banks free after the withdrawn job's release");
+  Check(h.StageRead(staging, 0) == 0 && h.StageRead(staging, 1) == 0,
+        "withdrawn job's bank cleared");
+
+  g_bank = staging;
+  int expected = ExpectedVerify(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(),
+                                sig.qy.get());
+  Outcome out = RunJob(h, job);
+  printf("job staged after a withdrawn stage write: status 0x%02x, expected 0x%02x\n", out.status,
+         expected);
+  Check(out.status == expected && out.bank == staging,
+        "job staged into the bank of a withdrawn write ends as expected");
+}
+
 // Secret-scalar jobs. Expected points come from OpenSSL's EC_POINT_mul on the same values.
 struct SecretOutcome {
   Outcome out;
@@ -2545,9 +2595,14 @@ int main(int argc, char** argv) {
     RunResetMidJob(h, *p256);
     RunTableMismatch(h, *p224);
     RunUnbuilt(h, *p256);
+    RunWithdrawnWrite(h, *p224, Drop::kNone);
     Curve* b233 = LoadCurve(kCurveB233, NID_sect233r1);
     RunLastKills(h, *p224, *b233);
     RunLastFailures(h, *b233);
+  } else if (part == "+part=drop-write") {
+    RunWithdrawnWrite(h, *p224, Drop::kWriteAgain);
+  } else if (part == "+part=drop-dispatch") {
+    RunWithdrawnWrite(h, *p224, Drop::kDispatch);
   } else if (part == "+part=secret-p256") {
     RunSecretCurve(h, *p256, "P-256");
   } else if (part == "+part=secret-p224") {

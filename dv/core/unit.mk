@@ -1,6 +1,6 @@
 TESTS += test-core-p256 test-core-p224 test-core-worst test-proto-scalar
 TESTS += test-core-secret-p256 test-core-secret-p224 test-core-secret-b233 test-core-secret-b283
-TESTS += test-core-verify-b233
+TESTS += test-core-verify-b233 test-core-stage-drop
 TESTS += test-core-secret-ed25519 test-core-verify-ed25519 test-core-edwards-loaded
 # Four nine-word verifications of about 700,000 cycles each
 SIGNOFF_TESTS += test-core-edwards-loaded9
@@ -45,3 +45,17 @@ test-proto-scalar:
 	  >> $(BUILD)/results/$@.log 2>&1 \
 	  && tail -n 1 $(BUILD)/results/$@.log | grep -q " 0 failed$$" \
 	  && touch $(BUILD)/results/$@.pass || (tail -30 $(BUILD)/results/$@.log; false)
+
+# A stage write withdrawn from a job that goes on, with a later write to its bank and with its
+# dispatch. Each run passes only when the stage unit's assertion stops it.
+test-core-stage-drop: $(CORE_SIM)
+	@mkdir -p $(BUILD)/results
+	@rm -f $(BUILD)/results/$@.pass $(BUILD)/results/$@.log
+	@for case in "write:written again" "dispatch:dispatched"; do \
+	  echo "+part=drop-$${case%%:*}" >> $(BUILD)/results/$@.log; \
+	  ! $(CORE_SIM) +verilator+rand+reset+2 +verilator+seed+7 +part=drop-$${case%%:*} \
+	    >> $(BUILD)/results/$@.log 2>&1 \
+	  && grep -q "u_stage: stage write dropped while held off and its bank $${case#*:}" \
+	    $(BUILD)/results/$@.log \
+	  || { tail -30 $(BUILD)/results/$@.log; exit 1; }; \
+	done; touch $(BUILD)/results/$@.pass

@@ -162,11 +162,42 @@ module ipk_proto_stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_wr_valid_i && stage_wr_ready_o
                    |-> !clear_q[stage_wr_i.bank])
   else $error("stage write to a bank being cleared");
+
+  // A held-off write may be withdrawn only when ipk_sched aborts or discards its job while
+  // staging it. Such a job is never dispatched, so we allow the withdrawal and then require
+  // that its bank is neither written nor dispatched again until it is released.
+  logic write_held_q;
+  logic write_held_bank_q;
+  logic [1:0] withdrawn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_held_q <= 1'b0;
+      write_held_bank_q <= 1'b0;
+      withdrawn_q <= '0;
+    end else begin
+      write_held_q <= stage_wr_valid_i && !stage_wr_ready_o;
+      write_held_bank_q <= stage_wr_i.bank;
+      if (release_i) begin
+        withdrawn_q[release_bank_i] <= 1'b0;
+      end
+      if (write_held_q && !stage_wr_valid_i) begin
+        withdrawn_q[write_held_bank_q] <= 1'b1;
+      end
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_wr_valid_i && !stage_wr_ready_o
-                   |=> stage_wr_valid_i && $stable(
+                   |=> !stage_wr_valid_i || $stable(
       stage_wr_i
   ))
-  else $error("stage write dropped while held off");
+  else $error("stage write changed while held off");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_wr_valid_i |->
+                   !withdrawn_q[stage_wr_i.bank])
+  else $error("stage write dropped while held off and its bank written again");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_i |->
+                   !withdrawn_q[dispatch_bank_i])
+  else $error("stage write dropped while held off and its bank dispatched");
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_rd_valid_i && !stage_rd_ready_o
                    |=> stage_rd_valid_i && $stable(
       stage_rd_i
