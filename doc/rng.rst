@@ -76,6 +76,9 @@ against the model's refill count of 16 source words. The test measures fairness
 with four cores always ready over 2,000 cycles, fills the buffer to check that
 the entropy port stalls, runs 60 health failures of 1 to 40 cycles under random
 traffic, and resets in mid-traffic with the source and the cores active in the
-first cycle after reset. CI runs ``make test-rng`` in ``make test``, and it
+first cycle after reset. Last comes a reset with the flag high before, during
+and after it and the source valid throughout. The failure state must show the
+flag during reset, the port must stay closed in the first cycle after reset and
+drain from the second, and the state must clear after the refill. CI runs ``make test-rng`` in ``make test``, and it
 passed in the clean-clone CI run that the README reports. No formal proof
 covers ipk_rng.

@@ -84,6 +84,8 @@ module tb_ipk_rng;
 
   int unsigned source_percent = 60;
   int unsigned ready_percent = 50;
+  bit source_in_reset = 1'b0;
+  int unsigned cycles_out_of_reset = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -93,11 +95,14 @@ module tb_ipk_rng;
       model_failing = 1'b0;
       words_since_fall = 0;
       for (int core = 0; core < Cores; core++) last_pair[core] = 0;
+      cycles_out_of_reset = 0;
     end else begin
-      // Failure state against the model
+      // Failure state against the model. The port opens in the second cycle after reset.
       check(entropy_fail == (health_fail || model_failing), $sformatf(
             "failure state %0d, expected %0d", entropy_fail, health_fail || model_failing));
-      if (health_fail) check(ent_ready, "port drains during a failure");
+      if (cycles_out_of_reset == 0) check(!ent_ready, "port closed in the first cycle after reset");
+      else if (health_fail) check(ent_ready, "port drains during a failure");
+      cycles_out_of_reset++;
       if (!ent_ready) ready_dropped = 1'b1;
 
       // Deliveries
@@ -144,7 +149,7 @@ module tb_ipk_rng;
   // Source and core drivers
   always @(posedge clk) begin
     if (!rst_n) begin
-      ent_valid <= 1'b0;
+      ent_valid <= source_in_reset;
       rng_ready <= '0;
     end else begin
       if (ent_valid && ent_ready) source_count++;
@@ -228,6 +233,32 @@ module tb_ipk_rng;
     repeat (2000) @(posedge clk);
     pulse_failure(3);
     repeat (500) @(posedge clk);
+
+    // Flag high before, during and after a reset, with the source valid throughout. The flag
+    // shows in the failure state from the start, the port stays closed in the first cycle
+    // after reset and drains from the second, and the state clears after the refill.
+    @(negedge clk);
+    source_in_reset = 1'b1;
+    health_fail = 1'b1;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    check(entropy_fail, "failure state shows the flag during reset");
+    rst_n = 1'b1;
+    ent_valid = 1'b1;
+    repeat (20) @(negedge clk);
+    check(entropy_fail && ent_ready, "port drains the flagged source after reset");
+    health_fail = 1'b0;
+    source_in_reset = 1'b0;
+    repeat (10) @(negedge clk);
+    check(entropy_fail, "failure state holds until the refill after reset");
+    repeat (200) @(negedge clk);
+    check(!entropy_fail, "failure state clears after the refill after reset");
+    foreach (earlier[core]) earlier[core] = delivered[core];
+    repeat (200) @(negedge clk);
+    for (int core = 0; core < Cores; core++) begin
+      check(delivered[core] > earlier[core], $sformatf("core %0d served after the refill", core));
+    end
 
     $display("accepted %0d source words, %0d pairs, %0d discards, delivered %0d %0d %0d %0d",
              accepted_total, pair_count, discards, delivered[0], delivered[1], delivered[2],

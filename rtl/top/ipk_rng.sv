@@ -148,7 +148,8 @@ module ipk_rng
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) !rst_ni |-> !ent_ready_o)
   else $error("entropy port ready during reset");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ent_health_fail_i |-> ent_ready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active && ent_health_fail_i |->
+                   ent_ready_o)
   else $error("entropy port not draining during a health failure");
   assert property (@(posedge clk_i) disable iff (!rst_ni) entropy_fail_o |-> rng_valid_o == '0)
   else $error("random word served in the failure state");
