@@ -1,6 +1,7 @@
 // Memory on the AXI4 manager port: sparse store, random timing, error injection, protocol checks
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -118,6 +119,9 @@ class AxiMemory : public Component<Top> {
   std::vector<WriteBurst> writes;
   std::vector<WriteBeat> beats;
   std::function<void(const WriteBeat&)> on_write_beat;
+
+  // Earliest cycle of a burst's write response, so a test can answer one burst at a cycle it chooses
+  std::function<uint64_t(const WriteBurst&)> response_not_before;
 
   void drive(Top& top, uint64_t cycle) override {
     top.m_axi_arready = random_.chance(timing.ar_ready);
@@ -313,6 +317,7 @@ class AxiMemory : public Component<Top> {
       if (last) {
         open->ready_cycle = cycle + timing.write_latency_min +
                             random_.below(timing.write_latency_max - timing.write_latency_min + 1);
+        if (response_not_before) open->ready_cycle = std::max(open->ready_cycle, response_not_before(*open));
         responses_.push_back(*open);
         write_queue_.erase(write_queue_.begin() + (open - &write_queue_[0]));
       }

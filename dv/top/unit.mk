@@ -143,6 +143,9 @@ TOP_TESTS += test-top-edwards-curve-change-full:edwards-curve-change:191
 TOP_ARGS_test-top-edwards-eddsa-full := +jobs=4
 TOP_ARGS_test-top-edwards-curve-change-full := +jobs=16
 
+# Ring error and abort of a job whose staging is held off by the clear of its core's other bank
+TOP_TESTS += test-top-stage-discard:stage-discard:205
+
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
 # operation, so that make -j runs them side by side. make test runs the hash over 64 scalars on
