@@ -48,6 +48,11 @@ class AxiLiteManager : public Component<Top> {
   uint32_t read_data() const { return read_.data; }
   uint8_t write_response() const { return write_.response; }
 
+  // Cycles in which the last write's address and data and the last read's address were accepted
+  uint64_t write_address_cycle() const { return write_.address_cycle; }
+  uint64_t write_data_cycle() const { return write_.data_cycle; }
+  uint64_t read_address_cycle() const { return read_.address_cycle; }
+
   void drive(Top& top, uint64_t) override {
     top.s_axil_awvalid = write_.open && !write_.address_done && write_.address_delay == 0;
     top.s_axil_awaddr = write_.address;
@@ -62,13 +67,19 @@ class AxiLiteManager : public Component<Top> {
     top.s_axil_rready = read_.open && read_.address_done && random_.chance(timing.response_ready);
   }
 
-  void sample(const Top& top, uint64_t) override {
+  void sample(const Top& top, uint64_t cycle) override {
     if (top.s_axil_bvalid) checker_.check(write_.open && write_.address_done && write_.data_done, "B only for a write");
     if (top.s_axil_rvalid) checker_.check(read_.open && read_.address_done, "R only for a read");
 
     if (write_.open) {
-      if (top.s_axil_awvalid && top.s_axil_awready) write_.address_done = true;
-      if (top.s_axil_wvalid && top.s_axil_wready) write_.data_done = true;
+      if (top.s_axil_awvalid && top.s_axil_awready) {
+        write_.address_done = true;
+        write_.address_cycle = cycle;
+      }
+      if (top.s_axil_wvalid && top.s_axil_wready) {
+        write_.data_done = true;
+        write_.data_cycle = cycle;
+      }
       if (write_.address_delay) --write_.address_delay;
       if (write_.data_delay) --write_.data_delay;
       if (top.s_axil_bvalid && top.s_axil_bready) {
@@ -77,7 +88,10 @@ class AxiLiteManager : public Component<Top> {
       }
     }
     if (read_.open) {
-      if (top.s_axil_arvalid && top.s_axil_arready) read_.address_done = true;
+      if (top.s_axil_arvalid && top.s_axil_arready) {
+        read_.address_done = true;
+        read_.address_cycle = cycle;
+      }
       if (read_.address_delay) --read_.address_delay;
       if (top.s_axil_rvalid && top.s_axil_rready) {
         read_.data = top.s_axil_rdata;
@@ -105,6 +119,8 @@ class AxiLiteManager : public Component<Top> {
     bool address_done = false;
     bool data_done = false;
     uint8_t response = 0;
+    uint64_t address_cycle = 0;
+    uint64_t data_cycle = 0;
   };
   struct Read {
     bool open = false;
@@ -113,6 +129,7 @@ class AxiLiteManager : public Component<Top> {
     bool address_done = false;
     uint32_t data = 0;
     uint8_t response = 0;
+    uint64_t address_cycle = 0;
   };
 
   Checker& checker_;

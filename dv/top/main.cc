@@ -78,6 +78,7 @@ int test_edwards_abort(int argc, char** argv, const Options& options);
 int test_edwards_entropy(int argc, char** argv, const Options& options);
 int test_edwards_cycles(int argc, char** argv, const Options& options);
 int test_stage_discard(int argc, char** argv, const Options& options);
+int test_reset_entropy_fail(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -160,6 +161,7 @@ int main(int argc, char** argv) {
       {"edwards-entropy", ipk::test_edwards_entropy},
       {"edwards-cycles", ipk::test_edwards_cycles},
       {"stage-discard", ipk::test_stage_discard},
+      {"reset-entropy-fail", ipk::test_reset_entropy_fail},
   };
 
 #ifdef IPK_TRACE_BUILD

@@ -145,6 +145,8 @@ TOP_ARGS_test-top-edwards-curve-change-full := +jobs=16
 
 # Ring error and abort of a job whose staging is held off by the clear of its core's other bank
 TOP_TESTS += test-top-stage-discard:stage-discard:205
+# Entropy health failure held high before, during and after reset
+TOP_TESTS += test-top-reset-entropy-fail:reset-entropy-fail:206
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
