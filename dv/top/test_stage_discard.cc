@@ -462,6 +462,7 @@ void DiscardBench::finish_with_job() {
   engine.forget_ring(kFillerRing);
 }
 
+// +sweep=discard or +sweep=abort runs one series alone
 bool wanted(int argc, char** argv, const char* sweep) {
   for (int i = 1; i < argc; ++i) {
     if (!std::strncmp(argv[i], "+sweep=", 7)) return !std::strcmp(argv[i] + 7, sweep);
@@ -518,6 +519,8 @@ int test_stage_discard(int argc, char** argv, const Options& options) {
     }
     int missing = 0;
     for (int64_t offset = 0; offset <= length; ++offset) missing += !reached.count(offset);
+    std::printf("     %s: %zu offsets from index 2's descriptor read reached, %d of 0 to %lld missed\n", what, reached.size(),
+                missing, static_cast<long long>(length));
     checker.check(missing == 0, std::string(what) + " at every step of index 2's staging (" + std::to_string(missing) +
                                     " of " + std::to_string(length + 1) + " missed)");
   };
