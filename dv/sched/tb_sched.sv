@@ -22,6 +22,7 @@ module tb_sched;
   logic err_valid;
   err_capture_t err;
   logic idle;
+  logic record_pending;
   logic [NumCores-1:0] core_busy;
   dma_window_t [NumContexts-1:0] windows;
 
@@ -88,6 +89,7 @@ module tb_sched;
       .err_valid_o           (err_valid),
       .err_o                 (err),
       .idle_o                (idle),
+      .record_pending_o      (record_pending),
       .core_busy_o           (core_busy),
       .windows_i             (windows),
       .rd_cmd_valid_o        (rd_cmd_valid),
@@ -1262,6 +1264,19 @@ module tb_sched;
     check(waited < 4000, what);
   endtask
 
+  // First cycle of a record command of the ring, the reset is driven into this cycle
+  task automatic wait_record_start(input int ring);
+    int waited;
+    waited = 0;
+    while (!(wr_cmd_valid && queue_ring(
+        wr_cmd.addr
+    ) == ring) && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 4000, $sformatf("record of ring %0d starts", ring));
+  endtask
+
   function automatic int queue_writes(int ring);
     int count;
     count = 0;
@@ -1373,6 +1388,65 @@ module tb_sched;
 
   always @(posedge clk) begin
     if (rst_n && dut.comp_record_done) record_cycle[dut.u_comp.job_q.tag] = cycle_count;
+  end
+
+  // The register block answers a ring reset in the cycle after the first cycle, from the one in
+  // which the reset reaches the scheduler, with no record pending. From that answer until the
+  // ring reset ends, no record of the ring may reach the bus manager or, with the real one, have
+  // its address on the bus.
+  logic reset_waiting[NumRings];
+  logic reset_answered[NumRings];
+  int unsigned reset_answers;
+  int record_ring;
+
+  function automatic int queue_ring(axi_addr_t addr);
+    for (int ring = 0; ring < NumRings; ring++) begin
+      if (addr >= queue_base(ring) && addr < queue_base(ring) + 40'h200) return ring;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ring = 0; ring < NumRings; ring++) begin
+        reset_waiting[ring]  = 1'b0;
+        reset_answered[ring] = 1'b0;
+      end
+      record_ring = -1;
+    end else begin
+      if (wr_cmd_valid && wr_cmd_ready) begin
+        record_ring = queue_ring(wr_cmd.addr);
+        if (record_ring >= 0) begin
+          check(!reset_answered[record_ring], $sformatf(
+                "record command of ring %0d after its reset was answered", record_ring));
+        end
+      end
+      if (wr_data_valid && wr_data_ready && record_ring >= 0) begin
+        check(!reset_answered[record_ring], $sformatf(
+              "record beat of ring %0d after its reset was answered", record_ring));
+      end
+`ifdef IPK_SCHED_REAL_UNITS
+      if (m_axi_awvalid && queue_ring(m_axi_awaddr) >= 0) begin
+        check(!reset_answered[queue_ring(m_axi_awaddr)], $sformatf(
+              "record address of ring %0d on the bus after its reset was answered",
+              queue_ring(
+                  m_axi_awaddr
+              )
+              ));
+      end
+`endif
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (ring_reset_done[ring]) begin
+          reset_answered[ring] = 1'b0;
+        end else if ((ring_reset[ring] || reset_waiting[ring]) && !record_pending) begin
+          reset_waiting[ring]  = 1'b0;
+          reset_answered[ring] = 1'b1;
+          reset_answers++;
+        end else if (ring_reset[ring]) begin
+          reset_waiting[ring] = 1'b1;
+        end
+      end
+    end
   end
 
   // Staging, dispatch and done times of the writer and readers of one slot
@@ -1794,6 +1868,100 @@ module tb_sched;
     wait_idle(20000, "ring reset at the completion writer's take");
     check(queue_writes(14) == 0, "job taken in the cycle of its ring reset writes no record");
     expected.delete();
+
+    $display("phase: ring reset or ring error in the cycle a record starts or the ring is granted");
+    // Reset in the first cycle of a record command. The record goes out before the reset is
+    // answered and is not counted, and a key generation so caught keeps its key.
+    for (int round = 0; round < 2; round++) begin
+      setup_ring(14, 1, 0, 1);
+      write_log.delete();
+      reset_answers = 0;
+      submit(14, round == 0 ? OpPointMul : OpKeyGen, CurveP256, 1'b0, 9);
+      wait_record_start(14);
+      ring_reset[14] = 1'b1;
+      @(negedge clk);
+      ring_reset[14] = 1'b0;
+      wait_idle(20000, "ring reset in the first cycle of a record");
+      check(reset_answers == 1, "ring reset answered");
+      check(ring_state[14].cq_tail == 0 && queue_writes(14) == 1,
+            "record already started goes out and is not counted");
+      if (round == 1) begin
+        check(key_meta[9].valid && !key_meta[9].pending,
+              "key generation whose record went out keeps its key");
+      end
+      expected.delete();
+    end
+
+    // Reset while the key generation's Q is being written, before its record
+    setup_ring(14, 1, 0, 1);
+    write_log.delete();
+    sched_wipes = 0;
+    submit(14, OpKeyGen, CurveP256, 1'b0, 9);
+    begin
+      int waited;
+      waited = 0;
+      while (!(wr_cmd_valid && wr_cmd.addr == expected[$].result_addr) && waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 4000, "Q write of the key generation starts");
+    end
+    ring_reset[14] = 1'b1;
+    @(negedge clk);
+    ring_reset[14] = 1'b0;
+    wait_idle(20000, "ring reset during a Q write");
+    check(queue_writes(14) == 0, "key generation reset before its record writes none");
+    check(!key_meta[9].valid && !key_meta[9].pending && sched_wipes == 1,
+          "key generation reset before its record wipes its slot");
+    expected.delete();
+
+    // Reset in the cycle a ring with ENABLE still set, as RESET with ENABLE leaves it until the
+    // reset ends, is granted its next descriptor
+    setup_ring(15, 1, 0, 1);
+    ring_cfg[15].tail = ring_state[15].head;
+    checked_tail[15]  = int'(ring_state[15].cq_tail);
+    wait_idle(20000, "ring 15 idle");
+    write_log.delete();
+    submit(15, OpEcdsaVerify, CurveP256);
+    ring_cfg[15].tail = (ring_cfg[15].tail - 1'b1) & 12'h1f;
+    @(negedge clk);
+    ring_cfg[15].tail = (ring_cfg[15].tail + 1'b1) & 12'h1f;
+    ring_reset[15] = 1'b1;
+    @(negedge clk);
+    ring_reset[15] = 1'b0;
+    wait_idle(20000, "ring reset in the cycle of a grant");
+    check(queue_writes(15) == 0 && ring_state[15].cq_tail == 0,
+          "job granted in the cycle of its ring reset writes no record");
+    expected.delete();
+
+    // Ring error from a failed record in the cycle the ring is granted its next descriptor
+    setup_ring(13, 1, 0, 1);
+    ring_cfg[13].tail = ring_state[13].head;
+    checked_tail[13]  = int'(ring_state[13].cq_tail);
+    write_log.delete();
+    write_error[(queue_base(13)+axi_addr_t'(16*ring_state[13].cq_tail))>>3] = 1'b1;
+    submit(13, OpEcdsaVerify, CurveP256);
+    submit(13, OpEcdsaVerify, CurveP256);
+    ring_cfg[13].tail = (ring_cfg[13].tail - 1'b1) & 12'h1f;
+    begin
+      int waited;
+      waited = 0;
+      while (!(dut.comp_ring_error && int'(dut.comp_ring) == 13) && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 20000, "record of ring 13 fails");
+    end
+    write_error.delete();
+    ring_cfg[13].tail = (ring_cfg[13].tail + 1'b1) & 12'h1f;
+    wait_idle(20000, "ring error in the cycle of a grant");
+    check(ring_state[13].error && ring_state[13].cq_tail == 0 && queue_writes(13) == 1,
+          "job granted in the cycle of its ring error writes no record");
+    expected.delete();
+    ring_reset[13] = 1'b1;
+    @(negedge clk);
+    ring_reset[13] = 1'b0;
+    wait_idle(1000, "ring reset after the ring error");
 
     $display("phase: key generation then signing on one slot in one ring");
     open_window(2);

@@ -39,6 +39,7 @@ module ipk_sched
     output logic                                         err_valid_o,
     output err_capture_t                                 err_o,
     output logic                                         idle_o,
+    output logic                                         record_pending_o,
     output logic            [    Cfg.num_cores-1:0]      core_busy_o,
     input  window_t         [ Cfg.num_contexts-1:0]      windows_i,
     // Bus manager
@@ -178,6 +179,8 @@ module ipk_sched
   // Ring events
   logic [NumRings-1:0] abort_event;
   logic [NumRings-1:0] discard_event;
+  logic [NumRings-1:0] discard_event_q;
+  logic [NumRings-1:0] front_discard_event;
 
   function automatic ring_index_t index_mask(logic [RingSizeBits-1:0] size);
     return ring_index_t'((1 << size) - 1);
@@ -228,6 +231,19 @@ module ipk_sched
       .words_n_o(rom_words_n)
   );
 
+  // The front end also takes each discard one cycle late, which ends a job granted to the ring
+  // in the cycle of its discard. Blocking the grant in that cycle would put the completion
+  // writer's write response and the register block's reset on the fetch arbiter's path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_event_q <= '0;
+    end else begin
+      discard_event_q <= discard_event;
+    end
+  end
+
+  assign front_discard_event = discard_event | discard_event_q;
+
   ipk_sched_front #(
       .Cfg       (Cfg),
       .ring_cfg_t(ring_cfg_t),
@@ -251,7 +267,7 @@ module ipk_sched
       .ring_fail_o     (front_ring_fail),
       .ring_fail_addr_o(front_fail_addr),
       .ring_abort_i    (abort_event),
-      .ring_discard_i  (discard_event),
+      .ring_discard_i  (front_discard_event),
       .rd_cmd_valid_o  (rd_cmd_valid_o),
       .rd_cmd_ready_i  (rd_cmd_ready_i),
       .rd_cmd_o        (rd_cmd_o),
@@ -332,6 +348,7 @@ module ipk_sched
       .ring_error_o         (comp_ring_error),
       .ring_o               (comp_ring),
       .busy_o               (comp_busy),
+      .record_pending_o     (record_pending_o),
       .err_valid_o          (comp_err_valid),
       .err_o                (comp_err),
       .stage_rd_valid_o     (comp_rd_valid),
@@ -704,6 +721,34 @@ module ipk_sched
         entry_job_q[entry].status
     ))
     else $error("zeroize ended a writer whose slot was not yet pending for it");
+  end
+
+  // From the first cycle after a ring's discard with no record pending, when the register block
+  // may answer a ring reset, no record of the ring starts until the ring reset ends
+  logic [NumRings-1:0] discard_wait_q;
+  logic [NumRings-1:0] discard_closed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_wait_q   <= '0;
+      discard_closed_q <= '0;
+    end else begin
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (ring_reset_done_o[ring]) begin
+          discard_wait_q[ring]   <= 1'b0;
+          discard_closed_q[ring] <= 1'b0;
+        end else if (discard_event[ring] || discard_wait_q[ring]) begin
+          discard_wait_q[ring]   <= record_pending_o;
+          discard_closed_q[ring] <= discard_closed_q[ring] || !record_pending_o;
+        end
+      end
+    end
+  end
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_discard_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) discard_closed_q[ring] |->
+                     !(wr_cmd_valid_o && record_pending_o && comp_ring == ring_id_t'(ring)))
+    else $error("record of ring %0d started after its discard took effect", ring);
   end
 `endif
 
