@@ -38,6 +38,7 @@ module tb_host;
   logic err_valid;
   err_capture_t err;
   logic sched_idle;
+  logic record_pending;
   logic [Cfg.num_cores-1:0] core_busy;
   dma_window_t [NumContexts-1:0] windows;
   logic key_zeroize_valid;
@@ -79,6 +80,7 @@ module tb_host;
       .err_valid_i        (err_valid),
       .err_i              (err),
       .sched_idle_i       (sched_idle),
+      .record_pending_i   (record_pending),
       .core_busy_i        (core_busy),
       .windows_o          (windows),
       .key_zeroize_valid_o(key_zeroize_valid),
@@ -389,6 +391,7 @@ module tb_host;
     err_valid = 1'b0;
     err = '0;
     sched_idle = 1'b1;
+    record_pending = 1'b0;
     core_busy = '0;
     key_sweep = 1'b1;
     ent_fail = 1'b0;
@@ -661,6 +664,44 @@ module tb_host;
     model_ring[7][9]   = '0;
     check_all_rings("after ring reset");
     expect_read(16'h018, 32'h0, "ring reset clears its interrupt");
+
+    // A ring reset is answered only after a cycle, from the one in which the scheduler sees it,
+    // with no completion record pending. Other writes are answered as usual.
+    $display("phase: %s", "Ring reset answered after the pending completion record");
+    for (int trial = 0; trial < 4; trial++) begin
+      int unsigned pending_cycles;
+      int unsigned answer_cycles;
+      pending_cycles = 1 + $urandom % 12;
+      answer_cycles  = 0;
+      record_pending = 1'b1;
+      fork
+        axil_write(ring_address(3, 5), 32'h4);
+        begin
+          while (!ring_reset[3]) begin
+            @(negedge clk);
+            check(!bvalid, "no response before the reset reaches the scheduler");
+          end
+          repeat (pending_cycles) begin
+            check(!bvalid, "no ring reset response while a record is pending");
+            @(negedge clk);
+          end
+          record_pending = 1'b0;
+          while (!bvalid && answer_cycles < 10) begin
+            @(negedge clk);
+            answer_cycles++;
+          end
+          check(answer_cycles == 1, $sformatf(
+                "ring reset answered %0d cycles after the record", answer_cycles));
+        end
+      join
+      model_ring[3][5] = '0;
+      record_pending = 1'b1;
+      value = $urandom;
+      axil_write(ring_address(3, 7), value);
+      model_ring[3][7] = ring_store(3, 7, value);
+      record_pending   = 1'b0;
+      check_all_rings("ring reset answered after the pending record");
+    end
 
     // STATUS inputs
     $display("phase: %s", "STATUS inputs");

@@ -49,6 +49,7 @@ module ipk_host
     input  logic                                  err_valid_i,
     input  err_capture_t                          err_i,
     input  logic                                  sched_idle_i,
+    input  logic                                  record_pending_i,
     input  logic         [     Cfg.num_cores-1:0] core_busy_i,
     // Bus manager windows
     output window_t      [  Cfg.num_contexts-1:0] windows_o,
@@ -105,6 +106,8 @@ module ipk_host
   logic reg_valid;
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
+  logic axil_bvalid;
+  logic axil_bready;
 
   ipk_host_axil #(
       .Cfg      (Cfg),
@@ -120,8 +123,8 @@ module ipk_host
       .wready_o   (s_axil_wready),
       .wdata_i    (s_axil_wdata),
       .wstrb_i    (s_axil_wstrb),
-      .bvalid_o   (s_axil_bvalid),
-      .bready_i   (s_axil_bready),
+      .bvalid_o   (axil_bvalid),
+      .bready_i   (axil_bready),
       .bresp_o    (s_axil_bresp),
       .arvalid_i  (s_axil_arvalid),
       .arready_o  (s_axil_arready),
@@ -378,6 +381,28 @@ module ipk_host
 
   assign fetch_enable_o = ctrl_enable_q;
 
+  // The response of a RING_CTRL write with RESET set waits for a cycle in which the scheduler,
+  // which sees the reset from the next cycle on, has no completion record pending. A record
+  // that the completion writer has already started then has its address on the bus, and
+  // no record of the ring starts after the response.
+  logic reset_write;
+  logic response_hold_q;
+
+  assign reset_write = write && area_ring && ring_offset == RingCtrl && wdata[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_hold_q <= 1'b0;
+    end else if (reset_write) begin
+      response_hold_q <= 1'b1;
+    end else if (!record_pending_i) begin
+      response_hold_q <= 1'b0;
+    end
+  end
+
+  assign s_axil_bvalid = axil_bvalid && !response_hold_q;
+  assign axil_bready   = s_axil_bready && !response_hold_q;
+
   // Context windows
   axi_addr_t [NumContexts-1:0] window_base_q;
   axi_addr_t [NumContexts-1:0] window_limit_q;
@@ -526,6 +551,14 @@ module ipk_host
   else $error("interrupt does not follow the enabled status bits");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !s_axil_bvalid || s_axil_bresp == 2'b00)
   else $error("register port answered an error");
+
+  // A ring reset is answered only after a cycle with the reset at the scheduler and no record
+  // pending there
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reset_write |=> !s_axil_bvalid)
+  else $error("ring reset answered in the cycle it reaches the scheduler");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) response_hold_q && record_pending_i |=>
+                   !s_axil_bvalid)
+  else $error("ring reset answered while a completion record was pending");
 
   for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring_checks
     ring_index_t outside;
