@@ -236,6 +236,34 @@ the completion writer retires them without a record. A result write that has
 started finishes its bursts. The reset completes once the ring has no job left,
 and then clears the ring pointers and the error state.
 
+The completion writer looks at the discard whenever it is about to start a
+record command, so a job discarded in an earlier cycle, or in the cycle of
+that decision, is retired without a record. A writer discarded there has its
+slot wiped first. A record command that has already been offered to ipk_dma
+cannot be withdrawn, because a command must stay stable until it is taken.
+Such a record is written and not counted. To keep it ahead of the reset's
+register response, ``record_pending_o`` is high from the first cycle of a
+record command until ipk_dma has taken the record's last beat, and ipk_host
+holds the response of a RING_CTRL write with RESET set until it has seen a
+cycle with the reset at the scheduler and ``record_pending_o`` low. ipk_dma
+takes no beat of a burst before the burst's address is on the bus, so a record
+that is still written has its address on the bus before the response. For
+example, a reset that reaches the scheduler in the first cycle of a record
+command is answered two cycles after ipk_dma takes the record's second beat,
+and a reset with no record in progress is answered one cycle after it reaches
+the scheduler. Both signals are registered or decoded from registers, so no new
+path crosses a unit boundary between two timed ports.
+
+A ring may be granted a fetch in the same cycle as its discard, when a
+RING_CTRL write of RESET with ENABLE leaves ENABLE set until the reset ends, or
+when the completion writer's failed record raises a ring error. Blocking the
+grant in that cycle would put those paths in front of the fetch arbiter, whose
+path from the ring configuration is already the worst setup path of the
+``ipk_sched`` layout. The front end therefore also
+takes each discard one cycle late, which discards a job granted in the discard
+cycle. That job still issues its descriptor read, so RING_HEAD moves by one,
+and it ends without a record.
+
 Error capture
 -------------
 
@@ -311,6 +339,12 @@ wrote. The phases are these:
   of that ring to the job table, and a ring reset in the cycle in which the
   completion writer takes a finished job of that ring (each job must be
   discarded, or end ABORTED, with no second record),
+* a ring reset in the first cycle of the record command of a point
+  multiplication and of a key generation (the record is written before the
+  reset is answered and is not counted, and the key generation keeps its
+  key), a ring reset during a key generation's Q write (no record, and the
+  slot is wiped), and a ring reset and a ring error in the cycle in which the
+  ring is granted a fetch (no record),
 * a completion write that fails during a ring abort,
 * two key writers of one empty slot waiting at dispatch together, from two
   contexts and from two rings of one context,
@@ -329,6 +363,10 @@ wrote. The phases are these:
 
 In every phase a monitor checks that no reader of a slot is dispatched between
 the dispatch of a writer of that slot and the retire of the writer's entry.
+Another monitor answers every ring reset as ipk_host does, from
+``record_pending_o``, and checks that no record command or beat of the ring,
+and in ``make test-sched-units`` no record address on the AXI write address
+channel, comes after that answer until the reset ends.
 
 ``make test-sched-units`` runs the same phases with the real ipk_dma in front
 of an AXI memory model and the real ipk_keys, whose slots the core model reads,
