@@ -256,7 +256,7 @@ module ipk_host_check
   // in which the scheduler still had a completion record pending
   assert property (@(posedge clk_i) !checking || !(|ring_reset && bvalid));
   assert property (@(posedge clk_i) !checking || !(hold_q && record_pending_q && bvalid));
-  assert property (@(posedge clk_i) !checking || !|ring_reset || u_host.response_hold_q);
+  assert property (@(posedge clk_i) !checking || !(|ring_reset) || u_host.response_hold_q);
 
   // Reach: a ring reset held by a pending record, and one answered after the hold
   cover property (@(posedge clk_i) checking && reset_sent_q && record_pending_q &&
