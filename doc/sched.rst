@@ -241,16 +241,17 @@ record command, so a job discarded in an earlier cycle, or in the cycle of
 that decision, is retired without a record. A writer discarded there has its
 slot wiped first. A record command that has already been offered to ipk_dma
 cannot be withdrawn, because a command must stay stable until it is taken.
-Such a record is written and not counted. To keep it ahead of the reset's
-register response, ``record_pending_o`` is high from the first cycle of a
-record command until ipk_dma has taken the record's last beat, and ipk_host
-holds the response of a RING_CTRL write with RESET set until it has seen a
-cycle with the reset at the scheduler and ``record_pending_o`` low. ipk_dma
-takes no beat of a burst before the burst's address is on the bus, so a record
-that is still written has its address on the bus before the response. For
+Such a record is written and not counted, and the same holds for a result
+write. To keep both ahead of the reset's register response,
+``write_pending_o`` is high from the first cycle of a result or record
+command until ipk_dma has taken the write's last beat, and ipk_host holds the
+response of a RING_CTRL write with RESET set until it has seen a cycle with
+the reset at the scheduler and ``write_pending_o`` low. ipk_dma takes no beat
+of a burst before the burst's address is on the bus, so a result or record
+that is still written has every address on the bus before the response. For
 example, a reset that reaches the scheduler in the first cycle of a record
 command is answered two cycles after ipk_dma takes the record's second beat,
-and a reset with no record in progress is answered one cycle after it reaches
+and a reset with no write in progress is answered one cycle after it reaches
 the scheduler. Both signals are registered or decoded from registers, so no new
 path crosses a unit boundary between two timed ports.
 
@@ -364,7 +365,7 @@ wrote. The phases are these:
 In every phase a monitor checks that no reader of a slot is dispatched between
 the dispatch of a writer of that slot and the retire of the writer's entry.
 Another monitor answers every ring reset as ipk_host does, from
-``record_pending_o``, and checks that no record command or beat of the ring,
+``write_pending_o``, and checks that no record command or beat of the ring,
 and in ``make test-sched-units`` no record address on the AXI write address
 channel, comes after that answer until the reset ends.
 

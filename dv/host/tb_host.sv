@@ -38,7 +38,7 @@ module tb_host;
   logic err_valid;
   err_capture_t err;
   logic sched_idle;
-  logic record_pending;
+  logic write_pending;
   logic [Cfg.num_cores-1:0] core_busy;
   dma_window_t [NumContexts-1:0] windows;
   logic key_zeroize_valid;
@@ -80,7 +80,7 @@ module tb_host;
       .err_valid_i        (err_valid),
       .err_i              (err),
       .sched_idle_i       (sched_idle),
-      .record_pending_i   (record_pending),
+      .write_pending_i    (write_pending),
       .core_busy_i        (core_busy),
       .windows_o          (windows),
       .key_zeroize_valid_o(key_zeroize_valid),
@@ -391,7 +391,7 @@ module tb_host;
     err_valid = 1'b0;
     err = '0;
     sched_idle = 1'b1;
-    record_pending = 1'b0;
+    write_pending = 1'b0;
     core_busy = '0;
     key_sweep = 1'b1;
     ent_fail = 1'b0;
@@ -673,7 +673,7 @@ module tb_host;
       int unsigned answer_cycles;
       pending_cycles = 1 + $urandom % 12;
       answer_cycles  = 0;
-      record_pending = 1'b1;
+      write_pending  = 1'b1;
       fork
         axil_write(ring_address(3, 5), 32'h4);
         begin
@@ -685,7 +685,7 @@ module tb_host;
             check(!bvalid, "no ring reset response while a record is pending");
             @(negedge clk);
           end
-          record_pending = 1'b0;
+          write_pending = 1'b0;
           while (!bvalid && answer_cycles < 10) begin
             @(negedge clk);
             answer_cycles++;
@@ -695,11 +695,11 @@ module tb_host;
         end
       join
       model_ring[3][5] = '0;
-      record_pending = 1'b1;
+      write_pending = 1'b1;
       value = $urandom;
       axil_write(ring_address(3, 7), value);
       model_ring[3][7] = ring_store(3, 7, value);
-      record_pending   = 1'b0;
+      write_pending = 1'b0;
       check_all_rings("ring reset answered after the pending record");
     end
 

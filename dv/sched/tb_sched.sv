@@ -22,7 +22,7 @@ module tb_sched;
   logic err_valid;
   err_capture_t err;
   logic idle;
-  logic record_pending;
+  logic write_pending;
   logic [NumCores-1:0] core_busy;
   dma_window_t [NumContexts-1:0] windows;
 
@@ -89,7 +89,7 @@ module tb_sched;
       .err_valid_o           (err_valid),
       .err_o                 (err),
       .idle_o                (idle),
-      .record_pending_o      (record_pending),
+      .write_pending_o       (write_pending),
       .core_busy_o           (core_busy),
       .windows_i             (windows),
       .rd_cmd_valid_o        (rd_cmd_valid),
@@ -1438,7 +1438,7 @@ module tb_sched;
       for (int ring = 0; ring < NumRings; ring++) begin
         if (ring_reset_done[ring]) begin
           reset_answered[ring] = 1'b0;
-        end else if ((ring_reset[ring] || reset_waiting[ring]) && !record_pending) begin
+        end else if ((ring_reset[ring] || reset_waiting[ring]) && !write_pending) begin
           reset_waiting[ring]  = 1'b0;
           reset_answered[ring] = 1'b1;
           reset_answers++;

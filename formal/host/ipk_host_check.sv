@@ -34,7 +34,7 @@ module ipk_host_check
     input logic                                  err_valid_i,
     input err_capture_t                          err_i,
     input logic                                  sched_idle_i,
-    input logic                                  record_pending_i,
+    input logic                                  write_pending_i,
     input logic         [     Cfg.num_cores-1:0] core_busy_i,
     input key_meta_t    [ Cfg.num_key_slots-1:0] key_meta_i,
     input logic                                  key_sweep_i,
@@ -81,7 +81,7 @@ module ipk_host_check
       .err_valid_i        (err_valid_i),
       .err_i              (err_i),
       .sched_idle_i       (sched_idle_i),
-      .record_pending_i   (record_pending_i),
+      .write_pending_i    (write_pending_i),
       .core_busy_i        (core_busy_i),
       .windows_o          (),
       .key_zeroize_valid_o(),
@@ -158,7 +158,7 @@ module ipk_host_check
   logic irq_expect_q;
   logic reset_sent_q;
   logic hold_q;
-  logic record_pending_q;
+  logic write_pending_q;
   logic running_q;
 
   // Plain copies without reset, so they hold exactly the last cycle's values
@@ -176,7 +176,7 @@ module ipk_host_check
     irq_expect_q <= |(u_host.irq_status_q & u_host.irq_enable_q);
     reset_sent_q <= |ring_reset;
     hold_q <= u_host.response_hold_q;
-    record_pending_q <= record_pending_i;
+    write_pending_q <= write_pending_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,12 +255,12 @@ module ipk_host_check
   // A ring reset is answered neither in the cycle it reaches the scheduler nor after a cycle
   // in which the scheduler still had a completion record pending
   assert property (@(posedge clk_i) !checking || !(|ring_reset && bvalid));
-  assert property (@(posedge clk_i) !checking || !(hold_q && record_pending_q && bvalid));
+  assert property (@(posedge clk_i) !checking || !(hold_q && write_pending_q && bvalid));
   assert property (@(posedge clk_i) !checking || !(|ring_reset) || u_host.response_hold_q);
 
   // Reach: a ring reset held by a pending record, and one answered after the hold
-  cover property (@(posedge clk_i) checking && reset_sent_q && record_pending_q &&
+  cover property (@(posedge clk_i) checking && reset_sent_q && write_pending_q &&
                   u_host.response_hold_q);
-  cover property (@(posedge clk_i) checking && hold_q && !record_pending_q && bvalid);
+  cover property (@(posedge clk_i) checking && hold_q && !write_pending_q && bvalid);
 
 endmodule

@@ -49,7 +49,7 @@ module ipk_host
     input  logic                                  err_valid_i,
     input  err_capture_t                          err_i,
     input  logic                                  sched_idle_i,
-    input  logic                                  record_pending_i,
+    input  logic                                  write_pending_i,
     input  logic         [     Cfg.num_cores-1:0] core_busy_i,
     // Bus manager windows
     output window_t      [  Cfg.num_contexts-1:0] windows_o,
@@ -382,9 +382,9 @@ module ipk_host
   assign fetch_enable_o = ctrl_enable_q;
 
   // The response of a RING_CTRL write with RESET set waits for a cycle in which the scheduler,
-  // which sees the reset from the next cycle on, has no completion record pending. A record
-  // that the completion writer has already started then has its address on the bus, and
-  // no record of the ring starts after the response.
+  // which sees the reset from the next cycle on, has no result or completion record write
+  // pending. A write that the completion writer has already started then has its addresses on
+  // the bus, and no write of the ring starts after the response.
   logic reset_write;
   logic response_hold_q;
 
@@ -395,7 +395,7 @@ module ipk_host
       response_hold_q <= 1'b0;
     end else if (reset_write) begin
       response_hold_q <= 1'b1;
-    end else if (!record_pending_i) begin
+    end else if (!write_pending_i) begin
       response_hold_q <= 1'b0;
     end
   end
@@ -552,13 +552,13 @@ module ipk_host
   assert property (@(posedge clk_i) disable iff (!rst_ni) !s_axil_bvalid || s_axil_bresp == 2'b00)
   else $error("register port answered an error");
 
-  // A ring reset is answered only after a cycle with the reset at the scheduler and no record
+  // A ring reset is answered only after a cycle with the reset at the scheduler and no write
   // pending there
   assert property (@(posedge clk_i) disable iff (!rst_ni) reset_write |=> !s_axil_bvalid)
   else $error("ring reset answered in the cycle it reaches the scheduler");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) response_hold_q && record_pending_i |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) response_hold_q && write_pending_i |=>
                    !s_axil_bvalid)
-  else $error("ring reset answered while a completion record was pending");
+  else $error("ring reset answered while a result or record write was pending");
 
   for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring_checks
     ring_index_t outside;

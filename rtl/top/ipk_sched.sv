@@ -39,7 +39,7 @@ module ipk_sched
     output logic                                         err_valid_o,
     output err_capture_t                                 err_o,
     output logic                                         idle_o,
-    output logic                                         record_pending_o,
+    output logic                                         write_pending_o,
     output logic            [    Cfg.num_cores-1:0]      core_busy_o,
     input  window_t         [ Cfg.num_contexts-1:0]      windows_i,
     // Bus manager
@@ -348,7 +348,7 @@ module ipk_sched
       .ring_error_o         (comp_ring_error),
       .ring_o               (comp_ring),
       .busy_o               (comp_busy),
-      .record_pending_o     (record_pending_o),
+      .write_pending_o      (write_pending_o),
       .err_valid_o          (comp_err_valid),
       .err_o                (comp_err),
       .stage_rd_valid_o     (comp_rd_valid),
@@ -723,8 +723,8 @@ module ipk_sched
     else $error("zeroize ended a writer whose slot was not yet pending for it");
   end
 
-  // From the first cycle after a ring's discard with no record pending, when the register block
-  // may answer a ring reset, no record of the ring starts until the ring reset ends
+  // From the first cycle after a ring's discard with no write pending, when the register block
+  // may answer a ring reset, no result or record of the ring starts until the ring reset ends
   logic [NumRings-1:0] discard_wait_q;
   logic [NumRings-1:0] discard_closed_q;
 
@@ -738,8 +738,8 @@ module ipk_sched
           discard_wait_q[ring]   <= 1'b0;
           discard_closed_q[ring] <= 1'b0;
         end else if (discard_event[ring] || discard_wait_q[ring]) begin
-          discard_wait_q[ring]   <= record_pending_o;
-          discard_closed_q[ring] <= discard_closed_q[ring] || !record_pending_o;
+          discard_wait_q[ring]   <= write_pending_o;
+          discard_closed_q[ring] <= discard_closed_q[ring] || !write_pending_o;
         end
       end
     end
@@ -747,8 +747,8 @@ module ipk_sched
 
   for (genvar ring = 0; ring < NumRings; ring++) begin : g_discard_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) discard_closed_q[ring] |->
-                     !(wr_cmd_valid_o && record_pending_o && comp_ring == ring_id_t'(ring)))
-    else $error("record of ring %0d started after its discard took effect", ring);
+                     !(wr_cmd_valid_o && write_pending_o && comp_ring == ring_id_t'(ring)))
+    else $error("write of ring %0d started after its discard took effect", ring);
   end
 `endif
 

@@ -45,7 +45,7 @@ module ipk_sched_comp
     output logic                               ring_error_o,
     output ring_id_t                           ring_o,
     output logic                               busy_o,
-    output logic                               record_pending_o,
+    output logic                               write_pending_o,
     output logic                               err_valid_o,
     output err_capture_t                       err_o,
     // Bank read-out and release
@@ -228,11 +228,11 @@ module ipk_sched_comp
   assign ring_o = job_q.ring;
   assign busy_o = state_q != CmIdle;
 
-  // A record is pending from its command until its last beat has been taken. The bus manager
-  // takes no beat of a burst before the burst's address is on the bus, and the register block
-  // holds the response of a ring reset while a record is pending. So no record of a reset ring
-  // reaches the bus after that response.
-  assign record_pending_o = state_q == CmRecordCmd || state_q == CmRecordData;
+  // A result or record write is pending from its command until its last beat has been taken.
+  // The bus manager takes no beat of a burst before the burst's address is on the bus, and the
+  // register block holds the response of a ring reset while a write is pending. So no result or
+  // record of a reset ring starts on the bus after that response.
+  assign write_pending_o = state_q inside {CmResultCmd, CmResultData, CmRecordCmd, CmRecordData};
 
   always_comb begin
     err_valid_o = 1'b0;

@@ -120,7 +120,7 @@ module ipk_top
   logic err_valid;
   err_capture_t err;
   logic sched_idle;
-  logic record_pending;
+  logic write_pending;
   logic [NumCores-1:0] core_busy;
   dma_window_t [Cfg.num_contexts-1:0] windows;
   logic key_zeroize_valid;
@@ -163,7 +163,7 @@ module ipk_top
       .err_valid_i        (err_valid),
       .err_i              (err),
       .sched_idle_i       (sched_idle),
-      .record_pending_i   (record_pending),
+      .write_pending_i    (write_pending),
       .core_busy_i        (core_busy),
       .windows_o          (windows),
       .key_zeroize_valid_o(key_zeroize_valid),
@@ -294,7 +294,7 @@ module ipk_top
       .err_valid_o           (err_valid),
       .err_o                 (err),
       .idle_o                (sched_idle),
-      .record_pending_o      (record_pending),
+      .write_pending_o       (write_pending),
       .core_busy_o           (core_busy),
       .windows_i             (windows),
       .rd_cmd_valid_o        (rd_cmd_valid),
