@@ -48,6 +48,10 @@ class AxiLiteManager : public Component<Top> {
   uint32_t read_data() const { return read_.data; }
   uint8_t write_response() const { return write_.response; }
 
+  // Cycles in which the last write was performed (address and data both taken) and answered
+  uint64_t write_performed() const { return write_.performed; }
+  uint64_t write_answered() const { return write_.answered; }
+
   void drive(Top& top, uint64_t) override {
     top.s_axil_awvalid = write_.open && !write_.address_done && write_.address_delay == 0;
     top.s_axil_awaddr = write_.address;
@@ -62,17 +66,19 @@ class AxiLiteManager : public Component<Top> {
     top.s_axil_rready = read_.open && read_.address_done && random_.chance(timing.response_ready);
   }
 
-  void sample(const Top& top, uint64_t) override {
+  void sample(const Top& top, uint64_t cycle) override {
     if (top.s_axil_bvalid) checker_.check(write_.open && write_.address_done && write_.data_done, "B only for a write");
     if (top.s_axil_rvalid) checker_.check(read_.open && read_.address_done, "R only for a read");
 
     if (write_.open) {
       if (top.s_axil_awvalid && top.s_axil_awready) write_.address_done = true;
       if (top.s_axil_wvalid && top.s_axil_wready) write_.data_done = true;
+      if (write_.address_done && write_.data_done && write_.performed == kNever) write_.performed = cycle;
       if (write_.address_delay) --write_.address_delay;
       if (write_.data_delay) --write_.data_delay;
       if (top.s_axil_bvalid && top.s_axil_bready) {
         write_.response = top.s_axil_bresp;
+        write_.answered = cycle;
         write_.open = false;
       }
     }
@@ -105,6 +111,8 @@ class AxiLiteManager : public Component<Top> {
     bool address_done = false;
     bool data_done = false;
     uint8_t response = 0;
+    uint64_t performed = kNever;
+    uint64_t answered = kNever;
   };
   struct Read {
     bool open = false;
@@ -114,6 +122,8 @@ class AxiLiteManager : public Component<Top> {
     uint32_t data = 0;
     uint8_t response = 0;
   };
+
+  static constexpr uint64_t kNever = ~uint64_t(0);
 
   Checker& checker_;
   KeyScanner& scanner_;

@@ -77,6 +77,7 @@ int test_edwards_curve_change(int argc, char** argv, const Options& options);
 int test_edwards_abort(int argc, char** argv, const Options& options);
 int test_edwards_entropy(int argc, char** argv, const Options& options);
 int test_edwards_cycles(int argc, char** argv, const Options& options);
+int test_reset_record(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -158,6 +159,7 @@ int main(int argc, char** argv) {
       {"edwards-abort", ipk::test_edwards_abort},
       {"edwards-entropy", ipk::test_edwards_entropy},
       {"edwards-cycles", ipk::test_edwards_cycles},
+      {"reset-record", ipk::test_reset_record},
   };
 
 #ifdef IPK_TRACE_BUILD
