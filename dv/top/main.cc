@@ -78,6 +78,7 @@ int test_edwards_abort(int argc, char** argv, const Options& options);
 int test_edwards_entropy(int argc, char** argv, const Options& options);
 int test_edwards_cycles(int argc, char** argv, const Options& options);
 int test_reset_record(int argc, char** argv, const Options& options);
+int test_entropy_late(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -160,6 +161,7 @@ int main(int argc, char** argv) {
       {"edwards-entropy", ipk::test_edwards_entropy},
       {"edwards-cycles", ipk::test_edwards_cycles},
       {"reset-record", ipk::test_reset_record},
+      {"entropy-late", ipk::test_entropy_late},
   };
 
 #ifdef IPK_TRACE_BUILD

@@ -125,8 +125,9 @@ TOP_TESTS += test-top-binary-full-words:binary-full-words:173
 # The same on curves of degree 320 to 576, each a ladder of up to about 640 slots
 TOP_TESTS += test-top-binary-full-words-wide:binary-full-words:169
 TOP_ARGS_test-top-binary-full-words-wide := +degrees=320:384:448:512:576
-# Ring resets aimed at each cycle around a job's completion record
-TOP_TESTS += test-top-reset-record:reset-record:201
+# Ring resets aimed at each cycle around a job's completion record, and one-cycle entropy
+# failures aimed at the cycles in which a secret job's status becomes final
+TOP_TESTS += test-top-reset-record:reset-record:201 test-top-entropy-late:entropy-late:202
 
 # Twisted Edwards curves: edwards25519 point multiplication, ECDH, keys and EdDSA verification
 # against OpenSSL's X25519, Ed25519 and Ed448, loaded Edwards curves, descriptor and table errors,
