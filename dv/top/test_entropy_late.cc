@@ -1,4 +1,4 @@
-// One-cycle entropy health failures aimed at each cycle near the end of a secret job
+// One-cycle entropy health failures aimed at the cycles in which a secret job's status becomes final
 #include <cstring>
 #include <vector>
 
