@@ -129,10 +129,19 @@ class LateTrials {
     checker.check(ok == results().found, where + ": result written exactly when OK");
     if (kind == Kind::kKeyGen) {
       uint32_t meta = h.read(IPK_KEY_META(kSlot));
-      bool empty = (meta & ~IPK_KEY_META_GEN_MASK) == 0;
-      checker.check(ok ? (meta & IPK_KEY_META_VALID) != 0 : empty,
-                    where + ": slot " + (ok ? "VALID after OK" : "empty after ENTROPY_FAIL"));
-      checker.check(meta == engine.slots[kSlot].meta(), where + ": KEY_META against the model");
+      uint32_t model = engine.slots[kSlot].meta();
+      if (ok) {
+        checker.check((meta & IPK_KEY_META_VALID) && meta == model, where + ": slot VALID with the model's KEY_META");
+      } else {
+        // A failure after the commit wipes a committed key, so GEN counts the commit and the wipe,
+        // one more than the model's wipe in place of the commit
+        uint8_t gen = uint8_t((meta & IPK_KEY_META_GEN_MASK) >> IPK_KEY_META_GEN_SHIFT);
+        uint8_t model_gen = uint8_t((model & IPK_KEY_META_GEN_MASK) >> IPK_KEY_META_GEN_SHIFT);
+        checker.check((meta & ~IPK_KEY_META_GEN_MASK) == 0, where + ": slot empty after ENTROPY_FAIL");
+        checker.check(gen == model_gen || gen == uint8_t(model_gen + 1),
+                      where + ": GEN " + std::to_string(gen) + " counts a wipe, after the commit or in its place (model " +
+                          std::to_string(model_gen) + ")");
+      }
     }
     h.wait_until([&] { return (h.read(IPK_STATUS) & IPK_STATUS_ENT_FAIL) == 0; }, 20000,
                  where + ": STATUS.ENT_FAIL clears after the refill");
