@@ -1,6 +1,7 @@
 // Top-level testbench around ipk_top: clock, reset, register port and the bus and entropy models
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <functional>
@@ -48,10 +49,15 @@ class AxiLiteManager : public Component<Top> {
   uint32_t read_data() const { return read_.data; }
   uint8_t write_response() const { return write_.response; }
 
-  // Cycles in which the last write's address and data and the last read's address were accepted
+  // Cycles in which the last write's address and data and the last read's address were accepted,
+  // and in which the last write was performed (address and data both taken) and answered
   uint64_t write_address_cycle() const { return write_.address_cycle; }
   uint64_t write_data_cycle() const { return write_.data_cycle; }
   uint64_t read_address_cycle() const { return read_.address_cycle; }
+  uint64_t write_performed() const {
+    return write_.address_done && write_.data_done ? std::max(write_.address_cycle, write_.data_cycle) : kNever;
+  }
+  uint64_t write_answered() const { return write_.answered; }
 
   void drive(Top& top, uint64_t) override {
     top.s_axil_awvalid = write_.open && !write_.address_done && write_.address_delay == 0;
@@ -84,6 +90,7 @@ class AxiLiteManager : public Component<Top> {
       if (write_.data_delay) --write_.data_delay;
       if (top.s_axil_bvalid && top.s_axil_bready) {
         write_.response = top.s_axil_bresp;
+        write_.answered = cycle;
         write_.open = false;
       }
     }
@@ -121,6 +128,7 @@ class AxiLiteManager : public Component<Top> {
     uint8_t response = 0;
     uint64_t address_cycle = 0;
     uint64_t data_cycle = 0;
+    uint64_t answered = kNever;
   };
   struct Read {
     bool open = false;
@@ -131,6 +139,8 @@ class AxiLiteManager : public Component<Top> {
     uint8_t response = 0;
     uint64_t address_cycle = 0;
   };
+
+  static constexpr uint64_t kNever = ~uint64_t(0);
 
   Checker& checker_;
   KeyScanner& scanner_;

@@ -79,6 +79,8 @@ int test_edwards_entropy(int argc, char** argv, const Options& options);
 int test_edwards_cycles(int argc, char** argv, const Options& options);
 int test_stage_discard(int argc, char** argv, const Options& options);
 int test_reset_entropy_fail(int argc, char** argv, const Options& options);
+int test_reset_record(int argc, char** argv, const Options& options);
+int test_entropy_late(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -162,6 +164,8 @@ int main(int argc, char** argv) {
       {"edwards-cycles", ipk::test_edwards_cycles},
       {"stage-discard", ipk::test_stage_discard},
       {"reset-entropy-fail", ipk::test_reset_entropy_fail},
+      {"reset-record", ipk::test_reset_record},
+      {"entropy-late", ipk::test_entropy_late},
   };
 
 #ifdef IPK_TRACE_BUILD
