@@ -104,7 +104,9 @@ The register port is an AXI4-Lite subordinate with 32-bit data. Bits [1:0] of
 the address are ignored, so every access reads or writes one whole register.
 The port handles one write and one read at a time. A write is performed once
 both its address and its data have been accepted, and it takes effect before
-its response is sent.
+its response is sent. The response of a RING_CTRL write with RESET set comes at
+least one cycle later than that of other writes, and later still while a result
+or completion record is being handed to the memory port.
 
 The port never answers SLVERR or DECERR. We chose this so that a driver fault
 can never take down the bus, and so that every access has one outcome to
@@ -760,10 +762,17 @@ RING_CQ_HEAD and RING_CQ_TAIL become 0, ENABLE, ERROR and ERR_CAUSE are
 cleared, the ring's IRQ_STATUS bit is cleared, and the next record gets PHASE
 1. The address and configuration registers keep their values.
 
-A completion record whose address went out before the RESET write's response
-is still written, but RING_CQ_TAIL does not count it and RESETTING clears only
-after its write response, so software that polls PHASE clears the queue after
-RESETTING has cleared.
+The response of the RESET write is held while the ring's completion writer has
+a result or completion record write in progress, so every such write that the
+reset cannot stop has its address on the memory port (``m_axi_awvalid``)
+before the response. From the response until the reset ends, no result or
+completion record of the ring appears on the memory port. A completion record
+whose address went out before the response is still written, but RING_CQ_TAIL
+does not count it, it sets no IRQ_STATUS bit, and RESETTING clears only after
+its write response, so software that polls PHASE clears the queue after
+RESETTING has cleared. A KEY_GEN or KEY_LOAD whose record is written this way
+keeps its key. When ENABLE is written together with RESET, one more descriptor
+of the ring may be read after the response, and its job is discarded.
 
 Ring error
 ~~~~~~~~~~
@@ -775,6 +784,11 @@ IRQ_STATUS bit and stops fetching. RING_CQ_TAIL does not advance for the failed
 record. Every other fetched job of the ring is discarded as in a ring reset,
 with no result and no record. ENABLE keeps its value but the ring stays
 inactive until software writes RESET. ABORT has no effect in the error state.
+A descriptor read that the engine issues in the cycle the ring enters its error
+state is still made and counted in RING_HEAD, and its job is discarded. A
+record of the ring that the engine had begun to write when the ring entered its
+error state is written and not counted, and its address can appear on the
+memory port a few cycles after ERROR reads 1.
 
 A ring error can also come while the ring is aborting, when the record of an
 aborted job (or of a job whose status was final before the abort) fails. The
@@ -821,7 +835,8 @@ of these cases:
 * the write of Q fails (BUS_ERROR, or BOUNDS from the address recheck), which
   wipes the key that had become VALID,
 * it is discarded by a ring reset or ring error before its completion record is
-  written.
+  written. A writer whose record is still written after a ring reset or ring
+  error (see `Disable, abort and reset`_) keeps its key.
 
 A writer that fails at steps 1 to 4 of the check order was never dispatched,
 so its slot is left as it was.
