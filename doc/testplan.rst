@@ -57,10 +57,10 @@ Unit tests
    "test-seq-b233-slot", "RtLadderBinary on B-233 in secret mode on the real ipk_rf, ipk_mul and ipk_alu, with a slot monitor on the sequencer's loop counter", "Result against OpenSSL, every ladder slot at most 48 cycles, the routine within 48 cycles a slot, a multiplier row issued in every cycle of the ladder", "every slot of one ladder", "fails, known issue"
    "test-model", "The reference model alone", "Model predictions against OpenSSL and against affine arithmetic written in the test, for signatures valid and tampered, the sum-at-infinity constructions, range and point cases and point multiplication, and the job rules (layouts, check order, bounds, bus errors, key slots)", "each status the model can predict", "passes"
    "test-regs", "The register header compiled with gcc -Wall -Werror, the package and the staging localparams", "Every offset, field mask and reset value of include/ipk_regs.h, the descriptor and completion layouts, and the opcode, curve and status codes of the header and of ipk_pkg, against the tables of doc/interface.rst and doc/staging.rst", "every table row", "passes"
-   "test-host-regs", "ipk_host alone, with random AW and W order and long backpressure on B and R", "Reset value of every register of every ring and context, random full writes with masks and clamps, partial strobes, read-only and unmapped accesses, W1C, interrupt masking, error capture and re-arm, key commands, the configuration lock, abort and ring reset handling, reset in the middle of a write, an access in the first cycle after reset", "every register, every access type, a completion in the clearing cycle", "passes"
+   "test-host-regs", "ipk_host alone, with random AW and W order and long backpressure on B and R", "Reset value of every register of every ring and context, random full writes with masks and clamps, partial strobes, read-only and unmapped accesses, W1C, interrupt masking, error capture and re-arm, key commands, the configuration lock, abort and ring reset handling, the response of a ring reset held one cycle past a pending result or record write of 1 to 12 cycles, reset in the middle of a write, an access in the first cycle after reset", "every register, every access type, a completion in the clearing cycle", "passes"
    "test-dma", "ipk_dma against an AXI memory model with random ready, valid and latency on every channel, read data of different IDs out of order and interleaved, SLVERR and DECERR on fixed lines", "Bursts and data against the testbench's own model of the window and split rules, INCR size 3, at most 16 beats, no 4 KiB crossing, at most eight reads outstanding, error and bounds marking, every handshake low in reset", "both window edges, empty windows, address wrap past 2^40, misaligned and zero-length commands, a window shrinking under a read and a write, eight reads outstanding, errors on the first and last beat, reset in mid-traffic with commands in the first cycle after it", "passes"
    "test-keys", "ipk_keys with directed sequences, then four random core agents, the scheduler and random zeroizes for 50,000 cycles", "Every answer, grant and the whole metadata view in every cycle against a model of the slot rules, no key data without an answer", "requests in the first cycle after reset waiting for the sweep, refusal of another context with the slot unchanged, reads and writes of a pending slot, the unused op code refused, scheduler wipes of failed and committed writers, a zeroize before each of the nine words of a read, zeroize merged into the sweep, reset in mid-traffic", "passes"
-   "test-rng", "ipk_rng with numbered source words, random entropy gaps, health failures of 1 to 40 cycles and four cores", "Every word a core receives is a live pair, no pair is served twice, source order per core, the failure state in every cycle against a refill of 16 source words, fair service of four cores, the entropy port stalls on a full buffer", "60 health failures under random traffic, full buffer, reset in mid-traffic with the source and cores active in the first cycle after it", "passes"
+   "test-rng", "ipk_rng with numbered source words, random entropy gaps, health failures of 1 to 40 cycles and four cores", "Every word a core receives is a live pair, no pair is served twice, source order per core, the failure state in every cycle against a refill of 16 source words, fair service of four cores, the entropy port stalls on a full buffer", "60 health failures under random traffic, full buffer, reset in mid-traffic with the source and cores active in the first cycle after it, a reset with the health flag high before, during and after it", "passes"
    "test-mul-prime", "ipk_mul on prime fields and orders of 2 to 9 words (secp128r1 to secp521r1 and a made-up seven-word odd modulus), random products with random gaps, plain products", "Products against OpenSSL BIGNUM, lone latency and stream interval printed", "each word count, operands 0, 1 and p - 1 in every pair, both moduli", "passes"
    "test-mul-binary", "ipk_mul on fast-path binary fields of 2 to 9 words (sect113r1 to sect571r1 and four made-up trinomials, x^233 + x^159 + 1 among them) and their orders, x^232 times x^232 on B-233", "Products against OpenSSL BN_GF2m_mod_mul, x^232 times x^232 also against x^231 + x^146 + x^72", "each word count, a low part of two chunks (x^575 + x^260 + 1)", "passes"
    "test-mul-binary-mont", "ipk_mul in FieldBinaryMont on B-233's polynomial, x^233 + x^159 + 1 and one polynomial per word count", "Carry-less Montgomery products against OpenSSL BN_GF2m_mod_mul with the inverse of x^(64 w)", "trinomials and pentanomials, 2 to 9 words", "passes"
@@ -74,13 +74,14 @@ Unit tests
    "test-chk", "ipk_chk alone", "Every predicate, the signature compare sequence with zero to three pairs, a check that sees no compare, compare flags with no check armed, failures from ipk_proto and faults, the first status sticking, a curve-mode upset across the clear of a job giving FAULT", "reset in the middle of a check, a check in the first cycles after it", "passes"
    "test-proto-scalar", "The scalar register of ipk_proto alone", "Exponent windows of p - 2 and n - 2 against the same subtraction in the testbench, secret scalars loaded from two key shares and read bit by bit and in ladder mode, both shares after the masked pass against its steps worked in the testbench, the pass's cycle count and random words, the range verdict, public pairs, the clear, and a watch of every bank, offset and key-share word against k, t h n and k + t h n", "moduli whose low word borrows, scalars 0, 1, n - 1, n and above n", "passes"
    "test-curve-rom", "The curve ROM generator on libcrypto", "The committed ROM equals a fresh generation, every entry against openssl ecparam or, for edwards25519, the parameters of the interface specification, OpenSSL's Ed25519 and X25519 public keys of four fixed private keys and four OpenSSL Ed25519 signatures on the ROM's curve, derived constants recomputed independently", "each ROM curve, each item, no stray entries", "passes"
-   "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, readers behind a KEY_GEN whose write of Q succeeds and then fails ending OK and then KEY_POLICY with their records after the writer's, no reader of a slot dispatched between a writer's dispatch and its retire in any phase, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
+   "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, readers behind a KEY_GEN whose write of Q succeeds and then fails ending OK and then KEY_POLICY with their records after the writer's, a ring reset in the first cycle of a record command (record written, a KEY_GEN keeping its key) and during a KEY_GEN's write of Q (no record, slot wiped), a ring reset and a ring error in the cycle the ring is granted a fetch (no record), no record of a reset ring on the bus after the reset's answer, no reader of a slot dispatched between a writer's dispatch and its retire in any phase, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
    "test-sched-units", "The test-sched phases with the real ipk_dma in front of an AXI memory model and the real ipk_keys", "As test-sched", "as test-sched", "passes"
    "test-sched-arb", "The ring arbiter with random requests, priorities and weights", "Every grant against a model of the arbitration rules, each ring's share of the grants within one round of its weight over the sum of the weights", "each priority level, every ring of a level always requesting", "passes"
    "test-sched, test-sched-units", "Three more phases of the same bench: a completion write that fails on the first ABORTED record of a ring whose six point multiplications were aborted in flight, two KEY_GEN jobs for one empty slot staged while a sweep holds them at dispatch (contexts 2 and 3, then two rings of context 2), and RING_TAIL set back to RING_HEAD and then written behind it, 29 descriptors around the wrap of a 32-entry ring", "Ring error with ERR_CAUSE 2, ABORTING and BUSY clear with no other record written, RING_HEAD kept, one interrupt and one error capture, then the ring reset; one writer OK and the other KEY_POLICY with the slot holding the OK writer's key and GEN raised by two, or both OK with the second staged before the first was dispatched and dispatched only after the first's commit ended PENDING, and GEN raised by four; nothing fetched with the tail at the head, then the 29 descriptors fetched in index order from RING_HEAD with one record each", "ring error during an abort, two writers waiting together from one and two contexts, a tail behind the head", "passes"
    "test-sched, test-sched-units", "One more phase of the same bench on twisted Edwards descriptors, and a check of every staged operand block word by word in every phase", "BAD_DESCRIPTOR for ECDSA on edwards25519 and on loaded FIELD 2 tables and for EDDSA_VERIFY on P-256, B-283 and loaded FIELD 0 and 1 tables with no job reaching a core, CURVE_INVALID before the form for FIELD 3 and WP 1 headers, BAD_DESCRIPTOR for EDDSA_VERIFY with DIGEST_BITS, RESULT_ADDR, KEY_IN_SLOT, SLOT, USAGE_SIGN or a reserved flag and for COFACTORED on other operations; EDDSA_VERIFY, POINT_MUL and ECDH on edwards25519 and on loaded Edwards tables of 2, 3 and 9 words staged with their job word and whole operand block; slot keys of edwards25519 refused with KEY_POLICY on P-256, P-224 and a loaded curve", "54-word EDDSA_VERIFY operand blocks, COFACTORED in the staged job word", "passes"
    "test-core-p256", "One ipk_core through its staging port, P-256 verifications with digests of 160, 256 and 528 bits", "Status against OpenSSL ECDSA_do_verify, or against the range and curve rules for a Q that OpenSSL cannot hold, register file and scalar register zero after every job, bank released and cleared, one P-256 verification within 80,000 cycles from dispatch to done", "valid and tampered signatures, r and s at 0, n and 2^(64 wn) - 1, a coordinate of p or more, Q off the curve and (0, 0), both sums at infinity", "passes"
-   "test-core-p224", "One ipk_core, P-224 verifications with digests of 256 and 384 bits, then fault, kill, back-to-back and reset cases, and last kills aimed at the done of a P-224 verification and of a B-233 point multiplication. For the aimed kills a run without a kill gives the cycle in which the done is first presented, and the same job with the same random words is replayed with an ABORTED kill in each cycle from three before that cycle to one after it", "Verification status as in test-core-p256, FAULT with no result and a zeroized core for parity flips in ipk_proto, ipk_seq and ipk_chk, kill of the running and of a queued job, the next job started right after a done, stage write held off in the first cycle after reset, FAULT for a staged p or n that differs from the ROM, BAD_DESCRIPTOR for an operation not built. For the aimed kills the done stays in the cycle of the run without a kill, a kill taken before the done is presented gives ABORTED and no result words, a kill taken in the cycle of the done or after it is ignored and the done keeps OK and its result (equal to OpenSSL for the point multiplication), exactly one done in the 200 cycles after the first, a zeroized and idle core, and the next job of the bank ending OK", "flips during set-up, the inversion and the joint multiplication, a bank-state parity flip while idle, reset during the joint multiplication, a kill in the last cycle of the finish phase", "passes (261 passed, 0 failed)"
+   "test-core-p224", "One ipk_core, P-224 verifications with digests of 256 and 384 bits, then fault, kill, back-to-back and reset cases, then kills aimed at the done of a P-224 verification and of a B-233 point multiplication, one-cycle health failures aimed at each cycle from 32 before a B-233 point multiplication's done to one after it and at a B-233 key load's last finish cycle and done, and last a stage write held off by a release clear and withdrawn. For the aimed kills a run without a kill gives the cycle in which the done is first presented, and the same job with the same random words is replayed with an ABORTED kill in each cycle from three before that cycle to one after it", "Verification status as in test-core-p256, FAULT with no result and a zeroized core for parity flips in ipk_proto, ipk_seq and ipk_chk, kill of the running and of a queued job, the next job started right after a done, stage write held off in the first cycle after reset, FAULT for a staged p or n that differs from the ROM, BAD_DESCRIPTOR for an operation not built. For the aimed kills the done stays in the cycle of the run without a kill, a kill taken before the done is presented gives ABORTED and no result words, a kill taken in the cycle of the done or after it is ignored and the done keeps OK and its result (equal to OpenSSL for the point multiplication), exactly one done in the 200 cycles after the first, a zeroized and idle core, and the next job of the bank ending OK. A health failure before the done is presented gives ENTROPY_FAIL with no result, one in the cycle of the done or after it leaves OK. The withdrawn write's bank is released and runs its next job", "flips during set-up, the inversion and the joint multiplication, a bank-state parity flip while idle, reset during the joint multiplication, a kill in the last cycle of the finish phase", "passes (498 passed, 0 failed)"
+   "test-core-stage-drop", "One ipk_core, a stage write held off and withdrawn from a job that goes on, then its bank written again, and again with its bank dispatched", "The stage unit's assertions stop each run, and the test passes only when both runs stop at them", "a dropped write of a live job", "passes"
    "test-core-worst", "One ipk_core, a P-256 verification with e = r = 2^255 - 1 and s = 1, so the joint multiplication adds in 255 of 256 slots", "Status against OpenSSL, cycles from dispatch to done within 80,000", "worst-case joint multiplication", "passes"
    "test-core-sign-mask", "One core signing with a known key, a monitor on the multiplier operands", "No product takes d unmasked, and no product pairs r with d unmasked, and the signature verifies in OpenSSL", "slot key and memory key", "passes"
    "test-core-fault", "One core with parity faults forced in sequencer and controller state during every operation", "FAULT, no result in the result area, core state cleared", "fault in each protected register", "plan"
@@ -163,6 +164,10 @@ Top-level tests
    "test-top-ring-reset", "RING_CTRL.RESET under traffic and from the error state", "No record for discarded jobs, pointers 0, PHASE 1 on the next pass, other rings unaffected", "reset with each job state present", "plan"
    "test-top-reset", "rst_ni between edges in the middle of traffic, once at a random cycle, once in the cycle of the first result or record beat, once with secret jobs on every core and once with one secret job alone, a write and a read in the first cycle after release, a KEY_LOAD right after reset and a signature with it", "Every register at its reset value after power-on and after each reset, the first access taken with the key sweep shown running, no bus traffic until software sets the block up, every core's register file, scalar shares and staging banks zero and the key RAM zero after the sweep (read through the model), the loaded slot valid after the sweep, later records against the model", "reset at a random cycle, on a write beat, under secret jobs on every core and alone", "passes"
    "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "passes"
+   "test-top-reset-record", "RING_CTRL.RESET aimed at each cycle from 43 before to 4 after the completion record of a B-233 POINT_MUL and from 27 before that of a KEY_LOAD, one job a ring on rings 0 to 3 with their own offsets", "No result or record address of the ring on the bus after the RESET's write response, RING_CQ_TAIL and the queue after RESETTING clears, a writer without a written record leaves its slot empty and one with a written record keeps its key", "a reset before, in and after the record command", "passes"
+   "test-top-entropy-late", "One-cycle health failures aimed at the last cycles of a B-233 POINT_MUL and KEY_GEN, with the latest cycle whose ABORT still ends the job ABORTED found by bisection", "ENTROPY_FAIL and nothing written but the record for a failure before that ABORT's cycle, the KEY_GEN's slot empty, OK with the result for a failure after the result's address", "failure before and after the status is final", "passes"
+   "test-top-stage-discard", "One core, ring 1 a B-233 ECDSA_VERIFY that takes the core, ring 0 a NOP and three off-curve B-233 POINT_MULs whose second record write gets SLVERR, or an ABORT of ring 0, while index 2 is staged and its operand writes are held off by the clear of the released bank, the doorbell of index 2 moved one cycle a case", "Ring 0 in ERROR with ERR_CAUSE 2 and only the NOP's record, RESET clears it and a later job passes, and for the abort an ABORTED record for every fetched job, no assertion", "a discard and an abort in every cycle of index 2's staging", "passes"
+   "test-top-reset-entropy-fail", "ent_health_fail_i and ent_valid_i high from power-on, through a reset and after it, and a reset during a secret job", "STATUS.ENT_FAIL at the flag's value in the first cycle after reset, no entropy word taken in that cycle and one in every cycle after it, the first access taken, a secret job ENTROPY_FAIL while the flag is set and OK after it clears and the buffer refills", "health failure through reset", "passes"
    "test-top-irq", "Completions with IRQ_ENABLE masks and W1C clears, plus unmapped, read-only and partial-strobe accesses and ring configuration clamps", "irq_o follows IRQ_STATUS and IRQ_ENABLE, writing 0 clears nothing, irq_o stays low with every bit masked, the register port's rules for odd accesses", "a masked bit, another ring's enable, two rings with one cleared", "passes"
    "test-top-arbitration", "Sixteen rings of NOPs in four priority levels released at once, then all sixteen at one level with weights 1 to 15 (1 and 15 both present), kept topped up for three rounds", "No fetch of a higher level after one of a lower level, each ring's share of fetches within one run of WEIGHT / (sum of WEIGHT), every grant run exactly WEIGHT fetches and in ascending ring order", "each priority level, weights 1 and 15", "passes"
    "test-top-random-mix", "Random verifications, point multiplications, ECDH, signatures, key loads with signatures from the loaded slot, verifications on loaded sect233k1 and secp384r1, point multiplications, ECDH and signatures on loaded secp384r1 and sect163k1, and descriptor or scalar faults over all sixteen rings and two contexts with random priorities and weights", "Every record, result, pointer and interrupt against the model, all four cores seen busy, STATUS.IDLE and every RING_HEAD at RING_TAIL at the end", "every opcode with every curve, ROM and loaded, completion out of ring order", "passes"
@@ -500,10 +505,10 @@ Corner cases
    "Scalars 1, n - 1 and n, long runs of leading zeros", "test-top-kp, test-top-const-time"
    "Intermediate doubling inside the joint addition", "test-top-joint-doubling"
    "Sum at infinity in verification", "test-core-p256, test-core-p224, test-top-sum-infinity"
-   "Entropy health failure mid-job", "test-top-entropy-fail, test-top-result-order, test-rng"
+   "Entropy health failure mid-job", "test-top-entropy-fail, test-top-entropy-late, test-top-reset-entropy-fail, test-top-result-order, test-rng"
    "Curve change between back-to-back jobs on one core", "test-top-curve-switch"
-   "Abort under traffic", "test-top-abort, test-top-abort-secret, test-sched, test-sched-units"
-   "Reset under traffic and an access in the first cycle after reset", "test-top-reset, test-host-regs, test-keys, test-dma, test-rng, test-fifo, test-rf, test-mul-control, test-chk, test-core-p224, test-sched"
+   "Abort under traffic", "test-top-abort, test-top-abort-secret, test-top-stage-discard, test-sched, test-sched-units"
+   "Reset under traffic and an access in the first cycle after reset", "test-top-reset, test-top-reset-record, test-top-reset-entropy-fail, test-host-regs, test-keys, test-dma, test-rng, test-fifo, test-rf, test-mul-control, test-chk, test-core-p224, test-sched"
    "Backpressure on every channel", "test-top-random-mix, test-dma, test-host-regs, test-sched"
    "Small key 0x2cc on B-233", "test-top-kp-thesis"
    "Every row of the design review", "doc/design_review.rst names the test for each row"
