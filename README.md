@@ -106,7 +106,10 @@ Every secret-scalar job of one operation and curve takes the same core time
 jobs at a time on the four cores, with 8 scalars an operation on P-256 and on
 B-233), and `make signoff` runs 72 an operation on every ROM curve and
 passes. Key generation and signing draw new keys and nonces in each batch.
-The control-trace hash of each core is equal across 64 scalars on three
+The control-trace hash of each core covers the ports of its units and of the
+scalar register, and every register of the sequencer, the fault checker and
+the job controller, scalar register included, except those that hold data
+(shares, exponents, masks and offsets). It is equal across 64 scalars on three
 points on B-233 (`make test-top-trace-hash-b233`), and `make signoff` runs 64
 on every ROM curve and passes. On edwards25519 the timing test covers point
 multiplication, ECDH, key generation and key load, with a part of order 8
@@ -334,8 +337,11 @@ coverage counters, while `make formal mutant-proofs` runs beside it, and
 (`make COVERAGE=1 mutant-rows`) come last, so that ccache already holds the
 tree's objects when the mutant copies are built. Every stage gets `JOBS` from
 `nproc` and the memory. `make test` and `make signoff` each end with a line
-"N passed, N failed". A test that fails on the current design and is listed in
-`dv/known_issues.txt` is reported as KNOWN and does not fail the run.
+"N passed, N failed". A test that fails on the current design is reported as
+KNOWN, and does not fail the run, only when `dv/known_issues.txt` lists it
+with the names of the checks that fail in it, its log ends with its "N passed,
+N failed" line and no other check fails. Any other failing check, a test that
+did not build and a missing or cut-off log are reported as FAIL.
 
 CI must finish in about half an hour on eight cores and well within two hours
 on two. Three things keep the builds short. The code that a Verilator model
