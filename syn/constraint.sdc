@@ -9,9 +9,11 @@ set_clock_uncertainty -setup 0.25 [get_clocks clk]
 # direct flop-to-flop path.
 set_clock_uncertainty -hold 0.10 [get_clocks clk]
 
-# The reset input of a unit keeps these delays. In ipk_top it is driven by the reset
-# synchronizer's flop on the same clock, so its release is timed by the recovery and
-# removal checks like any data path.
+# The reset input of a unit keeps these delays too, because in ipk_top it comes from the
+# reset synchronizer's flop on the same clock. make synth times its paths through logic
+# to data pins and ports, with recovery and removal off. make reset-timing times its
+# release at every clear and set pin of ipk_top and the cores on an estimated reset
+# tree, and make pnr times each unit's own tree from its port against these delays.
 set_input_delay  -clock clk -max 3.0 [all_inputs -no_clocks]
 set_input_delay  -clock clk -min 0.5 [all_inputs -no_clocks]
 set_output_delay -clock clk -max 3.0 [all_outputs]

@@ -35,7 +35,7 @@ $(addprefix synth-,$(CORE_SYN_TOPS)): synth-%: synth-check $(CORE_PACKAGE)
 	@echo "timing of $*"
 	@STA_LEFS="$(SYN_LEFS)" STA_LIBS="$(SYN_SLOW_LIBS)" STA_TOP=$(patsubst %_reduced,%,$*) STA_PATHS=$(SYN_PATHS) \
 	  STA_NETLIST=$(call syn_netlist,$*) STA_SDC=$(abspath syn/constraint.sdc) \
-	  STA_RC=$(SYN_PLATFORM)/setRC.tcl $(SYN_STA_ipk_core) syn/sta.tcl > $(SYN_WORK)/$*.sta 2>&1 \
+	  STA_RC=$(SYN_PLATFORM)/setRC.tcl $(SYN_STA) syn/sta.tcl > $(SYN_WORK)/$*.sta 2>&1 \
 	  || { tail -30 $(SYN_WORK)/$*.sta; exit 1; }
 
 # One layout at a time, as in make pnr

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Synthesis report (cells per unit, worst paths) and layout report (routing, DRC, slack per corner)."""
+"""Synthesis report (cells per unit, worst paths), reset release report and layout report (routing, DRC, slack per corner)."""
 import re
 import sys
 
@@ -255,9 +255,74 @@ def layout(work, blocks):
     return status
 
 
+RESET_LINES = {
+    "die": re.compile(r"^die (\d+) um square, (\d+) cores, (\d+) buffers and inverters$"),
+    "pins": re.compile(r"^clear pins (\d+) off the tree (\d+)$"),
+    "check": re.compile(r"^(recovery|removal) (slow|fast) timed (\d+) top (-?\d+\.\d+) cores (-?\d+\.\d+)"
+                        r" arrival (-?\d+\.\d+)$"),
+}
+
+
+def reset_release(log, core):
+    """Recovery and removal of the reset release, and the reasons the release fails."""
+    text = read(log)
+    if "== Reset release" not in text or "== Worst release paths" not in text:
+        raise ReportError(f"{log} lacks its reset release section")
+    section = text.split("== Reset release\n", 1)[1].split("== Worst release paths", 1)[0]
+    figures = {"check": {}}
+    for line in section.strip().splitlines():
+        for key, pattern in RESET_LINES.items():
+            match = pattern.match(line)
+            if match:
+                break
+        else:
+            raise ReportError(f"unparsed line in the reset release section: {line!r}")
+        if key == "check":
+            figures["check"][match.group(1), match.group(2)] = match.groups()[2:]
+        else:
+            figures[key] = [int(group) for group in match.groups()]
+    for key in ("die", "pins"):
+        if key not in figures:
+            raise ReportError(f"the reset release section lacks its {key} line")
+    die, cores, buffers = figures["die"]
+    pins, off_tree = figures["pins"]
+    out = [f"Reset release on an estimated reset tree, IHP SG13G2, 12.5 ns, cores from make synth-{core}", "",
+           f"{cores} cores, {pins:,} clear and set pins, {buffers:,} buffers and inverters on the tree, "
+           f"die {die} um square", "",
+           f"{'check':<10} {'corner':<6} {'timed':>7} {'top slack':>9} {'core slack':>10} {'arrival':>8}"]
+    faults = []
+    if cores == 0:
+        faults.append("no core box filled")
+    if off_tree:
+        faults.append(f"{off_tree} clear or set pins off the reset tree")
+    for check in ("recovery", "removal"):
+        for corner in CORNERS:
+            if (check, corner) not in figures["check"]:
+                raise ReportError(f"the reset release section lacks {check} at {corner}")
+            timed, top, cores_slack, arrival = figures["check"][check, corner]
+            out.append(f"{check:<10} {corner:<6} {int(timed):>7,} {float(top):>9.3f} {float(cores_slack):>10.3f}"
+                       f" {float(arrival):>8.3f}")
+            if int(timed) != pins:
+                faults.append(f"{check} at {corner} times {timed} of {pins} pins")
+            for slack in (top, cores_slack):
+                if float(slack) < 0:
+                    faults.append(f"{check} slack {float(slack):.3f} ns at {corner}")
+    out.append("")
+    out.append("pass" if not faults else "FAIL " + ", ".join(dict.fromkeys(faults)))
+    return out, faults
+
+
 def main():
     if sys.argv[1] == "--layout":
         return layout(sys.argv[2], sys.argv[3:])
+    if sys.argv[1] == "--reset":
+        try:
+            out, faults = reset_release(sys.argv[2], sys.argv[3])
+        except ReportError as error:
+            print(f"ERROR {error}")
+            return 1
+        print("\n".join(out))
+        return 1 if faults else 0
     work, tops = sys.argv[1], sys.argv[2:]
     out = ["Synthesis and pre-placement timing, IHP SG13G2, slow corner, 12.5 ns", ""]
     status = 0

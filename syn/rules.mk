@@ -17,17 +17,20 @@ SYN_LEFS = $(SYN_PLATFORM)/lef/sg13g2_tech.lef $(SYN_PLATFORM)/lef/sg13g2_stdcel
 # Yosys's abc hangs when TERM is unset or dumb or TMPDIR is long, so the flow gets both.
 
 # The flow stops at the netlist: its database step needs a LEF view of every box.
-# For the same reason OpenROAD cannot load ipk_top with its core boxes, so the top
-# is timed by OpenSTA alone, without the buffering that repair_design gives the core.
+# OpenROAD needs a module for every instance, so for timing the core boxes of ipk_top
+# become instances of an empty ipk_core, whose ports come from the idle core box of
+# the netlist checks.
 syn_netlist = $(SYN_WORK)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
-SYN_STA_ipk_core = openroad -no_splash -threads $(SYN_THREADS) -exit
-SYN_STA_ipk_top = sta -no_splash -exit
+SYN_STA = openroad -no_splash -threads $(SYN_THREADS) -exit
+SYN_EMPTY_CORE = read_verilog -lib dv/gate/ipk_core_box.v; write_verilog -noattr -blackboxes
+syn_boxes = $(YOSYS) -q -l $(SYN_WORK)/$(1)/boxed.log -p '$(call GATE_BOXED,$(1)); \
+  write_verilog -noattr $(SYN_WORK)/$(1)/boxed.v; design -reset; $(SYN_EMPTY_CORE) $(SYN_WORK)/$(1)/core_box.v'
+sta_netlists = $(if $(filter ipk_top%,$(1)),$(SYN_WORK)/$(1)/core_box.v $(SYN_WORK)/$(1)/boxed.v,$(call syn_netlist,$(1)))
 
 # ipk_top_reduced is ipk_top at GATE_CORES cores and GATE_RINGS rings for the netlist
 # checks, synthesized on demand and not part of make synth
 GATE_CORES := 1
 GATE_RINGS := 4
-SYN_STA_ipk_top_reduced = $(SYN_STA_ipk_top)
 
 .PHONY: synth $(addprefix synth-,$(SYN_TOPS) ipk_top_reduced) synth-check
 
@@ -48,10 +51,44 @@ $(addprefix synth-,$(SYN_TOPS) ipk_top_reduced): synth-%: synth-check
 	  WORK_HOME=$(SYN_WORK)/$* NUM_CORES=$(SYN_THREADS) $(call syn_netlist,$*) > $(SYN_WORK)/$*.log 2>&1 \
 	  || { tail -30 $(SYN_WORK)/$*.log; exit 1; }
 	@echo "timing of $*"
+	@$(if $(filter ipk_top%,$*),$(call syn_boxes,$*))
 	@STA_LEFS="$(SYN_LEFS)" STA_LIBS="$(SYN_SLOW_LIBS)" STA_TOP=$(patsubst %_reduced,%,$*) STA_PATHS=$(SYN_PATHS) \
-	  STA_NETLIST=$(call syn_netlist,$*) STA_SDC=$(abspath syn/constraint.sdc) STA_RC=$(SYN_PLATFORM)/setRC.tcl \
-	  $(SYN_STA_$*) syn/sta.tcl > $(SYN_WORK)/$*.sta 2>&1 \
+	  STA_NETLIST="$(call sta_netlists,$*)" STA_SDC=$(abspath syn/constraint.sdc) STA_RC=$(SYN_PLATFORM)/setRC.tcl \
+	  $(SYN_STA) syn/sta.tcl > $(SYN_WORK)/$*.sta 2>&1 \
 	  || { tail -30 $(SYN_WORK)/$*.sta; exit 1; }
+
+# make reset-timing: recovery and removal of the reset release on an estimated reset
+# tree. Each core box of the netlist of make synth-ipk_top is filled with the reset
+# tree of the core netlist of make synth-$(RESET_CORE), and every sink is placed in a
+# die of the area of the whole block before repair_design buffers the net. The
+# netlists are taken as they are, so a full-size core netlist can be timed where it
+# was synthesized.
+RESET_WORK ?= $(SYN_WORK)/reset
+RESET_CORE ?= ipk_core
+SYN_FAST_LIBS = $(SYN_PLATFORM)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib \
+  $(foreach m,$(SRAM_MACROS),$(SYN_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+RESET_ENV = RESET_LEFS="$(SYN_LEFS)" RESET_LIBS_SLOW="$(SYN_SLOW_LIBS)" RESET_LIBS_FAST="$(SYN_FAST_LIBS)" \
+  RESET_CORE_AREA=$(RESET_WORK)/core_area RESET_CORE_TREE=$(RESET_WORK)/core_tree.v
+
+.PHONY: reset-timing
+
+reset-timing: synth-check
+	@for netlist in $(call syn_netlist,ipk_top) $(call syn_netlist,$(RESET_CORE)); do \
+	  test -f $$netlist || { echo "$$netlist is missing"; exit 1; }; done
+	@rm -rf $(RESET_WORK)
+	@mkdir -p $(RESET_WORK)
+	@echo "reset tree of $(RESET_CORE)"
+	@$(RESET_ENV) RESET_STAGE=core RESET_NETLISTS=$(call syn_netlist,$(RESET_CORE)) RESET_DESIGN=ipk_core \
+	  $(SYN_STA) syn/reset.tcl > $(RESET_WORK)/core.log 2>&1 || { tail -30 $(RESET_WORK)/core.log; exit 1; }
+	@echo "reset release of ipk_top"
+	@$(YOSYS) -q -l $(RESET_WORK)/boxed.log -p '$(call GATE_BOXED,ipk_top); write_verilog -noattr $(RESET_WORK)/boxed.v'
+	@cores=$$(grep -cE '^\s*ipk_core\s' $(RESET_WORK)/boxed.v); \
+	  $(RESET_ENV) RESET_STAGE=top RESET_NETLISTS="$(RESET_WORK)/core_tree.v $(RESET_WORK)/boxed.v" RESET_DESIGN=ipk_top \
+	  RESET_CORES=$$cores RESET_SDC=$(abspath syn/constraint.sdc) RESET_RC=$(SYN_PLATFORM)/setRC.tcl \
+	  $(SYN_STA) syn/reset.tcl > $(RESET_WORK)/top.log 2>&1 || { tail -30 $(RESET_WORK)/top.log; exit 1; }
+	@python3 syn/report.py --reset $(RESET_WORK)/top.log $(RESET_CORE) > $(RESET_WORK)/report.txt \
+	  || { cat $(RESET_WORK)/report.txt; exit 1; }
+	@cat $(RESET_WORK)/report.txt
 
 # make pnr: the flow to the end (route and finish) on each top-level unit laid out
 # as its own top, one block after another, then the layout report.

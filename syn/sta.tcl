@@ -1,35 +1,29 @@
 # Pre-placement timing of one synthesized netlist at the slow corner.
 # The netlist leaves synthesis with ABC's buffers but no real buffer trees, so a
-# register-file address drives thousands of pins. Under OpenROAD we do what the
-# flow's timing-driven global placement does first: remove ABC's buffers and
-# buffer by gain (repair_design -pre_placement), with wires of no length. Plain
+# register-file address drives thousands of pins. We do what the flow's
+# timing-driven global placement does first: remove ABC's buffers and buffer by
+# gain (repair_design -pre_placement), with wires of no length. Plain
 # repair_design left nets of over a thousand pins unbuffered and gave slews of
-# tens of nanoseconds. Under OpenSTA alone the nets stay unbuffered.
-# Recovery and removal are left out until the reset net is built.
-if {[info commands read_lef] ne ""} {
-  foreach lef $::env(STA_LEFS) {
-    read_lef $lef
-  }
+# tens of nanoseconds.
+foreach lef $::env(STA_LEFS) {
+  read_lef $lef
 }
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(STA_NETLIST)
+foreach netlist $::env(STA_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
+
+# Recovery and removal are left out, because the reset net has no wires yet.
+# make reset-timing checks them on an estimated reset tree. Paths from the reset
+# through logic to data pins and ports are timed here.
 set sta_recovery_removal_checks_enabled 0
-if {[info commands repair_design] ne ""} {
-  source $::env(STA_RC)
-  remove_buffers
-  repair_design -pre_placement
-} else {
-  # The reset synchronizer's output reaches every flop of the top level unbuffered,
-  # so its paths are left out here. Layout times them on the built reset tree.
-  set reset_sync [get_cells -quiet u_reset_sync/*]
-  if {[llength $reset_sync] > 0} {
-    set_false_path -from $reset_sync
-  }
-}
+source $::env(STA_RC)
+remove_buffers
+repair_design -pre_placement
 
 puts "== Setup summary"
 report_wns -digits 3
