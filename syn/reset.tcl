@@ -1,7 +1,8 @@
 # Recovery and removal of the reset release on an estimated reset tree.
 # RESET_STAGE core cuts a core netlist down to its reset tree. RESET_STAGE top
-# fills the core boxes of ipk_top with that tree, places every reset sink, buffers
-# the net as placement does, and times the release at the slow and fast corners.
+# fills the core boxes of ipk_top with that tree, places every reset sink, builds
+# the net as a clock tree would be built, and times the release at the slow and
+# fast corners.
 
 set corners {slow fast}
 set stage $::env(RESET_STAGE)
@@ -193,6 +194,63 @@ foreach entry $insts {
 place_pins -hor_layers Metal3 -ver_layers Metal2
 
 source $::env(RESET_RC)
+
+# Reset tree
+# We build the tree by hand, because the flow's clock-tree step takes only clock pins
+# as sinks. The clear and set pins are binned on a grid whose squares hold about eight
+# of them, each bin gets an sg13g2_buf_8 at its centre, and the buffers are binned
+# again on a grid sqrt(8) times coarser until the synchronizer drives eight or fewer.
+# Eight is the library's default fanout limit, so repair_design leaves the fanout alone.
+set fanout 8
+set buffer_master [[ord::get_db] findMaster sg13g2_buf_8]
+set loads {}
+foreach iterm [$reset_net getITerms] {
+  if {[$iterm getIoType] eq "INPUT"} {
+    lappend loads $iterm
+  }
+}
+set tile [expr {$side * $micron * sqrt(double($fanout) / [llength $loads])}]
+set level 0
+while {[llength $loads] > $fanout} {
+  set bins [dict create]
+  foreach iterm $loads {
+    lassign [[$iterm getInst] getLocation] x y
+    set column [expr {int(($x - $margin * $micron) / $tile)}]
+    set row [expr {int(($y - $margin * $micron) / $tile)}]
+    dict lappend bins "$column $row" $iterm
+  }
+  set drivers {}
+  dict for {bin members} $bins {
+    for {set first 0} {$first < [llength $members]} {incr first $fanout} {
+      set group [lrange $members $first [expr {$first + $fanout - 1}]]
+      set name reset_tree_${level}_[llength $drivers]
+      set net [odb::dbNet_create $block $name]
+      set inst [odb::dbInst_create $block $buffer_master $name]
+      [$inst findITerm X] connect $net
+      set x 0
+      set y 0
+      foreach iterm $group {
+        $iterm disconnect
+        $iterm connect $net
+        lassign [[$iterm getInst] getLocation] load_x load_y
+        incr x $load_x
+        incr y $load_y
+      }
+      $inst setLocation [expr {$x / [llength $group]}] [expr {$y / [llength $group]}]
+      $inst setPlacementStatus PLACED
+      [$inst findITerm A] connect $reset_net
+      lappend drivers [$inst findITerm A]
+    }
+  }
+  puts "reset tree level $level, [llength $drivers] buffers"
+  set loads $drivers
+  set tile [expr {$tile * sqrt($fanout)}]
+  incr level
+}
+
+# Long wires of the upper levels are split for a transition of at most 0.5 ns, as
+# clock-tree synthesis would keep it, where the library alone allows 2.5 ns.
+set_max_transition 0.5 [current_design]
 estimate_parasitics -placement
 repair_design
 estimate_parasitics -placement

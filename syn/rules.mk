@@ -59,8 +59,8 @@ $(addprefix synth-,$(SYN_TOPS) ipk_top_reduced): synth-%: synth-check
 
 # make reset-timing: recovery and removal of the reset release on an estimated reset
 # tree. Each core box of the netlist of make synth-ipk_top is filled with the reset
-# tree of the core netlist of make synth-$(RESET_CORE), and every sink is placed in a
-# die of the area of the whole block before repair_design buffers the net. The
+# tree of the core netlist of make synth-$(RESET_CORE), every sink is placed in a die
+# of the area of the whole block, and the net is buffered as a clock tree. The
 # netlists are taken as they are, so a full-size core netlist can be timed where it
 # was synthesized.
 RESET_WORK ?= $(SYN_WORK)/reset
