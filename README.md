@@ -218,12 +218,13 @@ give the same counts as in that run's tree.
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle. The whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
-| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +1.075 ns, no failing endpoint (sequencer operand stage), on the RTL of this tree (eca387c); +0.672 ns on release 1.0 | `make synth-ipk_core` |
-| One core, cells | about 270,000 | 1,152,616, of them 424,715 ABC buffers, on eca387c (miss; 1,153,363 on release 1.0) | `make synth-ipk_core` |
-| Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 125,505 cells, worst setup slack +2.625 ns | `make synth-ipk_top` |
+| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +1.114 ns, no failing endpoint, on the RTL of this tree (a51d440); +0.672 ns on release 1.0 | `make synth-ipk_core` |
+| One core, cells | about 270,000 | 1,152,652, of them 424,706 ABC buffers, on a51d440 (miss; 1,153,363 on release 1.0) | `make synth-ipk_core` |
+| Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 125,469 cells, worst setup slack +3.540 ns, buffered by `repair_design` as in the core's run (af376cf) | `make synth-ipk_top` |
+| Reset release of `ipk_top` and four cores, recovery and removal at the slow and fast corners on an estimated reset tree at 12.5 ns | no negative slack | worst recovery slack +0.793 ns at the slow corner (core of a51d440, top level of af376cf, 135,322 clear and set pins), removal +3.511 ns at the fast corner; an estimate with an ideal clock and a tree built by the script | `make reset-timing` |
 | Coverage over the suite | 90% of lines and of branches, every cover point | lines 1277 of 1292, branches 1456 of 1486, 186 of 186 cover points | `make COVERAGE=1 test coverage` |
-| Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 737 checks passed, 0 failed, 95,893 cycles | `make netlist-test` |
-| Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings | `make netlist-x`, `make netlist-x-reduced` |
+| Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 737 checks passed, 0 failed, 95,893 cycles (74deb74) | `make netlist-test` |
+| Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings (74deb74) | `make netlist-x`, `make netlist-x-reduced` |
 | Synthesized core at three words started from X, 14 control outputs known after reset | known | known in all 1,200 cycles, on the RTL of feb8b1b (682,482 cells), of 17aabf7 (684,804 cells) and of e6d9b8e (681,347 cells) | `make netlist-core-x` |
 | Synthesized core at three words, one secp128r1 point multiplication and the verification of an OpenSSL signature and of the same with s + 1 | one secret job and one verification on a two-word loaded curve, against the reference | 19 checks passed, 0 failed, 115,540 cycles (RTL of e6d9b8e; 115,259 on feb8b1b) | `make netlist-core-test` |
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,014 cells, 76,840 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +4.783 / +5.680 ns, hold +0.248 / +0.087 ns (slow / fast) | `make pnr-ipk_rng` |
@@ -236,10 +237,14 @@ give the same counts as in that run's tree.
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
 `syn/README.rst`, which also lists the cells of every unit).
-`make synth-ipk_top` times the top level with the cores as boxes. The core's
-figures come from a run on eca387c, whose RTL is that of this tree. The top
-level's figures, and those of the top-level netlist checks unless a row says
-otherwise, come from runs on e9e50a5, whose RTL is that of release 1.0.
+`make synth-ipk_top` times the top level with the cores as boxes. Both runs
+time the paths from the reset synchronizer through logic to data pins and
+ports, with recovery and removal off, and `make reset-timing` times the
+release itself at every clear and set pin of the top level and of four cores
+on a reset tree that its script builds and buffers (see `syn/README.rst`,
+Reset release). The figures above come from runs on a51d440 (the core), af376cf
+(the top level) and 74deb74 (the netlist checks), whose RTL is that of this
+tree.
 
 `make pnr` lays out the design unit by unit, each unit as its own top with its
 own ports, through the stock flow to detailed routing and the final report at
