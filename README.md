@@ -230,7 +230,7 @@ give the same counts as in that run's tree.
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,014 cells, 76,840 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +4.783 / +5.680 ns, hold +0.248 / +0.087 ns (slow / fast) | `make pnr-ipk_rng` |
 | Check unit (`ipk_chk`) laid out at 12.5 ns | as above | 921 cells, 12,284 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +6.393 / +8.151 ns, hold +0.236 / +0.104 ns | `make pnr-ipk_chk` |
 | Key store (`ipk_keys`) laid out at 12.5 ns | as above | 14,399 cells, 325,756 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.397 / +4.967 ns, hold +0.086 / +0.056 ns | `make pnr-ipk_keys` |
-| Host interface (`ipk_host`) laid out at 12.5 ns | as above | 23,872 cells, 334,681 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.129 / +5.550 ns, hold +0.227 / +0.089 ns | `make pnr-ipk_host` |
+| Host interface (`ipk_host`) laid out at 12.5 ns | as above | 24,108 cells, 336,711 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +1.805 / +5.468 ns, hold +0.318 / +0.088 ns (45c84c8) | `make pnr-ipk_host` |
 | Bus manager (`ipk_dma`) laid out at 12.5 ns | as above | 40,592 cells, 711,943 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.631 / +4.017 ns, hold +0.189 / +0.012 ns | `make pnr-ipk_dma` |
 | Scheduler (`ipk_sched`) at two cores and four rings, laid out at 12.5 ns | as above | 41,847 cells, 467,609 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.745 / +4.258 ns, hold +0.329 / +0.072 ns | `make pnr-ipk_sched` |
 | Sequencer (`ipk_seq`, one core's) laid out at 12.5 ns | as above | 12,325 cells, 113,732 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.356 / +4.720 ns, hold +0.360 / +0.091 ns | `make pnr-ipk_seq` |
