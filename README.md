@@ -232,7 +232,7 @@ give the same counts as in that run's tree.
 | Key store (`ipk_keys`) laid out at 12.5 ns | as above | 14,399 cells, 325,756 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.397 / +4.967 ns, hold +0.086 / +0.056 ns | `make pnr-ipk_keys` |
 | Host interface (`ipk_host`) laid out at 12.5 ns | as above | 24,108 cells, 336,711 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +1.805 / +5.468 ns, hold +0.318 / +0.088 ns (45c84c8) | `make pnr-ipk_host` |
 | Bus manager (`ipk_dma`) laid out at 12.5 ns | as above | 40,592 cells, 711,943 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.631 / +4.017 ns, hold +0.189 / +0.012 ns | `make pnr-ipk_dma` |
-| Scheduler (`ipk_sched`) at two cores and four rings, laid out at 12.5 ns | as above | 41,847 cells, 467,609 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.745 / +4.258 ns, hold +0.329 / +0.072 ns | `make pnr-ipk_sched` |
+| Scheduler (`ipk_sched`) at two cores and four rings, laid out at 12.5 ns | as above | 41,823 cells, 468,215 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.713 / +4.330 ns, hold +0.316 / +0.080 ns (cb0124a) | `make pnr-ipk_sched` |
 | Sequencer (`ipk_seq`, one core's) laid out at 12.5 ns | as above | 12,325 cells, 113,732 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.356 / +4.720 ns, hold +0.360 / +0.091 ns | `make pnr-ipk_seq` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
@@ -251,11 +251,14 @@ own ports, through the stock flow to detailed routing and the final report at
 the slow and fast corners (see `syn/README.rst`). The blocks are the top-level
 units and the two core units that fit, `ipk_seq` and `ipk_chk`. All are laid
 out whole except `ipk_sched`, which is laid out at a reduced size of two cores
-and four rings. All seven pass: `ipk_keys`, `ipk_host`, `ipk_dma` and
-`ipk_seq` on 1ce24a6, `ipk_sched` on e6d9b8e, and `ipk_rng` and `ipk_chk` on
-973ac68 (the table above), each with its own `make pnr-<block>` run and not in
-one `make pnr`. The units of these blocks in those trees are those of this
-tree.
+and four rings. All seven pass: `ipk_keys`, `ipk_dma` and `ipk_seq` on
+1ce24a6, `ipk_host` on 45c84c8, `ipk_sched` on cb0124a, and `ipk_rng` and
+`ipk_chk` on 973ac68 (the table above), each with its own `make pnr-<block>`
+run and not in one `make pnr`. The units of these blocks in those trees are
+those of this tree, except that `ipk_host` on 45c84c8 names one input
+differently and has one assertion message of its own, and `ipk_rng` on
+973ac68 has one assertion that this tree qualifies (assertions are not
+synthesized).
 
 The four units of `ipk_top` had failed in routing before, because their
 thousands of ports (4,736 port bits on `ipk_host`) pulled the logic into a
