@@ -148,7 +148,7 @@ slot, now wait until the writer has written its completion record, every RTL and
 with Verible (`make lint` checks it), and a core netlist is simulated at a
 reduced size. It is not a release, because layout does not yet finish for
 every unit of a core. `dv/known_issues.txt` lists no data corruption and no
-hang. It gives every missed target with its best figure and the make target
+hang that a test has found. It gives every missed target with its best figure and the make target
 that measured it, and every limit of a built feature. In short:
 
 - Every B-233 ladder slot meets 48 cycles, but the whole ladder routine, with
@@ -167,6 +167,12 @@ that measured it, and every limit of a built feature. In short:
   runs jobs only at one core and four rings, with the core's RTL
   (`make netlist-test`).
 - Several long tests run only in `make signoff` (see Building and testing).
+- Two faults of the register block were found by reading and have no test: a
+  ring-register write in the cycle a ring reset ends is lost although it is
+  answered, and a RESET written together with ENABLE leaves the ring enabled
+  for one cycle after the reset, in which a stale descriptor may be fetched.
+- The reset release is timed on an estimated reset tree only
+  (`make reset-timing`), because no layout holds the top level and its cores.
 - Registers outside the cores (the DMA read path and the key store's answer
   register) hold a word of a secret scalar or slot key for the cycles it passes
   through them (`make test-top-key-watch` fails), and the register file holds
@@ -179,6 +185,20 @@ that measured it, and every limit of a built feature. In short:
   held equal by assumption, and its reach check covers a secret job up to the
   start of its curve set-up. The proof of the bus manager's write side and read
   order is bounded.
+
+### Runs on this tree
+
+The RTL of this tree is that of cb0124a. On it, or on later trees that changed
+only documents:
+
+- `make signoff` ran all 58 of its targets with `JOBS=4` on ecf875d in 71
+  minutes of wall time, beside two layouts and a synthesis, and all 58 passed.
+- `make synth-ipk_core` (on a51d440, whose core RTL is this tree's),
+  `make synth-ipk_top` and `make reset-timing` passed, and so did
+  `make netlist-x`, `make netlist-x-reduced` and `make netlist-test` on 74deb74.
+- `make pnr-ipk_sched` (cb0124a) and `make pnr-ipk_host` (45c84c8) passed.
+  The other five blocks were not laid out again, because their units did not
+  change (Measured results).
 
 ### Runs on release 1.0
 
