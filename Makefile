@@ -100,10 +100,11 @@ signoff:
 	@mkdir -p $(COVERAGE_DIR)
 	$(call run_tests,$(SIGNOFF_TESTS),$(SIGNOFF_FIRST))
 
-# Tests that simulate no RTL of rtl/, or only the side-channel trace model, write no coverage data
+# Tests that simulate no RTL of rtl/, or only the side-channel trace model, write no coverage data,
+# and neither does test-core-stage-drop, whose runs must end at an assertion
 UNCOVERED_TESTS := test-curve-rom test-model test-regs test-seq-ucode test-top-harness test-top-activity-trace \
   $(addprefix test-top-trace-hash-,$(SCA_CURVES)) $(SCA_HASH_SHORT) test-top-dom test-top-dom-ed25519 test-top-dom-planted test-core-sign-mask test-sca-planted-applies \
-  test-core-ladder-slots test-top-key-watch
+  test-core-ladder-slots test-top-key-watch test-core-stage-drop
 
 # Merges the data files of the last make test and runs no test itself
 coverage:
