@@ -133,8 +133,8 @@ read order to a bounded depth) and the dispatcher's ownership, bound, ring
 order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
-Coverage is collected in CI. The clean-clone run of e15682e gave lines 1277
-of 1292 and branches 1456 of 1486 in `make COVERAGE=1 test coverage`, and
+Coverage is collected in CI. The clean-clone run of bc8e5bf gave lines 1283
+of 1297 and branches 1463 of 1490 in `make COVERAGE=1 test coverage`, and
 every one of the 186 cover points is met, the Edwards ones
 included (each operation, each new acceptance rule's failure and both
 verification equations).
@@ -413,17 +413,17 @@ run in `make signoff`:
 The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
 cycles of each and the last result of the moved ones.
 
-A clean-clone run of `.ci/run` on e15682e, whose RTL and tests are those of
-this tree, with an empty HOME, passed every stage in 34 minutes of wall time
-and 161 CPU-minutes (156 user, 5 system), on the eight-core machine with a
-layout beside it (and, in its first minutes, a core synthesis and a test).
-`make lint` and `make elab` took under a minute, `make COVERAGE=1 test` 26
-minutes (117 passed, 0 failed, 2 listed KNOWN: `test-seq-b233-slot` and
-`test-top-key-watch`), `make coverage` under a minute (lines 1277 of 1292,
-branches 1456 of 1486, 186 of 186 cover points) and the mutant rows 8 minutes,
-while `make formal mutant-proofs` ended after 8 minutes beside the tests. At
-that CPU time a two-core machine would need about 80 minutes, which is listed
-in `dv/known_issues.txt`. The earlier run of release 1.0 on caa944b, on an
+A clean-clone run of `.ci/run` on bc8e5bf, whose RTL and tests are those of
+this tree, with an empty HOME, passed every stage in 38 minutes of wall time
+and 223 CPU-minutes (215 user, 8 system), on the otherwise idle eight-core
+machine. `make lint` and `make elab` took about a minute, `make COVERAGE=1
+test` 23 minutes (122 passed, 0 failed, 2 listed KNOWN: `test-seq-b233-slot`
+and `test-top-key-watch`), `make coverage` under a minute (lines 1283 of 1297,
+branches 1463 of 1490, 186 of 186 cover points) and the mutant rows 14
+minutes, while `make formal mutant-proofs` ended after 9 minutes beside the
+tests. At that CPU time a two-core machine would need nearly two hours, which
+is listed in `dv/known_issues.txt`. The run of e15682e on an earlier machine
+took 161 CPU-minutes for 117 tests. The earlier run of release 1.0 on caa944b, on an
 otherwise idle machine, passed every stage in 27 minutes (1,603 s) of wall time
 and 143 CPU-minutes.
 
@@ -432,7 +432,7 @@ every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
 against the tests that the row names. It prints the counts of rows killed,
 survived, proved, waived and gone, and fails on a survivor that is not proved,
 waived or listed as a known issue. The last run of the whole table, in the
-clean-clone CI run of e15682e (`make mutant-proofs` and
+clean-clone CI run of bc8e5bf (`make mutant-proofs` and
 `make COVERAGE=1 mutant-rows`), gave 37 killed, 0 survived, 7 proved
 equivalent (rows 5, 10, 15, 22, 32, 40 and 43), 0 waived and 1 gone (row 11, whose fault row 37 carries to the
 line that now makes the decision). See
