@@ -645,8 +645,10 @@ module tb_host;
     // Ring reset
     $display("phase: %s", "Ring reset");
     axil_write(ring_address(7, 5), 32'h5);
+    model_ring[7][5] = '0;
     repeat (2) @(posedge clk);
     check(reset_seen == 16'h0080, "reset pulse");
+    check(!ring_cfg[7].enable, "RESET with ENABLE leaves the ring disabled");
     ring_state[7].resetting = 1'b1;
     axil_write(ring_address(7, 7), 32'h1);
     axil_write(ring_address(7, 9), 32'h1);
@@ -655,13 +657,16 @@ module tb_host;
     ring_irq[7] = 1'b1;
     @(negedge clk);
     ring_irq[7] = 1'b0;
+    // The scheduler shows RESETTING through its done cycle
     ring_reset_done[7] = 1'b1;
     ring_state[7] = '0;
+    ring_state[7].resetting = 1'b1;
     @(negedge clk);
     ring_reset_done[7] = 1'b0;
-    model_ring[7][5]   = '0;
-    model_ring[7][7]   = '0;
-    model_ring[7][9]   = '0;
+    ring_state[7] = '0;
+    model_ring[7][5] = '0;
+    model_ring[7][7] = '0;
+    model_ring[7][9] = '0;
     check_all_rings("after ring reset");
     expect_read(16'h018, 32'h0, "ring reset clears its interrupt");
 

@@ -234,6 +234,9 @@ module ipk_host_check
         old
     ));
 
+    // A reset leaves a disabled ring
+    assert property (@(posedge clk_i) !checking || !ring_reset[ring] || !cfg.enable);
+
     // An abort leaves a disabled ring, and never for a ring in error, aborting or in reset
     assert property (@(posedge clk_i) !checking || !ring_abort[ring] ||
                      (!cfg.enable && !state_q[ring].error && !state_q[ring].aborting &&

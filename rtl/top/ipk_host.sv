@@ -340,14 +340,16 @@ module ipk_host
             end
             RingCtrl: begin
               if (!ring_state_i[ring].aborting) begin
-                // An abort clears ENABLE unless the ring is stopped on an error
-                if (wdata[1] && !ring_state_i[ring].error) begin
+                // The strongest bit wins, and ABORT is ignored on a ring stopped on an error
+                if (wdata[2]) begin
+                  enable_q[ring] <= 1'b0;
+                  ring_reset_o[ring] <= 1'b1;
+                end else if (wdata[1] && !ring_state_i[ring].error) begin
                   enable_q[ring] <= 1'b0;
                   ring_abort_o[ring] <= 1'b1;
                 end else begin
                   enable_q[ring] <= wdata[0];
                 end
-                ring_reset_o[ring] <= wdata[2];
               end
             end
             RingTail: begin
@@ -595,6 +597,9 @@ module ipk_host
                      ring_reset_done_i[ring] |=>
                      tail_q[ring] == '0 && cq_head_q[ring] == '0 && !enable_q[ring])
     else $error("ring %0d pointers left after its reset", ring);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ring_reset_done_i[ring] |-> ring_state_i[ring].resetting && !enable_q[ring])
+    else $error("ring %0d reset ended with RESETTING clear or the ring enabled", ring);
 
     // Configuration frozen while the ring is enabled or busy
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -166,7 +166,7 @@ module ipk_sched_ring
       ring_state_o[ring].cq_tail = cq_tail_q[ring];
       ring_state_o[ring].busy = outstanding_q[ring] != '0;
       ring_state_o[ring].aborting = aborting_q[ring];
-      ring_state_o[ring].resetting = resetting_q[ring];
+      ring_state_o[ring].resetting = resetting_q[ring] || ring_reset_done_o[ring];
       ring_state_o[ring].error = error_q[ring];
       ring_state_o[ring].err_cause = err_cause_q[ring];
     end
@@ -175,7 +175,9 @@ module ipk_sched_ring
   assign head_o = head_q;
   assign phase_o = phase_q;
   assign cq_tail_o = cq_tail_q;
-  assign blocked_o = error_q | resetting_q | aborting_q;
+  // The register block clears ENABLE and RING_TAIL on the done pulse, so the reset is shown and
+  // the ring held for that cycle too, and both ends of the reset fall on one edge
+  assign blocked_o = error_q | resetting_q | ring_reset_done_o | aborting_q;
   assign abort_event_o = abort_event;
   assign discard_event_o = discard_event;
   assign outstanding_any_o = outstanding_q != '0;
