@@ -211,14 +211,20 @@ module ipk_proto_ctrl
   assign table_fail   = (ctrl_i.state == StSetup) && setup_done_i &&
       (setup_mismatch_i || setup_invalid_i);
 
-  // Entropy failure of a secret job until its done is presented, and a refused key slot access.
-  // The finish phase counts, because the status is not final until the done.
+  // Entropy failure of a secret job from its first header cycle until its done is presented,
+  // and a refused key slot access. The job word is read in the second header cycle, so a
+  // failure in the first two is held and counted in the third, once the job is known to be
+  // secret. The finish phase counts, because the status is not final until the done.
   logic job_running;
+  logic entropy_early;
   logic entropy_fail;
   logic key_fail;
 
   assign job_running = !(ctrl_i.state inside {StIdle, StFinish, StDone});
-  assign entropy_fail = !(ctrl_i.state inside {StIdle, StDone}) && ctrl_i.secret && entropy_fail_i;
+  assign entropy_early = (ctrl_i.state == StHeader) && (ctrl_i.count == count_t'(2)) &&
+      ctrl_i.entropy_held;
+  assign entropy_fail = !(ctrl_i.state inside {StIdle, StDone}) && ctrl_i.secret &&
+      (entropy_fail_i || entropy_early);
   assign key_fail = job_running && key_rsp_valid_i && (key_rsp_i.denied || key_rsp_i.stale);
   assign fail_valid_o = step_fail || header_fail || pending_report || table_fail ||
       entropy_fail || key_fail;
@@ -371,6 +377,11 @@ module ipk_proto_ctrl
 
         StHeader: begin
           ctrl_o.count = ctrl_i.count + 1'b1;
+          if (ctrl_i.count == '0) begin
+            ctrl_o.entropy_held = entropy_fail_i;
+          end else if (ctrl_i.count == count_t'(1)) begin
+            ctrl_o.entropy_held = ctrl_i.entropy_held || entropy_fail_i;
+          end
           if (ctrl_i.count == count_t'(1)) begin
             ctrl_o.op = job_word.op;
             ctrl_o.curve = job_word.curve;

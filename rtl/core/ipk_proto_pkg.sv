@@ -59,6 +59,7 @@ package ipk_proto_pkg;
     logic          signature_bad;
     logic          scalar_bad;
     logic          secret;
+    logic          entropy_held;
     logic          key_in_slot;
     key_slot_t     slot;
     context_id_t   context_id;
