@@ -546,6 +546,7 @@ in simulation only (next section).
    "A ring in reset takes no write", "While ``RESETTING`` is 1, every stored field of the ring keeps its value and no abort or reset pulse leaves."
    "The scheduler's view of a ring is stable", "Base addresses, size, context, priority and weight do not change in the cycle after the ring was enabled or busy."
    "An abort stops the ring", "An abort pulse leaves the ring disabled and never follows a cycle in which the ring was in error, aborting or in reset."
+   "A reset stops the ring", "A reset pulse leaves the ring disabled, whatever else the ``RING_CTRL`` write set."
 
 Two rings are enough because the ring registers of different rings share only
 the address decode and the ``IRQ_STATUS`` and ``IRQ_ENABLE`` words, and two

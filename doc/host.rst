@@ -41,7 +41,7 @@ Ports
    "ring_reset_o", "out", "logic [16]", "One-cycle pulse for a RING_CTRL.RESET write"
    "ring_state_i", "in", "ring_state_t [16]", "Head, queue tail, BUSY, ABORTING, RESETTING, ERROR and ERR_CAUSE from ipk_sched"
    "ring_irq_i", "in", "logic [16]", "Set pulses for IRQ_STATUS"
-   "ring_reset_done_i", "in", "logic [16]", "Ring reset finished: clear ENABLE, TAIL, CQ_HEAD and the ring's IRQ_STATUS bit"
+   "ring_reset_done_i", "in", "logic [16]", "Ring reset finished: clear ENABLE, TAIL, CQ_HEAD and the ring's IRQ_STATUS bit. RESETTING is still 1 in this cycle"
    "err_valid_i, err_i", "in", "err_capture_t", "Error capture event"
    "sched_idle_i, core_busy_i", "in", "logic", "STATUS.IDLE and STATUS.CORE_BUSY"
    "windows_o", "out", "dma_window_t [16]", "Context windows, base and exclusive limit"

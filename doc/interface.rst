@@ -771,8 +771,7 @@ whose address went out before the response is still written, but RING_CQ_TAIL
 does not count it, it sets no IRQ_STATUS bit, and RESETTING clears only after
 its write response, so software that polls PHASE clears the queue after
 RESETTING has cleared. A KEY_GEN or KEY_LOAD whose record is written this way
-keeps its key. When ENABLE is written together with RESET, one more descriptor
-of the ring may be read after the response, and its job is discarded.
+keeps its key.
 
 Ring error
 ~~~~~~~~~~

@@ -234,7 +234,12 @@ A ring reset and a ring error both discard the ring's jobs. Every entry of the
 ring is marked, staged entries are released, dispatched ones are killed, and
 the completion writer retires them without a record. A result write that has
 started finishes its bursts. The reset completes once the ring has no job left,
-and then clears the ring pointers and the error state.
+and then clears the ring pointers and the error state. In the same edge
+``ring_reset_done_o`` is raised for one cycle, and ipk_host clears ENABLE,
+RING_TAIL and RING_CQ_HEAD on it. The ring still shows RESETTING and stays
+blocked for fetch in that cycle, so both units leave the reset on the same edge
+and a register write in that cycle is ignored, as every write to a resetting
+ring is.
 
 The completion writer looks at the discard whenever it is about to start a
 record command, so a job discarded in an earlier cycle, or in the cycle of
@@ -255,10 +260,11 @@ and a reset with no write in progress is answered one cycle after it reaches
 the scheduler. Both signals are registered or decoded from registers, so no new
 path crosses a unit boundary between two timed ports.
 
-A ring may be granted a fetch in the same cycle as its discard, when a
-RING_CTRL write of RESET with ENABLE leaves ENABLE set until the reset ends, or
-when the completion writer's failed record raises a ring error. Blocking the
-grant in that cycle would put those paths in front of the fetch arbiter, whose
+A ring may be granted a fetch in the same cycle as its discard, when the
+completion writer's failed record raises a ring error. A ring reset cannot do
+this, because ipk_host clears ENABLE on the edge on which the reset pulse
+leaves. Blocking the grant in that cycle would put the error path in front of
+the fetch arbiter, whose
 path from the ring configuration is already the worst setup path of the
 ``ipk_sched`` layout. The front end therefore also
 takes each discard one cycle late, which discards a job granted in the discard
