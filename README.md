@@ -167,10 +167,6 @@ that measured it, and every limit of a built feature. In short:
   runs jobs only at one core and four rings, with the core's RTL
   (`make netlist-test`).
 - Several long tests run only in `make signoff` (see Building and testing).
-- Two faults of the register block were found by reading and have no test: a
-  ring-register write in the cycle a ring reset ends is lost although it is
-  answered, and a RESET written together with ENABLE leaves the ring enabled
-  for one cycle after the reset, in which a stale descriptor may be fetched.
 - The reset release is timed on an estimated reset tree only
   (`make reset-timing`), because no layout holds the top level and its cores.
 - Registers outside the cores (the DMA read path and the key store's answer
