@@ -81,6 +81,7 @@ int test_stage_discard(int argc, char** argv, const Options& options);
 int test_reset_entropy_fail(int argc, char** argv, const Options& options);
 int test_reset_record(int argc, char** argv, const Options& options);
 int test_entropy_late(int argc, char** argv, const Options& options);
+int test_entropy_start(int argc, char** argv, const Options& options);
 #ifdef IPK_TRACE_BUILD
 int test_trace_hash(int argc, char** argv, const Options& options);
 int test_dom(int argc, char** argv, const Options& options);
@@ -166,6 +167,7 @@ int main(int argc, char** argv) {
       {"reset-entropy-fail", ipk::test_reset_entropy_fail},
       {"reset-record", ipk::test_reset_record},
       {"entropy-late", ipk::test_entropy_late},
+      {"entropy-start", ipk::test_entropy_start},
   };
 
 #ifdef IPK_TRACE_BUILD

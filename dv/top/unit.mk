@@ -150,6 +150,8 @@ TOP_ARGS_test-top-edwards-curve-change-full := +jobs=16
 TOP_TESTS += test-top-stage-discard:stage-discard:205
 # Entropy health failure held high before, during and after reset
 TOP_TESTS += test-top-reset-entropy-fail:reset-entropy-fail:206
+# Entropy failure states that clear in the cycles around the start of a secret job on its core
+TOP_TESTS += test-top-entropy-start:entropy-start:207
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
