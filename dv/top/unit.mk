@@ -152,6 +152,8 @@ TOP_TESTS += test-top-stage-discard:stage-discard:205
 TOP_TESTS += test-top-reset-entropy-fail:reset-entropy-fail:206
 # Ring resets written with ENABLE, and ring register writes performed in the cycles around a reset's end
 TOP_TESTS += test-top-reset-enable:reset-enable:207
+# Entropy failure states that clear in the cycles around the start of a secret job on its core
+TOP_TESTS += test-top-entropy-start:entropy-start:208
 
 TOP_RTL := $(filter %.sv %.svh %.v,$(shell cat rtl/ipk_top.f 2>/dev/null))
 # The control-trace hash runs as one target per ROM curve and the timing test as one per curve and
