@@ -166,6 +166,8 @@ Top-level tests
    "test-top-entropy-fail", "ent_health_fail_i raised during secret jobs and verifications", "ENTROPY_FAIL for secret jobs, verification unaffected, ENT_FAIL clears after refill and secret jobs then pass", "failure before, during and after the scalar phase", "passes"
    "test-top-reset-record", "RING_CTRL.RESET aimed at each cycle from 43 before to 4 after the completion record of a B-233 POINT_MUL and from 27 before that of a KEY_LOAD, one job a ring on rings 0 to 3 with their own offsets", "No result or record address of the ring on the bus after the RESET's write response, RING_CQ_TAIL and the queue after RESETTING clears, a writer without a written record leaves its slot empty and one with a written record keeps its key", "a reset before, in and after the record command", "passes"
    "test-top-entropy-late", "One-cycle health failures aimed at the last cycles of a B-233 POINT_MUL and KEY_GEN, with the latest cycle whose ABORT still ends the job ABORTED found by bisection", "ENTROPY_FAIL and nothing written but the record for a failure before that ABORT's cycle, the KEY_GEN's slot empty, OK with the result for a failure after the result's address", "failure before and after the status is final", "passes"
+   "test-top-reset-enable", "RING_CTRL 0x5 and 0x7 on a ring whose three NOPs have their records, 0x5 with three B-233 POINT_MULs running, then two new jobs at index 0 and 1, and RING_TAIL and ENABLE writes aimed at each cycle from four before to four after the end of a reset, with RESETTING read beside them", "ENABLE 0 after the response, no descriptor read and no record of the ring after the RESET, all four pointers and RING_STATE 0 once RESETTING clears, the new jobs OK with PHASE 1 at index 0 and 1, a write ignored exactly when RESETTING reads 1 in its cycle and performed otherwise", "RESET with ENABLE idle and under jobs, a write on each side of the reset's end", "passes"
+   "test-top-entropy-start", "Entropy failure states that clear at each cycle from four before to six after the start of a B-233 POINT_MUL on its core, and from one before to three after for a KEY_GEN and an ECDSA_SIGN, STATUS read in every cycle over three runs a case, and one ECDSA_VERIFY started in the failure state", "ENTROPY_FAIL with nothing written but the record when ENT_FAIL reads 1 in any cycle from the core's start on, OK with the result otherwise, the failed KEY_GEN's slot wiped and an ECDH on it KEY_POLICY, the verification's normal verdict", "a clear before, at, one and two cycles after and later than a secret job's start", "passes"
    "test-top-stage-discard", "One core, ring 1 a B-233 ECDSA_VERIFY that takes the core, ring 0 a NOP and three off-curve B-233 POINT_MULs whose second record write gets SLVERR, or an ABORT of ring 0, while index 2 is staged and its operand writes are held off by the clear of the released bank, the doorbell of index 2 moved one cycle a case", "Ring 0 in ERROR with ERR_CAUSE 2 and only the NOP's record, RESET clears it and a later job passes, and for the abort an ABORTED record for every fetched job, no assertion", "a discard and an abort in every cycle of index 2's staging", "passes"
    "test-top-reset-entropy-fail", "ent_health_fail_i and ent_valid_i high from power-on, through a reset and after it, and a reset during a secret job", "STATUS.ENT_FAIL at the flag's value in the first cycle after reset, no entropy word taken in that cycle and one in every cycle after it, the first access taken, a secret job ENTROPY_FAIL while the flag is set and OK after it clears and the buffer refills", "health failure through reset", "passes"
    "test-top-irq", "Completions with IRQ_ENABLE masks and W1C clears, plus unmapped, read-only and partial-strobe accesses and ring configuration clamps", "irq_o follows IRQ_STATUS and IRQ_ENABLE, writing 0 clears nothing, irq_o stays low with every bit masked, the register port's rules for odd accesses", "a masked bit, another ring's enable, two rings with one cleared", "passes"
@@ -505,10 +507,10 @@ Corner cases
    "Scalars 1, n - 1 and n, long runs of leading zeros", "test-top-kp, test-top-const-time"
    "Intermediate doubling inside the joint addition", "test-top-joint-doubling"
    "Sum at infinity in verification", "test-core-p256, test-core-p224, test-top-sum-infinity"
-   "Entropy health failure mid-job", "test-top-entropy-fail, test-top-entropy-late, test-top-reset-entropy-fail, test-top-result-order, test-rng"
+   "Entropy health failure mid-job", "test-top-entropy-fail, test-top-entropy-late, test-top-entropy-start, test-top-reset-entropy-fail, test-top-result-order, test-rng"
    "Curve change between back-to-back jobs on one core", "test-top-curve-switch"
    "Abort under traffic", "test-top-abort, test-top-abort-secret, test-top-stage-discard, test-sched, test-sched-units"
-   "Reset under traffic and an access in the first cycle after reset", "test-top-reset, test-top-reset-record, test-top-reset-entropy-fail, test-host-regs, test-keys, test-dma, test-rng, test-fifo, test-rf, test-mul-control, test-chk, test-core-p224, test-sched"
+   "Reset under traffic and an access in the first cycle after reset", "test-top-reset, test-top-reset-record, test-top-reset-enable, test-top-reset-entropy-fail, test-host-regs, test-keys, test-dma, test-rng, test-fifo, test-rf, test-mul-control, test-chk, test-core-p224, test-sched"
    "Backpressure on every channel", "test-top-random-mix, test-dma, test-host-regs, test-sched"
    "Small key 0x2cc on B-233", "test-top-kp-thesis"
    "Every row of the design review", "doc/design_review.rst names the test for each row"
