@@ -74,7 +74,7 @@ ELAB_SCRIPT = read_slang -DSYNTHESIS -f rtl/$(1).f --top $(1); \
 # of the same model goes near the front.
 TESTS_FIRST := test-top-random-mix test-top-cover-points test-top-const-time-p256-short test-top-verify-cofactor \
   test-top-trace-hash-b233 test-top-dom test-top-const-time-b233-short test-top-no-key-leak \
-  test-top-scalar-edges test-top-entropy-fail test-top-fault test-top-trace-hash-p256-short \
+  test-top-scalar-edges test-top-entropy-fail test-top-entropy-start test-top-fault test-top-trace-hash-p256-short \
   test-core-secret-p256 test-core-secret-p224 test-core-loaded test-core-loaded-ops-chunks9-kp
 SIGNOFF_FIRST := test-top-dom-planted formal-keyind-reach test-top-loaded-curves test-top-curve-switch test-top-keyload test-top-const-time-p256-kp test-top-const-time-p256-ecdh \
   test-top-const-time-p256-keygen test-top-const-time-p256-sign test-top-const-time-p224-kp \
