@@ -346,6 +346,11 @@ wrote. The phases are these:
   key), a ring reset during a key generation's Q write (no record, and the
   slot is wiped), and a ring reset and a ring error in the cycle in which the
   ring is granted a fetch (no record),
+* a ring reset of an idle ring and of a ring whose jobs are on the cores, with
+  ENABLE left set through the reset, as RESET with ENABLE once left it, so
+  that the done cycle still offers the ring with an old RING_TAIL ahead of the
+  cleared RING_HEAD (RESETTING must read 1 in the done cycle, the pointers must
+  be 0, and the ring must not be granted or fetch a descriptor then or after),
 * a completion write that fails during a ring abort,
 * two key writers of one empty slot waiting at dispatch together, from two
   contexts and from two rings of one context,
@@ -364,6 +369,9 @@ wrote. The phases are these:
 
 In every phase a monitor checks that no reader of a slot is dispatched between
 the dispatch of a writer of that slot and the retire of the writer's entry.
+The testbench's register model clears ENABLE, RING_TAIL and CQ_HEAD on the
+edge that ends a ring's ``ring_reset_done_o`` pulse, as ipk_host does, and
+checks that RESETTING reads 1 in every done cycle.
 Another monitor answers every ring reset as ipk_host does, from
 ``write_pending_o``, and checks that no record command or beat of the ring,
 and in ``make test-sched-units`` no record address on the AXI write address

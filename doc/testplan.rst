@@ -76,6 +76,7 @@ Unit tests
    "test-curve-rom", "The curve ROM generator on libcrypto", "The committed ROM equals a fresh generation, every entry against openssl ecparam or, for edwards25519, the parameters of the interface specification, OpenSSL's Ed25519 and X25519 public keys of four fixed private keys and four OpenSSL Ed25519 signatures on the ROM's curve, derived constants recomputed independently", "each ROM curve, each item, no stray entries", "passes"
    "test-sched", "ipk_sched against testbench models of the bus manager with memory and error injection, the key store and four cores with random run times and backpressure", "Every record by index, tag and status, results against the staged operands, staged banks at dispatch, strict priority and weighted fetch order, ranges outside the window never read, BAD_DESCRIPTOR and KEY_POLICY at the descriptor check, SLVERR on operand read and result write, a failing completion write, abort with jobs in every state, KEY_GEN then two signatures on one slot, a key load from another context, a zeroize during a running signature, ring reset in flight, failed writers wiping their slot, readers behind a KEY_GEN whose write of Q succeeds and then fails ending OK and then KEY_POLICY with their records after the writer's, a ring reset in the first cycle of a record command (record written, a KEY_GEN keeping its key) and during a KEY_GEN's write of Q (no record, slot wiped), a ring reset and a ring error in the cycle the ring is granted a fetch (no record), no record of a reset ring on the bus after the reset's answer, no reader of a slot dispatched between a writer's dispatch and its retire in any phase, reset in mid-traffic", "each phase, new work in the first cycle after reset", "passes"
    "test-sched-units", "The test-sched phases with the real ipk_dma in front of an AXI memory model and the real ipk_keys", "As test-sched", "as test-sched", "passes"
+   "test-sched, test-sched-units", "One more phase of the same bench: a ring reset of an idle ring and of a ring whose jobs are on the cores, with ENABLE left set through the reset, so that the done cycle still offers the ring with RING_TAIL ahead of the cleared RING_HEAD; then a NOP and a verification on the ring. In every phase the register model clears ENABLE, RING_TAIL and CQ_HEAD on the edge that ends the done pulse, as ipk_host does", "RESETTING 1 and RING_HEAD and CQ_TAIL 0 in the done cycle, no grant, front-end fetch or descriptor read of the ring in the 62 cycles from the reset's end, the ring idle with its pointers at 0, the next jobs recorded from index 0; RESETTING 1 in the done cycle of every ring reset of every phase", "ring reset ending while ENABLE and an old RING_TAIL are offered", "passes"
    "test-sched-arb", "The ring arbiter with random requests, priorities and weights", "Every grant against a model of the arbitration rules, each ring's share of the grants within one round of its weight over the sum of the weights", "each priority level, every ring of a level always requesting", "passes"
    "test-sched, test-sched-units", "Three more phases of the same bench: a completion write that fails on the first ABORTED record of a ring whose six point multiplications were aborted in flight, two KEY_GEN jobs for one empty slot staged while a sweep holds them at dispatch (contexts 2 and 3, then two rings of context 2), and RING_TAIL set back to RING_HEAD and then written behind it, 29 descriptors around the wrap of a 32-entry ring", "Ring error with ERR_CAUSE 2, ABORTING and BUSY clear with no other record written, RING_HEAD kept, one interrupt and one error capture, then the ring reset; one writer OK and the other KEY_POLICY with the slot holding the OK writer's key and GEN raised by two, or both OK with the second staged before the first was dispatched and dispatched only after the first's commit ended PENDING, and GEN raised by four; nothing fetched with the tail at the head, then the 29 descriptors fetched in index order from RING_HEAD with one record each", "ring error during an abort, two writers waiting together from one and two contexts, a tail behind the head", "passes"
    "test-sched, test-sched-units", "One more phase of the same bench on twisted Edwards descriptors, and a check of every staged operand block word by word in every phase", "BAD_DESCRIPTOR for ECDSA on edwards25519 and on loaded FIELD 2 tables and for EDDSA_VERIFY on P-256, B-283 and loaded FIELD 0 and 1 tables with no job reaching a core, CURVE_INVALID before the form for FIELD 3 and WP 1 headers, BAD_DESCRIPTOR for EDDSA_VERIFY with DIGEST_BITS, RESULT_ADDR, KEY_IN_SLOT, SLOT, USAGE_SIGN or a reserved flag and for COFACTORED on other operations; EDDSA_VERIFY, POINT_MUL and ECDH on edwards25519 and on loaded Edwards tables of 2, 3 and 9 words staged with their job word and whole operand block; slot keys of edwards25519 refused with KEY_POLICY on P-256, P-224 and a loaded curve", "54-word EDDSA_VERIFY operand blocks, COFACTORED in the staged job word", "passes"

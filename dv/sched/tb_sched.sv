@@ -995,15 +995,35 @@ module tb_sched;
   int checked_tail[NumRings];
   logic consume;
 
-  // The register block clears ENABLE, TAIL and CQ_HEAD when a ring reset ends
+  // The register block clears ENABLE, TAIL and CQ_HEAD on the edge that ends the done pulse, so
+  // the model keeps them through the done cycle and clears them at the next falling edge
+  logic [NumRings-1:0] reset_done_seen;
+
   always @(negedge clk) begin
     for (int ring = 0; ring < NumRings; ring++) begin
-      if (rst_n && ring_reset_done[ring]) begin
+      if (rst_n && reset_done_seen[ring]) begin
         ring_cfg[ring].enable = 1'b0;
         ring_cfg[ring].tail = '0;
         ring_cfg[ring].cq_head = '0;
         checked_tail[ring] = 0;
       end
+      if (rst_n && ring_reset_done[ring]) begin
+        check(ring_state[ring].resetting, $sformatf(
+              "ring %0d shows RESETTING in the cycle its reset ends", ring));
+      end
+      reset_done_seen[ring] = rst_n && ring_reset_done[ring];
+    end
+  end
+
+  // Grants and descriptor fetches of one watched ring
+  int watch_ring = -1;
+  int unsigned watch_grants;
+  int unsigned watch_fetches;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_ring >= 0) begin
+      if (dut.grant_valid && dut.grant_ready && int'(dut.grant_ring) == watch_ring) watch_grants++;
+      if (dut.front_fetch && int'(dut.front_ring) == watch_ring) watch_fetches++;
     end
   end
 
@@ -1962,6 +1982,91 @@ module tb_sched;
     @(negedge clk);
     ring_reset[13] = 1'b0;
     wait_idle(1000, "ring reset after the ring error");
+
+    $display("phase: ring reset ending while ENABLE and an old RING_TAIL are still offered");
+    // A RESET written with ENABLE used to leave ENABLE set until the register block saw the done
+    // pulse. Here ENABLE stays set through the reset, so the done cycle offers the ring with
+    // RING_TAIL ahead of the cleared RING_HEAD. Round 0 resets an idle ring, round 1 a ring
+    // whose jobs are on the cores.
+    for (int round = 0; round < 2; round++) begin
+      int waited;
+      int ring_reads;
+      int unsigned dispatched;
+      setup_ring(15, 1, 0, 1);
+      dispatched = dispatch_count;
+      if (round == 0) begin
+        for (int job = 0; job < 3; job++) submit(15, OpNop, CurveLoaded);
+        wait_idle(20000, "ring 15 before its reset");
+        check_records("ring 15 before its reset");
+        check_all_seen("ring 15 before its reset");
+      end else begin
+        // With the real bus manager a descriptor read reaches the bus some cycles after its
+        // fetch, so both reads are awaited before the reset
+        read_log.delete();
+        submit(15, OpPointMul, CurveP256);
+        submit(15, OpEcdsaVerify, CurveP256);
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+          ring_reads = 0;
+          foreach (read_log[i]) if (fetched_ring(read_log[i]) == 15) ring_reads++;
+        end while (!(ring_reads == 2 && dispatch_count != dispatched) && waited < 4000);
+        check(waited < 4000 && ring_state[15].busy, "ring 15 jobs fetched and on a core");
+      end
+
+      watch_ring = 15;
+      watch_grants = 0;
+      watch_fetches = 0;
+      read_log.delete();
+      ring_reset[15] = 1'b1;
+      @(negedge clk);
+      ring_reset[15] = 1'b0;
+      waited = 0;
+      while (!ring_reset_done[15] && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 20000, $sformatf("round %0d: ring 15 reset ends", round));
+
+      // Done cycle
+      check(fetch_enable && ring_cfg[15].enable && ring_cfg[15].tail != 0, $sformatf(
+            "round %0d: done cycle offers ENABLE and RING_TAIL %0d ahead of RING_HEAD",
+            round,
+            ring_cfg[15].tail
+            ));
+      check(ring_state[15].resetting, $sformatf("round %0d: RESETTING in the done cycle", round));
+      check(ring_state[15].head == 0 && ring_state[15].cq_tail == 0, $sformatf(
+            "round %0d: pointers at 0 in the done cycle", round));
+
+      repeat (2) @(negedge clk);
+      check(!ring_cfg[15].enable && ring_cfg[15].tail == 0 && ring_cfg[15].cq_head == 0, $sformatf(
+            "round %0d: model clears ENABLE and the pointers after the done", round));
+      repeat (60) @(negedge clk);
+      ring_reads = 0;
+      foreach (read_log[i]) if (fetched_ring(read_log[i]) == 15) ring_reads++;
+      check(watch_grants == 0 && watch_fetches == 0 && ring_reads == 0, $sformatf(
+            "round %0d: grants %0d, fetches %0d, descriptor reads %0d of ring 15 after its reset",
+            round,
+            watch_grants,
+            watch_fetches,
+            ring_reads
+            ));
+      check(
+          !ring_state[15].resetting && ring_state[15].head == 0 &&
+            ring_state[15].cq_tail == 0 && !ring_state[15].busy,
+          $sformatf("round %0d: ring 15 left idle with its pointers at 0", round));
+      watch_ring = -1;
+      expected.delete();
+    end
+
+    // The ring starts again from index 0
+    setup_ring(15, 1, 0, 1);
+    submit(15, OpNop, CurveLoaded);
+    submit(15, OpEcdsaVerify, CurveP256);
+    wait_idle(20000, "ring 15 after its reset");
+    check_records("ring 15 after its reset");
+    check_all_seen("ring 15 after its reset");
 
     $display("phase: key generation then signing on one slot in one ring");
     open_window(2);

@@ -187,6 +187,16 @@ module ipk_sched_ring
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(comp_retire_i && comp_retire_ring_i == ring &&
                                                               outstanding_q[ring] == '0))
     else $error("job retired on a ring with nothing outstanding");
+
+    // The register block clears ENABLE and RING_TAIL only at the end of the done cycle, so the
+    // ring stays held through it and is not granted at its end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ring_reset_done_o[ring] |->
+                     ring_state_o[ring].resetting && blocked_o[ring] &&
+                     !(front_fetch_i && front_ring_i == ring_id_t'(ring)))
+    else $error("ring %0d out of reset or fetched in the cycle its reset ends", ring);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ring_reset_done_o[ring] |=>
+                     !(front_busy_i && front_ring_i == ring_id_t'(ring)))
+    else $error("ring %0d granted in the cycle its reset ends", ring);
   end
 `endif
 
