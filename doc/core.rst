@@ -1085,6 +1085,20 @@ that goes on, once with a later write to its bank and once with its dispatch,
 and passes only when the stage unit's assertion stops each run.
 ``test-core-verify-b233`` runs the same verification cases on B-233.
 
+``test-core-entropy-header`` aims one-cycle entropy failures at the start of a
+B-233 point multiplication and of a B-233 verification. A run without a
+failure gives the first cycle with ``busy_o`` high, which is the first header
+cycle, and the job is replayed with the failure in each of the first three
+header cycles and in the cycle before. The job word is only read in the second
+header cycle, so the controller holds a failure of the first two and counts it
+in the third. The point multiplication must end ENTROPY_FAIL with no result
+words for each header cycle, and the next job of the bank must end OK in the
+cycle of the clean run. The verification must end OK in that cycle for all
+four. The interface specification counts a failure from the job's start on a
+core, and it does not say whether the cycle before the core leaves idle
+belongs to the job, so for the point multiplication that case is printed and
+not checked. The controller ignores it (the job ends OK with its result).
+
 ``test-core-secret-p256``, ``test-core-secret-p224``, ``test-core-secret-b233``
 and ``test-core-secret-b283`` run the secret-scalar operations on the same
 harness, which adds a random-word source that is valid in every cycle and a

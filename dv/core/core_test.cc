@@ -1142,6 +1142,8 @@ struct AimedRun {
   Words result;
   bool zeroized = false;
   bool idle_after = false;
+  // First cycle with busy high, the first header cycle
+  int64_t start = -1;
 };
 
 constexpr int64_t kNoKill = -1;
@@ -1165,6 +1167,7 @@ AimedRun RunAimedKill(Harness& h, const Job& job, int bank, int64_t kill_at,
     bool fail = fail_at >= 0 && cycle == uint64_t(fail_at);
     top->entropy_fail_i = fail;
     top->eval();
+    if (run.start < 0 && top->busy_o) run.start = int64_t(cycle);
     if (kill || fail) run.done_before_kill = run.dones > 0 || top->done_valid_o;
     if (top->done_valid_o) {
       if (run.dones == 0) {
@@ -1341,6 +1344,77 @@ void RunLastFailures(Harness& h, const Curve& c) {
   load.slot = 5;
   load.context = 3;
   RunLastFailure(h, "B-233 key load", load, dx, {-1, 0});
+}
+
+// Entropy failures of one cycle at the start of a job: in the cycle before the core leaves
+// idle and in each of the first three header cycles. The job word is only read in the second
+// header cycle, so a failure in the first two must be kept until the job is known to be secret.
+// The interface specification counts a failure from the job's start on a core, which it does
+// not place relative to the core leaving idle, so the earliest case is printed and not checked.
+void RunHeaderFailure(Harness& h, const std::string& name, const Job& job, bool secret,
+                      const Words& expected) {
+  int bank = g_bank;
+  g_bank ^= 1;
+  AimedRun clean = RunAimedKill(h, job, bank, kNoKill);
+  uint64_t target = clean.done.cycles;
+  printf("%s without a failure: status 0x%02x, first header cycle %lld, done presented in cycle "
+         "%llu\n",
+         name.c_str(), clean.done.status, (long long)clean.start, (unsigned long long)target);
+  Check(clean.dones == 1 && clean.done.status == kOk && clean.result == expected,
+        name + " without a failure: one done, OK and the expected result");
+  Check(clean.start > 0, name + ": core leaves idle after the dispatch transfer");
+
+  for (int offset : {0, 1, 2, -1}) {
+    std::string tag = name + ", entropy failure " +
+                      (offset < 0 ? std::string("in the cycle before the core leaves idle")
+                                  : "in header cycle " + std::to_string(offset));
+    AimedRun run = RunAimedKill(h, job, bank, kNoKill, clean.start + offset);
+    printf("%s: %d done, status 0x%02x, %d result words, done presented in cycle %llu\n",
+           tag.c_str(), run.dones, run.done.status, run.done.result_words,
+           (unsigned long long)run.done.cycles);
+    Check(run.start == clean.start, tag + ": core leaves idle in the cycle of the clean run");
+    Check(run.dones == 1 && run.done.bank == bank, tag + ": exactly one done, for the job's bank");
+    Check(run.zeroized, tag + ": core zeroized");
+    Check(run.idle_after, tag + ": core idle after the done");
+    if (offset < 0 && secret) continue;
+    if (secret) {
+      Check(run.done.status == kEntropyFail && run.done.result_words == 0,
+            tag + ": ENTROPY_FAIL and no result words");
+    } else {
+      Check(run.done.status == kOk && run.done.cycles == target && run.result == expected,
+            tag + ": no effect, OK in the cycle of the clean run");
+    }
+  }
+
+  // A failure held in the header must not reach the next job of the bank
+  if (!secret) return;
+  AimedRun next = RunAimedKill(h, job, bank, kNoKill);
+  Check(next.dones == 1 && next.done.status == kOk && next.result == expected &&
+            next.done.cycles == target,
+        name + ": next job of the bank ends OK in the same cycle");
+}
+
+// A B-233 point multiplication, the cheapest secret job on a ROM curve, and a B-233
+// verification
+void RunHeaderFailures(Harness& h, const Curve& c) {
+  BnPtr px = NewBn(), py = NewBn();
+  RandomPoint(c, px.get(), py.get());
+  BnPtr k = RandomBelow(c.n.get());
+  Words ex, ey;
+  Check(ExpectedMul(c, k.get(), px.get(), py.get(), &ex, &ey) == kOk,
+        "point multiplication of the header failures has a result");
+  ex.insert(ex.end(), ey.begin(), ey.end());
+  Job mul = SecretJob(c, kOpPointMul, {px.get(), py.get(), k.get()});
+  mul.context = 3;
+  RunHeaderFailure(h, "B-233 kP", mul, true, ex);
+
+  Signed sig = SignRandom(c, 32);
+  Check(ExpectedVerify(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get()) ==
+            kOk,
+        "signature of the header failures accepted by OpenSSL");
+  RunHeaderFailure(h, "B-233 verification",
+                   MakeJob(c, sig.digest, sig.r.get(), sig.s.get(), sig.qx.get(), sig.qy.get()),
+                   false, {});
 }
 
 // The watched words of a secret are those with 16 to 48 ones, which no counter or small
@@ -2603,6 +2677,8 @@ int main(int argc, char** argv) {
     RunWithdrawnWrite(h, *p224, Drop::kWriteAgain);
   } else if (part == "+part=drop-dispatch") {
     RunWithdrawnWrite(h, *p224, Drop::kDispatch);
+  } else if (part == "+part=entropy-header") {
+    RunHeaderFailures(h, *LoadCurve(kCurveB233, NID_sect233r1));
   } else if (part == "+part=secret-p256") {
     RunSecretCurve(h, *p256, "P-256");
   } else if (part == "+part=secret-p224") {

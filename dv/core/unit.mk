@@ -1,6 +1,6 @@
 TESTS += test-core-p256 test-core-p224 test-core-worst test-proto-scalar
 TESTS += test-core-secret-p256 test-core-secret-p224 test-core-secret-b233 test-core-secret-b283
-TESTS += test-core-verify-b233 test-core-stage-drop
+TESTS += test-core-verify-b233 test-core-stage-drop test-core-entropy-header
 TESTS += test-core-secret-ed25519 test-core-verify-ed25519 test-core-edwards-loaded
 # Four nine-word verifications of about 700,000 cycles each
 SIGNOFF_TESTS += test-core-edwards-loaded9
@@ -26,7 +26,8 @@ $(CORE_SIM): $(CORE_SOURCES)
 
 test-core-p256 test-core-p224 test-core-worst test-core-secret-p256 test-core-secret-p224 \
   test-core-secret-b233 test-core-secret-b283 test-core-verify-b233 test-core-secret-ed25519 \
-  test-core-verify-ed25519 test-core-edwards-loaded test-core-edwards-loaded9: \
+  test-core-verify-ed25519 test-core-edwards-loaded test-core-edwards-loaded9 \
+  test-core-entropy-header: \
   test-core-%: $(CORE_SIM)
 	@mkdir -p $(BUILD)/results $(COVERAGE_DIR)
 	@rm -f $(BUILD)/results/$@.pass

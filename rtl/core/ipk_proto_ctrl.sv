@@ -707,6 +707,34 @@ module ipk_proto_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.state == StDone &&
                    ctrl_i.killed |-> ctrl_i.done_status == ctrl_i.kill_status)
   else $error("killed job done without the kill's status");
+
+  // Entropy failure in a header cycle of the job, and ENTROPY_FAIL presented for it
+  logic header_entropy_q;
+  logic entropy_shown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_entropy_q <= 1'b0;
+      entropy_shown_q  <= 1'b0;
+    end else if (ctrl_i.state == StIdle) begin
+      header_entropy_q <= 1'b0;
+      entropy_shown_q  <= 1'b0;
+    end else begin
+      if (ctrl_i.state == StHeader && entropy_fail_i) begin
+        header_entropy_q <= 1'b1;
+      end
+      if (fail_valid_o && fail_status_o == StatusEntropyFail) begin
+        entropy_shown_q <= 1'b1;
+      end
+    end
+  end
+
+  // The job word is read in the second header cycle, so a failure in the first two cycles must
+  // still reach a job that turns out to be secret
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.state == StDone &&
+                   ctrl_i.secret && header_entropy_q |->
+                   entropy_shown_q || ctrl_i.done_status == StatusEntropyFail)
+  else $error("entropy failure in a header cycle of a secret job not reported");
 `endif
 
 endmodule
