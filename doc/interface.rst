@@ -1034,8 +1034,10 @@ The entropy failure state (STATUS.ENT_FAIL) is set while
 The state clears once the flag is low and the buffer has been refilled with
 words accepted after the flag fell. A secret job (ECDSA_SIGN, ECDH, KEY_GEN,
 KEY_LOAD, POINT_MUL) ends with ENTROPY_FAIL if the state is set at any time
-from its start on a core until its status is final. Verification continues
-throughout.
+from its start on a core until its status is final. The start is the first
+cycle in which a STATUS read shows the core's CORE_BUSY bit set, so a state
+that a read of that cycle shows clear does not end the job. Verification
+continues throughout.
 
 Reset
 -----
