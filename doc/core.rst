@@ -1094,10 +1094,9 @@ header cycle, so the controller holds a failure of the first two and counts it
 in the third. The point multiplication must end ENTROPY_FAIL with no result
 words for each header cycle, and the next job of the bank must end OK in the
 cycle of the clean run. The verification must end OK in that cycle for all
-four. The interface specification counts a failure from the job's start on a
-core, and it does not say whether the cycle before the core leaves idle
-belongs to the job, so for the point multiplication that case is printed and
-not checked. The controller ignores it (the job ends OK with its result).
+four. The job starts on the core in its first header cycle, the first in
+which STATUS shows the core busy, so a failure in the cycle before must leave
+the point multiplication OK with its result in the cycle of the clean run.
 
 ``test-core-secret-p256``, ``test-core-secret-p224``, ``test-core-secret-b233``
 and ``test-core-secret-b283`` run the secret-scalar operations on the same

@@ -1349,8 +1349,8 @@ void RunLastFailures(Harness& h, const Curve& c) {
 // Entropy failures of one cycle at the start of a job: in the cycle before the core leaves
 // idle and in each of the first three header cycles. The job word is only read in the second
 // header cycle, so a failure in the first two must be kept until the job is known to be secret.
-// The interface specification counts a failure from the job's start on a core, which it does
-// not place relative to the core leaving idle, so the earliest case is printed and not checked.
+// A job starts on a core in its first header cycle, when the core's busy output rises, so a
+// failure in the cycle before belongs to no job and must have no effect.
 void RunHeaderFailure(Harness& h, const std::string& name, const Job& job, bool secret,
                       const Words& expected) {
   int bank = g_bank;
@@ -1376,8 +1376,7 @@ void RunHeaderFailure(Harness& h, const std::string& name, const Job& job, bool 
     Check(run.dones == 1 && run.done.bank == bank, tag + ": exactly one done, for the job's bank");
     Check(run.zeroized, tag + ": core zeroized");
     Check(run.idle_after, tag + ": core idle after the done");
-    if (offset < 0 && secret) continue;
-    if (secret) {
+    if (secret && offset >= 0) {
       Check(run.done.status == kEntropyFail && run.done.result_words == 0,
             tag + ": ENTROPY_FAIL and no result words");
     } else {

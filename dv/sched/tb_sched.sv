@@ -1935,8 +1935,8 @@ module tb_sched;
           "key generation reset before its record wipes its slot");
     expected.delete();
 
-    // Reset in the cycle a ring with ENABLE still set, as RESET with ENABLE leaves it until the
-    // reset ends, is granted its next descriptor
+    // Reset in the cycle a ring with ENABLE still set is granted its next descriptor. ipk_host
+    // clears ENABLE with the reset pulse, but the scheduler does not rely on that.
     setup_ring(15, 1, 0, 1);
     ring_cfg[15].tail = ring_state[15].head;
     checked_tail[15]  = int'(ring_state[15].cq_tail);
