@@ -82,7 +82,7 @@ Unit tests
    "test-sched, test-sched-units", "One more phase of the same bench on twisted Edwards descriptors, and a check of every staged operand block word by word in every phase", "BAD_DESCRIPTOR for ECDSA on edwards25519 and on loaded FIELD 2 tables and for EDDSA_VERIFY on P-256, B-283 and loaded FIELD 0 and 1 tables with no job reaching a core, CURVE_INVALID before the form for FIELD 3 and WP 1 headers, BAD_DESCRIPTOR for EDDSA_VERIFY with DIGEST_BITS, RESULT_ADDR, KEY_IN_SLOT, SLOT, USAGE_SIGN or a reserved flag and for COFACTORED on other operations; EDDSA_VERIFY, POINT_MUL and ECDH on edwards25519 and on loaded Edwards tables of 2, 3 and 9 words staged with their job word and whole operand block; slot keys of edwards25519 refused with KEY_POLICY on P-256, P-224 and a loaded curve", "54-word EDDSA_VERIFY operand blocks, COFACTORED in the staged job word", "passes"
    "test-core-p256", "One ipk_core through its staging port, P-256 verifications with digests of 160, 256 and 528 bits", "Status against OpenSSL ECDSA_do_verify, or against the range and curve rules for a Q that OpenSSL cannot hold, register file and scalar register zero after every job, bank released and cleared, one P-256 verification within 80,000 cycles from dispatch to done", "valid and tampered signatures, r and s at 0, n and 2^(64 wn) - 1, a coordinate of p or more, Q off the curve and (0, 0), both sums at infinity", "passes"
    "test-core-p224", "One ipk_core, P-224 verifications with digests of 256 and 384 bits, then fault, kill, back-to-back and reset cases, then kills aimed at the done of a P-224 verification and of a B-233 point multiplication, one-cycle health failures aimed at each cycle from 32 before a B-233 point multiplication's done to one after it and at a B-233 key load's last finish cycle and done, and last a stage write held off by a release clear and withdrawn. For the aimed kills a run without a kill gives the cycle in which the done is first presented, and the same job with the same random words is replayed with an ABORTED kill in each cycle from three before that cycle to one after it", "Verification status as in test-core-p256, FAULT with no result and a zeroized core for parity flips in ipk_proto, ipk_seq and ipk_chk, kill of the running and of a queued job, the next job started right after a done, stage write held off in the first cycle after reset, FAULT for a staged p or n that differs from the ROM, BAD_DESCRIPTOR for an operation not built. For the aimed kills the done stays in the cycle of the run without a kill, a kill taken before the done is presented gives ABORTED and no result words, a kill taken in the cycle of the done or after it is ignored and the done keeps OK and its result (equal to OpenSSL for the point multiplication), exactly one done in the 200 cycles after the first, a zeroized and idle core, and the next job of the bank ending OK. A health failure before the done is presented gives ENTROPY_FAIL with no result, one in the cycle of the done or after it leaves OK. The withdrawn write's bank is released and runs its next job", "flips during set-up, the inversion and the joint multiplication, a bank-state parity flip while idle, reset during the joint multiplication, a kill in the last cycle of the finish phase", "passes (498 passed, 0 failed)"
-   "test-core-entropy-header", "One ipk_core, a B-233 point multiplication and a B-233 verification replayed with a one-cycle health failure in the cycle before the core leaves idle and in each of the first three header cycles, placed from the first cycle with busy_o high in a run without a failure", "Point multiplication: ENTROPY_FAIL with no result words for each header cycle, a zeroized and idle core, one done, then the next job of the bank OK in the cycle of the clean run with the result equal to OpenSSL. Verification: OK in the cycle of the clean run for all four. The point multiplication with the failure before the core leaves idle is printed and not checked, because the interface specification does not place the job's start on a core relative to that cycle", "failure state held before the job word is read", "passes (58 passed, 0 failed)"
+   "test-core-entropy-header", "One ipk_core, a B-233 point multiplication and a B-233 verification replayed with a one-cycle health failure in the cycle before the core leaves idle and in each of the first three header cycles, placed from the first cycle with busy_o high in a run without a failure", "Point multiplication: ENTROPY_FAIL with no result words for each header cycle, a zeroized and idle core, one done, then the next job of the bank OK in the cycle of the clean run with the result equal to OpenSSL. Verification: OK in the cycle of the clean run for all four. The point multiplication with the failure before the core leaves idle, before the job's start, OK with its result in the cycle of the clean run", "failure state held before the job word is read", "passes"
    "test-core-stage-drop", "One ipk_core, a stage write held off and withdrawn from a job that goes on, then its bank written again, and again with its bank dispatched", "The stage unit's assertions stop each run, and the test passes only when both runs stop at them", "a dropped write of a live job", "passes"
    "test-core-worst", "One ipk_core, a P-256 verification with e = r = 2^255 - 1 and s = 1, so the joint multiplication adds in 255 of 256 slots", "Status against OpenSSL, cycles from dispatch to done within 80,000", "worst-case joint multiplication", "passes"
    "test-core-sign-mask", "One core signing with a known key, a monitor on the multiplier operands", "No product takes d unmasked, and no product pairs r with d unmasked, and the signature verifies in OpenSSL", "slot key and memory key", "passes"
