@@ -184,17 +184,18 @@ that measured it, and every limit of a built feature. In short:
 
 ### Runs on this tree
 
-The RTL of this tree is that of cb0124a. On it, or on later trees that changed
-only documents:
+The RTL of this tree is that of a517ef8 with three more assertions (two in
+`ipk_sched_ring` and one in `ipk_proto_ctrl`). On it:
 
-- `make signoff` ran all 58 of its targets with `JOBS=4` on ecf875d in 71
-  minutes of wall time, beside two layouts and a synthesis, and all 58 passed.
-- `make synth-ipk_core` (on a51d440, whose core RTL is this tree's),
-  `make synth-ipk_top` and `make reset-timing` passed, and so did
-  `make netlist-x`, `make netlist-x-reduced` and `make netlist-test` on 74deb74.
-- `make pnr-ipk_sched` (cb0124a) and `make pnr-ipk_host` (45c84c8) passed.
-  The other five blocks were not laid out again, because their units did not
-  change (Measured results).
+- `make signoff` ran all 58 of its targets with `JOBS=4` on 1bdbea0 (the RTL
+  of a517ef8 and this tree's top-level tests) in 74 minutes of wall time,
+  beside a layout and the netlist checks, and all 58 passed.
+- `make synth-ipk_core`, `make synth-ipk_top`, `make reset-timing`,
+  `make netlist-x`, `make netlist-x-reduced`, `make netlist-test`,
+  `make netlist-core-x` and `make netlist-core-test` passed on a517ef8.
+- `make pnr-ipk_host` and `make pnr-ipk_sched` passed on a517ef8. The other
+  five blocks were not laid out again, because their units did not change
+  (Measured results).
 
 ### Runs on release 1.0
 
@@ -234,21 +235,21 @@ give the same counts as in that run's tree.
 | Four-word prime product issue interval | 8 cycles | 8.0 cycles | `make test-mul-throughput` |
 | Lone product latency, P-256 and B-233 | about 22 and 14 cycles | 20 and 14 cycles | `make test-mul-latency` |
 | B-233 ladder slot | 48 cycles, multiplier busy every cycle | 47.98 cycles a slot in the loop (slots of 43 to 48), multiplier busy every cycle. The whole routine takes 11,217 cycles for 233 slots (48.14 a slot) against the test's limit of 11,184 (miss) | `make test-seq-b233-slot` |
-| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +1.114 ns, no failing endpoint, on the RTL of this tree (a51d440); +0.672 ns on release 1.0 | `make synth-ipk_core` |
-| One core, cells | about 270,000 | 1,152,652, of them 424,706 ABC buffers, on a51d440 (miss; 1,153,363 on release 1.0) | `make synth-ipk_core` |
-| Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 125,469 cells, worst setup slack +3.540 ns, buffered by `repair_design` as in the core's run (af376cf) | `make synth-ipk_top` |
-| Reset release of `ipk_top` and four cores, recovery and removal at the slow and fast corners on an estimated reset tree at 12.5 ns | no negative slack | worst recovery slack +0.793 ns at the slow corner (core of a51d440, top level of af376cf, 135,322 clear and set pins), removal +3.511 ns at the fast corner; an estimate with an ideal clock and a tree built by the script | `make reset-timing` |
+| One core, pre-placement timing at 12.5 ns, slow corner | no failing path | worst setup slack +1.116 ns, no failing endpoint, on the RTL of this tree (a517ef8); +0.672 ns on release 1.0 | `make synth-ipk_core` |
+| One core, cells | about 270,000 | 1,152,678, of them 424,710 ABC buffers, on a517ef8 (miss; 1,153,363 on release 1.0) | `make synth-ipk_core` |
+| Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 126,217 cells, worst setup slack +3.713 ns, buffered by `repair_design` as in the core's run (a517ef8) | `make synth-ipk_top` |
+| Reset release of `ipk_top` and four cores, recovery and removal at the slow and fast corners on an estimated reset tree at 12.5 ns | no negative slack | worst recovery slack +0.293 ns at the slow corner (core and top level of a517ef8, 135,326 clear and set pins), removal +3.552 ns at the fast corner; an estimate with an ideal clock and a tree built by the script | `make reset-timing` |
 | Coverage over the suite | 90% of lines and of branches, every cover point | lines 1277 of 1292, branches 1456 of 1486, 186 of 186 cover points | `make COVERAGE=1 test coverage` |
-| Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 737 checks passed, 0 failed, 95,893 cycles (74deb74) | `make netlist-test` |
-| Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings (74deb74) | `make netlist-x`, `make netlist-x-reduced` |
-| Synthesized core at three words started from X, 14 control outputs known after reset | known | known in all 1,200 cycles, on the RTL of feb8b1b (682,482 cells), of 17aabf7 (684,804 cells) and of e6d9b8e (681,347 cells) | `make netlist-core-x` |
-| Synthesized core at three words, one secp128r1 point multiplication and the verification of an OpenSSL signature and of the same with s + 1 | one secret job and one verification on a two-word loaded curve, against the reference | 19 checks passed, 0 failed, 115,540 cycles (RTL of e6d9b8e; 115,259 on feb8b1b) | `make netlist-core-test` |
+| Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 737 checks passed, 0 failed, 95,893 cycles (a517ef8) | `make netlist-test` |
+| Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings (a517ef8) | `make netlist-x`, `make netlist-x-reduced` |
+| Synthesized core at three words started from X, 14 control outputs known after reset | known | known in all 1,200 cycles, on the RTL of feb8b1b (682,482 cells), of 17aabf7 (684,804 cells), of e6d9b8e (681,347 cells) and of a517ef8, this tree's (682,051 cells) | `make netlist-core-x` |
+| Synthesized core at three words, one secp128r1 point multiplication and the verification of an OpenSSL signature and of the same with s + 1 | one secret job and one verification on a two-word loaded curve, against the reference | 19 checks passed, 0 failed, 114,688 cycles (a517ef8; 115,540 on e6d9b8e) | `make netlist-core-test` |
 | Entropy intake (`ipk_rng`) laid out at 12.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 5,014 cells, 76,840 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +4.783 / +5.680 ns, hold +0.248 / +0.087 ns (slow / fast) | `make pnr-ipk_rng` |
 | Check unit (`ipk_chk`) laid out at 12.5 ns | as above | 921 cells, 12,284 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +6.393 / +8.151 ns, hold +0.236 / +0.104 ns | `make pnr-ipk_chk` |
 | Key store (`ipk_keys`) laid out at 12.5 ns | as above | 14,399 cells, 325,756 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.397 / +4.967 ns, hold +0.086 / +0.056 ns | `make pnr-ipk_keys` |
-| Host interface (`ipk_host`) laid out at 12.5 ns | as above | 24,108 cells, 336,711 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +1.805 / +5.468 ns, hold +0.318 / +0.088 ns (45c84c8) | `make pnr-ipk_host` |
+| Host interface (`ipk_host`) laid out at 12.5 ns | as above | 24,013 cells, 336,871 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +1.474 / +5.298 ns, hold +0.173 / +0.089 ns (a517ef8) | `make pnr-ipk_host` |
 | Bus manager (`ipk_dma`) laid out at 12.5 ns | as above | 40,592 cells, 711,943 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.631 / +4.017 ns, hold +0.189 / +0.012 ns | `make pnr-ipk_dma` |
-| Scheduler (`ipk_sched`) at two cores and four rings, laid out at 12.5 ns | as above | 41,823 cells, 468,215 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.713 / +4.330 ns, hold +0.316 / +0.080 ns (cb0124a) | `make pnr-ipk_sched` |
+| Scheduler (`ipk_sched`) at two cores and four rings, laid out at 12.5 ns | as above | 41,481 cells, 464,675 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +0.868 / +4.286 ns, hold +0.312 / +0.082 ns (a517ef8) | `make pnr-ipk_sched` |
 | Sequencer (`ipk_seq`, one core's) laid out at 12.5 ns | as above | 12,325 cells, 113,732 um2 of cells, 0 unrouted nets, 0 DRC violations, setup +2.356 / +4.720 ns, hold +0.360 / +0.091 ns | `make pnr-ipk_seq` |
 
 `make synth-ipk_core` synthesizes one core and times it before placement (see
@@ -258,9 +259,8 @@ time the paths from the reset synchronizer through logic to data pins and
 ports, with recovery and removal off, and `make reset-timing` times the
 release itself at every clear and set pin of the top level and of four cores
 on a reset tree that its script builds and buffers (see `syn/README.rst`,
-Reset release). The figures above come from runs on a51d440 (the core), af376cf
-(the top level) and 74deb74 (the netlist checks), whose RTL is that of this
-tree.
+Reset release). The figures above come from runs on a517ef8, whose RTL is
+that of this tree except for assertions, which are not synthesized.
 
 `make pnr` lays out the design unit by unit, each unit as its own top with its
 own ports, through the stock flow to detailed routing and the final report at
@@ -268,13 +268,12 @@ the slow and fast corners (see `syn/README.rst`). The blocks are the top-level
 units and the two core units that fit, `ipk_seq` and `ipk_chk`. All are laid
 out whole except `ipk_sched`, which is laid out at a reduced size of two cores
 and four rings. All seven pass: `ipk_keys`, `ipk_dma` and `ipk_seq` on
-1ce24a6, `ipk_host` on 45c84c8, `ipk_sched` on cb0124a, and `ipk_rng` and
+1ce24a6, `ipk_host` and `ipk_sched` on a517ef8, and `ipk_rng` and
 `ipk_chk` on 973ac68 (the table above), each with its own `make pnr-<block>`
 run and not in one `make pnr`. The units of these blocks in those trees are
-those of this tree, except that `ipk_host` on 45c84c8 names one input
-differently and has one assertion message of its own, and `ipk_rng` on
-973ac68 has one assertion that this tree qualifies (assertions are not
-synthesized).
+those of this tree, except for assertions (which are not synthesized):
+`ipk_sched_ring` on a517ef8 lacks two of this tree's, and `ipk_rng` on
+973ac68 has one that this tree qualifies.
 
 The four units of `ipk_top` had failed in routing before, because their
 thousands of ports (4,736 port bits on `ipk_host`) pulled the logic into a
