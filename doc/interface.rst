@@ -104,7 +104,9 @@ The register port is an AXI4-Lite subordinate with 32-bit data. Bits [1:0] of
 the address are ignored, so every access reads or writes one whole register.
 The port handles one write and one read at a time. A write is performed once
 both its address and its data have been accepted, and it takes effect before
-its response is sent. The response of a RING_CTRL write with RESET set comes at
+its response is sent. A write and a read that are ready together are performed
+in turn, one a cycle, and the kind not performed last goes first. A read can
+therefore sample the registers a cycle later than it would alone. The response of a RING_CTRL write with RESET set comes at
 least one cycle later than that of other writes, and later still while a result
 or completion record is being handed to the memory port.
 
