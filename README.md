@@ -133,8 +133,8 @@ read order to a bounded depth) and the dispatcher's ownership, bound, ring
 order and records. Each of these properties is also a concurrent assertion in
 the RTL.
 
-Coverage is collected in CI. The clean-clone run of bc8e5bf gave lines 1283
-of 1297 and branches 1463 of 1490 in `make COVERAGE=1 test coverage`, and
+Coverage is collected in CI. The clean-clone run of 0295a32 gave lines 1287
+of 1301 and branches 1462 of 1490 in `make COVERAGE=1 test coverage`, and
 every one of the 186 cover points is met, the Edwards ones
 included (each operation, each new acceptance rule's failure and both
 verification equations).
@@ -239,7 +239,7 @@ give the same counts as in that run's tree.
 | One core, cells | about 270,000 | 1,152,678, of them 424,710 ABC buffers, on a517ef8 (miss; 1,153,363 on release 1.0) | `make synth-ipk_core` |
 | Top level without cores, synthesis and pre-placement timing at 12.5 ns | | 126,217 cells, worst setup slack +3.713 ns, buffered by `repair_design` as in the core's run (a517ef8) | `make synth-ipk_top` |
 | Reset release of `ipk_top` and four cores, recovery and removal at the slow and fast corners on an estimated reset tree at 12.5 ns | no negative slack | worst recovery slack +0.293 ns at the slow corner (core and top level of a517ef8, 135,326 clear and set pins), removal +3.552 ns at the fast corner; an estimate with an ideal clock and a tree built by the script | `make reset-timing` |
-| Coverage over the suite | 90% of lines and of branches, every cover point | lines 1277 of 1292, branches 1456 of 1486, 186 of 186 cover points | `make COVERAGE=1 test coverage` |
+| Coverage over the suite | 90% of lines and of branches, every cover point | lines 1287 of 1301, branches 1462 of 1490, 186 of 186 cover points (0295a32) | `make COVERAGE=1 test coverage` |
 | Synthesized top level at one core and four rings, with the core's RTL, one P-256 verification and one B-233 point multiplication | passes one top-level test | 737 checks passed, 0 failed, 95,893 cycles (a517ef8) | `make netlist-test` |
 | Synthesized top level started from X, every handshake output and `irq_o` known after reset | known | known in all 1,200 cycles, at four cores and 16 rings and at one core and four rings (a517ef8) | `make netlist-x`, `make netlist-x-reduced` |
 | Synthesized core at three words started from X, 14 control outputs known after reset | known | known in all 1,200 cycles, on the RTL of feb8b1b (682,482 cells), of 17aabf7 (684,804 cells), of e6d9b8e (681,347 cells) and of a517ef8, this tree's (682,051 cells) | `make netlist-core-x` |
@@ -408,16 +408,18 @@ run in `make signoff`:
 The test plan (`doc/testplan.rst`, Where the tests run) gives the simulated
 cycles of each and the last result of the moved ones.
 
-A clean-clone run of `.ci/run` on bc8e5bf, whose RTL and tests are those of
-this tree, with an empty HOME, passed every stage in 38 minutes of wall time
-and 223 CPU-minutes (215 user, 8 system), on the otherwise idle eight-core
-machine. `make lint` and `make elab` took about a minute, `make COVERAGE=1
-test` 23 minutes (122 passed, 0 failed, 2 listed KNOWN: `test-seq-b233-slot`
-and `test-top-key-watch`), `make coverage` under a minute (lines 1283 of 1297,
-branches 1463 of 1490, 186 of 186 cover points) and the mutant rows 14
-minutes, while `make formal mutant-proofs` ended after 9 minutes beside the
-tests. At that CPU time a two-core machine would need nearly two hours, which
-is listed in `dv/known_issues.txt`. The run of e15682e on an earlier machine
+A clean-clone run of `.ci/run` on 0295a32, whose RTL and tests are those of
+this tree, with an empty HOME, passed every stage in 40 minutes of wall time
+on the eight-core machine, with no other run beside it. `make lint` and `make
+elab` took under a minute, `make COVERAGE=1 test` 24 minutes (125 passed, 0
+failed, 2 listed KNOWN: `test-seq-b233-slot` and `test-top-key-watch`), `make
+coverage` under a minute (lines 1287 of 1301, branches 1462 of 1490, 186 of
+186 cover points) and the mutant rows 15 minutes, while `make formal
+mutant-proofs` ended after 8 minutes beside the tests. The CPU time of that
+run was not measured. The run of bc8e5bf, with three tests fewer, took 38
+minutes and 223 CPU-minutes (215 user, 8 system), and at that CPU time a
+two-core machine would need nearly two hours, which is listed in
+`dv/known_issues.txt`. The run of e15682e on an earlier machine
 took 161 CPU-minutes for 117 tests. The earlier run of release 1.0 on caa944b, on an
 otherwise idle machine, passed every stage in 27 minutes (1,603 s) of wall time
 and 143 CPU-minutes.
@@ -427,7 +429,7 @@ every row of the mutant table `dv/mutants.tsv`, a one-line RTL fault each,
 against the tests that the row names. It prints the counts of rows killed,
 survived, proved, waived and gone, and fails on a survivor that is not proved,
 waived or listed as a known issue. The last run of the whole table, in the
-clean-clone CI run of bc8e5bf (`make mutant-proofs` and
+clean-clone CI run of 0295a32 (`make mutant-proofs` and
 `make COVERAGE=1 mutant-rows`), gave 37 killed, 0 survived, 7 proved
 equivalent (rows 5, 10, 15, 22, 32, 40 and 43), 0 waived and 1 gone (row 11, whose fault row 37 carries to the
 line that now makes the decision). See
