@@ -106,9 +106,10 @@ The port handles one write and one read at a time. A write is performed once
 both its address and its data have been accepted, and it takes effect before
 its response is sent. A write and a read that are ready together are performed
 in turn, one a cycle, and the kind not performed last goes first. A read can
-therefore sample the registers a cycle later than it would alone. The response of a RING_CTRL write with RESET set comes at
-least one cycle later than that of other writes, and later still while a result
-or completion record is being handed to the memory port.
+therefore sample the registers a cycle later than it would alone. The response
+of a RING_CTRL write with RESET set comes at least one cycle later than that of
+other writes, and later still while a result or completion record is being
+handed to the memory port.
 
 The port never answers SLVERR or DECERR. We chose this so that a driver fault
 can never take down the bus, and so that every access has one outcome to
